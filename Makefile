@@ -1,0 +1,89 @@
+# ============================================================================
+# Makefile  Lint, test, elaboration and sign-off targets
+# ============================================================================
+
+BUILD        ?= build
+BUILDS       := large small
+TOP          := opk_tmr_top
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+PYTHON       ?= python3
+JOBS         ?= 4
+
+UNIT_TESTS   :=
+TOP_TESTS    :=
+FORMAL_TARGETS :=
+
+-include dv/unit/*/unit.mk
+-include dv/tb/top.mk
+-include dv/formal/*/formal.mk
+-include dv/model/model.mk
+
+.PHONY: all ci lint lint_verilator lint_slang test elab formal mutants synth \
+        clean $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL_TARGETS)
+
+all: ci
+
+ci: lint test elab mutants
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+
+lint: lint_verilator lint_slang
+
+lint_verilator:
+	@for b in $(BUILDS); do \
+	  echo "lint verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/opk_$$b.f \
+	    --top-module $(TOP) || exit 1; \
+	done
+
+lint_slang:
+	@for b in $(BUILDS); do \
+	  echo "lint slang $$b"; \
+	  $(SLANG) -f rtl/opk_$$b.f --top $(TOP) -Wextra -Wconversion \
+	    --suppress-warnings rtl/lint/slang_waived \
+	    -Werror || exit 1; \
+	done
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+
+test:
+	@mkdir -p $(BUILD)/logs
+	@rm -f $(BUILD)/logs/*.log
+	@for t in $(UNIT_TESTS) $(TOP_TESTS); do \
+	  echo "run $$t"; \
+	  $(MAKE) --no-print-directory $$t > $(BUILD)/logs/$$t.log 2>&1; \
+	  echo $$? > $(BUILD)/logs/$$t.rc; \
+	  grep -E '^(RESULT|MEASURE) ' $(BUILD)/logs/$$t.log || true; \
+	done; \
+	$(PYTHON) dv/summary.py --known dv/known_issues.txt --logs $(BUILD)/logs \
+	  $(UNIT_TESTS) $(TOP_TESTS)
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl -- rtl/opk_$$b.f $(TOP) || exit 1; \
+	done
+
+# ----------------------------------------------------------------------------
+# Formal, mutants, protocol models
+# ----------------------------------------------------------------------------
+
+formal: $(FORMAL_TARGETS)
+
+mutants:
+	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
+	  --build $(BUILD)/mutants --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

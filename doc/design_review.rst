@@ -1,0 +1,218 @@
+================================
+Opunake-TMR Design Review Record
+================================
+
+1. Method
+=========
+
+The plan was reviewed before any design work by reviewers who had no part in it
+and who were given only the requirements and the plan. Each reviewer worked
+concrete cases through the plan step by step, recomputed its budgets and
+reported only faults that could be shown with a failing case. A second reading
+of the plan and the requirements added the cases of section 3. Nothing was run
+for either reading. The fixes are part of the specification.
+
+The status column says whether the covering test or run exists in the
+repository today. A planned test belongs to a unit that is not built yet and is
+listed in the test plan.
+
+2. Findings of the first review
+===============================
+
+The following table lists the findings, one per row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 30 24 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - Dual mode, a store is held, then a device read is accepted and held
+       until the store is released. The release needs a halting close, and the
+       halt waits for the accepted device read, so both wait forever.
+     - High
+     - Before a device read the older held writes are released without a
+       close, the read is issued, and the close follows its retire
+       (specification section 9.3).
+     - Dual mode, store then device read to another address, completes within
+       the rollback-free bound. Store-hold model of ``make model``.
+     - Planned
+   * - Resynchronization reset only the minority core. Its cold L1 misses where
+       the warm cores hit, it leaves the window at the first load and never
+       returns to lockstep.
+     - High
+     - Resynchronization and rejoin reset and invalidate all three cores and
+       write the shadow state to all three in parallel (section 8).
+     - Bit flip on one core with warm caches, three cores voting again and in
+       agreement for 10,000 cycles after release.
+     - Planned
+   * - A faulty core that runs ahead opened the window with the first copy and
+       timed out the two correct cores, which read as common cause.
+     - High
+     - The window opens at the second voting copy, a core ahead by the slot
+       depth is the disagreeing core, and a separate hang time covers two
+       missing cores (section 5.1).
+     - Core model skips a 40-cycle stall and retires ahead. It is outvoted, no
+       safe state. Aligner unit test and top-level run-ahead test.
+     - See README
+   * - Early write responses let drained writes to one address reorder. Two
+       writes to one word with different IDs drain, the second response returns
+       first and frees its entry, and a later load merges the older value.
+     - High
+     - Released writes to one word wait for the older write's response, device
+       writes wait for all older writes, entries free in order from the head
+       (section 9.2).
+     - Dual mode, two writes to one word with different IDs, out-of-order write
+       responses, then a load of that word. Store-hold model of ``make model``.
+     - Planned
+   * - Rollback and rejoin did not restore mcycle and minstret, so a counter
+       read after them outvoted the new core or counted discarded retires.
+     - High
+     - Every restore writes both counters from the copy being restored
+       (sections 7, 8 and 9.4).
+     - Program reads minstret after a rollback and after a rejoin, voted value
+       matches the reference model. Shadow-state unit test checks the counters
+       of both copies.
+     - Planned
+   * - A W mismatch still in the classifier pipeline when a device read's slot
+       was decided let a wrong gate-driver command out.
+     - High
+     - A close or release requires every slot of every voter lane before the
+       boundary to be decided without mismatch and none in flight (section
+       9.1).
+     - Dual mode, S = 3, W data corrupted on one core just before a device
+       read. No write of that epoch reaches the voted master.
+     - Planned
+   * - Two differing copies were treated as decided and the vote with the
+       masked third input issued a read to a wrong address.
+     - High
+     - A no-majority slot is never forwarded. AW and AR are dropped, an open W
+       burst is completed with zero-strobe beats, then rollback or safe state
+       (sections 5.1 and 5.2).
+     - Address bit flip with one core excluded. No transaction to the flipped
+       address on the voted master. Bus-voter unit test and top-level test.
+     - See README
+   * - In dual mode the interrupt acknowledge escaped rollback, so the replay
+       lost the interrupt.
+     - High
+     - The voted acknowledge and device writes are held with their epoch and
+       trigger a close (section 9.3).
+     - Dual mode, interrupt taken, then a mismatch before the close. After the
+       rollback the interrupt is taken again and acknowledged once on the chip
+       side.
+     - Planned
+   * - The self test failed with fewer than three voting cores, so it requested
+       the safe state during every resynchronization and in dual mode.
+     - Medium
+     - A self-test cycle uses all three core inputs whatever the vote mask
+       (section 11).
+     - Self test enabled through a resynchronization and a dual-mode session,
+       no self-test miss. Aligner and bus-voter unit tests drive self-test
+       requests with a reduced vote mask.
+     - See README
+   * - A mismatch during a slow power-up queued the rollback behind the rejoin,
+       which timed out or deadlocked a held device read.
+     - High
+     - Rollback takes priority over every sequence except a halt-and-copy phase
+       already under way, and its watchdog starts at the mismatch (section 10).
+     - Rejoin with a slow power controller, mismatch in the Q-Channel phase,
+       rollback within 400 cycles. Mode model of ``make model``.
+     - Planned
+   * - With 8 response entries at S = 3 the R channel gave 8 beats every 9
+       cycles, because an entry stays in use for 2S + 4 cycles.
+     - High
+     - 12 entries per channel (section 5.3).
+     - S = 3, back-to-back read bursts, one R beat per cycle on the voted
+       master. Top-level throughput test.
+     - See README
+   * - 32 store-hold entries of 128 data and 16 strobe bits were 4,608 bits in
+       flops, over the RAM threshold, and a RAM macro cannot serve the merge.
+     - High
+     - An entry holds one XLEN/8-byte word with strobes and address, 2,336 bits
+       in flops (section 9.2 and core contract rule 3).
+     - Synthesis report shows the buffer in flops and no array over 4,096 bits
+       left as flops.
+     - Planned
+   * - With the middle core excluded the two voting cores stayed 2S apart, so
+       latency rose to 2S + 2.
+     - Medium
+     - A permanent decision enters dual mode at once and releases the pair with
+       offsets 0 and S. A transient exclusion lasts only until the
+       resynchronization.
+     - Permanent fault on core 1, latency after the transition at most S + 2.
+     - Planned
+   * - The epoch close was triggered on the voted count, and the cores retired
+       S + 3 more groups before the halt landed, so epochs ran past 256.
+     - Medium
+     - The close is triggered early enough that the count at the cores' ports
+       stays within the configured length (section 9.1).
+     - Dual mode at full rate, S = 3, every epoch counted at the core ports is
+       at most 256 retires.
+     - Planned
+
+3. Cases of the second reading
+==============================
+
+The following table lists the cases of the second reading of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 30 24 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - Dual mode. A transient corrupts one core's next PC after a branch that
+       both retired identically. The close checked only voter lanes and took
+       the checkpoint PC from one halt acknowledge, so rollback restored the
+       wrong PC into both cores, which then agreed.
+     - High
+     - The resume PCs and privileges of all voting cores are compared before a
+       checkpoint is taken. A difference blocks the close and rolls back to the
+       previous checkpoint (section 9.1).
+     - Mode model of ``make model`` and a dual-mode test with a corrupted
+       resume PC on one core.
+     - Planned
+   * - The per-register slot, bank and valid flags of the shadow state were
+       plain flops. One upset in the bank flag selected an older word that
+       passed SEC-DED, and a resynchronization copied it into all three cores.
+     - High
+     - Every flag is SEC-DED protected and checked on each use or copy. Single
+       errors are corrected, uncorrectable ones request the safe state
+       (section 7).
+     - Shadow-state unit test flips a bank flag after two writes to one
+       register in different banks.
+     - See README
+   * - Resynchronization lowered AW ready before the halt, while the halt
+       acknowledge waits for every write to be accepted, so a retired store
+       blocked the halt and the watchdog raised the safe state.
+     - High
+     - After the halt is sent the AW ready is raised again until every voting
+       core acknowledges. Only reads may be abandoned at a halt (section 8 and
+       core contract rule 5).
+     - Mode model of ``make model`` and a resynchronization test with a
+       retired store not yet accepted.
+     - Planned
+   * - Three healthy cores holding RREADY low for 10 cycles were all declared
+       late, read as common cause, and the beat could be overwritten.
+     - High
+     - The lateness window starts when the second voting core takes the beat,
+       and until then the entry is kept and the voted port backpressured
+       (section 5.3).
+     - Top-level test with all three core models holding RREADY low for 10
+       cycles, no fault charged.
+     - See README
+   * - One spurious interrupt acknowledge from one core left a lone copy that
+       outlasted the hang time and was read as two missing cores, so the safe
+       state followed a single fault.
+     - High
+     - In TMR mode a lone copy past the hang time is discarded and its own core
+       is charged and resynchronized (section 5.1).
+     - Bus-voter unit test and top-level test with a spurious acknowledge and a
+       spurious AW on one core.
+     - See README

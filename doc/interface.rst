@@ -1,0 +1,763 @@
+=======================================
+Opunake-TMR Interface Specification
+=======================================
+
+1. Function
+===========
+
+Opunake-TMR is placed between three identical in-order RISC-V cores and the
+rest of the chip. Every core output that reaches the chip passes a 2-of-3
+bitwise vote, and every chip input that reaches a core is delivered to each
+core at that core's own time offset. The block votes the retire stream of each
+core, lane by lane, and the AXI4 write, read and interrupt-acknowledge traffic
+of each core into one voted AXI4 master and one voted acknowledge. A core that
+disagrees is removed from the vote, counted and classified. A transient fault
+is repaired by copying the architectural state of the voted stream back into
+all three cores. A permanent fault, or a request from software, moves the block
+to dual mode, in which two cores run with epoch checkpoints and rollback while
+the third core is powered off through its Q-Channel. Common-cause faults raise
+the safe state, which disables the motor gate driver.
+
+The block has one clock (``clk_i``, 400 MHz in the reference flow) and one
+active-low asynchronous reset (``rst_ni``). The Q-Channel inputs from the power
+controller are the only asynchronous inputs and are synchronized inside the
+block.
+
+1.1 Builds
+----------
+
+Two builds are made from the same RTL. The top parameter ``Build`` selects the
+build, and the package constant of that build (``OpkCfgLarge`` or
+``OpkCfgSmall``) sets every size. The following table lists the build
+parameters.
+
+====================================  ===========  ===========
+Parameter                             Large        Small
+====================================  ===========  ===========
+Retire lanes                          2            1
+XLEN (PC, register and CSR value)     64           32
+Shadow registers                      32 int, 32   32 int
+                                      FP
+AXI address, data, ID width (bits)    40, 128, 4   32, 64, 4
+Outstanding transactions per          16           4
+direction
+Aligner and bus slot depth            16           16
+Response buffer entries (R and B)     12           12
+Store-hold entries                    32           32
+Epoch length (retires)                256          256
+Alignment window (cycles)             8            8
+Voter lanes                           6            5
+====================================  ===========  ===========
+
+2. Ports
+========
+
+Per-core ports are packed arrays whose outer index is the core number (0 to
+2). Per-lane ports of the retire stream have the lane as the next index, lane 0
+being the oldest instruction of a retire group. ``X`` is XLEN, ``A`` the AXI
+address width, ``D`` the AXI data width and ``I`` the AXI ID width.
+
+2.1 Clock and reset
+-------------------
+
+==========  ====  =====  =====================================================
+Port        Dir   Width  Description
+==========  ====  =====  =====================================================
+clk_i       in    1      Clock of the block and of the cores
+rst_ni      in    1      Asynchronous reset, active low, deasserted
+                         synchronously to ``clk_i``
+==========  ====  =====  =====================================================
+
+2.2 Core retire ports
+---------------------
+
+Each core reports every retired instruction on its retire port. The port has
+no ready signal. The fields of one lane are listed below.
+
+=====================  ====  ======  ===========================================
+Port                   Dir   Width   Description
+=====================  ====  ======  ===========================================
+core_ret_valid_i       in    1       Lane carries a retired instruction
+core_ret_pc_i          in    X       PC, or the EPC on a trap record
+core_ret_rd_valid_i    in    1       Register write
+core_ret_rd_fp_i       in    1       Register write targets the FP file
+core_ret_rd_idx_i      in    5       Register index
+core_ret_rd_value_i    in    X       Register value, or the new mtval on a trap
+core_ret_csr_valid_i   in    1       Tracked CSR write
+core_ret_csr_addr_i    in    12      CSR address
+core_ret_csr_value_i   in    X       New CSR value
+core_ret_trap_valid_i  in    1       Record is a trap (exception or interrupt)
+core_ret_trap_cause_i  in    6       Bit 5 interrupt, bits 4 to 0 cause code
+=====================  ====  ======  ===========================================
+
+Lane 1 may be valid only together with lane 0. On a trap record
+``core_ret_rd_valid_i`` is low and the value field carries the new mtval.
+
+2.3 Core AXI4 slave ports
+-------------------------
+
+Each core's AXI4 master connects to one slave port of the block. The
+following table lists the signals. Unlisted AXI4 signals (region, user) are not
+carried.
+
+======================================  ====  ======  =================================
+Port                                    Dir   Width   Description
+======================================  ====  ======  =================================
+core_aw_valid_i, core_aw_ready_o        in,   1, 1    Write address handshake
+                                        out
+core_aw_id_i, core_aw_addr_i            in    I, A    Write ID and address
+core_aw_len_i, core_aw_size_i,          in    8, 3,   Burst attributes
+core_aw_burst_i                               2
+core_aw_lock_i, core_aw_cache_i,        in    1, 4,   Access attributes
+core_aw_prot_i, core_aw_qos_i                 3, 4
+core_w_valid_i, core_w_ready_o          in,   1, 1    Write data handshake
+                                        out
+core_w_data_i, core_w_strb_i,           in    D,      Write data, strobes, last
+core_w_last_i                                 D/8, 1
+core_b_valid_o, core_b_ready_i          out,  1, 1    Write response handshake
+                                        in
+core_b_id_o, core_b_resp_o              out   I, 2    Write response
+core_ar_* (as core_aw_*)                in    as AW   Read address channel
+core_r_valid_o, core_r_ready_i          out,  1, 1    Read data handshake
+                                        in
+core_r_id_o, core_r_data_o,             out   I, D,   Read data beat
+core_r_resp_o, core_r_last_o                  2, 1
+======================================  ====  ======  =================================
+
+2.4 Core interrupts and state ports
+-----------------------------------
+
+The state port lets the block halt a core, write its architectural state and
+release it. It is defined by this specification and every core must implement
+it as described in section 4. The following table lists the signals.
+
+====================  ====  =====  ==================================================
+Port                  Dir   Width  Description
+====================  ====  =====  ==================================================
+core_irq_o            out   2      Interrupt requests (bit 0 machine timer, bit 1
+                                   machine external), delayed per core
+core_iack_valid_i     in    1      One-cycle pulse when the core takes an interrupt
+core_iack_cause_i     in    5      Cause code of the interrupt taken
+core_rst_no           out   1      Microarchitectural reset, active low
+core_clk_en_o         out   1      Clock enable of the core's clock gate
+core_halt_o           out   1      One-cycle halt command
+core_resume_o         out   1      One-cycle resume command
+core_halted_i         in    1      Core is halted (level), acknowledge of a halt
+core_resume_pc_i      in    X      Resume PC, valid while ``core_halted_i`` is high
+core_resume_priv_i    in    1      Resume privilege (1 machine, 0 user), valid
+                                   while ``core_halted_i`` is high
+core_sw_valid_o       out   1      State write, one per cycle, no backpressure
+core_sw_target_o      out   2      0 integer register, 1 FP register, 2 CSR, 3 PC
+core_sw_index_o       out   12     Register index or CSR address
+core_sw_value_o       out   X      Value written
+core_sw_priv_o        out   1      Privilege written with a PC write
+core_inv_o            out   1      One-cycle L1 invalidate command
+core_inv_done_i       in    1      One-cycle pulse when the invalidate is complete
+====================  ====  =====  ==================================================
+
+2.5 Q-Channel ports
+-------------------
+
+The block is the Q-Channel controller of each core's power domain, and the
+power controller is the device. The signals follow the AMBA Low Power Interface
+Specification. The inputs are asynchronous.
+
+==================  ====  =====  ===========================================
+Port                Dir   Width  Description
+==================  ====  =====  ===========================================
+core_qreqn_o        out   1      Quiescence request, active low
+core_qacceptn_i     in    1      Quiescence accept, active low
+core_qdeny_i        in    1      Quiescence deny
+core_qactive_i      in    1      Power controller asks for the domain to run
+==================  ====  =====  ===========================================
+
+2.6 Chip-side ports
+-------------------
+
+The voted AXI4 master carries the same signals as a core port, with the
+prefix ``m_`` and the directions reversed (``m_aw_valid_o``, ``m_aw_ready_i``,
+``m_r_data_i`` and so on). The other chip-side ports are listed below.
+
+=================  ====  ======  =================================================
+Port               Dir   Width   Description
+=================  ====  ======  =================================================
+irq_i              in    2       Interrupt requests from the chip (level)
+irq_ack_valid_o    out   1       Voted interrupt acknowledge, one-cycle pulse
+irq_ack_cause_o    out   5       Cause code of the acknowledged interrupt
+apb_psel_i         in    1       APB4 select
+apb_penable_i      in    1       APB4 enable
+apb_pwrite_i       in    1       APB4 write
+apb_paddr_i        in    12      APB4 byte address
+apb_pwdata_i       in    32      APB4 write data
+apb_pstrb_i        in    4       APB4 write strobes
+apb_pprot_i        in    3       APB4 protection (ignored)
+apb_prdata_o       out   32      APB4 read data
+apb_pready_o       out   1       APB4 ready
+apb_pslverr_o      out   1       APB4 error
+err_p_o, err_n_o   out   1, 1    Error pair, complementary and toggling while
+                                 healthy
+fcu_valid_o        out   1       Fault code valid
+fcu_ready_i        in    1       Fault collection unit ready
+fcu_code_o         out   18      Fault code (section 6.4)
+safe_state_o       out   1       Safe-state request to the gate-driver disable
+mode_o             out   2       Current mode: 0 TMR, 1 dual, 2 safe
+mon_*              out   lane    Voted retire monitor, one record per lane with
+                                 the fields of section 2.2 (``mon_valid_o``,
+                                 ``mon_pc_o`` and so on)
+=================  ====  ======  =================================================
+
+3. Timelines and latency
+========================
+
+3.1 Offsets
+-----------
+
+When the cores are released, the voting cores are given offsets by rank: 0, S
+and 2S in TMR mode, and 0 and S in dual mode, where S is the configured stagger
+(0 to 3 cycles). The core with the lowest index in the vote mask leads. Offsets
+change only at a release, and a release happens only at a quiesced boundary.
+
+Every input that the block delivers to a core is the leading timeline's value
+delayed by exactly that core's offset. This covers read and write response
+beats, the readies of the AW, W and AR channels, interrupt requests, halt,
+resume and reset release. Because the cores are deterministic, each then
+executes identically, shifted by its offset. The core-side readies are computed
+once, on the leading timeline, from buffer space alone and never from a core's
+payload, so a faulty core cannot change what the other cores see.
+
+3.2 Added latency
+-----------------
+
+Added latency is measured on the leading voting core's timeline, in whole
+cycles between the cycle in which a transfer happens at one port and the
+cycle in which the result is first valid at the other. The bounds below hold
+at the full retire rate and at one beat per cycle on every channel.
+
+=========================================  =========================  ==========
+Path                                       From                       Bound
+=========================================  =========================  ==========
+Retire lane to monitor port                Lead core retire at t      t + S + 2
+Core AW, W or AR to voted master           Lead core handshake at t   t + S + 2
+Core interrupt acknowledge to chip         Lead core pulse at t       t + S + 2
+Voted R or B beat to leading core          Voted handshake at t       t + 2
+Voted R or B beat to core with offset d    Voted handshake at t       t + 2 + d
+Chip interrupt request to leading core     ``irq_i`` change at t      t + 2
+=========================================  =========================  ==========
+
+S in the table is the offset of the second voting core. The voted master adds
+no further cycle when the chip's ready is high. With ``m_*_ready_i`` low the
+voted beat waits, and its valid and payload stay stable.
+
+4. Core contract
+================
+
+The cores are outside the block. The rules below are what the block relies on,
+and the core models of the testbench follow them.
+
+1. A core is deterministic. It retires in order and reports every retired
+   instruction on its retire port, which has no backpressure.
+2. Every change of a tracked CSR is reported in the CSR field of the record
+   that causes it. A trap (exception or interrupt) is one record with the trap
+   cause, the EPC in the PC field, the new mtval in the value field and the new
+   mstatus in the CSR field. MRET reports its new mstatus. Only machine and user
+   modes exist. The tracked CSRs are mstatus, mie, mtvec, mscratch, mepc,
+   mcause, mtval and, in the large build, fcsr.
+3. The L1 data cache is write-through. Each store produces one single-beat AXI
+   write of at most XLEN/8 bytes within one aligned XLEN/8-byte word, and
+   misaligned stores are split. Writes are issued in program order and never
+   speculatively.
+4. A device-region read (ARCACHE[1] low) is issued only when every older
+   instruction has retired and every older write has been accepted.
+5. A halt takes effect at the next retire boundary. Requests that were accepted
+   complete and their instructions retire first, at most 16 instructions. A
+   read request that was not accepted is abandoned and re-executed after
+   resume. A write request of a retired store is never abandoned, because its
+   instruction has retired, so the core keeps presenting it until it is
+   accepted. The halt acknowledge (``core_halted_i`` high) carries the resume PC
+   and privilege and is given only once every write of the core has been
+   accepted and its write response received. The cycle and retire counters do
+   not advance while halted.
+6. State-port writes are accepted one per cycle while the core is halted or
+   held in reset. The L1 invalidate completes within 128 cycles and may overlap
+   register writes. A resume command restarts the core at the PC last written,
+   or at its resume PC if no PC was written.
+7. Software writes every integer and FP register before reading it, so the
+   reset contents of a register never reach a voter.
+8. The core takes an interrupt only at an instruction boundary and reports it
+   as a trap record. It raises ``core_iack_valid_i`` for one cycle in the cycle
+   of that trap record.
+9. A core held in reset (``core_rst_no`` low) issues no request, retires
+   nothing and ignores every input but the state port.
+
+5. Voting
+=========
+
+5.1 Retire slots
+----------------
+
+A retire group is the set of lanes that one core retires in one cycle. The
+aligner places the n-th group of every core in slot n, so alignment is by count
+and not by time. Only copies from cores in the vote mask take part, and a copy
+from any other core is ignored. The vote is bitwise over the whole lane record:
+valid, PC, register write (valid, FP flag, index, value), CSR write (valid,
+address, value) and trap (valid, cause). The rules of the following table decide
+a slot. The window is 8 cycles, the slot depth 16 and the hang time the value
+of the HANG_TIME register (256 cycles after reset).
+
+=====================================================  ======================================
+Condition                                              Outcome
+=====================================================  ======================================
+Two voting copies agree in every bit                   Decided at once and forwarded. The
+                                                       third copy, when it arrives, is
+                                                       compared with the voted value.
+Every voting copy is present                           Decided by bitwise majority. A copy
+                                                       that differs charges its core
+                                                       (OPK_FAULT_VALUE).
+A voting copy is missing 8 cycles after the second     The missing core is charged
+voting copy arrived                                    (OPK_FAULT_LATE).
+A core's copies run ahead of both other voting cores   That core is charged
+by the full slot depth                                 (OPK_FAULT_AHEAD).
+One voting copy alone for longer than the hang time,   The copy is discarded, its own core is
+TMR mode                                               charged (OPK_FAULT_LONE) and the slot
+                                                       stays open for the others.
+One voting copy alone for longer than the hang time,   Mismatch (OPK_FAULT_LONE), handled as
+dual mode                                              in section 9.4.
+Two voting copies differ and no third voting copy can  No majority. Nothing is forwarded
+decide                                                 (OPK_FAULT_NO_MAJORITY).
+=====================================================  ======================================
+
+A lone copy that outlasts the hang time in TMR mode is most likely a spurious
+record of one faulty core, because two cores agree that nothing happened. If
+the other two cores are really hung, the resynchronization that follows cannot
+collect their halt acknowledges, and its watchdog requests the safe state.
+
+Each closed slot produces one report per lane for the fault classifier. The
+report gives whether the slot was forwarded, the cores charged, the reason, the
+lowest differing bit of the lane record (bit 0 is the LSB of the packed record,
+whose field order is that of section 2.2 from ``trap_cause`` upward) and whether
+more than one bit differed. Where every voting copy is identical the slot is
+reported with no core charged.
+
+5.2 Bus slots
+-------------
+
+The AW, W and AR channels and the interrupt acknowledge are voted with the same
+rules, each with its own slot counter. Slot n of a channel holds the n-th beat
+that each core transferred on that channel. The beat record is the full
+payload: for AW and AR the ID, address, length, size, burst, lock, cache,
+protection and QoS, for W the data, strobes and last flag, and for the
+acknowledge the cause. IDs, attributes and order on the voted master are those
+of the vote, so AXI ordering is that of each core.
+
+The core-side AW, W and AR readies are the free-slot condition of the channel
+on the leading timeline, delayed per core. A core that loses its vote in a slot
+is never waited for again in that slot, so an outvoted core never stalls the
+others past the window.
+
+A no-majority AW or AR slot is dropped and never reaches the voted master. If
+the W burst of a dropped AW is already open on the voted master, it is completed
+with beats whose strobes are all zero up to its WLAST. Then a rollback (dual
+mode) or the safe state (TMR mode) follows.
+
+5.3 Response delivery
+---------------------
+
+Read and write response beats from the voted master are written once into a
+response buffer of 12 entries per channel. Each core has its own read pointer,
+and a beat becomes visible to a core when the arrival strobe, delayed by that
+core's offset, reaches it. ``m_r_ready_o`` and ``m_b_ready_o`` are the buffer's
+free-space condition. An entry is freed when every voting core has taken it.
+A core may hold its RREADY or BREADY low for any number of cycles.
+
+A voting core is declared late on a beat when it has not taken the beat 8
+cycles after the second voting core took it, both measured on the cores' own
+timelines. Until the second voting core takes a beat, the entry is kept and the
+voted port is backpressured if the buffer fills, so three healthy cores that
+hold RREADY low together for many cycles are never late. A late core is charged
+on the AR lane (read data) or the AW lane (write response) with OPK_FAULT_LATE
+and stops holding entries. A beat that arrives while the cores are held in
+reset is accepted and discarded.
+
+5.4 Interrupts
+--------------
+
+The chip's interrupt requests are levels. Each core receives them delayed by
+its offset. The cores acknowledge a taken interrupt with a pulse, which is voted
+in the interrupt-acknowledge lane and presented to the chip on
+``irq_ack_valid_o`` and ``irq_ack_cause_o``. The interrupt controller of the
+chip clears the request on the voted acknowledge. If one core does not take an
+interrupt that the others take, its retire stream and acknowledge disagree and
+it is charged like any other faulty core.
+
+6. Fault classification
+=======================
+
+6.1 Voter lanes
+---------------
+
+The fault classifier, the counters and the self test share one list of voter
+lanes, shown in the following table. Lane 1 does not exist in the small build.
+
+====  =========  ===================================
+Code  Name       Voted record
+====  =========  ===================================
+0     RET0       Retire lane 0
+1     RET1       Retire lane 1 (large build)
+2     AW         Write address
+3     W          Write data
+4     AR         Read address
+5     IACK       Interrupt acknowledge
+====  =========  ===================================
+
+6.2 Counters and buckets
+------------------------
+
+Each slot report charges the cores it names. The classifier increments the
+saturating 16-bit counter of each charged core and lane, and adds the
+BUCKET_INC value to the core's leaky bucket. The bucket drains by one every
+LEAK_PERIOD cycles while it is non-zero. A charged core whose bucket reaches
+BUCKET_THRESHOLD is permanently faulty, and otherwise its fault is transient.
+Self-test reports never change counters or buckets, and a core outside the vote
+mask is never charged.
+
+A core leaves the vote mask on its first disagreement and returns only after a
+resynchronization or a rejoin. A transient decision in TMR mode starts a
+resynchronization (section 8). A permanent decision starts the entry to dual
+mode (section 10).
+
+6.3 Common cause
+----------------
+
+The safe state is requested for common cause, which the following cases
+define:
+
+* two voting cores are charged in one slot (two cores wrong in different bits
+  of one word, for example),
+* a slot has no majority in TMR mode,
+* a core is charged while another core is excluded in TMR mode,
+* an uncorrectable error in the shadow state or a configuration parity error.
+
+In dual mode a mismatch requests a rollback and adds BUCKET_INC to a pair bucket
+that drains like the core buckets. When the pair bucket reaches PAIR_THRESHOLD,
+the safe state is requested.
+
+6.4 Fault codes
+---------------
+
+A fault code is 18 bits wide. Its fields, from the MSB, are listed below.
+
+===========  =====  =======================================================
+Field        Bits   Meaning
+===========  =====  =======================================================
+kind         17:13  Fault kind, next table
+core         12:11  Core number, 3 where no single core applies
+lane         10:8   Voter lane (section 6.1), 0 where no lane applies
+first_bit    7:0    Lowest differing bit of the lane record, 0 otherwise
+===========  =====  =======================================================
+
+The fault kinds are listed in the following table.
+
+====  =================  ===================================================
+Kind  Name               Meaning
+====  =================  ===================================================
+0     VALUE              Copy differed from the majority
+1     LATE               Copy or response missing at window end
+2     AHEAD              Core ran ahead by the slot depth
+3     LONE               Lone copy outlasted the hang time
+4     NO_MAJORITY        Two voting copies differed with no third to decide
+5     COMMON_CAUSE       Safe state requested for common cause
+6     TRANSIENT          Transient decision on a core
+7     PERMANENT          Permanent decision on a core
+8     RESYNC_DONE        Resynchronization completed
+9     ROLLBACK           Rollback performed in dual mode
+10    WATCHDOG           Resynchronization or rollback watchdog expired
+11    ECC_CORR           Corrected error in the shadow state
+12    ECC_UNCORR         Uncorrectable error in the shadow state
+13    CFG_PARITY         Configuration parity error
+14    SELF_TEST          Self-test miss
+15    QCH_DENY           Q-Channel deny received
+16    BUS_ERROR          Error response on a released held write
+17    OVERFLOW           Fault codes were lost on overflow
+18    REJOIN_DONE        A core rejoined the vote
+====  =================  ===================================================
+
+7. Shadow state
+===============
+
+The shadow state holds the architectural state of the voted retire stream: 32
+integer registers, 32 FP registers in the large build, the tracked CSRs, mcycle,
+minstret, the resume PC and the privilege mode. It is written only from
+forwarded slots. A live copy follows the stream, and a verified copy holds the
+state at the last checkpoint. In TMR mode the verified copy follows the live
+copy. Both copies and every flag that selects between them are protected by a
+SEC-DED code. A corrected error is reported as ECC_CORR. An uncorrectable
+error requests the safe state. Registers never written since reset read as
+zero.
+
+mepc, mcause and mtval are taken from trap records (EPC, cause with the
+interrupt flag in the MSB, and mtval), and mstatus from the CSR field of the
+trap record. minstret counts forwarded lanes and mcycle counts cycles in which
+the cores run. The privilege mode and the resume PC are taken from the voted
+halt acknowledge at each halt boundary.
+
+8. Resynchronization
+====================
+
+A transient fault of core m in TMR mode starts the following sequence.
+
+1. Core m is already out of the vote. The AW and AR leading readies are lowered,
+   so every core stalls at the same request, while W beats of accepted writes
+   continue.
+2. Outstanding voted transactions drain and their responses are delivered.
+3. Halt is sent to all three cores through the delay lines. After the halt is
+   sent, the AW leading ready is raised again until every voting core has
+   acknowledged, so that the write of a store that retired before the halt can
+   be accepted. Those writes drain before the cores are reset. The voting cores
+   halt at one retire boundary and acknowledge with equal resume PCs. Core m is
+   not waited for.
+4. All three cores are reset and their L1s invalidated. Integer and FP
+   registers, tracked CSRs, mcycle, minstret and PC with privilege are written
+   from the live shadow copy to all three in parallel.
+5. All three are released with offsets 0, S and 2S, and core m rejoins the vote
+   mask. RESYNC_DONE is reported.
+
+A watchdog requests the safe state (WATCHDOG) 3,000 cycles after the fault if
+the three cores are not voting again. A fault in a voting core during the
+sequence is a second fault and requests the safe state. A further fault on core
+m is ignored. Differing resume PCs of the two voting cores request the safe
+state.
+
+9. Dual mode and rollback
+=========================
+
+9.1 Epochs
+----------
+
+In dual mode an epoch runs from one checkpoint to the next. It closes before the
+cores' ports count EPOCH_LEN retires, at the store-hold high-water mark (24 of
+32 entries), on a device write or interrupt acknowledge, after 64 idle retire
+cycles with anything held, and after every device read. A close halts both cores
+at one retire boundary. It proceeds only when every slot of every voter lane
+before that boundary is decided without mismatch, no mismatch is still in
+flight and the resume PCs and privileges of both cores are equal. A difference
+in resume PC is a mismatch and rolls back to the previous checkpoint. The close
+then flips the shadow flags, takes the checkpoint PC, marks the held writes and
+acknowledges released and resumes both cores.
+
+9.2 Store hold and forwarding
+-----------------------------
+
+Writes from agreed slots enter the 32-entry store-hold buffer instead of the
+voted master, and the buffer returns an OKAY write response once a write is
+held, in order per ID. Released entries drain to the voted master in program
+order with their own IDs. A released write waits for the responses of older
+writes to the same word, and a device write waits for the responses of all
+older writes. Entries are freed in order from the head, and never while an
+outstanding read's snapshot refers to them. An error response on a released
+write is reported as BUS_ERROR.
+
+A normal read goes to memory at once. When it is accepted, the buffer
+snapshots every held entry, released or not, whose word falls in the read's
+beats. When the data returns, each byte covered by a snapshot entry is replaced
+by the newest such entry's byte. A read therefore returns the value that
+sequential execution would read, whatever the order of held writes and reads to
+one word.
+
+9.3 Device accesses and interrupt acknowledges
+----------------------------------------------
+
+Device writes and the voted interrupt acknowledge are held like writes and
+released with their epoch, so a rollback discards them and the replay issues
+them again. A device read cannot be replayed. It is held until every slot
+before it is decided without mismatch. The older held writes and acknowledges
+are then released and written, without a close, and the read is issued after
+their write responses. The cores are halted after its instruction retires and
+the epoch closes there. A mismatch between the release and that close requests
+the safe state. A device read that follows held writes to the same address
+therefore reads the written value from the device.
+
+9.4 Rollback
+------------
+
+A mismatch in dual mode discards every unreleased entry and acknowledge and
+lowers the leading readies. Both cores are reset and invalidated, and their
+registers, tracked CSRs, counters and PC are written from the verified copy.
+Outstanding voted transactions drain with their responses dropped, the shadow
+flags are flipped back and both cores are released. Released entries keep
+draining, because they belong to verified epochs. ROLLBACK is reported. A
+watchdog started at the mismatch requests the safe state at 400 cycles.
+
+10. Modes and power
+===================
+
+The block has the modes TMR, dual and safe. The mode and power manager alone
+writes the vote mask and the core offsets, and a core whose Q-Channel is not in
+its run state is never in the vote mask. Inputs from such a core are masked.
+Rollback takes priority over every other sequence except a halt-and-copy phase
+already under way. Mode requests that arrive during a sequence are taken when
+it ends.
+
+Dual mode is entered on a write of dual to the MODE register or on a permanent
+fault. All three cores are halted at one boundary, a checkpoint is taken, the
+dropped core (core 2, or the permanently faulty core) leaves the mask, the other
+two are released with offsets 0 and S, and quiescence is requested on the
+dropped core. A deny leaves it powered, held in reset and clock-gated, sets its
+deny status bit and is reported as QCH_DENY.
+
+Rejoin starts on a write of TMR to the MODE register or, when enabled, on
+QACTIVE of the dropped core. Its Q-Channel phase runs while the pair keeps
+running in dual mode with rollback active. A deny of a quiescence request that
+is still pending means the core was never powered off, so rejoin continues
+without power-up. An accept is followed by the exit handshake. The pair is then
+halted, its epoch closed and the held writes drained. All three cores are reset,
+invalidated and written from the shadow state, released with offsets 0, S and
+2S, and REJOIN_DONE is reported. A permanently faulty core does not rejoin
+before the next reset. With one good core left the safe state is requested.
+
+The safe state is sticky until reset. It asserts ``safe_state_o``, drives the
+error pair equal, pushes a fault code, halts the cores and stops new voted
+transactions while outstanding ones complete.
+
+11. Error signaling and self test
+=================================
+
+The error pair toggles complementary every cycle while healthy (``err_p_o`` is
+the inverse of ``err_n_o`` and both change every cycle). It is driven equal, and
+stays equal until reset, on any fault whose kind is set in SIGNAL_MASK. Fault
+codes enter a 16-entry FIFO toward the fault collection unit with a valid and
+ready handshake. On overflow the oldest codes are kept, an OVERFLOW code is
+queued when space returns and the number of lost codes is counted in
+FAULT_LOST.
+
+The self test uses idle cycles of each voter lane at the rate set in
+SELF_TEST_RATE (0 disables it). It drives the lane's own comparison datapath
+with a pattern P on two core inputs and P with one flipped bit on the third,
+walking over every bit and core position, whatever the vote mask is. It checks
+that exactly that core and bit are flagged and that the majority equals P. The
+voted output, counters and buckets are not loaded in a self-test cycle. A miss
+requests the safe state and is reported as SELF_TEST.
+
+12. Registers
+=============
+
+The APB4 slave has a 12-bit byte address and 32-bit registers. Every access
+takes two cycles with no wait state. Unmapped addresses return PSLVERR with
+read data zero. Byte strobes are ignored, and a write writes the whole
+register. Every configuration flop is covered by a parity bit that is checked
+every cycle, and a parity error requests the safe state (CFG_PARITY). After the
+LOCK bit is set, writes to the registers marked L return PSLVERR and have no
+effect until reset. The stagger takes effect at the next release. The register
+map is listed below.
+
+======  ===================  ====  ==========  ==============================================
+Offset  Name                 Type  Reset       Fields
+======  ===================  ====  ==========  ==============================================
+0x000   ID                   RO    0x4F4B0001  Block identifier, bit 16 set in the small
+                                               build
+0x004   MODE                 RW    0x0         [1:0] requested mode: 0 TMR, 1 dual
+0x008   STATUS               RO    see text    [1:0] mode, [4:2] vote mask, [7:5] Q-Channel
+                                               run, [10:8] excluded, [13:11] permanent,
+                                               [14] safe state, [15] resynchronization,
+                                               [16] rollback, [17] rejoin, [20:18] deny,
+                                               [21] lock
+0x00C   STAGGER              RW L  0x2         [1:0] stagger S
+0x010   BUCKET_INC           RW L  0x10        [15:0] bucket increment
+0x014   LEAK_PERIOD          RW L  0x400       [15:0] leak period in cycles
+0x018   BUCKET_THRESHOLD     RW L  0x40        [15:0] permanent-fault threshold
+0x01C   PAIR_THRESHOLD       RW L  0x40        [15:0] dual-mode pair threshold
+0x020   HANG_TIME            RW L  0x100       [11:0] hang time in cycles
+0x024   EPOCH_LEN            RW L  0x100       [8:0] epoch length in retires (1 to 256)
+0x028   SELF_TEST_RATE       RW L  0x0         [7:0] idle cycles between self tests per
+                                               lane, 0 off
+0x02C   SIGNAL_MASK          RW L  0x7FFFF     [18:0] fault kinds that drive the error pair
+0x030   CONTROL              RW L  0x0         [0] rejoin on QACTIVE
+0x034   LOCK                 RW    0x0         [0] lock, write 1 to set, cleared by reset only
+0x038   COUNTER_CLEAR        WO    0x0         [0] write 1 to clear every counter and bucket
+0x03C   FAULT_STATUS         W1C   0x0         [18:0] one sticky bit per fault kind
+0x040   FAULT_LOST           RO    0x0         [15:0] fault codes lost on overflow
+0x044   BUCKET0              RO    0x0         [15:0] bucket of core 0
+0x048   BUCKET1              RO    0x0         [15:0] bucket of core 1
+0x04C   BUCKET2              RO    0x0         [15:0] bucket of core 2
+0x050   PAIR_BUCKET          RO    0x0         [15:0] dual-mode pair bucket
+0x100   COUNTER[c][l]        RO    0x0         [15:0] counter of core c and lane l at
+                                               0x100 + 32 c + 4 l
+======  ===================  ====  ==========  ==============================================
+
+The register header ``sw/opk_tmr_regs.h`` gives every offset, field shift and
+mask of this table as C macros, together with the fault kinds and lane codes.
+
+13. Reset
+=========
+
+13.1 Block reset
+----------------
+
+``rst_ni`` resets every control flop of the block asynchronously. While it is
+low, no port accepts a transfer: every ready and valid output is low,
+``apb_pready_o`` is low, ``core_rst_no`` is low so the cores are held in reset,
+``core_qreqn_o`` is high, ``safe_state_o`` is low and the error pair is held at
+``err_p_o`` low and ``err_n_o`` high. Payload storage is not reset and nothing
+depends on its contents.
+
+After ``rst_ni`` rises, the block is in TMR mode with every register at its
+reset value. The cores are released when all three Q-Channels are in their run
+state, each through its delay line, so core c leaves reset exactly its offset
+after the leading core. The voted RREADY and BREADY are high from the first
+cycle after reset. An APB access in the first cycle after reset completes
+normally and reads reset values. A core-side request cannot occur in that cycle
+because the cores are still held in reset.
+
+There is one clock domain. A reset of the block alone, while the chip keeps
+running, abandons every outstanding voted transaction: the voted master drops
+its valids and a response that arrives later is accepted and discarded, because
+the cores are held in reset (section 5.3). The chip's interconnect must not
+reuse the IDs of abandoned transactions until it has seen their responses.
+
+13.2 Core and power-domain resets
+---------------------------------
+
+A core that is held in reset by ``core_rst_no`` or whose power domain is not in
+its run state has its inputs masked and is never in the vote mask. Outputs
+toward it stay idle. A reset of the power controller alone is seen by the block
+as Q-Channel inputs that change without a request, and the block treats a
+domain whose QACCEPTn falls without a request as not running.
+
+14. Requests meeting on one resource
+====================================
+
+The following table gives the outcome wherever two requests can meet on one
+address or resource.
+
+=============================================  ===================================================
+Case                                           Outcome
+=============================================  ===================================================
+Two held writes to one word, then a read of    The read returns the bytes of the newest held
+that word (dual mode)                          write over memory data (section 9.2).
+Held writes to one word drain with different   The younger write waits for the older write's
+IDs                                            response, so memory sees program order.
+A device read after held writes to the same    The held writes are released and written first,
+address                                        so the read returns the written value.
+A mode request during resynchronization,       The request waits until the sequence ends.
+rollback or rejoin
+A mismatch during the Q-Channel phase of a     Rollback runs first and the rejoin continues
+rejoin                                         after it.
+A mismatch during a halt-and-copy phase        The phase completes, then the rollback runs, or
+                                               the watchdog requests the safe state.
+A fault in a voting core during                Second fault, safe state.
+resynchronization
+A fault in a voting core during rejoin         Handled as a dual-mode mismatch (rollback) in the
+                                               Q-Channel phase, and as a second fault in the
+                                               copy phase.
+A Q-Channel deny during rejoin                 The core was never powered off, so the rejoin
+                                               continues without power-up.
+A Q-Channel deny when entering dual mode       The core stays powered, held in reset and
+                                               clock-gated, the deny bit is set.
+Interrupt taken by two cores but not the       The third core is charged on RET and IACK lanes,
+third                                          the voted stream and acknowledge follow the two.
+Core response beats due in the same cycle on   Each channel has its own buffer, the order
+R and B                                        between channels is free.
+APB write to a locked register during          PSLVERR, no effect.
+traffic
+Counter increment and COUNTER_CLEAR in one     The clear wins, the increment is lost.
+cycle
+=============================================  ===================================================
