@@ -3,6 +3,7 @@
 # ============================================================================
 
 BUILD        ?= build
+RTL_DIR      ?= rtl
 BUILDS       := large small
 TOP          := opk_tmr_top
 VERILATOR    ?= verilator
@@ -36,7 +37,7 @@ lint: lint_verilator lint_slang
 lint_verilator:
 	@for b in $(BUILDS); do \
 	  echo "lint verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/opk_$$b.f \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/opk_$$b.f \
 	    --top-module $(TOP) || exit 1; \
 	done
 

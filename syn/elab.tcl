@@ -10,11 +10,13 @@ set top       [lindex $argv 1]
 
 read_slang -D SYNTHESIS -f $file_list --top $top
 hierarchy -check -top $top
-proc
+yosys proc
+flatten
 opt_clean
 
-# The clock-gate wrapper's latch is the only intended one
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr %% opk_clock_gate %D
-check -assert -allow-tbuf
-flatten
+# No latch, no logic loop, no undriven or multiply driven net
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+scc -select
+select -assert-none %
+select -clear
 check -assert

@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_mutants.py  Applies each table mutant to a copy and runs its test
+# ============================================================================
+"""Runs every row of the mutant table against the test named in it.
+
+Each mutant is applied to a private copy of rtl/ and the test target is built
+from that copy. A mutant is killed when its test reports a failing case,
+including a cycle-watchdog failure. A build error or a run without results is
+not a kill. Survivors that are not waived in waivers.tsv fail the run.
+"""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+
+def load_rows(path):
+    lines = pathlib.Path(path).read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def load_waivers(path):
+    file = pathlib.Path(path)
+    waived = {}
+    if file.exists():
+        for line in file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, reason = line.partition("\t")
+                waived[ident] = reason
+    return waived
+
+
+def run_one(row, build):
+    work = pathlib.Path(build) / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree("rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "line-gone", ""
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    log = work / "test.log"
+    with log.open("w") as handle:
+        result = subprocess.run(
+            ["make", "--no-print-directory", row["test"],
+             f"RTL_DIR={work / 'rtl'}", f"BUILD={work / 'build'}"],
+            stdout=handle, stderr=subprocess.STDOUT, timeout=1800)
+    text = log.read_text(errors="replace")
+    if re.search(r"^RESULT \S+ FAIL", text, re.M):
+        return row["id"], "killed", ""
+    if not re.search(r"^RESULT \S+ PASS", text, re.M):
+        return row["id"], "no-build", f"exit {result.returncode}"
+    return row["id"], "survived", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    rows = load_rows(args.table)
+    waived = load_waivers(args.waivers)
+    if not rows:
+        print("mutant table is empty")
+        return 1
+
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, row, args.build) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            ident, verdict, detail = future.result()
+            outcomes[ident] = (verdict, detail)
+
+    killed = 0
+    bad = 0
+    for row in rows:
+        verdict, detail = outcomes[row["id"]]
+        note = ""
+        if verdict == "survived" and row["id"] in waived:
+            note = f" waived: {waived[row['id']]}"
+        elif verdict != "killed":
+            bad += 1
+        else:
+            killed += 1
+        print(f"MUTANT {row['id']} {row['unit']} {row['file']}:{row['line']} "
+              f"{row['operator']} {verdict}{note} {detail}".rstrip())
+    print(f"mutants: {killed} killed, {bad} not killed, {len(rows)} in table")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

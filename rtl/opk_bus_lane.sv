@@ -1,0 +1,693 @@
+// ============================================================================
+// opk_bus_lane.sv  Slot alignment and vote of one bus channel
+// ============================================================================
+
+module opk_bus_lane
+  import opk_pkg::*;
+#(
+    parameter opk_cfg_t Cfg = OpkCfgLarge,
+    parameter type rec_t = logic,
+    parameter bit KeepDropped = 1'b0,
+    localparam int unsigned Depth = Cfg.bus_slot_depth,
+    localparam int unsigned RecW = $bits(rec_t)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [ NumCores-1:0] vote_mask_i,
+    input logic                 dual_mode_i,
+    input logic [HangTimeW-1:0] hang_time_i,
+
+    input  logic [NumCores-1:0] core_valid_i,
+    input  rec_t [NumCores-1:0] core_rec_i,
+    input  logic [NumCores-1:0] core_ready_i,
+    output logic                lead_ready_o,
+
+    input  logic allow_i,
+    output logic out_valid_o,
+    output logic out_forward_o,
+    output rec_t out_rec_o,
+    input  logic out_ready_i,
+
+    output logic dec_valid_o,
+    output logic dec_forward_o,
+    output rec_t dec_rec_o,
+
+    input  opk_st_req_t   st_req_i,
+    output opk_vote_rpt_t rpt_o,
+    output logic          idle_o
+);
+
+  // ==========================================================================
+  // Dimensions
+  // ==========================================================================
+
+  localparam int unsigned SlotIdxW = $clog2(Depth);
+  localparam int unsigned PtrW = SlotIdxW + 3;
+  localparam int unsigned AgeW = $clog2(Cfg.window);
+  localparam int unsigned EncLevels = $clog2(RecW);
+  localparam int unsigned EncWidth = 2 ** EncLevels;
+
+  localparam logic [PtrW-1:0] DepthPtr = PtrW'(Depth);
+  localparam logic [PtrW-1:0] ReadyLimit = PtrW'(Depth - 2 * MaxStagger);
+  localparam logic [AgeW-1:0] AgeLast = AgeW'(Cfg.window - 1);
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [NumCores-1:0] core_mask_t;
+
+  typedef enum logic [1:0] {
+    ReportClose    = 2'd0,
+    ReportSelfTest = 2'd1,
+    ReportEvent    = 2'd2
+  } report_source_e;
+
+  function automatic logic two_of_three(input core_mask_t mask);
+    return (mask[0] & mask[1]) | (mask[0] & mask[2]) | (mask[1] & mask[2]);
+  endfunction
+
+  function automatic rec_t majority(input rec_t a, input rec_t b, input rec_t c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+  // ==========================================================================
+  // Pointers and slot state
+  // ==========================================================================
+
+  ptr_t                                    head_q;
+  ptr_t                                    head_d;
+  ptr_t                                    decide_q;
+  ptr_t                                    decide_d;
+  ptr_t       [NumCores-1:0]               count_q;
+  ptr_t       [NumCores-1:0]               count_d;
+
+  core_mask_t [   Depth-1:0]               have_q;
+  core_mask_t [   Depth-1:0]               have_d;
+  core_mask_t [   Depth-1:0]               lost_q;
+  core_mask_t [   Depth-1:0]               lost_d;
+  logic       [   Depth-1:0]               window_q;
+  logic       [   Depth-1:0]               window_d;
+  logic       [   Depth-1:0][    AgeW-1:0] age_q;
+  logic       [   Depth-1:0][    AgeW-1:0] age_d;
+  logic       [   Depth-1:0]               forward_q;
+
+  rec_t                                    slot_q      [NumCores][Depth];
+
+  // ==========================================================================
+  // Core side acceptance
+  // ==========================================================================
+
+  ptr_t       [NumCores-1:0]               distance;
+  core_mask_t                              handshake;
+  core_mask_t                              store;
+  core_mask_t                              ahead;
+  logic       [NumCores-1:0][SlotIdxW-1:0] write_index;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      distance[c]    = count_q[c] - head_q;
+      handshake[c]   = core_valid_i[c] & core_ready_i[c] & vote_mask_i[c];
+      write_index[c] = count_q[c][SlotIdxW-1:0];
+      if (distance[c][PtrW-1]) begin
+        store[c] = 1'b0;
+        ahead[c] = 1'b0;
+      end else begin
+        store[c] = handshake[c] & (distance[c] < DepthPtr);
+        ahead[c] = handshake[c] & (distance[c] >= DepthPtr);
+      end
+    end
+  end
+
+  // Free slot condition, with room for the beats that a core with the
+  // largest offset can still send on readies it already holds
+  logic       [NumCores-1:0]               below_limit;
+  core_mask_t                              runs_ahead;
+  core_mask_t                              runs_ahead_q;
+  ptr_t       [NumCores-1:0][NumCores-1:0] lead_by;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      below_limit[c] = !vote_mask_i[c] || distance[c][PtrW-1] || (distance[c] < ReadyLimit);
+      runs_ahead[c]  = vote_mask_i[c] && ($countones(vote_mask_i) > 1);
+      for (int o = 0; o < NumCores; o++) begin
+        lead_by[c][o] = count_q[c] - count_q[o];
+        if ((o != c) && vote_mask_i[o] && (lead_by[c][o][PtrW-1] || (lead_by[c][o] < DepthPtr))) begin
+          runs_ahead[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign lead_ready_o = (vote_mask_i != '0) && (&below_limit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      runs_ahead_q <= '0;
+    end else begin
+      runs_ahead_q <= runs_ahead;
+    end
+  end
+
+  // Payload storage
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumCores; c++) begin
+      for (int i = 0; i < Depth; i++) begin
+        if (store[c] && (write_index[c] == SlotIdxW'(i))) begin
+          slot_q[c][i] <= core_rec_i[c];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Windows per slot
+  // ==========================================================================
+
+  core_mask_t [Depth-1:0] eligible;
+  core_mask_t [Depth-1:0] present;
+  logic       [Depth-1:0] expired;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      eligible[i] = vote_mask_i & ~lost_q[i];
+      present[i]  = eligible[i] & have_q[i];
+      expired[i]  = window_q[i] & (age_q[i] == AgeLast);
+    end
+  end
+
+  // ==========================================================================
+  // Self-test stimulus
+  // ==========================================================================
+
+  rec_t                      test_pattern;
+  rec_t                      test_flip;
+  rec_t       [NumCores-1:0] test_copy;
+  logic                      test_bit_ok;
+  logic                      lane_empty;
+  logic                      test_go;
+  core_mask_t                lone_pending_q;
+  core_mask_t                ahead_pending_q;
+  logic                      event_pending;
+
+  always_comb begin
+    for (int b = 0; b < RecW; b++) begin
+      test_pattern[b] = (b % 2) == 0;
+    end
+    test_bit_ok = 32'(st_req_i.bit_index) < RecW;
+    test_flip   = test_bit_ok ? (RecW'(1) << st_req_i.bit_index) : '0;
+    for (int c = 0; c < NumCores; c++) begin
+      test_copy[c] = (st_req_i.core == CoreIdxW'(c)) ? (test_pattern ^ test_flip) : test_pattern;
+    end
+  end
+
+  assign lane_empty    = (have_q == '0) && (decide_q == head_q);
+  assign event_pending = |{lone_pending_q, ahead_pending_q};
+  assign test_go       = st_req_i.valid && lane_empty && !event_pending;
+
+  // ==========================================================================
+  // Decision at the oldest undecided slot
+  // ==========================================================================
+
+  logic       [SlotIdxW-1:0] decide_index;
+  logic                      decide_room;
+  logic                      decide_exists;
+  core_mask_t                decide_eligible;
+  core_mask_t                decide_present;
+  logic                      decide_complete;
+  rec_t       [NumCores-1:0] decide_copy;
+  rec_t       [NumCores-1:0] decide_masked;
+  logic                      equal01;
+  logic                      equal02;
+  logic                      equal12;
+  logic                      agree;
+  rec_t                      decide_majority;
+  logic                      decide_ready;
+  logic                      decide_forward;
+  logic                      decide_go;
+  logic                      load_out;
+  logic                      out_valid_q;
+  logic                      out_forward_q;
+  rec_t                      out_rec_q;
+
+  assign decide_index = decide_q[SlotIdxW-1:0];
+  assign decide_room = (decide_q - head_q) < DepthPtr;
+  assign decide_exists = decide_room && (have_q[decide_index] != '0);
+  assign decide_eligible = eligible[decide_index];
+  assign decide_present = test_go ? '1 : present[decide_index];
+  assign decide_complete = (decide_eligible & ~have_q[decide_index]) == '0;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      decide_copy[c]   = test_go ? test_copy[c] : slot_q[c][decide_index];
+      decide_masked[c] = decide_present[c] ? decide_copy[c] : '0;
+    end
+  end
+
+  assign equal01 = decide_copy[0] == decide_copy[1];
+  assign equal02 = decide_copy[0] == decide_copy[2];
+  assign equal12 = decide_copy[1] == decide_copy[2];
+  assign agree = (decide_present[0] & decide_present[1] & equal01)
+               | (decide_present[0] & decide_present[2] & equal02)
+               | (decide_present[1] & decide_present[2] & equal12);
+
+  // A missing copy reads as zero, so two differing copies give their AND
+  assign decide_majority = majority(decide_masked[0], decide_masked[1], decide_masked[2]);
+
+  assign decide_ready = decide_exists && (agree || decide_complete);
+  assign decide_forward = agree || (decide_complete && (decide_present == '1));
+  assign decide_go = decide_ready && allow_i && (!out_valid_q || out_ready_i);
+  assign load_out = decide_go && (decide_forward || KeepDropped);
+
+  assign dec_valid_o = decide_go;
+  assign dec_forward_o = decide_forward;
+  assign dec_rec_o = decide_majority;
+
+  // Self-test check of the decision comparators
+  logic test_decide_ok;
+
+  always_comb begin
+    logic [2:0] equal_expected;
+    equal_expected = 3'b000;
+    case (st_req_i.core)
+      2'd0:    equal_expected = 3'b100;
+      2'd1:    equal_expected = 3'b010;
+      2'd2:    equal_expected = 3'b001;
+      default: equal_expected = 3'b111;
+    endcase
+    test_decide_ok = ({equal12, equal02, equal01} == equal_expected)
+                   && (decide_majority == test_pattern);
+  end
+
+  // ==========================================================================
+  // Hang timer of a lone copy
+  // ==========================================================================
+
+  logic       [HangTimeW-1:0] hang_q;
+  logic                       lone_wait;
+  logic                       lone_go;
+  core_mask_t                 lone_charge;
+
+  assign lone_wait = decide_exists && !decide_ready && ($countones(decide_present) == 1);
+  assign lone_go = lone_wait && (hang_q == hang_time_i);
+  assign lone_charge = dual_mode_i ? decide_eligible : decide_present;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hang_q <= '0;
+    end else if (lone_wait && !lone_go) begin
+      hang_q <= hang_q + 1'b1;
+    end else if (hang_q != '0) begin
+      hang_q <= '0;
+    end
+  end
+
+  // ==========================================================================
+  // Close of the oldest slot
+  // ==========================================================================
+
+  logic [SlotIdxW-1:0] head_index;
+  logic                close_go;
+
+  assign head_index = head_q[SlotIdxW-1:0];
+  assign close_go   = (head_q != decide_q) && ((eligible[head_index] & ~have_q[head_index]) == '0);
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+
+  always_comb begin
+    head_d   = head_q + ptr_t'(close_go);
+    decide_d = decide_q + ptr_t'(decide_go);
+
+    for (int c = 0; c < NumCores; c++) begin
+      if (!vote_mask_i[c]) begin
+        count_d[c] = head_d;
+      end else if (handshake[c] && !ahead[c]) begin
+        count_d[c] = count_q[c] + 1'b1;
+      end else begin
+        count_d[c] = count_q[c];
+      end
+    end
+
+    for (int i = 0; i < Depth; i++) begin
+      have_d[i]   = have_q[i] & vote_mask_i;
+      lost_d[i]   = lost_q[i];
+      window_d[i] = window_q[i] | two_of_three(present[i]);
+      age_d[i]    = (window_q[i] && !expired[i]) ? age_q[i] + 1'b1 : age_q[i];
+
+      for (int c = 0; c < NumCores; c++) begin
+        if (store[c] && (write_index[c] == SlotIdxW'(i)) && !lost_q[i][c] && !expired[i]) begin
+          have_d[i][c] = 1'b1;
+        end
+      end
+
+      // Missing copies at window close are late and never counted again
+      if (expired[i]) begin
+        lost_d[i] = lost_q[i] | (eligible[i] & ~have_q[i]);
+      end
+
+      if (lone_go && (decide_index == SlotIdxW'(i))) begin
+        lost_d[i] = lost_q[i] | decide_present;
+      end
+
+      if (close_go && (head_index == SlotIdxW'(i))) begin
+        have_d[i]   = '0;
+        lost_d[i]   = '0;
+        window_d[i] = 1'b0;
+        age_d[i]    = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q   <= '0;
+      decide_q <= '0;
+      count_q  <= '0;
+      have_q   <= '0;
+      lost_q   <= '0;
+      window_q <= '0;
+      age_q    <= '0;
+    end else begin
+      head_q   <= head_d;
+      decide_q <= decide_d;
+      count_q  <= count_d;
+      have_q   <= have_d;
+      lost_q   <= lost_d;
+      window_q <= window_d;
+      age_q    <= age_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= '0;
+    end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if (decide_go && (decide_index == SlotIdxW'(i))) begin
+          forward_q[i] <= decide_forward;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Voted output register
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      out_forward_q <= 1'b0;
+    end else if (load_out) begin
+      out_valid_q   <= 1'b1;
+      out_forward_q <= decide_forward;
+    end else if (out_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_out) begin
+      out_rec_q <= decide_majority;
+    end
+  end
+
+  assign out_valid_o   = out_valid_q;
+  assign out_forward_o = out_forward_q;
+  assign out_rec_o     = out_rec_q;
+  assign idle_o        = lane_empty && !out_valid_q;
+
+  // ==========================================================================
+  // Event charges
+  // ==========================================================================
+
+  logic event_take;
+
+  assign event_take = !close_go && event_pending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lone_pending_q  <= '0;
+      ahead_pending_q <= '0;
+    end else begin
+      lone_pending_q <= (event_take ? '0 : lone_pending_q) | (lone_go ? lone_charge : '0);
+      ahead_pending_q <= (event_take ? '0 : ahead_pending_q) | ahead | (runs_ahead & ~runs_ahead_q);
+    end
+  end
+
+  // ==========================================================================
+  // Report stage A: capture
+  // ==========================================================================
+
+  logic                           capture_valid_q;
+  report_source_e                 capture_source_q;
+  rec_t           [ NumCores-1:0] capture_copy_q;
+  core_mask_t                     capture_present_q;
+  core_mask_t                     capture_late_q;
+  core_mask_t                     capture_lone_q;
+  core_mask_t                     capture_ahead_q;
+  logic                           capture_forward_q;
+  logic           [ CoreIdxW-1:0] capture_test_core_q;
+  logic           [FirstBitW-1:0] capture_test_bit_q;
+  logic                           capture_test_ok_q;
+  logic                           capture_load;
+
+  assign capture_load = close_go || test_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_valid_q   <= 1'b0;
+      capture_source_q  <= ReportClose;
+      capture_present_q <= '0;
+      capture_late_q    <= '0;
+      capture_lone_q    <= '0;
+      capture_ahead_q   <= '0;
+      capture_forward_q <= 1'b0;
+      capture_test_ok_q <= 1'b0;
+    end else begin
+      capture_valid_q <= close_go || test_go || event_take;
+      if (close_go) begin
+        capture_source_q  <= ReportClose;
+        capture_present_q <= present[head_index];
+        capture_late_q    <= vote_mask_i & lost_q[head_index] & ~have_q[head_index];
+        capture_forward_q <= forward_q[head_index];
+      end else if (event_take) begin
+        capture_source_q <= ReportEvent;
+        capture_lone_q   <= lone_pending_q;
+        capture_ahead_q  <= ahead_pending_q;
+      end else if (test_go) begin
+        capture_source_q  <= ReportSelfTest;
+        capture_present_q <= '1;
+        capture_late_q    <= '0;
+        capture_forward_q <= 1'b0;
+        capture_test_ok_q <= test_decide_ok && test_bit_ok;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture_load) begin
+      for (int c = 0; c < NumCores; c++) begin
+        capture_copy_q[c] <= close_go ? slot_q[c][head_index] : test_copy[c];
+      end
+    end
+    if (test_go) begin
+      capture_test_core_q <= st_req_i.core;
+      capture_test_bit_q  <= st_req_i.bit_index;
+    end
+  end
+
+  // ==========================================================================
+  // Report stage B: compare against the majority
+  // ==========================================================================
+
+  rec_t       [ NumCores-1:0] report_masked;
+  rec_t                       report_majority;
+  rec_t                       report_union;
+  core_mask_t                 value_dis;
+  logic       [FirstBitW-1:0] first_bit;
+  logic                       multi_bit;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      report_masked[c] = capture_present_q[c] ? capture_copy_q[c] : '0;
+    end
+    report_majority = majority(report_masked[0], report_masked[1], report_masked[2]);
+    report_union = '0;
+    for (int c = 0; c < NumCores; c++) begin
+      value_dis[c] = capture_present_q[c] && ((report_masked[c] ^ report_majority) != '0);
+      if (capture_present_q[c]) begin
+        report_union = report_union | (report_masked[c] ^ report_majority);
+      end
+    end
+  end
+
+  // Lowest set bit and more-than-one flag as a balanced tree, node n has
+  // children 2n+1 and 2n+2 and the leaves start at EncWidth-1
+  localparam int unsigned EncNodes = 2 * EncWidth - 1;
+  localparam int unsigned EncIndexW = (EncLevels > 0) ? EncLevels : 1;
+
+  logic [EncNodes-1:0]                node_any;
+  logic [EncNodes-1:0]                node_many;
+  logic [EncNodes-1:0][EncIndexW-1:0] node_index;
+
+  always_comb begin
+    for (int n = EncNodes - 1; n >= 0; n--) begin
+      if (n >= EncWidth - 1) begin
+        node_any[n]   = ((n - (EncWidth - 1)) < RecW) ? report_union[(n-(EncWidth-1))%RecW] : 1'b0;
+        node_many[n]  = 1'b0;
+        node_index[n] = EncIndexW'(n - (EncWidth - 1));
+      end else begin
+        node_any[n]   = node_any[2*n+1] | node_any[2*n+2];
+        node_many[n]  = node_many[2*n+1] | node_many[2*n+2] | (node_any[2*n+1] & node_any[2*n+2]);
+        node_index[n] = node_any[2*n+1] ? node_index[2*n+1] : node_index[2*n+2];
+      end
+    end
+    first_bit = node_any[0] ? FirstBitW'(node_index[0]) : '0;
+    multi_bit = node_many[0];
+  end
+
+  // Kind is the reason of the lowest charged core
+  opk_vote_rpt_t report_d;
+  opk_vote_rpt_t report_q;
+  logic          report_valid_q;
+
+  always_comb begin
+    core_mask_t charged;
+    report_d       = '0;
+    report_d.valid = capture_valid_q;
+    report_d.kind  = OPK_FAULT_VALUE;
+    charged        = '0;
+    unique case (capture_source_q)
+      ReportClose: begin
+        report_d.forward = capture_forward_q;
+        if (capture_forward_q) begin
+          charged = value_dis | capture_late_q;
+          for (int c = NumCores - 1; c >= 0; c--) begin
+            if (charged[c]) begin
+              report_d.kind = value_dis[c] ? OPK_FAULT_VALUE : OPK_FAULT_LATE;
+            end
+          end
+        end else begin
+          charged = capture_late_q;
+          if (two_of_three(capture_present_q) || (capture_present_q == '1)) begin
+            charged = charged | capture_present_q;
+          end
+          report_d.kind = OPK_FAULT_NO_MAJORITY;
+        end
+        report_d.first_bit = first_bit;
+        report_d.multi_bit = multi_bit;
+      end
+      ReportEvent: begin
+        charged = capture_lone_q | capture_ahead_q;
+        for (int c = NumCores - 1; c >= 0; c--) begin
+          if (charged[c]) begin
+            report_d.kind = capture_lone_q[c] ? OPK_FAULT_LONE : OPK_FAULT_AHEAD;
+          end
+        end
+      end
+      default: begin
+        charged = value_dis;
+        report_d.first_bit = first_bit;
+        report_d.multi_bit = multi_bit;
+        report_d.self_test = 1'b1;
+        report_d.self_test_ok  = capture_test_ok_q
+                              && (report_majority == test_pattern)
+                              && (32'(capture_test_core_q) < NumCores)
+                              && (value_dis == core_mask_t'(1 << capture_test_core_q))
+                              && (first_bit == capture_test_bit_q)
+                              && !multi_bit;
+      end
+    endcase
+    report_d.dis = charged;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+    end else begin
+      report_valid_q <= report_d.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture_valid_q) begin
+      report_q <= report_d;
+    end
+  end
+
+  always_comb begin
+    rpt_o       = report_q;
+    rpt_o.valid = report_valid_q;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  // The assertions sample the asynchronous reset as their disable condition
+  for (genvar c = 0; c < NumCores; c++) begin : g_core_assert
+    // Occupancy of a voting core never passes the slot depth
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vote_mask_i[c] && !distance[c][PtrW-1] |-> distance[c] <= DepthPtr)
+    else $error("opk_bus_lane: core %0d past slot depth", c);
+
+    // A core outside the vote mask never holds a copy
+    logic [Depth-1:0] held_copy;
+    for (genvar i = 0; i < Depth; i++) begin : g_slot
+      assign held_copy[i] = have_q[i][c];
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !vote_mask_i[c] |=> held_copy == '0 || vote_mask_i[c])
+    else $error("opk_bus_lane: copy held for non-voting core %0d", c);
+
+    // Charges name voting cores only
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        capture_valid_q && (capture_source_q == ReportClose)
+        && (capture_present_q[c] || capture_late_q[c]) |-> $past(
+        vote_mask_i[c]
+    ))
+    else $error("opk_bus_lane: non-voting core %0d charged", c);
+  end
+
+  initial begin
+    assert (Depth > 2 * MaxStagger + 1)
+    else $fatal(1, "opk_bus_lane: slot depth too small for the stagger");
+  end
+
+  // Forward only with a majority
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decide_go && decide_forward |-> two_of_three(
+      decide_present
+  ) && (agree || decide_present == '1))
+  else $error("opk_bus_lane: forward without majority");
+
+  // Slots are decided once and in order
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (decide_q - head_q) <= DepthPtr)
+  else $error("opk_bus_lane: decision pointer outside the ring");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_go |-> head_q != decide_q)
+  else $error("opk_bus_lane: undecided slot closed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide_go |-> !test_go)
+  else $error("opk_bus_lane: decision in a self-test cycle");
+
+  // Voted output holds until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_q && !out_ready_i |=> out_valid_q && $stable(
+      out_rec_q
+  ) && $stable(
+      out_forward_q
+  ))
+  else $error("opk_bus_lane: voted beat changed before it was taken");
+
+  // Every close and self test reaches the report two cycles later
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (close_go || test_go) |-> ##2 rpt_o.valid)
+  else $error("opk_bus_lane: slot closed without report");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

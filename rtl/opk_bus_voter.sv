@@ -1,0 +1,400 @@
+// ============================================================================
+// opk_bus_voter.sv  Slot alignment and majority for AXI channels
+// ============================================================================
+
+module opk_bus_voter
+  import opk_pkg::*;
+#(
+    parameter opk_cfg_t Cfg = OpkCfgLarge,
+    parameter type ax_t = logic,
+    parameter type w_t = logic,
+    parameter type iack_t = logic,
+    localparam int unsigned OutstandingW = $clog2(Cfg.outstanding + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [ NumCores-1:0] vote_mask_i,
+    input logic [HangTimeW-1:0] hang_time_i,
+    input logic                 dual_mode_i,
+    input logic                 stop_aw_i,
+    input logic                 stop_ar_i,
+
+    input logic [NumCores-1:0] core_aw_valid_i,
+    input ax_t  [NumCores-1:0] core_aw_i,
+    input logic [NumCores-1:0] core_aw_ready_i,
+
+    input logic [NumCores-1:0] core_w_valid_i,
+    input w_t   [NumCores-1:0] core_w_i,
+    input logic [NumCores-1:0] core_w_ready_i,
+
+    input logic [NumCores-1:0] core_ar_valid_i,
+    input ax_t  [NumCores-1:0] core_ar_i,
+    input logic [NumCores-1:0] core_ar_ready_i,
+
+    input logic  [NumCores-1:0] core_iack_valid_i,
+    input iack_t [NumCores-1:0] core_iack_i,
+
+    output logic lead_aw_ready_o,
+    output logic lead_w_ready_o,
+    output logic lead_ar_ready_o,
+
+    output logic m_aw_valid_o,
+    output ax_t  m_aw_o,
+    input  logic m_aw_ready_i,
+
+    output logic m_w_valid_o,
+    output w_t   m_w_o,
+    input  logic m_w_ready_i,
+
+    output logic m_ar_valid_o,
+    output ax_t  m_ar_o,
+    input  logic m_ar_ready_i,
+
+    output logic  iack_valid_o,
+    output iack_t iack_o,
+
+    input logic m_b_done_i,
+    input logic m_r_done_i,
+
+    output logic [OutstandingW-1:0] wr_outstanding_o,
+    output logic [OutstandingW-1:0] rd_outstanding_o,
+    output logic                    idle_o,
+
+    input  opk_st_req_t   [NumBusLanes-1:0] st_req_i,
+    output opk_vote_rpt_t [NumBusLanes-1:0] rpt_o
+);
+
+  // ==========================================================================
+  // Dimensions
+  // ==========================================================================
+
+  localparam int unsigned BurstDepth = Cfg.outstanding;
+  localparam int unsigned BurstPtrW = $clog2(BurstDepth);
+  localparam int unsigned BurstCountW = $clog2(BurstDepth + 1);
+  localparam logic [OutstandingW-1:0] OutstandingMax = OutstandingW'(Cfg.outstanding);
+
+  typedef struct packed {
+    logic               forward;
+    logic [AxiLenW-1:0] len;
+  } burst_t;
+
+  logic [ NumBusLanes-1:0] lane_idle;
+
+  // ==========================================================================
+  // Write address lane
+  // ==========================================================================
+
+  logic [OutstandingW-1:0] wr_count_q;
+  logic [OutstandingW-1:0] rd_count_q;
+  logic [ BurstCountW-1:0] burst_count_q;
+  logic                    aw_allow;
+  logic                    aw_forward_unused;
+  logic                    aw_decided;
+  logic                    aw_decided_forward;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the burst length of a decided write address is queued
+  ax_t                     aw_decided_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    lead_aw_ready_raw;
+
+  assign aw_allow = (burst_count_q != BurstCountW'(BurstDepth))
+                 && ((wr_count_q + OutstandingW'(m_aw_valid_o)) < OutstandingMax);
+
+  opk_bus_lane #(
+      .Cfg        (Cfg),
+      .rec_t      (ax_t),
+      .KeepDropped(1'b0)
+  ) u_aw_lane (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .vote_mask_i  (vote_mask_i),
+      .dual_mode_i  (dual_mode_i),
+      .hang_time_i  (hang_time_i),
+      .core_valid_i (core_aw_valid_i),
+      .core_rec_i   (core_aw_i),
+      .core_ready_i (core_aw_ready_i),
+      .lead_ready_o (lead_aw_ready_raw),
+      .allow_i      (aw_allow),
+      .out_valid_o  (m_aw_valid_o),
+      .out_forward_o(aw_forward_unused),
+      .out_rec_o    (m_aw_o),
+      .out_ready_i  (m_aw_ready_i),
+      .dec_valid_o  (aw_decided),
+      .dec_forward_o(aw_decided_forward),
+      .dec_rec_o    (aw_decided_rec),
+      .st_req_i     (st_req_i[BusLaneAw]),
+      .rpt_o        (rpt_o[BusLaneAw]),
+      .idle_o       (lane_idle[BusLaneAw])
+  );
+
+  assign lead_aw_ready_o = lead_aw_ready_raw && !stop_aw_i;
+
+  // ==========================================================================
+  // Read address lane
+  // ==========================================================================
+
+  logic ar_allow;
+  logic ar_forward_unused;
+  logic ar_decided_unused;
+  logic ar_decided_forward_unused;
+  ax_t  ar_decided_rec_unused;
+  logic lead_ar_ready_raw;
+
+  assign ar_allow = (rd_count_q + OutstandingW'(m_ar_valid_o)) < OutstandingMax;
+
+  opk_bus_lane #(
+      .Cfg        (Cfg),
+      .rec_t      (ax_t),
+      .KeepDropped(1'b0)
+  ) u_ar_lane (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .vote_mask_i  (vote_mask_i),
+      .dual_mode_i  (dual_mode_i),
+      .hang_time_i  (hang_time_i),
+      .core_valid_i (core_ar_valid_i),
+      .core_rec_i   (core_ar_i),
+      .core_ready_i (core_ar_ready_i),
+      .lead_ready_o (lead_ar_ready_raw),
+      .allow_i      (ar_allow),
+      .out_valid_o  (m_ar_valid_o),
+      .out_forward_o(ar_forward_unused),
+      .out_rec_o    (m_ar_o),
+      .out_ready_i  (m_ar_ready_i),
+      .dec_valid_o  (ar_decided_unused),
+      .dec_forward_o(ar_decided_forward_unused),
+      .dec_rec_o    (ar_decided_rec_unused),
+      .st_req_i     (st_req_i[BusLaneAr]),
+      .rpt_o        (rpt_o[BusLaneAr]),
+      .idle_o       (lane_idle[BusLaneAr])
+  );
+
+  assign lead_ar_ready_o = lead_ar_ready_raw && !stop_ar_i;
+
+  // ==========================================================================
+  // Interrupt acknowledge lane
+  // ==========================================================================
+
+  logic  iack_forward_unused;
+  logic  iack_decided_unused;
+  logic  iack_decided_forward_unused;
+  iack_t iack_decided_rec_unused;
+  logic  lead_iack_ready_unused;
+
+  opk_bus_lane #(
+      .Cfg        (Cfg),
+      .rec_t      (iack_t),
+      .KeepDropped(1'b0)
+  ) u_iack_lane (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .vote_mask_i  (vote_mask_i),
+      .dual_mode_i  (dual_mode_i),
+      .hang_time_i  (hang_time_i),
+      .core_valid_i (core_iack_valid_i),
+      .core_rec_i   (core_iack_i),
+      .core_ready_i ({NumCores{1'b1}}),
+      .lead_ready_o (lead_iack_ready_unused),
+      .allow_i      (1'b1),
+      .out_valid_o  (iack_valid_o),
+      .out_forward_o(iack_forward_unused),
+      .out_rec_o    (iack_o),
+      .out_ready_i  (1'b1),
+      .dec_valid_o  (iack_decided_unused),
+      .dec_forward_o(iack_decided_forward_unused),
+      .dec_rec_o    (iack_decided_rec_unused),
+      .st_req_i     (st_req_i[BusLaneIack]),
+      .rpt_o        (rpt_o[BusLaneIack]),
+      .idle_o       (lane_idle[BusLaneIack])
+  );
+
+  // ==========================================================================
+  // Write data lane
+  // ==========================================================================
+
+  logic w_valid;
+  logic w_forward;
+  w_t   w_rec;
+  logic w_ready;
+  logic w_decided_unused;
+  logic w_decided_forward_unused;
+  w_t   w_decided_rec_unused;
+
+  opk_bus_lane #(
+      .Cfg        (Cfg),
+      .rec_t      (w_t),
+      .KeepDropped(1'b1)
+  ) u_w_lane (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .vote_mask_i  (vote_mask_i),
+      .dual_mode_i  (dual_mode_i),
+      .hang_time_i  (hang_time_i),
+      .core_valid_i (core_w_valid_i),
+      .core_rec_i   (core_w_i),
+      .core_ready_i (core_w_ready_i),
+      .lead_ready_o (lead_w_ready_o),
+      .allow_i      (1'b1),
+      .out_valid_o  (w_valid),
+      .out_forward_o(w_forward),
+      .out_rec_o    (w_rec),
+      .out_ready_i  (w_ready),
+      .dec_valid_o  (w_decided_unused),
+      .dec_forward_o(w_decided_forward_unused),
+      .dec_rec_o    (w_decided_rec_unused),
+      .st_req_i     (st_req_i[BusLaneW]),
+      .rpt_o        (rpt_o[BusLaneW]),
+      .idle_o       (lane_idle[BusLaneW])
+  );
+
+  // ==========================================================================
+  // Burst queue from write address decisions
+  // ==========================================================================
+
+  // One entry per decided write address, so W beats never reach the port
+  // ahead of their own address and the beats of a dropped address are
+  // discarded instead of joining the next burst.
+  burst_t [BurstDepth-1:0] burst_q;
+  logic   [ BurstPtrW-1:0] burst_write_q;
+  logic   [ BurstPtrW-1:0] burst_read_q;
+  logic                    burst_push;
+  logic                    burst_pop;
+  burst_t                  burst_head;
+  logic                    burst_valid;
+
+  assign burst_push  = aw_decided;
+  assign burst_valid = burst_count_q != '0;
+  assign burst_head  = burst_q[burst_read_q];
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < BurstDepth; i++) begin
+      if (burst_push && (burst_write_q == BurstPtrW'(i))) begin
+        burst_q[i].forward <= aw_decided_forward;
+        burst_q[i].len     <= aw_decided_rec.len;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_write_q <= '0;
+      burst_read_q  <= '0;
+      burst_count_q <= '0;
+    end else begin
+      if (burst_push) begin
+        burst_write_q <= (burst_write_q == BurstPtrW'(BurstDepth - 1)) ? '0 : burst_write_q + 1'b1;
+      end
+      if (burst_pop) begin
+        burst_read_q <= (burst_read_q == BurstPtrW'(BurstDepth - 1)) ? '0 : burst_read_q + 1'b1;
+      end
+      burst_count_q <= burst_count_q + BurstCountW'(burst_push) - BurstCountW'(burst_pop);
+    end
+  end
+
+  // ==========================================================================
+  // Write data toward the port
+  // ==========================================================================
+
+  logic [AxiLenW-1:0] beat_q;
+  logic               poison_q;
+  logic               w_last;
+  logic               w_take;
+
+  assign w_last      = beat_q == burst_head.len;
+  assign m_w_valid_o = w_valid && burst_valid && burst_head.forward;
+  assign w_ready     = burst_valid && (!burst_head.forward || m_w_ready_i);
+  assign w_take      = w_valid && w_ready;
+  assign burst_pop   = w_take && w_last;
+
+  // A beat without majority and the rest of its burst go out with no strobe
+  always_comb begin
+    m_w_o      = w_rec;
+    m_w_o.last = w_last;
+    if (!w_forward || poison_q) begin
+      m_w_o.strb = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q   <= '0;
+      poison_q <= 1'b0;
+    end else if (w_take) begin
+      beat_q   <= w_last ? '0 : beat_q + 1'b1;
+      poison_q <= !w_last && (poison_q || !w_forward);
+    end
+  end
+
+  // ==========================================================================
+  // Outstanding transactions
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_count_q <= '0;
+      rd_count_q <= '0;
+    end else begin
+      if ((m_aw_valid_o && m_aw_ready_i) != (m_b_done_i && (wr_count_q != '0))) begin
+        wr_count_q <= (m_aw_valid_o && m_aw_ready_i) ? wr_count_q + 1'b1 : wr_count_q - 1'b1;
+      end
+      if ((m_ar_valid_o && m_ar_ready_i) != (m_r_done_i && (rd_count_q != '0))) begin
+        rd_count_q <= (m_ar_valid_o && m_ar_ready_i) ? rd_count_q + 1'b1 : rd_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign wr_outstanding_o = wr_count_q;
+  assign rd_outstanding_o = rd_count_q;
+  assign idle_o           = (&lane_idle) && !burst_valid;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  // The assertions sample the asynchronous reset as their disable condition
+  // Voted master handshakes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_aw_valid_o && !m_aw_ready_i |=> m_aw_valid_o && $stable(
+      m_aw_o
+  ))
+  else $error("opk_bus_voter: AW changed before ready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_w_valid_o && !m_w_ready_i |=> m_w_valid_o && $stable(
+      m_w_o
+  ))
+  else $error("opk_bus_voter: W changed before ready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_ar_valid_o && !m_ar_ready_i |=> m_ar_valid_o && $stable(
+      m_ar_o
+  ))
+  else $error("opk_bus_voter: AR changed before ready");
+
+  // Outstanding counts stay in range
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_b_done_i |-> wr_count_q != '0 || (m_aw_valid_o && m_aw_ready_i))
+  else $error("opk_bus_voter: write response without outstanding write");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_r_done_i |-> rd_count_q != '0 || (m_ar_valid_o && m_ar_ready_i))
+  else $error("opk_bus_voter: read response without outstanding read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_count_q <= OutstandingMax && rd_count_q <= OutstandingMax)
+  else $error("opk_bus_voter: outstanding count past its limit");
+
+  // W beats need a decided address and stay inside its burst
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_w_valid_o |-> burst_valid && burst_head.forward && beat_q <= burst_head.len)
+  else $error("opk_bus_voter: W beat outside a forwarded burst");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_count_q <= BurstCountW'(BurstDepth))
+  else $error("opk_bus_voter: burst queue overflow");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
