@@ -496,7 +496,8 @@ zero.
 
 mepc, mcause and mtval are taken from trap records (EPC, cause with the
 interrupt flag in the MSB, and mtval), and mstatus from the CSR field of the
-trap record. minstret counts forwarded lanes and mcycle counts cycles in which
+trap record. minstret counts forwarded lanes other than trap records, because
+a trapping instruction does not retire, and mcycle counts cycles in which
 the cores run. The privilege mode and the resume PC are taken from the voted
 halt acknowledge at each halt boundary.
 
