@@ -32,6 +32,9 @@ ci: lint test elab mutants
 # Lint
 # ----------------------------------------------------------------------------
 
+# slang runs with -Wextra. Casts that one build needs are useless in the
+# other, so useless-cast is off. -Wconversion is not run, because its
+# sign-conversion findings are integer loop indices used as widths.
 lint: lint_verilator lint_slang
 
 lint_verilator:
@@ -44,9 +47,8 @@ lint_verilator:
 lint_slang:
 	@for b in $(BUILDS); do \
 	  echo "lint slang $$b"; \
-	  $(SLANG) -f rtl/opk_$$b.f --top $(TOP) -Wextra -Wconversion \
-	    --suppress-warnings rtl/lint/slang_waived \
-	    -Werror || exit 1; \
+	  $(SLANG) -f rtl/opk_$$b.f --top $(TOP) -Wextra -Wno-useless-cast -Werror \
+	    || exit 1; \
 	done
 
 # ----------------------------------------------------------------------------

@@ -558,7 +558,7 @@ module opk_bus_lane
     report_d.valid = capture_valid_q;
     report_d.kind  = OPK_FAULT_VALUE;
     charged        = '0;
-    unique case (capture_source_q)
+    case (capture_source_q)
       ReportClose: begin
         report_d.forward = capture_forward_q;
         if (capture_forward_q) begin

@@ -374,15 +374,15 @@ module opk_bus_voter
   ))
   else $error("opk_bus_voter: AR changed before ready");
 
+  // A response of a transaction abandoned by a block reset is legal and only
+  // leaves the count at zero
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      m_b_done_i && wr_count_q == '0 && !(m_aw_valid_o && m_aw_ready_i));
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      m_r_done_i && rd_count_q == '0 && !(m_ar_valid_o && m_ar_ready_i));
+
   // Outstanding counts stay in range
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_b_done_i |-> wr_count_q != '0 || (m_aw_valid_o && m_aw_ready_i))
-  else $error("opk_bus_voter: write response without outstanding write");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_r_done_i |-> rd_count_q != '0 || (m_ar_valid_o && m_ar_ready_i))
-  else $error("opk_bus_voter: read response without outstanding read");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_count_q <= OutstandingMax && rd_count_q <= OutstandingMax)
   else $error("opk_bus_voter: outstanding count past its limit");

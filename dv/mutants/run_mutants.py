@@ -6,7 +6,7 @@
 
 Each mutant is applied to a private copy of rtl/ and the test target is built
 from that copy. A mutant is killed when its test reports a failing case,
-including a cycle-watchdog failure. A build error or a run without results is
+including a cycle-watchdog failure, or when a design assertion fires. A build error or a run without results is
 not a kill. Survivors that are not waived in waivers.tsv fail the run.
 """
 
@@ -60,6 +60,8 @@ def run_one(row, build):
     text = log.read_text(errors="replace")
     if re.search(r"^RESULT \S+ FAIL", text, re.M):
         return row["id"], "killed", ""
+    if re.search(r"Assertion failed", text):
+        return row["id"], "killed", "by an assertion"
     if not re.search(r"^RESULT \S+ PASS", text, re.M):
         return row["id"], "no-build", f"exit {result.returncode}"
     return row["id"], "survived", ""
@@ -71,9 +73,12 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--ids", nargs="*", default=None)
     args = parser.parse_args()
 
     rows = load_rows(args.table)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     waived = load_waivers(args.waivers)
     if not rows:
         print("mutant table is empty")

@@ -1,0 +1,406 @@
+// ============================================================================
+// opk_retire_align.sv  Count-based retire slots with window and hang timers
+// ============================================================================
+
+module opk_retire_align
+  import opk_pkg::*;
+#(
+    parameter  opk_cfg_t    Cfg        = OpkCfgLarge,
+    parameter  type         lane_t     = logic,
+    localparam int unsigned Lanes      = Cfg.ret_lanes,
+    localparam int unsigned Depth      = Cfg.slot_depth,
+    localparam int unsigned SlotW      = $clog2(Depth),
+    localparam int unsigned DecOffsetW = SlotW + 1,
+    localparam int unsigned RelW       = SlotW + 3,
+    localparam int unsigned StampW     = HangTimeW + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core retire ports and control
+    input lane_t [ NumCores-1:0][Lanes-1:0] core_ret_i,
+    input logic  [ NumCores-1:0]            vote_mask_i,
+    input logic  [HangTimeW-1:0]            hang_time_i,
+    input logic                             dual_mode_i,
+
+    // Decision candidate toward the voter
+    output logic                            dec_valid_o,
+    output logic  [NumCores-1:0]            dec_present_o,
+    output logic                            dec_complete_o,
+    output lane_t [NumCores-1:0][Lanes-1:0] dec_copy_o,
+    input  logic                            dec_take_i,
+    input  logic                            dec_forward_i,
+
+    // Closing slot toward the voter
+    output logic                            cls_valid_o,
+    output logic  [NumCores-1:0]            cls_present_o,
+    output logic  [NumCores-1:0]            cls_vote_o,
+    output logic                            cls_forward_o,
+    output logic                            cls_no_majority_o,
+    output logic                            cls_lone_o,
+    output logic  [NumCores-1:0]            cls_late_o,
+    output lane_t [NumCores-1:0][Lanes-1:0] cls_copy_o,
+
+    // Charges outside a closing slot
+    output logic [NumCores-1:0] charge_ahead_o,
+    output logic [NumCores-1:0] charge_lone_o,
+
+    output logic busy_o
+);
+
+  if ((Depth & (Depth - 1)) != 0 || Depth < 4) begin : g_bad_depth
+    $error("opk_retire_align: slot depth must be a power of two");
+  end
+
+  localparam logic [RelW-1:0] RelMin = {1'b1, {(RelW - 1) {1'b0}}};
+  localparam logic [RelW-1:0] RelDepth = RelW'(Depth);
+  localparam logic [StampW-1:0] WindowAge = StampW'(Cfg.window);
+
+  function automatic logic [1:0] count3(logic [NumCores-1:0] x);
+    return 2'(x[0]) + 2'(x[1]) + 2'(x[2]);
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  logic  [  NumCores-1:0]                          mask_q;
+  logic  [     SlotW-1:0]                          close_ptr_q;
+  logic  [DecOffsetW-1:0]                          dec_offset_q;
+  logic  [  NumCores-1:0][    RelW-1:0]            rel_q;
+  logic  [    StampW-1:0]                          now_q;
+  logic  [     Depth-1:0][NumCores-1:0]            present_q;
+  logic  [     Depth-1:0][NumCores-1:0]            excl_q;
+  logic  [     Depth-1:0]                          decided_q;
+  logic  [     Depth-1:0]                          forward_q;
+  logic  [     Depth-1:0][  StampW-1:0]            stamp_q;
+  logic  [  NumCores-1:0][   Depth-1:0][Lanes-1:0] lane_valid_q;
+  logic  [  NumCores-1:0]                          ahead_q;
+  logic  [  NumCores-1:0]                          lone_q;
+
+  lane_t                                           ring_data    [NumCores][Depth][Lanes];
+
+  // ==========================================================================
+  // Core positions
+  // ==========================================================================
+
+  logic  [  NumCores-1:0]                          enter;
+  logic  [  NumCores-1:0]                          arrive;
+  logic  [  NumCores-1:0][    RelW-1:0]            position;
+  logic  [  NumCores-1:0]                          behind;
+  logic  [  NumCores-1:0]                          ahead;
+  logic  [  NumCores-1:0]                          write;
+  logic  [  NumCores-1:0][   SlotW-1:0]            write_slot;
+  logic  [     Depth-1:0][NumCores-1:0]            slot_write;
+  logic                                            close_now;
+
+  assign enter = vote_mask_i & ~mask_q;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      arrive[c] = core_ret_i[c][0].valid && vote_mask_i[c];
+      // Positions are two's complement offsets from the oldest open slot
+      position[c] = enter[c] ? '0 : rel_q[c];
+      behind[c] = position[c][RelW-1];
+      ahead[c] = !behind[c] && position[c] >= RelDepth;
+      // A copy for the slot that closes in this cycle comes too late to count
+      write[c] = arrive[c] && !behind[c] && !ahead[c] && !(position[c] == 0 && close_now);
+      write_slot[c] = close_ptr_q + position[c][SlotW-1:0];
+    end
+    for (int m = 0; m < Depth; m++) begin
+      for (int c = 0; c < NumCores; c++) begin
+        slot_write[m][c] = write[c] && (write_slot[c] == SlotW'(m));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot evaluation
+  // ==========================================================================
+
+  logic [Depth-1:0][NumCores-1:0] slot_vote;
+  logic [Depth-1:0][NumCores-1:0] slot_present;
+  logic [Depth-1:0][         1:0] slot_count;
+  logic [Depth-1:0][  StampW-1:0] slot_age;
+  logic [Depth-1:0]               slot_live;
+  logic [Depth-1:0]               slot_lone_expired;
+  logic [Depth-1:0][NumCores-1:0] discard;
+
+  always_comb begin
+    for (int m = 0; m < Depth; m++) begin
+      slot_vote[m] = vote_mask_i & ~(excl_q[m] & ~enter);
+      slot_present[m] = present_q[m] & ~enter & slot_vote[m];
+      slot_count[m] = count3(slot_present[m]);
+      slot_age[m] = now_q - stamp_q[m];
+      slot_live[m] = (slot_present[m] != '0) || decided_q[m];
+      slot_lone_expired[m] = !decided_q[m] && slot_count[m] == 2'd1 &&
+          slot_age[m] > StampW'(hang_time_i);
+      // Lone copies are dropped in TMR; dual mode closes the slot instead
+      discard[m] = (slot_lone_expired[m] && !dual_mode_i) ? slot_present[m] : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Close of the oldest slot
+  // ==========================================================================
+
+  logic [NumCores-1:0] close_vote;
+  logic [NumCores-1:0] close_present;
+  logic                close_decided;
+  logic                close_window;
+  logic                close_expired;
+  logic                close_full;
+  logic                close_lone;
+
+  always_comb begin
+    close_vote = slot_vote[close_ptr_q];
+    close_present = slot_present[close_ptr_q];
+    close_decided = decided_q[close_ptr_q];
+    close_window = slot_count[close_ptr_q] >= 2'd2 || close_decided;
+    close_expired = close_window && slot_age[close_ptr_q] > WindowAge &&
+        close_present != close_vote;
+    close_full = close_decided && close_present == close_vote;
+    close_lone = dual_mode_i && slot_lone_expired[close_ptr_q] && close_present != close_vote;
+    close_now = close_full || close_expired || close_lone;
+  end
+
+  assign cls_valid_o       = close_now;
+  assign cls_present_o     = close_present;
+  assign cls_vote_o        = close_vote;
+  assign cls_forward_o     = close_decided && forward_q[close_ptr_q];
+  assign cls_no_majority_o = close_decided ? !forward_q[close_ptr_q] : close_expired;
+  assign cls_lone_o        = close_lone;
+  assign cls_late_o        = (close_expired && close_decided) ? close_vote & ~close_present : '0;
+
+  // ==========================================================================
+  // Decision of the oldest undecided slot
+  // ==========================================================================
+
+  logic [SlotW-1:0] dec_slot;
+  logic             close_undecided;
+  logic             dec_advance;
+
+  assign dec_slot = close_ptr_q + dec_offset_q[SlotW-1:0];
+  assign close_undecided = close_now && !close_decided;
+
+  assign dec_valid_o = dec_offset_q < DecOffsetW'(Depth) && slot_present[dec_slot] != '0 &&
+      !(dec_offset_q == '0 && close_undecided);
+  assign dec_present_o = slot_present[dec_slot];
+  assign dec_complete_o = slot_present[dec_slot] == slot_vote[dec_slot];
+  assign dec_advance = (dec_valid_o && dec_take_i) || close_undecided;
+
+  // Stored copies read out with invalid lanes forced to zero
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      for (int l = 0; l < Lanes; l++) begin
+        dec_copy_o[c][l] = lane_valid_q[c][dec_slot][l] ? ring_data[c][dec_slot][l] : '0;
+        cls_copy_o[c][l] = lane_valid_q[c][close_ptr_q][l] ? ring_data[c][close_ptr_q][l] : '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Next slot state
+  // ==========================================================================
+
+  logic [Depth-1:0][NumCores-1:0] present_d;
+  logic [Depth-1:0][NumCores-1:0] excl_d;
+  logic [Depth-1:0]               decided_d;
+  logic [Depth-1:0]               forward_d;
+  logic [Depth-1:0]               stamp_en;
+
+  always_comb begin
+    for (int m = 0; m < Depth; m++) begin
+      logic [NumCores-1:0] kept;
+      logic [NumCores-1:0] counted;
+      logic [         1:0] kept_count;
+      logic [         1:0] counted_count;
+
+      excl_d[m]    = (excl_q[m] & ~enter) | discard[m];
+      present_d[m] = (present_q[m] & ~enter) | slot_write[m];
+      decided_d[m] = decided_q[m];
+      forward_d[m] = forward_q[m];
+      if (dec_valid_o && dec_take_i && dec_slot == SlotW'(m)) begin
+        decided_d[m] = 1'b1;
+        forward_d[m] = dec_forward_i;
+      end
+
+      // Stamp the first voting copy (hang timer) and the second (window)
+      kept          = present_q[m] & ~enter & vote_mask_i & ~excl_d[m];
+      counted       = present_d[m] & vote_mask_i & ~excl_d[m];
+      kept_count    = count3(kept);
+      counted_count = count3(counted);
+      stamp_en[m]   = counted_count > kept_count && kept_count <= 2'd1;
+
+      if (close_now && close_ptr_q == SlotW'(m)) begin
+        excl_d[m]    = '0;
+        present_d[m] = '0;
+        decided_d[m] = 1'b0;
+        forward_d[m] = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pointers
+  // ==========================================================================
+
+  logic [NumCores-1:0][RelW-1:0] rel_d;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      logic counted;
+      counted = arrive[c] && !ahead[c];
+      if (!vote_mask_i[c]) begin
+        rel_d[c] = '0;
+      end else if (position[c] == RelMin && close_now && !counted) begin
+        // A core this far behind has long been charged late
+        rel_d[c] = RelMin;
+      end else begin
+        rel_d[c] = position[c] + RelW'(counted) - RelW'(close_now);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  logic                busy;
+  logic [NumCores-1:0] lone_any;
+
+  always_comb begin
+    lone_any = '0;
+    for (int m = 0; m < Depth; m++) begin
+      lone_any = lone_any | discard[m];
+    end
+  end
+
+  assign busy = (slot_live != '0) || (ahead_q != '0) || (lone_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q       <= '0;
+      close_ptr_q  <= '0;
+      dec_offset_q <= '0;
+      rel_q        <= '0;
+      now_q        <= '0;
+      present_q    <= '0;
+      excl_q       <= '0;
+      decided_q    <= '0;
+      forward_q    <= '0;
+      ahead_q      <= '0;
+      lone_q       <= '0;
+    end else begin
+      mask_q       <= vote_mask_i;
+      close_ptr_q  <= close_ptr_q + SlotW'(close_now);
+      dec_offset_q <= dec_offset_q + DecOffsetW'(dec_advance) - DecOffsetW'(close_now);
+      rel_q        <= rel_d;
+      present_q    <= present_d;
+      excl_q       <= excl_d;
+      decided_q    <= decided_d;
+      forward_q    <= forward_d;
+      ahead_q      <= arrive & ahead;
+      lone_q       <= lone_any;
+      // The time base runs while any slot is live or is being written
+      if (busy || write != '0) begin
+        now_q <= now_q + 1'b1;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < Depth; m++) begin : g_stamp
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stamp_q[m] <= '0;
+      end else if (stamp_en[m]) begin
+        stamp_q[m] <= now_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Copy storage
+  // ==========================================================================
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+    for (genvar m = 0; m < Depth; m++) begin : g_slot
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          lane_valid_q[c][m] <= '0;
+        end else if (slot_write[m][c]) begin
+          for (int l = 0; l < Lanes; l++) begin
+            lane_valid_q[c][m][l] <= core_ret_i[c][l].valid;
+          end
+        end
+      end
+
+      for (genvar l = 0; l < Lanes; l++) begin : g_lane
+        lane_t entry_q;
+
+        always_ff @(posedge clk_i) begin
+          if (slot_write[m][c] && core_ret_i[c][l].valid) begin
+            entry_q <= core_ret_i[c][l];
+          end
+        end
+
+        assign ring_data[c][m][l] = entry_q;
+      end
+    end
+  end
+
+  assign charge_ahead_o = ahead_q;
+  assign charge_lone_o  = lone_q;
+  assign busy_o         = busy;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The assertions sample the asynchronous reset as their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  logic [NumCores-1:0] written;
+
+  always_comb begin
+    written = '0;
+    for (int m = 0; m < Depth; m++) begin
+      written = written | slot_write[m];
+    end
+  end
+
+  // Only voting cores write a slot
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (written & ~vote_mask_i) == '0)
+  else $error("opk_retire_align: copy of a core outside the vote mask counted");
+
+  // A slot is decided at most once
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid_o |-> !decided_q[dec_slot])
+  else $error("opk_retire_align: decision candidate already decided");
+
+  // Slots close in order and only after their decision
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cls_valid_o && !close_decided |-> dec_offset_q == '0)
+  else $error("opk_retire_align: undecided slot closed behind the decision pointer");
+
+  // Occupancy bounds
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_offset_q <= DecOffsetW'(Depth))
+  else $error("opk_retire_align: decision pointer past the ring");
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_assert_core
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rel_q[c][RelW-1] || rel_q[c] <= RelDepth)
+    else $error("opk_retire_align: core %0d past the slot depth", c);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write[c] |-> position[c] < RelDepth)
+    else $error("opk_retire_align: core %0d wrote outside the open range", c);
+  end
+
+  for (genvar m = 0; m < Depth; m++) begin : g_assert_slot
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (slot_write[m] & present_q[m] & ~enter) == '0)
+    else $error("opk_retire_align: slot %0d written twice by one core", m);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
