@@ -703,16 +703,18 @@ depends on its contents.
 After ``rst_ni`` rises, the block is in TMR mode with every register at its
 reset value. The cores are released when all three Q-Channels are in their run
 state, each through its delay line, so core c leaves reset exactly its offset
-after the leading core. The voted RREADY and BREADY are high from the first
-cycle after reset. An APB access in the first cycle after reset completes
-normally and reads reset values. A core-side request cannot occur in that cycle
-because the cores are still held in reset.
+after the leading core. The voted RREADY and BREADY are registered, so they are
+low in the first cycle after reset and high from the second. An APB access
+whose setup phase is in the first cycle after reset completes normally and
+reads reset values. A core-side request cannot occur in that cycle because the
+cores are still held in reset.
 
 There is one clock domain. A reset of the block alone, while the chip keeps
-running, abandons every outstanding voted transaction: the voted master drops
-its valids and a response that arrives later is accepted and discarded, because
-the cores are held in reset (section 5.3). The chip's interconnect must not
-reuse the IDs of abandoned transactions until it has seen their responses.
+running, abandons every outstanding voted transaction, and the voted master
+drops its valids. The AXI4 rules reset both ends of an interface together, so
+the chip-side slave must be reset with the block. A response that still arrives
+while the cores are held in reset is accepted and discarded (section 5.3), and
+the outstanding counts stay at zero.
 
 13.2 Core and power-domain resets
 ---------------------------------

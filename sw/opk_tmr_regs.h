@@ -77,6 +77,10 @@
 #define OPK_LOCK_BIT              (1u << 0)
 #define OPK_COUNTER_CLEAR_BIT     (1u << 0)
 #define OPK_COUNTER_MASK          0xFFFFu
+#define OPK_FAULT_STATUS_MASK     0x7FFFFu
+#define OPK_FAULT_LOST_MASK       0xFFFFu
+#define OPK_EPOCH_LEN_MIN         1u
+#define OPK_EPOCH_LEN_MAX         256u
 
 /* Voter lanes */
 #define OPK_LANE_RET0             0u

@@ -1,0 +1,521 @@
+// ============================================================================
+// opk_err_sig.sv  Error pair, fault-code FIFO and voter self test
+// ============================================================================
+
+`include "opk_typedef.svh"
+
+module opk_err_sig
+  import opk_pkg::*;
+#(
+    parameter opk_cfg_t Cfg = OpkCfgLarge
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration
+    input logic [NumFaultKinds-1:0] signal_mask_i,
+    input logic [SelfTestRateW-1:0] self_test_rate_i,
+
+    // Events from the fault classifier
+    input logic            fault_valid_i,
+    input opk_fault_code_t fault_code_i,
+    input logic            safe_req_i,
+
+    // Chip side
+    output logic            err_p_o,
+    output logic            err_n_o,
+    output logic            fcu_valid_o,
+    input  logic            fcu_ready_i,
+    output opk_fault_code_t fcu_code_o,
+    output logic            safe_state_o,
+
+    // Fault status and loss count toward the registers
+    output logic [NumFaultKinds-1:0] fault_set_o,
+    output logic [     CounterW-1:0] fault_lost_o,
+
+    // Voter self test
+    output opk_st_req_t   [NumLanes-1:0] st_req_o,
+    input  opk_vote_rpt_t [NumLanes-1:0] st_rpt_i,
+    output logic                         st_fail_o
+);
+
+  `OPK_TYPEDEF_ALL(Cfg)
+
+  // ==========================================================================
+  // Dimensions
+  // ==========================================================================
+
+  localparam int unsigned FifoDepth = 16;
+  localparam int unsigned FifoIdxW = $clog2(FifoDepth);
+  localparam int unsigned FifoPtrW = FifoIdxW + 1;
+
+  localparam int unsigned RetRecW = $bits(opk_ret_lane_t);
+  localparam int unsigned AxRecW = $bits(opk_ax_t);
+  localparam int unsigned WRecW = $bits(opk_w_t);
+  localparam int unsigned IackRecW = $bits(opk_iack_t);
+
+  // Width of the record that one voter lane compares
+  function automatic int unsigned record_width(input opk_lane_e lane);
+    case (lane)
+      OPK_LANE_RET0, OPK_LANE_RET1: return RetRecW;
+      OPK_LANE_AW, OPK_LANE_AR:     return AxRecW;
+      OPK_LANE_W:                   return WRecW;
+      default:                      return IackRecW;
+    endcase
+  endfunction
+
+  localparam opk_fault_code_t OverflowCode = '{
+      kind: OPK_FAULT_OVERFLOW,
+      core: OpkCoreNone,
+      lane: '0,
+      first_bit: '0
+  };
+
+  typedef logic [FifoPtrW-1:0] ptr_t;
+
+  // ==========================================================================
+  // Self test
+  // ==========================================================================
+
+  logic                               safe_q;
+  logic                               test_enable;
+  logic [NumLanes-1:0]                test_miss;
+  logic [NumLanes-1:0][ CoreIdxW-1:0] test_core;
+  logic [NumLanes-1:0][FirstBitW-1:0] test_bit;
+
+  assign test_enable = (self_test_rate_i != '0) && !safe_q;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+    if (opk_lane_present(Cfg, l)) begin : g_present
+      localparam int unsigned Width = record_width(opk_lane_e'(l));
+      localparam logic [FirstBitW-1:0] LastBit = FirstBitW'(Width - 1);
+
+      logic                     request_q;
+      logic [     CoreIdxW-1:0] core_q;
+      logic [    FirstBitW-1:0] bit_q;
+      logic [SelfTestRateW-1:0] timer_q;
+      logic                     tested;
+      logic                     served;
+      logic                     raise;
+
+      // A voter serves a held request in every idle cycle until its report
+      // returns, so only the passing report that names the current bit
+      // counts as service. Repeats of the previous position are checked
+      // like any other report.
+      assign tested = st_rpt_i[l].valid && st_rpt_i[l].self_test;
+      assign served = tested && st_rpt_i[l].self_test_ok && request_q
+                   && (st_rpt_i[l].first_bit == bit_q);
+      assign raise  = test_enable && !request_q
+                   && ({1'b0, timer_q} + 1'b1 >= {1'b0, self_test_rate_i});
+
+      assign test_miss[l] = tested && !st_rpt_i[l].self_test_ok;
+
+      // Request after the rate in cycles without one
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          request_q <= 1'b0;
+        end else if (!test_enable || served || raise) begin
+          request_q <= test_enable && !served;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          timer_q <= '0;
+        end else if (!test_enable || request_q || raise) begin
+          if (timer_q != '0) begin
+            timer_q <= '0;
+          end
+        end else begin
+          timer_q <= timer_q + 1'b1;
+        end
+      end
+
+      // Walk over every bit, then over every core
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          core_q <= '0;
+          bit_q  <= '0;
+        end else if (served) begin
+          if (bit_q == LastBit) begin
+            bit_q  <= '0;
+            core_q <= (core_q == CoreIdxW'(NumCores - 1)) ? '0 : core_q + 1'b1;
+          end else begin
+            bit_q <= bit_q + 1'b1;
+          end
+        end
+      end
+
+      assign st_req_o[l].valid     = request_q;
+      assign st_req_o[l].core      = core_q;
+      assign st_req_o[l].bit_index = bit_q;
+      assign test_core[l]          = core_q;
+      assign test_bit[l]           = bit_q;
+
+`ifndef SYNTHESIS
+      /* verilator lint_off SYNCASYNCNET */
+      // The assertions sample the asynchronous reset as their disable condition
+      // Registered copies, so that the checks compare flops of one edge only
+      logic served_q;
+      logic enable_q;
+      logic request_past_q;
+      logic [CoreIdxW-1:0] core_past_q;
+      logic [FirstBitW-1:0] bit_past_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          served_q       <= 1'b0;
+          enable_q       <= 1'b0;
+          request_past_q <= 1'b0;
+          core_past_q    <= '0;
+          bit_past_q     <= '0;
+        end else begin
+          served_q       <= served;
+          enable_q       <= test_enable;
+          request_past_q <= request_q;
+          core_past_q    <= core_q;
+          bit_past_q     <= bit_q;
+        end
+      end
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          request_past_q && !request_q |-> served_q || !enable_q)
+      else $error("opk_err_sig: lane %0d request dropped before service", l);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          request_past_q && request_q |-> core_q == core_past_q && bit_q == bit_past_q)
+      else $error("opk_err_sig: lane %0d request changed before service", l);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(core_q) < NumCores && bit_q <= LastBit)
+      else $error("opk_err_sig: lane %0d test position outside the record", l);
+      /* verilator lint_on SYNCASYNCNET */
+`endif
+    end else begin : g_absent
+      // The absent lane has no voter behind it
+      assign st_req_o[l]  = '0;
+      assign test_miss[l] = 1'b0;
+      assign test_core[l] = '0;
+      assign test_bit[l]  = '0;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_report;
+      assign unused_report = ^st_rpt_i[l];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  end
+
+  // Lowest missing lane names the code
+  logic            test_fail;
+  opk_fault_code_t test_code;
+
+  always_comb begin
+    test_fail           = test_miss != '0;
+    test_code.kind      = OPK_FAULT_SELF_TEST;
+    test_code.core      = '0;
+    test_code.lane      = '0;
+    test_code.first_bit = '0;
+    for (int l = NumLanes - 1; l >= 0; l--) begin
+      if (test_miss[l]) begin
+        test_code.core      = test_core[l];
+        test_code.lane      = LaneIdxW'(unsigned'(l));
+        test_code.first_bit = test_bit[l];
+      end
+    end
+  end
+
+  logic st_fail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_fail_q <= 1'b0;
+    end else if (test_fail || st_fail_q) begin
+      st_fail_q <= test_fail;
+    end
+  end
+
+  assign st_fail_o = st_fail_q;
+
+  // ==========================================================================
+  // Fault-code FIFO
+  // ==========================================================================
+
+  // Up to two codes enter per cycle. The internal slot (overflow, then self
+  // test) goes ahead of the classifier event, because the loss it reports
+  // happened before the event.
+  ptr_t                         write_ptr_q;
+  ptr_t                         read_ptr_q;
+  ptr_t                         fill;
+  logic            [FifoIdxW:0] space;
+  logic                         pop;
+  logic                         overflow_pending_q;
+  logic                         test_pending_q;
+  opk_fault_code_t              test_pending_code_q;
+  logic                         internal_valid;
+  opk_fault_code_t              internal_code;
+  logic                         internal_push;
+  logic                         event_push;
+  logic                         event_lost;
+  logic                         test_lost;
+  logic                         test_push;
+  logic            [       1:0] push_count;
+  opk_fault_code_t              first_code;
+
+  opk_fault_code_t              fifo_q              [FifoDepth];
+
+  assign fill           = write_ptr_q - read_ptr_q;
+  assign pop            = fcu_valid_o && fcu_ready_i;
+  assign space          = (FifoIdxW + 1)'(FifoDepth) - fill + (FifoIdxW + 1)'(pop);
+
+  assign internal_valid = overflow_pending_q || test_pending_q;
+  assign internal_code  = overflow_pending_q ? OverflowCode : test_pending_code_q;
+  assign internal_push  = internal_valid && (space != '0);
+  assign event_push     = fault_valid_i && (space >= (FifoIdxW + 1)'(internal_valid) + 1'b1);
+  assign event_lost     = fault_valid_i && !event_push;
+  assign test_push      = internal_push && !overflow_pending_q;
+  assign test_lost      = test_fail && test_pending_q && !test_push;
+  assign push_count     = 2'(internal_push) + 2'(event_push);
+  assign first_code     = internal_push ? internal_code : fault_code_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+    end else if (push_count != '0) begin
+      write_ptr_q <= write_ptr_q + FifoPtrW'(push_count);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ptr_q <= '0;
+    end else if (pop) begin
+      read_ptr_q <= read_ptr_q + 1'b1;
+    end
+  end
+
+  for (genvar e = 0; e < FifoDepth; e++) begin : g_entry
+    logic write_first;
+    logic write_second;
+
+    assign write_first = (push_count != '0) && (write_ptr_q[FifoIdxW-1:0] == FifoIdxW'(e));
+    assign write_second = (push_count == 2'd2)
+                       && (write_ptr_q[FifoIdxW-1:0] + 1'b1 == FifoIdxW'(e));
+
+    always_ff @(posedge clk_i) begin
+      if (write_first || write_second) begin
+        fifo_q[e] <= write_first ? first_code : fault_code_i;
+      end
+    end
+  end
+
+  assign fcu_valid_o = fill != '0;
+  assign fcu_code_o  = fcu_valid_o ? fifo_q[read_ptr_q[FifoIdxW-1:0]] : '0;
+
+  // Pending internal codes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_pending_q <= 1'b0;
+    end else if (overflow_pending_q || event_lost || test_lost) begin
+      overflow_pending_q <= (overflow_pending_q && !internal_push) || event_lost || test_lost;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_pending_q <= 1'b0;
+    end else if (test_push || test_fail) begin
+      test_pending_q <= test_fail || (test_pending_q && !test_push);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (test_fail && (!test_pending_q || test_push)) begin
+      test_pending_code_q <= test_code;
+    end
+  end
+
+  // Lost codes, saturating
+  logic [CounterW-1:0] lost_q;
+  logic [  CounterW:0] lost_sum;
+
+  assign lost_sum = {1'b0, lost_q} + (CounterW + 1)'(event_lost) + (CounterW + 1)'(test_lost);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else if (event_lost || test_lost) begin
+      lost_q <= lost_sum[CounterW] ? '1 : lost_sum[CounterW-1:0];
+    end
+  end
+
+  assign fault_lost_o = lost_q;
+
+  // ==========================================================================
+  // Fault status
+  // ==========================================================================
+
+  logic                     event_kind_ok;
+  logic [NumFaultKinds-1:0] event_onehot;
+  logic [NumFaultKinds-1:0] fault_set_d;
+  logic [NumFaultKinds-1:0] fault_set_q;
+
+  assign event_kind_ok = 32'(fault_code_i.kind) < NumFaultKinds;
+
+  always_comb begin
+    event_onehot = '0;
+    if (fault_valid_i && event_kind_ok) begin
+      event_onehot[fault_code_i.kind] = 1'b1;
+    end
+    fault_set_d                      = event_onehot;
+    fault_set_d[OPK_FAULT_SELF_TEST] = event_onehot[OPK_FAULT_SELF_TEST] || test_fail;
+    fault_set_d[OPK_FAULT_OVERFLOW]  = event_onehot[OPK_FAULT_OVERFLOW] || event_lost || test_lost;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_set_q <= '0;
+    end else if ((fault_set_d != '0) || (fault_set_q != '0)) begin
+      fault_set_q <= fault_set_d;
+    end
+  end
+
+  assign fault_set_o = fault_set_q;
+
+  // ==========================================================================
+  // Safe state and error pair
+  // ==========================================================================
+
+  logic safe_d;
+  logic signaled_q;
+  logic signaled_d;
+  logic err_p_q;
+  logic err_n_q;
+
+  assign safe_d     = safe_q || safe_req_i || test_fail;
+  assign signaled_d = signaled_q || safe_d || ((fault_set_d & signal_mask_i) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_q <= 1'b0;
+    end else if (!safe_q) begin
+      safe_q <= safe_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      signaled_q <= 1'b0;
+    end else if (!signaled_q) begin
+      signaled_q <= signaled_d;
+    end
+  end
+
+  // Both lines low once signaled, a level that no healthy cycle produces
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_p_q <= 1'b0;
+      err_n_q <= 1'b1;
+    end else if (!signaled_q) begin
+      err_p_q <= !signaled_d && !err_p_q;
+      err_n_q <= !signaled_d && !err_n_q;
+    end
+  end
+
+  assign err_p_o      = err_p_q;
+  assign err_n_o      = err_n_q;
+  assign safe_state_o = safe_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  // The assertions sample the asynchronous reset as their disable condition
+
+  // FIFO occupancy
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill <= FifoPtrW'(FifoDepth))
+  else $error("opk_err_sig: FIFO fill past its depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fcu_valid_o && !fcu_ready_i |=> fcu_valid_o && $stable(
+      fcu_code_o
+  ))
+  else $error("opk_err_sig: fault code changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fault_valid_i && (fill < FifoPtrW'(FifoDepth - 1)) |-> event_push)
+  else $error("opk_err_sig: event dropped with room left");
+
+  // FIFO order, by a sequence number kept beside every entry
+  logic [31:0] push_total_q;
+  logic [31:0] pop_total_q;
+  logic [31:0] tag_q[FifoDepth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_total_q <= '0;
+      pop_total_q  <= '0;
+    end else begin
+      push_total_q <= push_total_q + 32'(push_count);
+      pop_total_q  <= pop_total_q + 32'(pop);
+    end
+  end
+
+  for (genvar e = 0; e < FifoDepth; e++) begin : g_tag
+    always_ff @(posedge clk_i) begin
+      if (g_entry[e].write_first) begin
+        tag_q[e] <= push_total_q;
+      end else if (g_entry[e].write_second) begin
+        tag_q[e] <= push_total_q + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fill) == push_total_q - pop_total_q)
+  else $error("opk_err_sig: FIFO fill disagrees with its traffic");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fcu_valid_o |-> tag_q[read_ptr_q[FifoIdxW-1:0]] == pop_total_q)
+  else $error("opk_err_sig: fault code out of order");
+
+  // Error pair
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !signaled_q |-> err_p_o != err_n_o)
+  else $error("opk_err_sig: error pair not complementary while healthy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !signaled_q ##1 !signaled_q |-> err_p_o != $past(
+      err_p_o
+  ))
+  else $error("opk_err_sig: error pair stopped toggling while healthy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) signaled_q |-> !err_p_o && !err_n_o)
+  else $error("opk_err_sig: error pair not equal after a signaled fault");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fault_valid_i && event_kind_ok && signal_mask_i[fault_code_i.kind] |=> signaled_q)
+  else $error("opk_err_sig: signaled fault missed by the error pair");
+
+  // Safe state
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_state_o |=> safe_state_o)
+  else $error("opk_err_sig: safe state dropped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      safe_req_i || test_fail |=> safe_state_o && signaled_q)
+  else $error("opk_err_sig: safe request missed");
+
+  // Self-test miss and lost codes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      test_fail |=> st_fail_o && fault_set_o[OPK_FAULT_SELF_TEST])
+  else $error("opk_err_sig: self-test miss not flagged");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_lost || test_lost |=> overflow_pending_q && fault_lost_o != '0)
+  else $error("opk_err_sig: lost code not counted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_lost_o >= $past(fault_lost_o))
+  else $error("opk_err_sig: loss count decreased");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

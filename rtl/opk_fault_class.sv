@@ -1,0 +1,642 @@
+// ============================================================================
+// opk_fault_class.sv  Disagreement counters and fault decisions
+// ============================================================================
+
+module opk_fault_class
+  import opk_pkg::*;
+#(
+    parameter opk_cfg_t Cfg = OpkCfgLarge
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input opk_mode_e                    mode_i,
+    input logic          [NumCores-1:0] vote_mask_i,
+    input opk_vote_rpt_t [NumLanes-1:0] rpt_i,
+    input logic          [NumCores-1:0] late_r_i,
+    input logic          [NumCores-1:0] late_b_i,
+    input logic                         ecc_corr_i,
+    input logic                         ecc_uncorr_i,
+
+    // ------------------------------------------------------------------------
+    // Configuration and control
+    // ------------------------------------------------------------------------
+    input logic [    BucketW-1:0] bucket_inc_i,
+    input logic [LeakPeriodW-1:0] leak_period_i,
+    input logic [    BucketW-1:0] bucket_threshold_i,
+    input logic [    BucketW-1:0] pair_threshold_i,
+    input logic                   cnt_clear_i,
+    input logic [   NumCores-1:0] readmit_i,
+    input logic                   rollback_done_i,
+
+    // ------------------------------------------------------------------------
+    // Decisions
+    // ------------------------------------------------------------------------
+    output logic [NumCores-1:0] excluded_o,
+    output logic [NumCores-1:0] permanent_o,
+    output logic                resync_req_o,
+    output logic [CoreIdxW-1:0] resync_core_o,
+    output logic                perm_req_o,
+    output logic [CoreIdxW-1:0] perm_core_o,
+    output logic                rollback_req_o,
+    output logic                safe_req_o,
+
+    // ------------------------------------------------------------------------
+    // Fault codes and readout
+    // ------------------------------------------------------------------------
+    output logic                                                       fault_valid_o,
+    output opk_fault_code_t                                            fault_code_o,
+    output logic            [CounterW-1:0]                             fault_drop_o,
+    output logic            [NumCores-1:0][NumLanes-1:0][CounterW-1:0] counter_o,
+    output logic            [NumCores-1:0][ BucketW-1:0]               bucket_o
+);
+
+  localparam int unsigned SlotCountW = 4;
+  localparam int unsigned ChargeW = 2;
+  localparam int unsigned SrcSafe = 0;
+  localparam int unsigned SrcDecision = 1;
+  localparam int unsigned SrcEcc = 2;
+  localparam int unsigned SrcLane = 3;
+  localparam int unsigned NumSources = SrcLane + NumLanes;
+  localparam logic [CounterW-1:0] CounterMax = '1;
+  localparam logic [BucketW-1:0] BucketMax = '1;
+
+  typedef logic [SlotCountW-1:0] slot_count_t;
+
+  // Condensed view of one cycle of reports
+  typedef struct packed {
+    logic                                           any;
+    logic [NumCores-1:0][NumLanes-1:0][ChargeW-1:0] charge;
+    logic [NumCores-1:0]                            charged;
+    slot_count_t [NumCores-1:0]                     slots;
+    logic                                           common;
+    logic [LaneIdxW-1:0]                            common_lane;
+    logic                                           mismatch;
+    logic [LaneIdxW-1:0]                            mismatch_lane;
+    logic [NumLanes-1:0]                            event_valid;
+    opk_fault_code_t [NumLanes-1:0]                 event_code;
+    logic                                           merged;
+    logic                                           ecc_corr;
+    logic                                           ecc_uncorr;
+  } stage_t;
+
+  function automatic logic [CoreIdxW-1:0] lowest_core(logic [NumCores-1:0] mask);
+    logic [CoreIdxW-1:0] core;
+    core = OpkCoreNone;
+    for (int c = NumCores - 1; c >= 0; c--) begin
+      if (mask[c]) begin
+        core = CoreIdxW'(c);
+      end
+    end
+    return core;
+  endfunction
+
+  function automatic logic [1:0] ones(logic [NumCores-1:0] mask);
+    logic [1:0] count;
+    count = '0;
+    for (int c = 0; c < NumCores; c++) begin
+      count = count + 2'(mask[c]);
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned lowest_source(logic [NumSources-1:0] onehot);
+    int unsigned index;
+    index = 0;
+    for (int s = 0; s < NumSources; s++) begin
+      if (onehot[s]) begin
+        index = s;
+      end
+    end
+    return index;
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  stage_t                             stage_q;
+  logic   [NumCores-1:0]              excluded_q;
+  logic   [NumCores-1:0]              permanent_q;
+  logic                               safe_q;
+  logic                               rollback_pending_q;
+  logic   [ BucketW-1:0]              pair_bucket_q;
+  logic   [NumCores-1:0][BucketW-1:0] bucket_q;
+
+  logic                               tmr;
+  logic                               dual;
+
+  assign tmr  = (mode_i == OPK_MODE_TMR) & ~safe_q;
+  assign dual = (mode_i == OPK_MODE_DUAL) & ~safe_q;
+
+  // ==========================================================================
+  // Stage 1: condense the reports
+  // ==========================================================================
+
+  stage_t                stage_d;
+  logic   [NumCores-1:0] eligible;
+  logic   [NumCores-1:0] out_of_vote;
+
+  // Cores charged last cycle are not yet in excluded_q and must not be
+  // charged twice
+  assign out_of_vote = excluded_q | (stage_q.any ? stage_q.charged : '0);
+  assign eligible    = tmr ? (vote_mask_i & ~out_of_vote) :
+                       (dual && !rollback_pending_q && !(stage_q.any && stage_q.mismatch)) ?
+                       vote_mask_i : '0;
+
+  always_comb begin
+    stage_d = '0;
+
+    for (int l = 0; l < NumLanes; l++) begin
+      // multi_bit and self_test_ok are read by the self test, not here
+      /* verilator lint_off UNUSEDSIGNAL */
+      opk_vote_rpt_t                rpt;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic                         counted;
+      logic                         no_majority;
+      logic          [NumCores-1:0] dis;
+      logic          [NumCores-1:0] late;
+
+      rpt         = rpt_i[l];
+      counted     = opk_lane_present(Cfg, l) && rpt.valid && !rpt.self_test;
+      no_majority = counted && !rpt.forward && (tmr || eligible != '0);
+      dis         = counted ? (rpt.dis & eligible) : '0;
+      late        = '0;
+      if (l == int'(OPK_LANE_AR)) begin
+        late = late_r_i & eligible;
+      end else if (l == int'(OPK_LANE_AW)) begin
+        late = late_b_i & eligible;
+      end
+
+      for (int c = 0; c < NumCores; c++) begin
+        stage_d.charge[c][l] = ChargeW'(dis[c]) + ChargeW'(late[c]);
+        stage_d.slots[c]     = stage_d.slots[c] + SlotCountW'(dis[c]) + SlotCountW'(late[c]);
+      end
+      stage_d.charged = stage_d.charged | dis | late;
+
+      // Two cores outvoted in one slot, or no majority, in TMR mode
+      if (tmr && (no_majority || (ones(dis | late) >= 2'd2)) && !stage_d.common) begin
+        stage_d.common      = 1'b1;
+        stage_d.common_lane = LaneIdxW'(l);
+      end
+
+      if (dual && ((dis != '0) || no_majority) && !stage_d.mismatch) begin
+        stage_d.mismatch      = 1'b1;
+        stage_d.mismatch_lane = LaneIdxW'(l);
+      end
+
+      // One code per lane and cycle; a late pulse that meets a report on
+      // the same lane is merged into it and counted as dropped
+      if ((dis != '0) || no_majority) begin
+        stage_d.event_valid[l]          = 1'b1;
+        stage_d.event_code[l].kind      = no_majority ? OPK_FAULT_NO_MAJORITY : rpt.kind;
+        stage_d.event_code[l].core      = lowest_core(dis);
+        stage_d.event_code[l].lane      = LaneIdxW'(l);
+        stage_d.event_code[l].first_bit = rpt.first_bit;
+        stage_d.merged                  = stage_d.merged | (late != '0);
+      end else if (late != '0) begin
+        stage_d.event_valid[l]          = 1'b1;
+        stage_d.event_code[l].kind      = OPK_FAULT_LATE;
+        stage_d.event_code[l].core      = lowest_core(late);
+        stage_d.event_code[l].lane      = LaneIdxW'(l);
+        stage_d.event_code[l].first_bit = '0;
+      end
+    end
+
+    // A second core charged, in the same cycle or while one is out
+    if (tmr && !stage_d.common && (stage_d.charged != '0)) begin
+      if ((ones(stage_d.charged) >= 2'd2) || ((out_of_vote | ~vote_mask_i) != '0)) begin
+        stage_d.common = 1'b1;
+        stage_d.common_lane = stage_d.event_code[0].lane;
+        for (int l = NumLanes - 1; l >= 0; l--) begin
+          if (stage_d.event_valid[l]) begin
+            stage_d.common_lane = LaneIdxW'(l);
+          end
+        end
+      end
+    end
+
+    stage_d.ecc_corr = ecc_corr_i;
+    stage_d.ecc_uncorr = ecc_uncorr_i;
+    stage_d.any = (stage_d.charged != '0) || stage_d.common || stage_d.mismatch
+                || (stage_d.event_valid != '0) || ecc_corr_i || ecc_uncorr_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else if (stage_d.any || stage_q.any) begin
+      stage_q <= stage_d;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: counters
+  // ==========================================================================
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_counter_core
+    for (genvar l = 0; l < NumLanes; l++) begin : g_counter_lane
+      logic [ChargeW-1:0] charge;
+
+      assign charge = stage_q.any ? stage_q.charge[c][l] : '0;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          counter_o[c][l] <= '0;
+        end else if (cnt_clear_i) begin
+          if (counter_o[c][l] != '0) begin
+            counter_o[c][l] <= '0;
+          end
+        end else if (charge != '0) begin
+          if (counter_o[c][l] > (CounterMax - CounterW'(charge))) begin
+            counter_o[c][l] <= CounterMax;
+          end else begin
+            counter_o[c][l] <= counter_o[c][l] + CounterW'(charge);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: leak timer
+  // ==========================================================================
+
+  // One timer serves every bucket and runs only while one of them is full
+  logic                   bucket_busy;
+  logic                   leak;
+  logic [LeakPeriodW-1:0] leak_timer_q;
+
+  always_comb begin
+    bucket_busy = (pair_bucket_q != '0);
+    for (int c = 0; c < NumCores; c++) begin
+      bucket_busy = bucket_busy | (bucket_q[c] != '0);
+    end
+  end
+
+  assign leak = bucket_busy && (leak_period_i != '0) && (leak_timer_q >= (leak_period_i - 1'b1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_timer_q <= '0;
+    end else if (!bucket_busy || leak_period_i == '0 || leak) begin
+      if (leak_timer_q != '0) begin
+        leak_timer_q <= '0;
+      end
+    end else begin
+      leak_timer_q <= leak_timer_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: buckets and decisions
+  // ==========================================================================
+
+  logic [NumCores-1:0]              reaches_threshold;
+  logic [NumCores-1:0][BucketW-1:0] bucket_d;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_bucket
+    logic        [           BucketW-1:0] drained;
+    logic        [BucketW+SlotCountW-1:0] added;
+    logic        [BucketW+SlotCountW-1:0] sum;
+    slot_count_t                          slots;
+
+    assign slots = (stage_q.any && stage_q.charged[c] && !stage_q.mismatch) ? stage_q.slots[c] : '0;
+    assign drained = (leak && bucket_q[c] != '0) ? bucket_q[c] - 1'b1 : bucket_q[c];
+    assign added = (BucketW + SlotCountW)'(bucket_inc_i) * (BucketW + SlotCountW)'(slots);
+    assign sum = (BucketW + SlotCountW)'(drained) + added;
+
+    assign bucket_d[c] = (sum > (BucketW + SlotCountW)'(BucketMax)) ? BucketMax : sum[BucketW-1:0];
+    assign reaches_threshold[c] = bucket_d[c] >= bucket_threshold_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bucket_q[c] <= '0;
+      end else if (bucket_d[c] != bucket_q[c]) begin
+        bucket_q[c] <= bucket_d[c];
+      end
+    end
+  end
+
+  assign bucket_o = bucket_q;
+
+  // Single-core decision in TMR mode
+  logic                decide;
+  logic [CoreIdxW-1:0] decide_core;
+  logic                decide_permanent;
+
+  assign decide      = stage_q.any && (stage_q.charged != '0) && !stage_q.common
+                     && !stage_q.mismatch && !safe_q;
+  assign decide_core = lowest_core(stage_q.charged);
+  always_comb begin
+    decide_permanent = 1'b0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (decide_core == CoreIdxW'(c)) begin
+        decide_permanent = reaches_threshold[c];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_exclude
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        excluded_q[c] <= 1'b0;
+      end else if (stage_q.any && stage_q.charged[c] && !stage_q.mismatch) begin
+        excluded_q[c] <= 1'b1;
+      end else if (readmit_i[c] && !permanent_q[c] && excluded_q[c]) begin
+        excluded_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        permanent_q[c] <= 1'b0;
+      end else if (decide && decide_permanent && (decide_core == CoreIdxW'(c))) begin
+        permanent_q[c] <= 1'b1;
+      end
+    end
+  end
+
+  assign excluded_o  = excluded_q;
+  assign permanent_o = permanent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_req_o  <= 1'b0;
+      resync_core_o <= OpkCoreNone;
+      perm_req_o    <= 1'b0;
+      perm_core_o   <= OpkCoreNone;
+    end else if (decide || resync_req_o || perm_req_o) begin
+      resync_req_o  <= decide && !decide_permanent;
+      resync_core_o <= decide ? decide_core : OpkCoreNone;
+      perm_req_o    <= decide && decide_permanent;
+      perm_core_o   <= decide ? decide_core : OpkCoreNone;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: dual-mode rollback and pair bucket
+  // ==========================================================================
+
+  logic               rollback;
+  logic               pair_over;
+  logic [BucketW-1:0] pair_drained;
+  logic [  BucketW:0] pair_sum;
+  logic [BucketW-1:0] pair_bucket_d;
+
+  assign rollback      = stage_q.any && stage_q.mismatch && !safe_q;
+  assign pair_drained  = (leak && pair_bucket_q != '0) ? pair_bucket_q - 1'b1 : pair_bucket_q;
+  assign pair_sum      = {1'b0, pair_drained} + (rollback ? {1'b0, bucket_inc_i} : '0);
+  assign pair_bucket_d = pair_sum[BucketW] ? BucketMax : pair_sum[BucketW-1:0];
+  assign pair_over     = rollback && (pair_bucket_d >= pair_threshold_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_bucket_q <= '0;
+    end else if (pair_bucket_d != pair_bucket_q) begin
+      pair_bucket_q <= pair_bucket_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rollback_pending_q <= 1'b0;
+    end else if (rollback) begin
+      rollback_pending_q <= 1'b1;
+    end else if ((rollback_done_i || mode_i != OPK_MODE_DUAL) && rollback_pending_q) begin
+      rollback_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rollback_req_o <= 1'b0;
+    end else if (rollback_req_o != rollback) begin
+      rollback_req_o <= rollback;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: safe state
+  // ==========================================================================
+
+  logic safe_set;
+
+  assign safe_set = (stage_q.any && (stage_q.common || stage_q.ecc_uncorr)) || pair_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_q <= 1'b0;
+    end else if (safe_set && !safe_q) begin
+      safe_q <= 1'b1;
+    end
+  end
+
+  assign safe_req_o = safe_q;
+
+  // ==========================================================================
+  // Fault codes
+  // ==========================================================================
+
+  logic            [NumSources-1:0] source_valid;
+  opk_fault_code_t [NumSources-1:0] source_code;
+
+  always_comb begin
+    source_valid = '0;
+    source_code  = '0;
+
+    if (stage_q.any && stage_q.common && !safe_q) begin
+      source_valid[SrcSafe]     = 1'b1;
+      source_code[SrcSafe].kind = OPK_FAULT_COMMON_CAUSE;
+      source_code[SrcSafe].core = lowest_core(stage_q.charged);
+      source_code[SrcSafe].lane = stage_q.common_lane;
+    end else if (pair_over && !safe_q) begin
+      source_valid[SrcSafe]     = 1'b1;
+      source_code[SrcSafe].kind = OPK_FAULT_COMMON_CAUSE;
+      source_code[SrcSafe].core = OpkCoreNone;
+      source_code[SrcSafe].lane = stage_q.mismatch_lane;
+    end
+
+    if (decide) begin
+      source_valid[SrcDecision]     = 1'b1;
+      source_code[SrcDecision].kind = decide_permanent ? OPK_FAULT_PERMANENT : OPK_FAULT_TRANSIENT;
+      source_code[SrcDecision].core = decide_core;
+      for (int l = NumLanes - 1; l >= 0; l--) begin
+        if (stage_q.event_valid[l] && stage_q.event_code[l].core == decide_core) begin
+          source_code[SrcDecision].lane      = LaneIdxW'(l);
+          source_code[SrcDecision].first_bit = stage_q.event_code[l].first_bit;
+        end
+      end
+    end else if (rollback) begin
+      source_valid[SrcDecision]     = 1'b1;
+      source_code[SrcDecision].kind = OPK_FAULT_ROLLBACK;
+      source_code[SrcDecision].core = OpkCoreNone;
+      source_code[SrcDecision].lane = stage_q.mismatch_lane;
+      for (int l = 0; l < NumLanes; l++) begin
+        if (LaneIdxW'(l) == stage_q.mismatch_lane) begin
+          source_code[SrcDecision].first_bit = stage_q.event_code[l].first_bit;
+        end
+      end
+    end
+
+    if (stage_q.any && (stage_q.ecc_uncorr || stage_q.ecc_corr)) begin
+      source_valid[SrcEcc]     = 1'b1;
+      source_code[SrcEcc].kind = stage_q.ecc_uncorr ? OPK_FAULT_ECC_UNCORR : OPK_FAULT_ECC_CORR;
+      source_code[SrcEcc].core = OpkCoreNone;
+    end
+
+    for (int l = 0; l < NumLanes; l++) begin
+      source_valid[SrcLane+l] = stage_q.any && stage_q.event_valid[l];
+      source_code[SrcLane+l]  = stage_q.event_code[l];
+    end
+  end
+
+  // One pending code per source, sent in fixed priority. A code that finds
+  // its source still pending is dropped, so the oldest codes are kept.
+  logic            [NumSources-1:0] pending_q;
+  opk_fault_code_t [NumSources-1:0] pending_code_q;
+  logic            [NumSources-1:0] grant;
+  logic            [NumSources-1:0] dropped;
+  logic            [           2:0] drop_count;
+
+  always_comb begin
+    grant = '0;
+    for (int s = NumSources - 1; s >= 0; s--) begin
+      if (pending_q[s]) begin
+        grant    = '0;
+        grant[s] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumSources; s++) begin : g_source
+    logic load;
+
+    assign load       = source_valid[s] && (!pending_q[s] || grant[s]);
+    assign dropped[s] = source_valid[s] && pending_q[s] && !grant[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q[s] <= 1'b0;
+      end else if (load) begin
+        pending_q[s] <= 1'b1;
+      end else if (grant[s]) begin
+        pending_q[s] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        pending_code_q[s] <= source_code[s];
+      end
+    end
+  end
+
+  always_comb begin
+    drop_count = 3'(stage_q.any && stage_q.merged);
+    for (int s = 0; s < NumSources; s++) begin
+      drop_count = drop_count + 3'(dropped[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_drop_o <= '0;
+    end else if (cnt_clear_i) begin
+      if (fault_drop_o != '0) begin
+        fault_drop_o <= '0;
+      end
+    end else if (drop_count != '0) begin
+      if (fault_drop_o > (CounterMax - CounterW'(drop_count))) begin
+        fault_drop_o <= CounterMax;
+      end else begin
+        fault_drop_o <= fault_drop_o + CounterW'(drop_count);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_o <= 1'b0;
+    end else if (fault_valid_o != (pending_q != '0)) begin
+      fault_valid_o <= (pending_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pending_q != '0) begin
+      fault_code_o <= pending_code_q[lowest_source(grant)];
+    end
+  end
+
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset synchronously, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (NumCores == 3)
+    else $fatal(1, "opk_fault_class: decisions assume three cores");
+  end
+
+  a_safe_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_q |=> safe_q);
+
+  a_permanent_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      permanent_q != '0 |=> (permanent_q & $past(
+      permanent_q
+  )) == $past(
+      permanent_q
+  ));
+
+  a_permanent_excluded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (permanent_q & ~excluded_q) == '0);
+
+  a_excluded_not_charged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (stage_d.charged & (excluded_q | ~vote_mask_i)) == '0);
+
+  a_self_test_not_charged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rpt_i[0].self_test |-> stage_d.charge[0][0] == '0 && stage_d.charge[1][0] == '0
+      && stage_d.charge[2][0] == '0);
+
+  a_one_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {resync_req_o, perm_req_o, rollback_req_o}
+  ));
+
+  a_no_decision_in_safe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      safe_q
+  ) |-> !resync_req_o && !perm_req_o && !rollback_req_o);
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_assert_core
+    for (genvar l = 0; l < NumLanes; l++) begin : g_assert_lane
+      a_counter_saturates :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          counter_o[c][l] == CounterMax && !cnt_clear_i |=> counter_o[c][l] == CounterMax);
+
+      a_counter_monotonic :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !cnt_clear_i |=> counter_o[c][l] >= $past(
+          counter_o[c][l]
+      ));
+    end
+  end
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_assert_absent
+    if (!opk_lane_present(Cfg, l)) begin : g_absent
+      a_absent_lane_quiet :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          counter_o[0][l] == '0 && counter_o[1][l] == '0 && counter_o[2][l] == '0);
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

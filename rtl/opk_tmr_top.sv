@@ -1,0 +1,787 @@
+// ============================================================================
+// opk_tmr_top.sv  Opunake-TMR lockstep and rollback subsystem top
+// ============================================================================
+
+`include "opk_typedef.svh"
+
+module opk_tmr_top
+  import opk_pkg::*;
+#(
+    parameter opk_build_e Build = opk_build_e'(`OPK_BUILD),
+    localparam opk_cfg_t Cfg = opk_cfg_of(Build),
+    localparam int unsigned Lanes = Cfg.ret_lanes,
+    localparam int unsigned Xlen = Cfg.xlen,
+    localparam int unsigned AddrW = Cfg.axi_addr_w,
+    localparam int unsigned DataW = Cfg.axi_data_w,
+    localparam int unsigned StrbW = Cfg.axi_data_w / 8,
+    localparam int unsigned IdW = Cfg.axi_id_w
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ------------------------------------------------------------------------
+    // Core retire ports
+    // ------------------------------------------------------------------------
+    input logic [NumCores-1:0][Lanes-1:0]                 core_ret_valid_i,
+    input logic [NumCores-1:0][Lanes-1:0][      Xlen-1:0] core_ret_pc_i,
+    input logic [NumCores-1:0][Lanes-1:0]                 core_ret_rd_valid_i,
+    input logic [NumCores-1:0][Lanes-1:0]                 core_ret_rd_fp_i,
+    input logic [NumCores-1:0][Lanes-1:0][   RegIdxW-1:0] core_ret_rd_idx_i,
+    input logic [NumCores-1:0][Lanes-1:0][      Xlen-1:0] core_ret_rd_value_i,
+    input logic [NumCores-1:0][Lanes-1:0]                 core_ret_csr_valid_i,
+    input logic [NumCores-1:0][Lanes-1:0][  CsrAddrW-1:0] core_ret_csr_addr_i,
+    input logic [NumCores-1:0][Lanes-1:0][      Xlen-1:0] core_ret_csr_value_i,
+    input logic [NumCores-1:0][Lanes-1:0]                 core_ret_trap_valid_i,
+    input logic [NumCores-1:0][Lanes-1:0][TrapCauseW-1:0] core_ret_trap_cause_i,
+
+    // ------------------------------------------------------------------------
+    // Core AXI4 masters, slave side
+    // ------------------------------------------------------------------------
+    input  logic [NumCores-1:0]                core_aw_valid_i,
+    output logic [NumCores-1:0]                core_aw_ready_o,
+    input  logic [NumCores-1:0][      IdW-1:0] core_aw_id_i,
+    input  logic [NumCores-1:0][    AddrW-1:0] core_aw_addr_i,
+    input  logic [NumCores-1:0][  AxiLenW-1:0] core_aw_len_i,
+    input  logic [NumCores-1:0][ AxiSizeW-1:0] core_aw_size_i,
+    input  logic [NumCores-1:0][          1:0] core_aw_burst_i,
+    input  logic [NumCores-1:0]                core_aw_lock_i,
+    input  logic [NumCores-1:0][AxiCacheW-1:0] core_aw_cache_i,
+    input  logic [NumCores-1:0][ AxiProtW-1:0] core_aw_prot_i,
+    input  logic [NumCores-1:0][  AxiQosW-1:0] core_aw_qos_i,
+
+    input  logic [NumCores-1:0]            core_w_valid_i,
+    output logic [NumCores-1:0]            core_w_ready_o,
+    input  logic [NumCores-1:0][DataW-1:0] core_w_data_i,
+    input  logic [NumCores-1:0][StrbW-1:0] core_w_strb_i,
+    input  logic [NumCores-1:0]            core_w_last_i,
+
+    output logic [NumCores-1:0]          core_b_valid_o,
+    input  logic [NumCores-1:0]          core_b_ready_i,
+    output logic [NumCores-1:0][IdW-1:0] core_b_id_o,
+    output logic [NumCores-1:0][    1:0] core_b_resp_o,
+
+    input  logic [NumCores-1:0]                core_ar_valid_i,
+    output logic [NumCores-1:0]                core_ar_ready_o,
+    input  logic [NumCores-1:0][      IdW-1:0] core_ar_id_i,
+    input  logic [NumCores-1:0][    AddrW-1:0] core_ar_addr_i,
+    input  logic [NumCores-1:0][  AxiLenW-1:0] core_ar_len_i,
+    input  logic [NumCores-1:0][ AxiSizeW-1:0] core_ar_size_i,
+    input  logic [NumCores-1:0][          1:0] core_ar_burst_i,
+    input  logic [NumCores-1:0]                core_ar_lock_i,
+    input  logic [NumCores-1:0][AxiCacheW-1:0] core_ar_cache_i,
+    input  logic [NumCores-1:0][ AxiProtW-1:0] core_ar_prot_i,
+    input  logic [NumCores-1:0][  AxiQosW-1:0] core_ar_qos_i,
+
+    output logic [NumCores-1:0]            core_r_valid_o,
+    input  logic [NumCores-1:0]            core_r_ready_i,
+    output logic [NumCores-1:0][  IdW-1:0] core_r_id_o,
+    output logic [NumCores-1:0][DataW-1:0] core_r_data_o,
+    output logic [NumCores-1:0][      1:0] core_r_resp_o,
+    output logic [NumCores-1:0]            core_r_last_o,
+
+    // ------------------------------------------------------------------------
+    // Core interrupts
+    // ------------------------------------------------------------------------
+    output logic [NumCores-1:0][   NumIrq-1:0] core_irq_o,
+    input  logic [NumCores-1:0]                core_iack_valid_i,
+    input  logic [NumCores-1:0][IrqCauseW-1:0] core_iack_cause_i,
+
+    // ------------------------------------------------------------------------
+    // Core state ports
+    // ------------------------------------------------------------------------
+    output logic [NumCores-1:0]               core_rst_no,
+    output logic [NumCores-1:0]               core_clk_en_o,
+    output logic [NumCores-1:0]               core_halt_o,
+    output logic [NumCores-1:0]               core_resume_o,
+    input  logic [NumCores-1:0]               core_halted_i,
+    input  logic [NumCores-1:0][    Xlen-1:0] core_resume_pc_i,
+    input  logic [NumCores-1:0]               core_resume_priv_i,
+    output logic [NumCores-1:0]               core_sw_valid_o,
+    output logic [NumCores-1:0][         1:0] core_sw_target_o,
+    output logic [NumCores-1:0][CsrAddrW-1:0] core_sw_index_o,
+    output logic [NumCores-1:0][    Xlen-1:0] core_sw_value_o,
+    output logic [NumCores-1:0]               core_sw_priv_o,
+    output logic [NumCores-1:0]               core_inv_o,
+    input  logic [NumCores-1:0]               core_inv_done_i,
+
+    // ------------------------------------------------------------------------
+    // Q-Channel per core power domain
+    // ------------------------------------------------------------------------
+    output logic [NumCores-1:0] core_qreqn_o,
+    input  logic [NumCores-1:0] core_qacceptn_i,
+    input  logic [NumCores-1:0] core_qdeny_i,
+    input  logic [NumCores-1:0] core_qactive_i,
+
+    // ------------------------------------------------------------------------
+    // Voted AXI4 master
+    // ------------------------------------------------------------------------
+    output logic                 m_aw_valid_o,
+    input  logic                 m_aw_ready_i,
+    output logic [      IdW-1:0] m_aw_id_o,
+    output logic [    AddrW-1:0] m_aw_addr_o,
+    output logic [  AxiLenW-1:0] m_aw_len_o,
+    output logic [ AxiSizeW-1:0] m_aw_size_o,
+    output logic [          1:0] m_aw_burst_o,
+    output logic                 m_aw_lock_o,
+    output logic [AxiCacheW-1:0] m_aw_cache_o,
+    output logic [ AxiProtW-1:0] m_aw_prot_o,
+    output logic [  AxiQosW-1:0] m_aw_qos_o,
+
+    output logic             m_w_valid_o,
+    input  logic             m_w_ready_i,
+    output logic [DataW-1:0] m_w_data_o,
+    output logic [StrbW-1:0] m_w_strb_o,
+    output logic             m_w_last_o,
+
+    input  logic           m_b_valid_i,
+    output logic           m_b_ready_o,
+    input  logic [IdW-1:0] m_b_id_i,
+    input  logic [    1:0] m_b_resp_i,
+
+    output logic                 m_ar_valid_o,
+    input  logic                 m_ar_ready_i,
+    output logic [      IdW-1:0] m_ar_id_o,
+    output logic [    AddrW-1:0] m_ar_addr_o,
+    output logic [  AxiLenW-1:0] m_ar_len_o,
+    output logic [ AxiSizeW-1:0] m_ar_size_o,
+    output logic [          1:0] m_ar_burst_o,
+    output logic                 m_ar_lock_o,
+    output logic [AxiCacheW-1:0] m_ar_cache_o,
+    output logic [ AxiProtW-1:0] m_ar_prot_o,
+    output logic [  AxiQosW-1:0] m_ar_qos_o,
+
+    input  logic             m_r_valid_i,
+    output logic             m_r_ready_o,
+    input  logic [  IdW-1:0] m_r_id_i,
+    input  logic [DataW-1:0] m_r_data_i,
+    input  logic [      1:0] m_r_resp_i,
+    input  logic             m_r_last_i,
+
+    // ------------------------------------------------------------------------
+    // Chip interrupts
+    // ------------------------------------------------------------------------
+    input  logic [   NumIrq-1:0] irq_i,
+    output logic                 irq_ack_valid_o,
+    output logic [IrqCauseW-1:0] irq_ack_cause_o,
+
+    // ------------------------------------------------------------------------
+    // APB4 configuration slave
+    // ------------------------------------------------------------------------
+    input  logic                  apb_psel_i,
+    input  logic                  apb_penable_i,
+    input  logic                  apb_pwrite_i,
+    input  logic [  ApbAddrW-1:0] apb_paddr_i,
+    input  logic [  ApbDataW-1:0] apb_pwdata_i,
+    input  logic [ApbDataW/8-1:0] apb_pstrb_i,
+    input  logic [           2:0] apb_pprot_i,
+    output logic [  ApbDataW-1:0] apb_prdata_o,
+    output logic                  apb_pready_o,
+    output logic                  apb_pslverr_o,
+
+    // ------------------------------------------------------------------------
+    // Safety signaling
+    // ------------------------------------------------------------------------
+    output logic                  err_p_o,
+    output logic                  err_n_o,
+    output logic                  fcu_valid_o,
+    input  logic                  fcu_ready_i,
+    output logic [FaultCodeW-1:0] fcu_code_o,
+    output logic                  safe_state_o,
+    output opk_mode_e             mode_o,
+
+    // ------------------------------------------------------------------------
+    // Voted retire monitor
+    // ------------------------------------------------------------------------
+    output logic [Lanes-1:0]                 mon_valid_o,
+    output logic [Lanes-1:0][      Xlen-1:0] mon_pc_o,
+    output logic [Lanes-1:0]                 mon_rd_valid_o,
+    output logic [Lanes-1:0]                 mon_rd_fp_o,
+    output logic [Lanes-1:0][   RegIdxW-1:0] mon_rd_idx_o,
+    output logic [Lanes-1:0][      Xlen-1:0] mon_rd_value_o,
+    output logic [Lanes-1:0]                 mon_csr_valid_o,
+    output logic [Lanes-1:0][  CsrAddrW-1:0] mon_csr_addr_o,
+    output logic [Lanes-1:0][      Xlen-1:0] mon_csr_value_o,
+    output logic [Lanes-1:0]                 mon_trap_valid_o,
+    output logic [Lanes-1:0][TrapCauseW-1:0] mon_trap_cause_o
+);
+
+  `OPK_TYPEDEF_ALL(Cfg)
+
+  localparam int unsigned OutstandingW = $clog2(Cfg.outstanding + 1);
+
+  // --------------------------------------------------------------------------
+  // Record packing
+  // --------------------------------------------------------------------------
+
+  opk_ret_lane_t [NumCores-1:0][Lanes-1:0] core_ret;
+  opk_ax_t       [NumCores-1:0]            core_aw;
+  opk_w_t        [NumCores-1:0]            core_w;
+  opk_ax_t       [NumCores-1:0]            core_ar;
+  opk_iack_t     [NumCores-1:0]            core_iack;
+  opk_r_t        [NumCores-1:0]            core_r;
+  opk_b_t        [NumCores-1:0]            core_b;
+
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        core_ret[core][lane].valid      = core_ret_valid_i[core][lane];
+        core_ret[core][lane].pc         = core_ret_pc_i[core][lane];
+        core_ret[core][lane].rd_valid   = core_ret_rd_valid_i[core][lane];
+        core_ret[core][lane].rd_fp      = core_ret_rd_fp_i[core][lane];
+        core_ret[core][lane].rd_idx     = core_ret_rd_idx_i[core][lane];
+        core_ret[core][lane].rd_value   = core_ret_rd_value_i[core][lane];
+        core_ret[core][lane].csr_valid  = core_ret_csr_valid_i[core][lane];
+        core_ret[core][lane].csr_addr   = core_ret_csr_addr_i[core][lane];
+        core_ret[core][lane].csr_value  = core_ret_csr_value_i[core][lane];
+        core_ret[core][lane].trap_valid = core_ret_trap_valid_i[core][lane];
+        core_ret[core][lane].trap_cause = core_ret_trap_cause_i[core][lane];
+      end
+
+      core_aw[core].id    = core_aw_id_i[core];
+      core_aw[core].addr  = core_aw_addr_i[core];
+      core_aw[core].len   = core_aw_len_i[core];
+      core_aw[core].size  = core_aw_size_i[core];
+      core_aw[core].burst = core_aw_burst_i[core];
+      core_aw[core].lock  = core_aw_lock_i[core];
+      core_aw[core].cache = core_aw_cache_i[core];
+      core_aw[core].prot  = core_aw_prot_i[core];
+      core_aw[core].qos   = core_aw_qos_i[core];
+
+      core_w[core].data = core_w_data_i[core];
+      core_w[core].strb = core_w_strb_i[core];
+      core_w[core].last = core_w_last_i[core];
+
+      core_ar[core].id    = core_ar_id_i[core];
+      core_ar[core].addr  = core_ar_addr_i[core];
+      core_ar[core].len   = core_ar_len_i[core];
+      core_ar[core].size  = core_ar_size_i[core];
+      core_ar[core].burst = core_ar_burst_i[core];
+      core_ar[core].lock  = core_ar_lock_i[core];
+      core_ar[core].cache = core_ar_cache_i[core];
+      core_ar[core].prot  = core_ar_prot_i[core];
+      core_ar[core].qos   = core_ar_qos_i[core];
+
+      core_iack[core].cause = core_iack_cause_i[core];
+
+      core_r_id_o[core]   = core_r[core].id;
+      core_r_data_o[core] = core_r[core].data;
+      core_r_resp_o[core] = core_r[core].resp;
+      core_r_last_o[core] = core_r[core].last;
+      core_b_id_o[core]   = core_b[core].id;
+      core_b_resp_o[core] = core_b[core].resp;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Configuration registers
+  // --------------------------------------------------------------------------
+
+  opk_ctrl_t                                     ctrl;
+  logic                                          counter_clear;
+  logic                                          parity_error;
+  logic      [NumCores-1:0]                      run_mask;
+  logic      [NumCores-1:0]                      vote_mask;
+  logic      [NumCores-1:0]                      excluded;
+  logic      [NumCores-1:0]                      permanent;
+  logic      [NumCores-1:0][NumLanes-1:0][CounterW-1:0] counter;
+  logic      [NumCores-1:0][ BucketW-1:0]        bucket;
+  logic      [NumFaultKinds-1:0]                 fault_set;
+  logic      [CounterW-1:0]                      fault_lost;
+  logic                                          safe_state;
+  opk_mode_e                                     mode;
+
+  opk_cfg_regs #(
+      .Cfg(Cfg)
+  ) u_cfg_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .apb_psel_i       (apb_psel_i),
+      .apb_penable_i    (apb_penable_i),
+      .apb_pwrite_i     (apb_pwrite_i),
+      .apb_paddr_i      (apb_paddr_i),
+      .apb_pwdata_i     (apb_pwdata_i),
+      .apb_pstrb_i      (apb_pstrb_i),
+      .apb_pprot_i      (apb_pprot_i),
+      .apb_prdata_o     (apb_prdata_o),
+      .apb_pready_o     (apb_pready_o),
+      .apb_pslverr_o    (apb_pslverr_o),
+      .ctrl_o           (ctrl),
+      .counter_clear_o  (counter_clear),
+      .parity_error_o   (parity_error),
+      .mode_i           (mode),
+      .vote_mask_i      (vote_mask),
+      .run_mask_i       (run_mask),
+      .excluded_i       (excluded),
+      .permanent_i      (permanent),
+      .deny_i           ('0),
+      .safe_i           (safe_state),
+      .resync_active_i  (1'b0),
+      .rollback_active_i(1'b0),
+      .rejoin_active_i  (1'b0),
+      .counter_i        (counter),
+      .bucket_i         (bucket),
+      .pair_bucket_i    ('0),
+      .fault_set_i      (fault_set),
+      .fault_lost_i     (fault_lost)
+  );
+
+  // --------------------------------------------------------------------------
+  // Power domains and release
+  // --------------------------------------------------------------------------
+
+  // Q-Channel inputs are asynchronous. A domain counts as running only in the
+  // run state, with QACCEPTn high and no deny.
+  logic [NumCores-1:0] qacceptn_sync;
+  logic [NumCores-1:0] qdeny_sync;
+  logic [NumCores-1:0] qactive_sync;
+
+  opk_sync #(
+      .Width     (3 * NumCores),
+      .ResetValue('0)
+  ) u_qch_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .async_i({core_qactive_i, core_qdeny_i, core_qacceptn_i}),
+      .sync_o({qactive_sync, qdeny_sync, qacceptn_sync})
+  );
+
+  assign run_mask = qacceptn_sync & ~qdeny_sync;
+
+  // Cores leave reset once every domain runs, and the stagger is sampled at
+  // that release so offsets never move under traffic.
+  logic                               cores_run_q;
+  logic [StaggerW-1:0]                stagger_q;
+  logic [NumCores-1:0][OffsetW-1:0]   offset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cores_run_q <= 1'b0;
+      stagger_q   <= '0;
+    end else if (!cores_run_q && (&run_mask)) begin
+      cores_run_q <= 1'b1;
+      stagger_q   <= ctrl.stagger;
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      offset[core] = OffsetW'(core) * OffsetW'(stagger_q);
+    end
+  end
+
+  assign vote_mask = run_mask & ~excluded & {NumCores{cores_run_q}};
+
+  assign core_qreqn_o  = '1;
+  assign core_clk_en_o = run_mask;
+
+  // --------------------------------------------------------------------------
+  // Safe state reaction
+  // --------------------------------------------------------------------------
+
+  logic safe_state_q;
+  logic safe_halt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_state_q <= 1'b0;
+    end else begin
+      safe_state_q <= safe_state;
+    end
+  end
+
+  assign safe_halt = safe_state & ~safe_state_q;
+  assign mode      = safe_state ? OPK_MODE_SAFE : OPK_MODE_TMR;
+  assign mode_o    = mode;
+
+  // --------------------------------------------------------------------------
+  // Input distributor
+  // --------------------------------------------------------------------------
+
+  logic [NumCores-1:0] core_aw_ready;
+  logic [NumCores-1:0] core_w_ready;
+  logic [NumCores-1:0] core_ar_ready;
+  logic                lead_aw_ready;
+  logic                lead_w_ready;
+  logic                lead_ar_ready;
+  logic [NumCores-1:0] late_r;
+  logic [NumCores-1:0] late_b;
+  logic                resp_idle;
+
+  opk_input_dist #(
+      .Cfg(Cfg),
+      .r_t(opk_r_t),
+      .b_t(opk_b_t)
+  ) u_input_dist (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .offset_i       (offset),
+      .vote_mask_i    (vote_mask),
+      .run_mask_i     (run_mask),
+      .m_r_valid_i    (m_r_valid_i),
+      .m_r_i          ('{id: m_r_id_i, data: m_r_data_i, resp: m_r_resp_i, last: m_r_last_i}),
+      .m_r_ready_o    (m_r_ready_o),
+      .m_b_valid_i    (m_b_valid_i),
+      .m_b_i          ('{id: m_b_id_i, resp: m_b_resp_i}),
+      .m_b_ready_o    (m_b_ready_o),
+      .core_r_valid_o (core_r_valid_o),
+      .core_r_o       (core_r),
+      .core_r_ready_i (core_r_ready_i),
+      .core_b_valid_o (core_b_valid_o),
+      .core_b_o       (core_b),
+      .core_b_ready_i (core_b_ready_i),
+      .lead_aw_ready_i(lead_aw_ready),
+      .lead_w_ready_i (lead_w_ready),
+      .lead_ar_ready_i(lead_ar_ready),
+      .core_aw_ready_o(core_aw_ready),
+      .core_w_ready_o (core_w_ready),
+      .core_ar_ready_o(core_ar_ready),
+      .irq_i          (irq_i),
+      .core_irq_o     (core_irq_o),
+      .halt_i         (safe_halt),
+      .resume_i       (1'b0),
+      .core_halt_o    (core_halt_o),
+      .core_resume_o  (core_resume_o),
+      .cores_run_i    (cores_run_q),
+      .core_rst_no    (core_rst_no),
+      .late_r_o       (late_r),
+      .late_b_o       (late_b),
+      .resp_idle_o    (resp_idle)
+  );
+
+  assign core_aw_ready_o = core_aw_ready;
+  assign core_w_ready_o  = core_w_ready;
+  assign core_ar_ready_o = core_ar_ready;
+
+  // --------------------------------------------------------------------------
+  // Retire aligner and writeback voter
+  // --------------------------------------------------------------------------
+
+  logic                                    dec_valid;
+  logic          [NumCores-1:0]            dec_present;
+  logic                                    dec_complete;
+  opk_ret_lane_t [NumCores-1:0][Lanes-1:0] dec_copy;
+  logic                                    dec_take;
+  logic                                    dec_forward;
+  logic                                    cls_valid;
+  logic          [NumCores-1:0]            cls_present;
+  logic          [NumCores-1:0]            cls_vote;
+  logic                                    cls_forward;
+  logic                                    cls_no_majority;
+  logic                                    cls_lone;
+  logic          [NumCores-1:0]            cls_late;
+  opk_ret_lane_t [NumCores-1:0][Lanes-1:0] cls_copy;
+  logic          [NumCores-1:0]            charge_ahead;
+  logic          [NumCores-1:0]            charge_lone;
+  logic                                    align_busy;
+  logic                                    voter_busy;
+  opk_ret_lane_t [Lanes-1:0]               voted;
+  opk_vote_rpt_t [Lanes-1:0]               ret_rpt;
+  opk_st_req_t   [NumLanes-1:0]            st_req;
+
+  opk_retire_align #(
+      .Cfg   (Cfg),
+      .lane_t(opk_ret_lane_t)
+  ) u_retire_align (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .core_ret_i       (core_ret),
+      .vote_mask_i      (vote_mask),
+      .hang_time_i      (ctrl.hang_time),
+      .dual_mode_i      (1'b0),
+      .dec_valid_o      (dec_valid),
+      .dec_present_o    (dec_present),
+      .dec_complete_o   (dec_complete),
+      .dec_copy_o       (dec_copy),
+      .dec_take_i       (dec_take),
+      .dec_forward_i    (dec_forward),
+      .cls_valid_o      (cls_valid),
+      .cls_present_o    (cls_present),
+      .cls_vote_o       (cls_vote),
+      .cls_forward_o    (cls_forward),
+      .cls_no_majority_o(cls_no_majority),
+      .cls_lone_o       (cls_lone),
+      .cls_late_o       (cls_late),
+      .cls_copy_o       (cls_copy),
+      .charge_ahead_o   (charge_ahead),
+      .charge_lone_o    (charge_lone),
+      .busy_o           (align_busy)
+  );
+
+  opk_wb_voter #(
+      .Cfg   (Cfg),
+      .lane_t(opk_ret_lane_t)
+  ) u_wb_voter (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .st_req_i         (st_req[Lanes-1:0]),
+      .dec_valid_i      (dec_valid),
+      .dec_present_i    (dec_present),
+      .dec_complete_i   (dec_complete),
+      .dec_copy_i       (dec_copy),
+      .dec_take_o       (dec_take),
+      .dec_forward_o    (dec_forward),
+      .cls_valid_i      (cls_valid),
+      .cls_present_i    (cls_present),
+      .cls_vote_i       (cls_vote),
+      .cls_forward_i    (cls_forward),
+      .cls_no_majority_i(cls_no_majority),
+      .cls_lone_i       (cls_lone),
+      .cls_late_i       (cls_late),
+      .cls_copy_i       (cls_copy),
+      .charge_ahead_i   (charge_ahead),
+      .charge_lone_i    (charge_lone),
+      .align_busy_i     (align_busy),
+      .voted_o          (voted),
+      .rpt_o            (ret_rpt),
+      .busy_o           (voter_busy)
+  );
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      mon_valid_o[lane]      = voted[lane].valid;
+      mon_pc_o[lane]         = voted[lane].pc;
+      mon_rd_valid_o[lane]   = voted[lane].rd_valid;
+      mon_rd_fp_o[lane]      = voted[lane].rd_fp;
+      mon_rd_idx_o[lane]     = voted[lane].rd_idx;
+      mon_rd_value_o[lane]   = voted[lane].rd_value;
+      mon_csr_valid_o[lane]  = voted[lane].csr_valid;
+      mon_csr_addr_o[lane]   = voted[lane].csr_addr;
+      mon_csr_value_o[lane]  = voted[lane].csr_value;
+      mon_trap_valid_o[lane] = voted[lane].trap_valid;
+      mon_trap_cause_o[lane] = voted[lane].trap_cause;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bus voter and voted master
+  // --------------------------------------------------------------------------
+
+  opk_ax_t                          m_aw;
+  opk_w_t                           m_w;
+  opk_ax_t                          m_ar;
+  opk_iack_t                        iack;
+  logic          [OutstandingW-1:0] wr_outstanding;
+  logic          [OutstandingW-1:0] rd_outstanding;
+  logic                             bus_idle;
+  opk_vote_rpt_t [NumBusLanes-1:0]  bus_rpt;
+
+  opk_bus_voter #(
+      .Cfg   (Cfg),
+      .ax_t  (opk_ax_t),
+      .w_t   (opk_w_t),
+      .iack_t(opk_iack_t)
+  ) u_bus_voter (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .vote_mask_i      (vote_mask),
+      .hang_time_i      (ctrl.hang_time),
+      .dual_mode_i      (1'b0),
+      .stop_aw_i        (safe_state),
+      .stop_ar_i        (safe_state),
+      .core_aw_valid_i  (core_aw_valid_i),
+      .core_aw_i        (core_aw),
+      .core_aw_ready_i  (core_aw_ready),
+      .core_w_valid_i   (core_w_valid_i),
+      .core_w_i         (core_w),
+      .core_w_ready_i   (core_w_ready),
+      .core_ar_valid_i  (core_ar_valid_i),
+      .core_ar_i        (core_ar),
+      .core_ar_ready_i  (core_ar_ready),
+      .core_iack_valid_i(core_iack_valid_i),
+      .core_iack_i      (core_iack),
+      .lead_aw_ready_o  (lead_aw_ready),
+      .lead_w_ready_o   (lead_w_ready),
+      .lead_ar_ready_o  (lead_ar_ready),
+      .m_aw_valid_o     (m_aw_valid_o),
+      .m_aw_o           (m_aw),
+      .m_aw_ready_i     (m_aw_ready_i),
+      .m_w_valid_o      (m_w_valid_o),
+      .m_w_o            (m_w),
+      .m_w_ready_i      (m_w_ready_i),
+      .m_ar_valid_o     (m_ar_valid_o),
+      .m_ar_o           (m_ar),
+      .m_ar_ready_i     (m_ar_ready_i),
+      .iack_valid_o     (irq_ack_valid_o),
+      .iack_o           (iack),
+      .m_b_done_i       (m_b_valid_i & m_b_ready_o),
+      .m_r_done_i       (m_r_valid_i & m_r_ready_o & m_r_last_i),
+      .wr_outstanding_o (wr_outstanding),
+      .rd_outstanding_o (rd_outstanding),
+      .idle_o           (bus_idle),
+      .st_req_i         (st_req[NumLanes-1:NumLanes-NumBusLanes]),
+      .rpt_o            (bus_rpt)
+  );
+
+  assign m_aw_id_o       = m_aw.id;
+  assign m_aw_addr_o     = m_aw.addr;
+  assign m_aw_len_o      = m_aw.len;
+  assign m_aw_size_o     = m_aw.size;
+  assign m_aw_burst_o    = m_aw.burst;
+  assign m_aw_lock_o     = m_aw.lock;
+  assign m_aw_cache_o    = m_aw.cache;
+  assign m_aw_prot_o     = m_aw.prot;
+  assign m_aw_qos_o      = m_aw.qos;
+  assign m_w_data_o      = m_w.data;
+  assign m_w_strb_o      = m_w.strb;
+  assign m_w_last_o      = m_w.last;
+  assign m_ar_id_o       = m_ar.id;
+  assign m_ar_addr_o     = m_ar.addr;
+  assign m_ar_len_o      = m_ar.len;
+  assign m_ar_size_o     = m_ar.size;
+  assign m_ar_burst_o    = m_ar.burst;
+  assign m_ar_lock_o     = m_ar.lock;
+  assign m_ar_cache_o    = m_ar.cache;
+  assign m_ar_prot_o     = m_ar.prot;
+  assign m_ar_qos_o      = m_ar.qos;
+  assign irq_ack_cause_o = iack.cause;
+
+  // --------------------------------------------------------------------------
+  // Shadow architectural state
+  // --------------------------------------------------------------------------
+
+  logic            ecc_corr;
+  logic            ecc_uncorr;
+  logic            shadow_idle;
+  logic            restore_valid;
+  logic [Xlen-1:0] restore_data;
+  logic            restore_priv;
+
+  opk_shadow_state #(
+      .Cfg   (Cfg),
+      .lane_t(opk_ret_lane_t)
+  ) u_shadow_state (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .voted_i       (voted),
+      .halt_capture_i(1'b0),
+      .resume_pc_i   ('0),
+      .resume_priv_i (1'b0),
+      .count_cycle_i (cores_run_q & ~safe_state),
+      .dual_mode_i   (1'b0),
+      .epoch_close_i (1'b0),
+      .rollback_i    (1'b0),
+      .rs_req_i      (1'b0),
+      .rs_copy_i     (OPK_COPY_LIVE),
+      .rs_kind_i     (OPK_RESTORE_INT),
+      .rs_index_i    ('0),
+      .rs_valid_o    (restore_valid),
+      .rs_data_o     (restore_data),
+      .rs_priv_o     (restore_priv),
+      .ecc_corr_o    (ecc_corr),
+      .ecc_uncorr_o  (ecc_uncorr),
+      .idle_o        (shadow_idle)
+  );
+
+  // --------------------------------------------------------------------------
+  // Fault classifier
+  // --------------------------------------------------------------------------
+
+  opk_vote_rpt_t [NumLanes-1:0]  lane_rpt;
+  logic                          resync_req;
+  logic          [CoreIdxW-1:0]  resync_core;
+  logic                          perm_req;
+  logic          [CoreIdxW-1:0]  perm_core;
+  logic                          rollback_req;
+  logic                          class_safe;
+  logic                          fault_valid;
+  opk_fault_code_t               fault_code;
+  logic          [CounterW-1:0]  fault_drop;
+
+  always_comb begin
+    lane_rpt                = '0;
+    lane_rpt[OPK_LANE_RET0] = ret_rpt[0];
+    if (Lanes > 1) begin
+      lane_rpt[OPK_LANE_RET1] = ret_rpt[Lanes-1];
+    end
+    lane_rpt[OPK_LANE_AW]   = bus_rpt[BusLaneAw];
+    lane_rpt[OPK_LANE_W]    = bus_rpt[BusLaneW];
+    lane_rpt[OPK_LANE_AR]   = bus_rpt[BusLaneAr];
+    lane_rpt[OPK_LANE_IACK] = bus_rpt[BusLaneIack];
+  end
+
+  opk_fault_class #(
+      .Cfg(Cfg)
+  ) u_fault_class (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .mode_i            (mode),
+      .vote_mask_i       (vote_mask),
+      .rpt_i             (lane_rpt),
+      .late_r_i          (late_r),
+      .late_b_i          (late_b),
+      .ecc_corr_i        (ecc_corr),
+      .ecc_uncorr_i      (ecc_uncorr),
+      .bucket_inc_i      (ctrl.bucket_inc),
+      .leak_period_i     (ctrl.leak_period),
+      .bucket_threshold_i(ctrl.bucket_threshold),
+      .pair_threshold_i  (ctrl.pair_threshold),
+      .cnt_clear_i       (counter_clear),
+      .readmit_i         ('0),
+      .rollback_done_i   (1'b0),
+      .excluded_o        (excluded),
+      .permanent_o       (permanent),
+      .resync_req_o      (resync_req),
+      .resync_core_o     (resync_core),
+      .perm_req_o        (perm_req),
+      .perm_core_o       (perm_core),
+      .rollback_req_o    (rollback_req),
+      .safe_req_o        (class_safe),
+      .fault_valid_o     (fault_valid),
+      .fault_code_o      (fault_code),
+      .fault_drop_o      (fault_drop),
+      .counter_o         (counter),
+      .bucket_o          (bucket)
+  );
+
+  // --------------------------------------------------------------------------
+  // Error signaling and self test
+  // --------------------------------------------------------------------------
+
+  opk_fault_code_t fcu_code;
+  logic            self_test_fail;
+
+  opk_err_sig #(
+      .Cfg(Cfg)
+  ) u_err_sig (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .signal_mask_i   (ctrl.signal_mask),
+      .self_test_rate_i(ctrl.self_test_rate),
+      .fault_valid_i   (fault_valid),
+      .fault_code_i    (fault_code),
+      .safe_req_i      (class_safe | parity_error),
+      .err_p_o         (err_p_o),
+      .err_n_o         (err_n_o),
+      .fcu_valid_o     (fcu_valid_o),
+      .fcu_ready_i     (fcu_ready_i),
+      .fcu_code_o      (fcu_code),
+      .safe_state_o    (safe_state),
+      .fault_set_o     (fault_set),
+      .fault_lost_o    (fault_lost),
+      .st_req_o        (st_req),
+      .st_rpt_i        (lane_rpt),
+      .st_fail_o       (self_test_fail)
+  );
+
+  assign fcu_code_o   = fcu_code;
+  assign safe_state_o = safe_state;
+
+  // Signals kept for the sequencers that are not built yet
+  logic unused_sequencer_inputs;
+  assign unused_sequencer_inputs = ^{core_halted_i, core_resume_pc_i, core_resume_priv_i,
+                                     core_inv_done_i, qactive_sync, resync_req, resync_core,
+                                     perm_req, perm_core, rollback_req, fault_drop,
+                                     wr_outstanding, rd_outstanding, bus_idle, resp_idle,
+                                     voter_busy, shadow_idle, restore_valid, restore_data,
+                                     restore_priv, self_test_fail, ctrl.mode_req,
+                                     ctrl.epoch_len, ctrl.rejoin_on_qactive,
+                                     ctrl.lock, st_req[OPK_LANE_RET1]};
+
+  assign core_sw_valid_o  = '0;
+  assign core_sw_target_o = '0;
+  assign core_sw_index_o  = '0;
+  assign core_sw_value_o  = '0;
+  assign core_sw_priv_o   = '0;
+  assign core_inv_o       = '0;
+
+endmodule
