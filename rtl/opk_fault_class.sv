@@ -159,7 +159,8 @@ module opk_fault_class
 
       rpt         = rpt_i[l];
       counted     = opk_lane_present(Cfg, l) && rpt.valid && !rpt.self_test;
-      no_majority = counted && !rpt.forward && (tmr || eligible != '0);
+      no_majority = counted && !rpt.forward && (rpt.kind == OPK_FAULT_NO_MAJORITY)
+                  && (tmr || eligible != '0);
       dis         = counted ? (rpt.dis & eligible) : '0;
       late        = '0;
       if (l == int'(OPK_LANE_AR)) begin
