@@ -64,7 +64,7 @@ test:
 	  echo $$? > $(BUILD)/logs/$$t.rc; \
 	  grep -E '^(RESULT|MEASURE) ' $(BUILD)/logs/$$t.log || true; \
 	done; \
-	$(PYTHON) dv/summary.py --known dv/known_issues.txt --logs $(BUILD)/logs \
+	$(PYTHON) dv/summary.py --known dv/known_issues.txt $(wildcard dv/tb/known_issues.txt) --logs $(BUILD)/logs \
 	  $(UNIT_TESTS) $(TOP_TESTS)
 
 # ----------------------------------------------------------------------------

@@ -331,12 +331,26 @@ record of one faulty core, because two cores agree that nothing happened. If
 the other two cores are really hung, the resynchronization that follows cannot
 collect their halt acknowledges, and its watchdog requests the safe state.
 
+A slot is decided in the cycle after its deciding copy arrives, provided every
+earlier slot is decided, so decisions and forwarding are in slot order. A
+missing voting copy is late when it has not arrived 8 cycles after the cycle
+in which the second voting copy arrived. A core is ahead when its next group
+would fall 16 slots past the oldest open slot. Its copy is then dropped and
+charged, and its count does not advance. The slot depth covers a correct
+leading core as long as 2S + 8 + 2 is at most 16, and the hang time must be at
+least 2S + 8 cycles, or a correct leading core can be charged LONE. After a
+slot has waited for its third copy, the slots behind it queue, and their
+latency stays above S + 2 until an idle cycle drains the queue.
+
 Each closed slot produces one report per lane for the fault classifier. The
 report gives whether the slot was forwarded, the cores charged, the reason, the
 lowest differing bit of the lane record (bit 0 is the LSB of the packed record,
 whose field order is that of section 2.2 from ``trap_cause`` upward) and whether
 more than one bit differed. Where every voting copy is identical the slot is
-reported with no core charged.
+reported with no core charged. Late, ahead, lone and no-majority charges of the
+retire stream are reported on lane RET0, and a value difference on the lane
+where it occurs. An invalid lane compares as all zeros. A no-majority slot
+charges every voting core.
 
 5.2 Bus slots
 -------------
@@ -353,6 +367,15 @@ The core-side AW, W and AR readies are the free-slot condition of the channel
 on the leading timeline, delayed per core. A core that loses its vote in a slot
 is never waited for again in that slot, so an outvoted core never stalls the
 others past the window.
+
+The leading ready of a channel is high while every voting core is fewer than
+10 slots (the slot depth less 2 times the largest stagger) past the oldest
+open slot, so a core that obeys its ready never overflows its slots. A W beat
+reaches the voted master only after its AW has been decided, and WLAST on the
+voted master follows the voted AWLEN. The latency bound of section 3.2 holds
+for W when the AW of a burst is accepted no later than its first W beat. An AW
+or AR is decided only while fewer than the outstanding limit of voted
+transactions are in flight in its direction.
 
 A no-majority AW or AR slot is dropped and never reaches the voted master. If
 the W burst of a dropped AW is already open on the voted master, it is completed
@@ -371,7 +394,8 @@ A core may hold its RREADY or BREADY low for any number of cycles.
 
 A voting core is declared late on a beat when it has not taken the beat 8
 cycles after the second voting core took it, both measured on the cores' own
-timelines. Until the second voting core takes a beat, the entry is kept and the
+timelines. Lateness is judged only while three cores vote. With two voting
+cores a missing take is left to the hang time and the watchdogs. Until the second voting core takes a beat, the entry is kept and the
 voted port is backpressured if the buffer fills, so three healthy cores that
 hold RREADY low together for many cycles are never late. A late core is charged
 on the AR lane (read data) or the AW lane (write response) with OPK_FAULT_LATE
@@ -418,7 +442,10 @@ BUCKET_INC value to the core's leaky bucket. The bucket drains by one every
 LEAK_PERIOD cycles while it is non-zero. A charged core whose bucket reaches
 BUCKET_THRESHOLD is permanently faulty, and otherwise its fault is transient.
 Self-test reports never change counters or buckets, and a core outside the vote
-mask is never charged.
+mask is never charged. A late response pulse and a slot report are separate
+charges. Decisions follow the report by two cycles. COUNTER_CLEAR clears the
+counters and not the buckets, so software cannot erase the fault history that
+decides a permanent fault.
 
 A core leaves the vote mask on its first disagreement and returns only after a
 resynchronization or a rejoin. A transient decision in TMR mode starts a
@@ -434,6 +461,7 @@ define:
 * two voting cores are charged in one slot (two cores wrong in different bits
   of one word, for example),
 * a slot has no majority in TMR mode,
+* a core is charged in the same cycle as another core, in any lanes,
 * a core is charged while another core is excluded in TMR mode,
 * an uncorrectable error in the shadow state or a configuration parity error.
 
@@ -450,12 +478,15 @@ A fault code is 18 bits wide. Its fields, from the MSB, are listed below.
 Field        Bits   Meaning
 ===========  =====  =======================================================
 kind         17:13  Fault kind, next table
-core         12:11  Core number, 3 where no single core applies
+core         12:11  Core number, 3 for COMMON_CAUSE, OVERFLOW and where no
+                    single core applies
 lane         10:8   Voter lane (section 6.1), 0 where no lane applies
 first_bit    7:0    Lowest differing bit of the lane record, 0 otherwise
 ===========  =====  =======================================================
 
-The fault kinds are listed in the following table.
+A disagreement code and the TRANSIENT or PERMANENT decision it causes may
+reach the fault collection unit in either order. The fault kinds are listed in
+the following table.
 
 ====  =================  ===================================================
 Kind  Name               Meaning
@@ -623,18 +654,24 @@ transactions while outstanding ones complete.
 =================================
 
 The error pair toggles complementary every cycle while healthy (``err_p_o`` is
-the inverse of ``err_n_o`` and both change every cycle). It is driven equal, and
-stays equal until reset, on any fault whose kind is set in SIGNAL_MASK. Fault
+the inverse of ``err_n_o`` and both change every cycle). In the cycle after a
+fault whose kind is set in SIGNAL_MASK, after a safe-state request or after a
+self-test miss, both lines are driven low, and they stay low until reset.
+``safe_state_o`` rises one cycle after the request that causes it. Fault
 codes enter a 16-entry FIFO toward the fault collection unit with a valid and
-ready handshake. On overflow the oldest codes are kept, an OVERFLOW code is
-queued when space returns and the number of lost codes is counted in
-FAULT_LOST.
+ready handshake. Up to two codes can enter in one cycle, an internal code
+(OVERFLOW, then SELF_TEST) ahead of a classifier code. On overflow the oldest
+codes are kept, an OVERFLOW code is queued when space returns, FAULT_STATUS
+bit OVERFLOW is set and the number of lost codes is counted in FAULT_LOST.
 
 The self test uses idle cycles of each voter lane at the rate set in
 SELF_TEST_RATE (0 disables it). It drives the lane's own comparison datapath
 with a pattern P on two core inputs and P with one flipped bit on the third,
 walking over every bit and core position, whatever the vote mask is. It checks
-that exactly that core and bit are flagged and that the majority equals P. The
+that exactly that core and bit are flagged and that the majority equals P.
+Bit i of P is the XOR of bit 0 of i and bit 0 of the core number. A lane's
+request is raised SELF_TEST_RATE cycles after its previous test and held until
+the voter serves it in an idle cycle with a passing report for that bit. The
 voted output, counters and buckets are not loaded in a self-test cycle. A miss
 requests the safe state and is reported as SELF_TEST.
 
@@ -642,10 +679,14 @@ requests the safe state and is reported as SELF_TEST.
 =============
 
 The APB4 slave has a 12-bit byte address and 32-bit registers. Every access
-takes two cycles with no wait state. Unmapped addresses return PSLVERR with
-read data zero. Byte strobes are ignored, and a write writes the whole
-register. Every configuration flop is covered by a parity bit that is checked
-every cycle, and a parity error requests the safe state (CFG_PARITY). After the
+takes two cycles with no wait state, and a write takes effect at the end of its
+access cycle. Unmapped addresses, addresses with bits 1 to 0 non-zero, writes
+to read-only registers, MODE values 2 and 3 and EPOCH_LEN values of 0 or above
+256 return PSLVERR with no effect and read data zero. Byte strobes are
+ignored, and a write writes the whole register. Writing 0 to LOCK has no
+effect. A FAULT_STATUS bit set in the same cycle as its clear stays set. Every configuration flop is covered by a parity bit that is checked
+every cycle. Each register has one odd-parity bit. A parity error requests the
+safe state and stays flagged until reset. After the
 LOCK bit is set, writes to the registers marked L return PSLVERR and have no
 effect until reset. The stagger takes effect at the next release. The register
 map is listed below.
@@ -673,7 +714,7 @@ Offset  Name                 Type  Reset       Fields
 0x02C   SIGNAL_MASK          RW L  0x7FFFF     [18:0] fault kinds that drive the error pair
 0x030   CONTROL              RW L  0x0         [0] rejoin on QACTIVE
 0x034   LOCK                 RW    0x0         [0] lock, write 1 to set, cleared by reset only
-0x038   COUNTER_CLEAR        WO    0x0         [0] write 1 to clear every counter and bucket
+0x038   COUNTER_CLEAR        WO    0x0         [0] write 1 to clear every counter
 0x03C   FAULT_STATUS         W1C   0x0         [18:0] one sticky bit per fault kind
 0x040   FAULT_LOST           RO    0x0         [15:0] fault codes lost on overflow
 0x044   BUCKET0              RO    0x0         [15:0] bucket of core 0
@@ -755,8 +796,9 @@ A Q-Channel deny during rejoin                 The core was never powered off, s
                                                continues without power-up.
 A Q-Channel deny when entering dual mode       The core stays powered, held in reset and
                                                clock-gated, the deny bit is set.
-Interrupt taken by two cores but not the       The third core is charged on RET and IACK lanes,
-third                                          the voted stream and acknowledge follow the two.
+Interrupt taken by two cores but not the       The third core is charged on the first lane that
+third                                          disagrees and leaves the vote, the voted stream
+                                               and acknowledge follow the two.
 Core response beats due in the same cycle on   Each channel has its own buffer, the order
 R and B                                        between channels is free.
 APB write to a locked register during          PSLVERR, no effect.

@@ -33,12 +33,14 @@ def read_known(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--known", required=True)
+    parser.add_argument("--known", nargs="+", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
 
-    known = read_known(args.known)
+    known = {}
+    for path in args.known:
+        known.update(read_known(path))
     passed = 0
     failed = 0
     known_failed = 0
@@ -84,7 +86,7 @@ def main():
     for item in unexpected:
         print(f"UNEXPECTED {item}")
     if known_failed:
-        print(f"known issues: {known_failed} failing tests listed in {args.known}")
+        print(f"known issues: {known_failed} failing tests listed in {' '.join(args.known)}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -449,7 +449,7 @@ module opk_fault_class
     if (stage_q.any && stage_q.common && !safe_q) begin
       source_valid[SrcSafe]     = 1'b1;
       source_code[SrcSafe].kind = OPK_FAULT_COMMON_CAUSE;
-      source_code[SrcSafe].core = lowest_core(stage_q.charged);
+      source_code[SrcSafe].core = OpkCoreNone;
       source_code[SrcSafe].lane = stage_q.common_lane;
     end else if (pair_over && !safe_q) begin
       source_valid[SrcSafe]     = 1'b1;

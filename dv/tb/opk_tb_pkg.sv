@@ -1,0 +1,1805 @@
+// ============================================================================
+// opk_tb_pkg.sv  Top testbench programs, core engine and model
+// ============================================================================
+
+package opk_tb_pkg;
+
+  import opk_pkg::*;
+
+  // ==========================================================================
+  // Records at the widest build
+  // ==========================================================================
+
+  // Field order follows the retire lane record of the specification, so a
+  // packed bit index here is the same as in the block for the large build.
+  typedef struct packed {
+    logic                  valid;
+    logic [63:0]           pc;
+    logic                  rd_valid;
+    logic                  rd_fp;
+    logic [RegIdxW-1:0]    rd_idx;
+    logic [63:0]           rd_value;
+    logic                  csr_valid;
+    logic [CsrAddrW-1:0]   csr_addr;
+    logic [63:0]           csr_value;
+    logic                  trap_valid;
+    logic [TrapCauseW-1:0] trap_cause;
+  } tb_ret_t;
+
+  typedef struct packed {
+    logic [3:0]           id;
+    logic [39:0]          addr;
+    logic [AxiLenW-1:0]   len;
+    logic [AxiSizeW-1:0]  size;
+    logic [1:0]           burst;
+    logic                 lock;
+    logic [AxiCacheW-1:0] cache;
+    logic [AxiProtW-1:0]  prot;
+    logic [AxiQosW-1:0]   qos;
+  } tb_ax_t;
+
+  typedef struct packed {
+    logic [127:0] data;
+    logic [15:0]  strb;
+    logic         last;
+  } tb_w_t;
+
+  // ==========================================================================
+  // Plant map
+  // ==========================================================================
+
+  localparam logic [63:0] RamBase = 64'h8000_0000;
+  localparam logic [63:0] RamEnd = 64'h8004_0000;
+  localparam logic [63:0] LoadBase = 64'h8001_0000;
+  localparam logic [63:0] StoreBase = 64'h8002_0000;
+  localparam logic [63:0] DeviceBase = 64'h1000_0000;
+  localparam logic [63:0] DeviceEnd = 64'h1000_1000;
+  localparam logic [63:0] TorqueAddr = 64'h1000_0000;
+  localparam logic [63:0] GateAddr = 64'h1000_0008;
+  localparam logic [63:0] TestEndAddr = 64'h1000_0010;
+  localparam logic [63:0] TimerAddr = 64'h1000_0018;
+  localparam int unsigned LineBytes = 64;
+  localparam int unsigned TimerCause = 7;
+  localparam int unsigned EcallCause = 11;
+
+  localparam logic [AxiCacheW-1:0] CacheNormal = 4'b0011;
+  localparam logic [AxiCacheW-1:0] CacheDevice = 4'b0000;
+
+  // Initial RAM contents, a fixed hash of the byte address
+  function automatic logic [7:0] mem_init_byte(logic [63:0] addr);
+    logic [31:0] hash;
+    hash = addr[31:0] * 32'h9E37_79B1;
+    hash = hash ^ (hash >> 15);
+    hash = hash * 32'h85EB_CA6B;
+    return hash[23:16];
+  endfunction
+
+  // Same sequence as the trace generator of the test programs
+  function automatic logic [63:0] torque_sample(int unsigned index);
+    logic [31:0] value;
+    value = index * 32'd1103515245 + 32'd12345;
+    return 64'(value[31:16]);
+  endfunction
+
+  function automatic bit is_device(logic [63:0] addr);
+    return addr >= DeviceBase && addr < DeviceEnd;
+  endfunction
+
+  function automatic logic [63:0] mix(logic [63:0] a, logic [63:0] b, logic [63:0] c);
+    logic [63:0] x;
+    x = a * 64'h9E37_79B9_7F4A_7C15 + {b[31:0], b[63:32]} + c;
+    x = x ^ (x >> 29);
+    return x;
+  endfunction
+
+  function automatic string hex_ret(tb_ret_t r);
+    return $sformatf(
+        "{v%0d pc=%h rd%0d/%0d/%0d=%h csr%0d %h=%h trap%0d %h}",
+        r.valid,
+        r.pc,
+        r.rd_valid,
+        r.rd_fp,
+        r.rd_idx,
+        r.rd_value,
+        r.csr_valid,
+        r.csr_addr,
+        r.csr_value,
+        r.trap_valid,
+        r.trap_cause
+    );
+  endfunction
+
+  function automatic string hex_ax(tb_ax_t a);
+    return $sformatf(
+        "{id=%h addr=%h len=%0d size=%0d burst=%0d cache=%h prot=%h}",
+        a.id,
+        a.addr,
+        a.len,
+        a.size,
+        a.burst,
+        a.cache,
+        a.prot
+    );
+  endfunction
+
+  function automatic string hex_w(tb_w_t w);
+    return $sformatf("{data=%h strb=%h last=%0d}", w.data, w.strb, w.last);
+  endfunction
+
+  // ==========================================================================
+  // Run configuration
+  // ==========================================================================
+
+  class tb_cfg;
+    opk_build_e  build;
+    string       build_name;
+    int unsigned lanes;
+    int unsigned xlen;
+    bit          has_fp;
+    int unsigned addr_w;
+    int unsigned data_w;
+    int unsigned bus_bytes;
+    int unsigned outstanding;
+    int unsigned stagger;
+    int unsigned window;
+    int unsigned hang_time;
+    int unsigned slot_depth;
+    int unsigned latency;
+    int unsigned seed;
+    string       test;
+    string       trace;
+    int unsigned max_cycles;
+
+    // Plant and core backpressure, percent of cycles held off
+    int unsigned mem_ready_off;
+    int unsigned mem_resp_gap;
+    int unsigned core_ready_off;
+    int unsigned fcu_ready_off;
+    int unsigned rready_hold;
+
+    function new(opk_build_e build_sel);
+      opk_cfg_t cfg;
+      cfg = opk_cfg_of(build_sel);
+      build = build_sel;
+      build_name = (build_sel == OPK_BUILD_SMALL) ? "small" : "large";
+      lanes = cfg.ret_lanes;
+      xlen = cfg.xlen;
+      has_fp = cfg.has_fp;
+      addr_w = cfg.axi_addr_w;
+      data_w = cfg.axi_data_w;
+      bus_bytes = cfg.axi_data_w / 8;
+      outstanding = cfg.outstanding;
+      window = cfg.window;
+      slot_depth = cfg.slot_depth;
+      stagger = int'(OpkCtrlReset.stagger);
+      hang_time = int'(OpkCtrlReset.hang_time);
+      latency = 40;
+      seed = 1;
+      max_cycles = 200000;
+    endfunction
+
+    function logic [63:0] xmask();
+      return (xlen == 64) ? '1 : 64'h0000_0000_FFFF_FFFF;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Program operations
+  // ==========================================================================
+
+  typedef enum int {
+    OP_REC,
+    OP_IRQ,
+    OP_STALL,
+    OP_FILL,
+    OP_USE,
+    OP_END
+  } tb_op_kind_e;
+
+  typedef enum int {
+    MEM_NONE,
+    MEM_LOAD,
+    MEM_STORE
+  } tb_mem_e;
+
+  typedef struct {
+    tb_op_kind_e kind;
+    tb_ret_t     rec;
+    bit          pair;
+    tb_mem_e     mem;
+    logic [63:0] addr;
+    int          size;
+    bit          sign;
+    bit          nanbox;
+    logic [63:0] data;
+    int          id;
+    int          fill;
+    int          cycles;
+    int          rs1;
+    int          rs2;
+    int          skip_to;
+  } tb_op_t;
+
+  function automatic tb_op_t op_blank();
+    tb_op_t op;
+    op.kind = OP_REC;
+    op.rec = '0;
+    op.pair = 0;
+    op.mem = MEM_NONE;
+    op.addr = '0;
+    op.size = 0;
+    op.sign = 0;
+    op.nanbox = 0;
+    op.data = '0;
+    op.id = 0;
+    op.fill = -1;
+    op.cycles = 0;
+    op.rs1 = -1;
+    op.rs2 = -1;
+    op.skip_to = -1;
+    return op;
+  endfunction
+
+  // ==========================================================================
+  // Bus requests of a core, shared by the core engine and the model
+  // ==========================================================================
+
+  function automatic int unsigned log2_bytes(int unsigned bytes);
+    int unsigned result;
+    result = 0;
+    while ((1 << result) < bytes) result++;
+    return result;
+  endfunction
+
+  function automatic tb_ax_t make_ax(tb_cfg cfg, tb_op_t op);
+    tb_ax_t ax;
+    ax = '0;
+    ax.id = 4'(op.id);
+    ax.burst = AxiBurstIncr;
+    ax.prot = 3'b001;
+    if (op.kind == OP_FILL) begin
+      ax.addr  = 40'(op.addr);
+      ax.size  = 3'(log2_bytes(cfg.bus_bytes));
+      ax.len   = 8'(LineBytes / cfg.bus_bytes - 1);
+      ax.cache = CacheNormal;
+    end else begin
+      ax.addr  = 40'(op.addr);
+      ax.size  = 3'(log2_bytes(op.size));
+      ax.len   = 0;
+      ax.cache = is_device(op.addr) ? CacheDevice : CacheNormal;
+    end
+    if (cfg.addr_w < 40) ax.addr = ax.addr & ((40'd1 << cfg.addr_w) - 1);
+    return ax;
+  endfunction
+
+  function automatic tb_w_t make_w(tb_cfg cfg, tb_op_t op);
+    tb_w_t w;
+    int unsigned lane;
+    logic [63:0] bytes_mask;
+    lane = int'(op.addr % cfg.bus_bytes);
+    bytes_mask = (op.size >= 8) ? '1 : ((64'd1 << (8 * op.size)) - 1);
+    w = '0;
+    w.data = 128'(op.data & bytes_mask) << (8 * lane);
+    w.strb = 16'(((1 << op.size) - 1) << lane);
+    w.last = 1'b1;
+    return w;
+  endfunction
+
+  // Load value from the beat that holds the address
+  function automatic logic [63:0] load_value(tb_cfg cfg, tb_op_t op, logic [127:0] beat);
+    int unsigned lane;
+    logic [63:0] value;
+    lane  = int'(op.addr % cfg.bus_bytes);
+    value = 64'(beat >> (8 * lane));
+    if (op.size < 8) begin
+      value = value & ((64'd1 << (8 * op.size)) - 1);
+      if (op.sign && value[8*op.size-1]) value = value | ~((64'd1 << (8 * op.size)) - 1);
+    end
+    if (op.nanbox) value = value | 64'hFFFF_FFFF_0000_0000;
+    else value = value & cfg.xmask();
+    return value;
+  endfunction
+
+  function automatic logic [63:0] fold_line(tb_cfg cfg, logic [127:0] beats[$]);
+    logic [63:0] value;
+    value = '0;
+    foreach (beats[i]) value = mix(value, beats[i][63:0] ^ beats[i][127:64], 64'(i));
+    return value & cfg.xmask();
+  endfunction
+
+  function automatic logic [127:0] ram_beat(tb_cfg cfg, logic [63:0] addr);
+    logic [127:0] beat;
+    logic [ 63:0] base;
+    base = addr & ~64'(cfg.bus_bytes - 1);
+    beat = '0;
+    for (int i = 0; i < int'(cfg.bus_bytes); i++) beat[8*i+:8] = mem_init_byte(base + 64'(i));
+    return beat;
+  endfunction
+
+  // ==========================================================================
+  // Program
+  // ==========================================================================
+
+  class tb_program;
+    string        name;
+    tb_op_t       ops          [$];
+    logic   [7:0] preload[logic     [63:0]];
+    int           irq_ops      [$];
+    int           stall_ops    [$];
+
+    function void add(tb_op_t op);
+      if (op.kind == OP_IRQ) irq_ops.push_back(ops.size());
+      if (op.kind == OP_STALL) stall_ops.push_back(ops.size());
+      ops.push_back(op);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Random instruction stream
+  // ==========================================================================
+
+  class tb_gen;
+    tb_cfg              cfg;
+    tb_program          prog;
+    logic        [63:0] xreg         [32];
+    logic        [63:0] freg         [32];
+    logic        [63:0] pc;
+    logic        [63:0] mstatus;
+    logic        [63:0] mscratch;
+    int unsigned        torque_reads;
+    int unsigned        fill_count;
+    int                 open_fills   [ $];
+    int unsigned        store_count;
+
+    function new(tb_cfg cfg_in);
+      cfg = cfg_in;
+      prog = new();
+      pc = RamBase;
+      mstatus = 64'h1800;
+      mscratch = '0;
+    endfunction
+
+    function int rand_range(int low, int high);
+      return low + int'($urandom % (high - low + 1));
+    endfunction
+
+    function tb_op_t base_op();
+      tb_op_t op;
+      op = op_blank();
+      op.rec.valid = 1'b1;
+      op.rec.pc = pc & cfg.xmask();
+      pc = pc + 4;
+      return op;
+    endfunction
+
+    function void write_x(ref tb_op_t op, int rd, logic [63:0] value);
+      value = value & cfg.xmask();
+      op.rec.rd_valid = 1'b1;
+      op.rec.rd_idx = 5'(rd);
+      op.rec.rd_value = value;
+      xreg[rd] = value;
+    endfunction
+
+    // Every register is written before use
+    function void prologue();
+      for (int r = 1; r < 32; r++) begin
+        tb_op_t op;
+        op = base_op();
+        write_x(op, r, mix(64'(r), cfg.seed, 0));
+        op.pair = (cfg.lanes > 1) && (r % 2 == 1) && (r < 31);
+        prog.add(op);
+      end
+      if (cfg.has_fp) begin
+        for (int r = 0; r < 32; r++) begin
+          tb_op_t op;
+          op = base_op();
+          freg[r] = mix(64'(r + 64), cfg.seed, 1);
+          op.rec.rd_valid = 1'b1;
+          op.rec.rd_fp = 1'b1;
+          op.rec.rd_idx = 5'(r);
+          op.rec.rd_value = freg[r];
+          prog.add(op);
+        end
+      end
+    endfunction
+
+    function tb_op_t alu_op();
+      tb_op_t op;
+      int rd;
+      op = base_op();
+      rd = rand_range(1, 31);
+      op.rs1 = rand_range(1, 31);
+      op.rs2 = rand_range(1, 31);
+      write_x(op, rd, mix(xreg[op.rs1], xreg[op.rs2], 64'(rd)));
+      return op;
+    endfunction
+
+    function void alu_burst(int count);
+      for (int i = 0; i < count; i++) begin
+        tb_op_t op;
+        if (cfg.has_fp && $urandom % 8 == 0) begin
+          int rd;
+          op = base_op();
+          rd = rand_range(0, 31);
+          freg[rd] = mix(freg[rd], 64'(rd), 3);
+          op.rec.rd_valid = 1'b1;
+          op.rec.rd_fp = 1'b1;
+          op.rec.rd_idx = 5'(rd);
+          op.rec.rd_value = freg[rd];
+        end else if ($urandom % 16 == 0) begin
+          op = base_op();
+          op.rec.pc = op.rec.pc;
+        end else begin
+          op = alu_op();
+        end
+        op.pair = (cfg.lanes > 1) && (i + 1 < count) && ($urandom % 8 != 0);
+        prog.add(op);
+      end
+    endfunction
+
+    function void csr_op();
+      tb_op_t op;
+      int rd;
+      op = base_op();
+      rd = rand_range(1, 31);
+      op.rs1 = rand_range(1, 31);
+      op.rec.csr_valid = 1'b1;
+      op.rec.csr_addr = CsrMscratch;
+      op.rec.csr_value = xreg[op.rs1];
+      write_x(op, rd, mscratch);
+      mscratch = op.rec.csr_value;
+      prog.add(op);
+    endfunction
+
+    function void load_op();
+      tb_op_t op;
+      int size;
+      logic [127:0] beat;
+      size = 1 << rand_range(0, log2_bytes(cfg.xlen / 8));
+      op = base_op();
+      op.mem = MEM_LOAD;
+      op.size = size;
+      op.addr = LoadBase + 64'(($urandom % 16384) * 4) & ~64'(size - 1);
+      op.rs1 = rand_range(1, 31);
+      op.id = 0;
+      beat = ram_beat(cfg, op.addr);
+      write_x(op, rand_range(1, 31), load_value(cfg, op, beat));
+      prog.add(op);
+    endfunction
+
+    function void store_op(logic [63:0] addr, int size, int rs2);
+      tb_op_t op;
+      op = base_op();
+      op.mem = MEM_STORE;
+      op.size = size;
+      op.addr = addr;
+      op.rs1 = rand_range(1, 31);
+      op.rs2 = rs2;
+      op.data = xreg[rs2] & ((size >= 8) ? '1 : ((64'd1 << (8 * size)) - 1));
+      op.id = int'(store_count % 4);
+      store_count++;
+      prog.add(op);
+    endfunction
+
+    function void random_store();
+      int size;
+      size = 1 << rand_range(0, log2_bytes(cfg.xlen / 8));
+      store_op(StoreBase + 64'(($urandom % 16384) * 4) & ~64'(size - 1), size, rand_range(1, 31));
+    endfunction
+
+    function void device_write(logic [63:0] addr, logic [63:0] value);
+      tb_op_t op;
+      op = base_op();
+      op.mem = MEM_STORE;
+      op.size = cfg.xlen / 8;
+      op.addr = addr;
+      op.data = value & cfg.xmask();
+      op.id = 0;
+      prog.add(op);
+    endfunction
+
+    function void torque_read();
+      tb_op_t op;
+      op = base_op();
+      op.mem = MEM_LOAD;
+      op.size = cfg.xlen / 8;
+      op.addr = TorqueAddr;
+      op.id = 0;
+      write_x(op, rand_range(1, 31), torque_sample(torque_reads));
+      torque_reads++;
+      prog.add(op);
+    endfunction
+
+    function void fill_op();
+      tb_op_t op;
+      op = op_blank();
+      op.kind = OP_FILL;
+      op.addr = (LoadBase + 64'(($urandom % 1024) * LineBytes));
+      op.id = 1 + int'(fill_count % ((cfg.outstanding < 15) ? cfg.outstanding : 15));
+      fill_count++;
+      open_fills.push_back(prog.ops.size());
+      prog.add(op);
+    endfunction
+
+    function void use_op();
+      tb_op_t op;
+      tb_op_t fill;
+      logic [127:0] beats[$];
+      if (open_fills.size() == 0) return;
+      fill = prog.ops[open_fills[0]];
+      op = base_op();
+      op.kind = OP_USE;
+      op.fill = open_fills.pop_front();
+      for (int i = 0; i < int'(LineBytes / cfg.bus_bytes); i++)
+      beats.push_back(ram_beat(cfg, fill.addr + 64'(i * cfg.bus_bytes)));
+      write_x(op, rand_range(1, 31), fold_line(cfg, beats));
+      prog.add(op);
+    endfunction
+
+    function void stall_op(int cycles);
+      tb_op_t op;
+      op = op_blank();
+      op.kind = OP_STALL;
+      op.cycles = cycles;
+      prog.add(op);
+    endfunction
+
+    function void mret_op(logic [63:0] epc);
+      tb_op_t op;
+      op = base_op();
+      mstatus = (mstatus | 64'h8) & ~64'h80;
+      op.rec.csr_valid = 1'b1;
+      op.rec.csr_addr = CsrMstatus;
+      op.rec.csr_value = mstatus & cfg.xmask();
+      prog.add(op);
+      pc = epc;
+    endfunction
+
+    function tb_op_t trap_op(bit is_interrupt, int cause, logic [63:0] epc);
+      tb_op_t op;
+      op = op_blank();
+      op.kind = is_interrupt ? OP_IRQ : OP_REC;
+      mstatus = (mstatus & ~64'h8) | 64'h80 | 64'h1800;
+      op.rec.valid = 1'b1;
+      op.rec.pc = epc & cfg.xmask();
+      op.rec.rd_value = '0;
+      op.rec.csr_valid = 1'b1;
+      op.rec.csr_addr = CsrMstatus;
+      op.rec.csr_value = mstatus & cfg.xmask();
+      op.rec.trap_valid = 1'b1;
+      op.rec.trap_cause = {is_interrupt, 5'(cause)};
+      return op;
+    endfunction
+
+    // Timer tick: arm, run, take the interrupt at a fixed point, handler
+    function void timer_tick(int delay);
+      logic [63:0] epc;
+      tb_op_t trap;
+      int trap_index;
+      device_write(TimerAddr, 64'(delay));
+      alu_burst(rand_range(4, 12));
+      epc = pc;
+      trap = trap_op(1, TimerCause, epc);
+      trap_index = prog.ops.size();
+      pc = RamBase + 64'h100;
+      prog.add(trap);
+      alu_burst(rand_range(3, 6));
+      device_write(GateAddr, xreg[rand_range(1, 31)]);
+      mret_op(epc);
+      prog.ops[trap_index].skip_to = prog.ops.size();
+      alu_burst(8);
+    endfunction
+
+    function void ecall();
+      logic [63:0] epc;
+      epc = pc;
+      pc  = RamBase + 64'h100;
+      prog.add(trap_op(0, EcallCause, epc));
+      alu_burst(rand_range(2, 5));
+      mret_op(epc + 4);
+    endfunction
+
+    function void end_op();
+      tb_op_t op;
+      device_write(TestEndAddr, 0);
+      op = op_blank();
+      op.kind = OP_END;
+      prog.add(op);
+    endfunction
+
+    // Mixed stream up to the given number of operations
+    function void random_body(int length, bit with_irq);
+      while (prog.ops.size() < length) begin
+        int pick;
+        pick = int'($urandom % 100);
+        if (pick < 40) alu_burst(rand_range(2, 24));
+        else if (pick < 48) load_op();
+        else if (pick < 58) random_store();
+        else if (pick < 64) csr_op();
+        else if (pick < 72) begin
+          int count;
+          count = rand_range(1, int'(cfg.outstanding));
+          for (int i = 0; i < count; i++) fill_op();
+          alu_burst(rand_range(2, 8));
+          while (open_fills.size() > 0) use_op();
+        end else if (pick < 76) torque_read();
+        else if (pick < 79) device_write(GateAddr, xreg[rand_range(1, 31)]);
+        else if (pick < 82) ecall();
+        else if (pick < 86 && with_irq) timer_tick(rand_range(30, 120));
+        else if (pick < 89) stall_op(rand_range(10, 40));
+        else alu_burst(rand_range(8, 40));
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Commit-log trace loader
+  // ==========================================================================
+
+  class tb_trace_loader;
+    tb_cfg     cfg;
+    tb_program prog;
+    string     error;
+    int        fill_count;
+
+    function new(tb_cfg cfg_in);
+      cfg  = cfg_in;
+      prog = new();
+    endfunction
+
+    // Split a line into blank-separated tokens
+    function void tokens(string line, ref string words[$]);
+      string word;
+      word = "";
+      for (int i = 0; i < line.len(); i++) begin
+        if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == "\r") begin
+          if (word.len() > 0) words.push_back(word);
+          word = "";
+        end else begin
+          word = {word, string'(line[i])};
+        end
+      end
+      if (word.len() > 0) words.push_back(word);
+    endfunction
+
+    function bit parse_hex(string text, output logic [63:0] value);
+      value = '0;
+      if (text.len() < 3 || text.substr(0, 1) != "0x") return 0;
+      for (int i = 2; i < text.len(); i++) begin
+        byte c;
+        c = text[i];
+        value = value << 4;
+        if (c >= "0" && c <= "9") value = value | 64'(c - "0");
+        else if (c >= "a" && c <= "f") value = value | 64'(c - "a" + 10);
+        else return 0;
+      end
+      return 1;
+    endfunction
+
+    function int exception_cause(string name);
+      case (name)
+        "trap_instruction_address_misaligned": return 0;
+        "trap_instruction_access_fault": return 1;
+        "trap_illegal_instruction": return 2;
+        "trap_breakpoint": return 3;
+        "trap_load_address_misaligned": return 4;
+        "trap_load_access_fault": return 5;
+        "trap_store_address_misaligned": return 6;
+        "trap_store_access_fault": return 7;
+        "trap_user_ecall": return 8;
+        "trap_supervisor_ecall": return 9;
+        "trap_machine_ecall": return 11;
+        default: return -1;
+      endcase
+    endfunction
+
+    // Size and sign of a load from its encoding
+    function bit load_shape(logic [31:0] insn, ref tb_op_t op);
+      logic [6:0] opcode;
+      logic [2:0] funct3;
+      opcode = insn[6:0];
+      funct3 = insn[14:12];
+      if (opcode == 7'h03) begin
+        op.size = 1 << funct3[1:0];
+        op.sign = !funct3[2] && (op.size < cfg.xlen / 8);
+        op.rs1  = int'(insn[19:15]);
+        return funct3 != 3'b111 && !(funct3 == 3'b011 && cfg.xlen == 32);
+      end
+      if (opcode == 7'h07 && (funct3 == 3'b010 || funct3 == 3'b011)) begin
+        op.size = (funct3 == 3'b010) ? 4 : 8;
+        op.nanbox = (funct3 == 3'b010);
+        op.rs1 = int'(insn[19:15]);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit add_line(string line, int number, ref int pending_trap, ref string words[$]);
+      logic [63:0] value;
+      tb_op_t op;
+      int field;
+      if (words.size() < 3 || words[0] != "core" || words[1] != "0:") begin
+        error = $sformatf("line %0d not a commit record: %s", number, line);
+        return 0;
+      end
+
+      // Trap record, three lines
+      if (words[2] == "interrupt" || words[2] == "exception") begin
+        bit is_interrupt;
+        int cause;
+        string title;
+        is_interrupt = (words[2] == "interrupt");
+        if (words.size() != 6 || words[4] != "epc" || !parse_hex(words[5], value)) begin
+          error = $sformatf("line %0d bad trap header: %s", number, line);
+          return 0;
+        end
+        title = words[3].substr(0, words[3].len() - 2);
+        if (is_interrupt) cause = (title == "#7") ? int'(TimerCause) : -1;
+        else cause = exception_cause(title);
+        if (cause < 0) begin
+          error = $sformatf("line %0d unknown trap: %s", number, line);
+          return 0;
+        end
+        op = op_blank();
+        op.kind = is_interrupt ? OP_IRQ : OP_REC;
+        op.rec.valid = 1'b1;
+        op.rec.pc = value;
+        op.rec.trap_valid = 1'b1;
+        op.rec.trap_cause = {is_interrupt, 5'(cause)};
+        prog.add(op);
+        pending_trap = 2;
+        return 1;
+      end
+      if (pending_trap == 2) begin
+        if (words.size() != 4 || words[2] != "tval" || !parse_hex(words[3], value)) begin
+          error = $sformatf("line %0d expected tval: %s", number, line);
+          return 0;
+        end
+        prog.ops[prog.ops.size()-1].rec.rd_value = value;
+        pending_trap = 1;
+        return 1;
+      end
+      if (pending_trap == 1) begin
+        if (words.size() != 4 || words[2] != "c768_mstatus" || !parse_hex(words[3], value)) begin
+          error = $sformatf("line %0d expected mstatus: %s", number, line);
+          return 0;
+        end
+        prog.ops[prog.ops.size()-1].rec.csr_valid = 1'b1;
+        prog.ops[prog.ops.size()-1].rec.csr_addr = CsrMstatus;
+        prog.ops[prog.ops.size()-1].rec.csr_value = value;
+        pending_trap = 0;
+        return 1;
+      end
+
+      // Instruction record
+      begin
+        logic [63:0] insn;
+        if (words.size() < 5 || !parse_hex(
+                words[3], value
+            ) || words[4].len() != 12 || !parse_hex(
+                words[4].substr(1, 10), insn
+            )) begin
+          error = $sformatf("line %0d bad instruction record: %s", number, line);
+          return 0;
+        end
+        op = op_blank();
+        op.rec.valid = 1'b1;
+        op.rec.pc = value;
+        field = 5;
+        while (field < words.size()) begin
+          string key;
+          key = words[field];
+          if (key == "mem") begin
+            logic [63:0] addr;
+            if (field + 1 >= words.size() || !parse_hex(words[field+1], addr)) begin
+              error = $sformatf("line %0d bad mem field: %s", number, line);
+              return 0;
+            end
+            op.addr = addr;
+            if (field + 2 < words.size()) begin
+              logic [63:0] data;
+              if (!parse_hex(words[field+2], data)) begin
+                error = $sformatf("line %0d bad store data: %s", number, line);
+                return 0;
+              end
+              op.mem  = MEM_STORE;
+              op.size = (words[field+2].len() - 2) / 2;
+              op.data = data;
+              op.rs1  = int'(insn[19:15]);
+              op.rs2  = int'(insn[24:20]);
+              field += 3;
+            end else begin
+              op.mem = MEM_LOAD;
+              if (!load_shape(insn[31:0], op)) begin
+                error = $sformatf("line %0d load encoding not decoded: %s", number, line);
+                return 0;
+              end
+              field += 2;
+            end
+          end else if ((key[0] == "x" || key[0] == "f") && key.len() <= 3 && key != "x0") begin
+            int index;
+            index = key.substr(1, key.len() - 1).atoi();
+            if (field + 1 >= words.size() || !parse_hex(words[field+1], value)) begin
+              error = $sformatf("line %0d bad register field: %s", number, line);
+              return 0;
+            end
+            op.rec.rd_valid = 1'b1;
+            op.rec.rd_fp = (key[0] == "f");
+            op.rec.rd_idx = 5'(index);
+            op.rec.rd_value = value;
+            field += 2;
+          end else if (key[0] == "c" && key.len() > 2) begin
+            int sep;
+            sep = -1;
+            for (int i = 1; i < key.len(); i++) if (key[i] == "_" && sep < 0) sep = i;
+            if (sep < 0 || field + 1 >= words.size() || !parse_hex(words[field+1], value)) begin
+              error = $sformatf("line %0d bad CSR field: %s", number, line);
+              return 0;
+            end
+            op.rec.csr_valid = 1'b1;
+            op.rec.csr_addr  = 12'(key.substr(1, sep - 1).atoi());
+            op.rec.csr_value = value;
+            field += 2;
+          end else begin
+            error = $sformatf("line %0d unknown field %s: %s", number, line, key);
+            return 0;
+          end
+        end
+        if (op.mem != MEM_NONE) begin
+          if (op.size == 0 || (op.addr & 64'(op.size - 1)) != 0) begin
+            error = $sformatf("line %0d misaligned access: %s", number, line);
+            return 0;
+          end
+          if (!is_device(op.addr) && (op.addr < RamBase || op.addr >= RamEnd)) begin
+            error = $sformatf("line %0d access outside the plant map: %s", number, line);
+            return 0;
+          end
+        end
+        if (op.mem == MEM_STORE) op.id = 0;
+        if (op.mem == MEM_LOAD) op.id = 0;
+        prog.add(op);
+      end
+      return 1;
+    endfunction
+
+    // Preload every RAM byte that a load reads before the trace writes it
+    function void preload();
+      bit written[logic [63:0]];
+      foreach (prog.ops[i]) begin
+        tb_op_t op;
+        op = prog.ops[i];
+        if (op.mem == MEM_STORE) for (int b = 0; b < op.size; b++) written[op.addr+64'(b)] = 1;
+        if (op.mem == MEM_LOAD && !is_device(op.addr)) begin
+          for (int b = 0; b < op.size; b++) begin
+            logic [63:0] addr;
+            addr = op.addr + 64'(b);
+            if (!written.exists(addr) && !prog.preload.exists(addr))
+              prog.preload[addr] = op.rec.rd_value[8*b+:8];
+          end
+        end
+      end
+    endfunction
+
+    // Pair neighbouring plain records into dual retire groups
+    function void pair_groups();
+      if (cfg.lanes < 2) return;
+      for (int i = 0; i + 1 < prog.ops.size(); i++) begin
+        if (prog.ops[i].kind == OP_REC && prog.ops[i+1].kind == OP_REC &&
+            prog.ops[i].mem == MEM_NONE && prog.ops[i+1].mem == MEM_NONE &&
+            !prog.ops[i].rec.trap_valid && !prog.ops[i+1].rec.trap_valid) begin
+          prog.ops[i].pair = 1'b1;
+          i++;
+        end
+      end
+    endfunction
+
+    // Handler end of each is_interrupt, for the missed-is_interrupt fault
+    function void mark_handlers();
+      foreach (prog.irq_ops[k]) begin
+        int index;
+        index = prog.irq_ops[k];
+        for (int i = index + 1; i < prog.ops.size(); i++) begin
+          if (prog.ops[i].rec.csr_valid && prog.ops[i].rec.csr_addr == CsrMstatus &&
+              !prog.ops[i].rec.trap_valid && prog.ops[i].rec.pc != prog.ops[index].rec.pc) begin
+            prog.ops[index].skip_to = i + 1;
+            break;
+          end
+        end
+      end
+    endfunction
+
+    function tb_program load(string path);
+      int fd;
+      int number;
+      int pending_trap;
+      string line;
+      tb_op_t op;
+      prog.name = path;
+      error = "";
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        error = $sformatf("cannot open trace %s", path);
+        return null;
+      end
+      number = 0;
+      pending_trap = 0;
+      while ($fgets(
+          line, fd
+      )) begin
+        string words[$];
+        number++;
+        if (line.len() == 0 || line[0] == "#") continue;
+        tokens(line, words);
+        if (words.size() == 0) continue;
+        if (!add_line(line, number, pending_trap, words)) begin
+          $fclose(fd);
+          return null;
+        end
+      end
+      $fclose(fd);
+      if (pending_trap != 0 || prog.ops.size() == 0) begin
+        error = "trace ends inside a trap record or is empty";
+        return null;
+      end
+      op = prog.ops[prog.ops.size()-1];
+      if (op.mem != MEM_STORE || op.addr != TestEndAddr) begin
+        error = "trace does not end with a test-end write";
+        return null;
+      end
+      preload();
+      pair_groups();
+      mark_handlers();
+      op = op_blank();
+      op.kind = OP_END;
+      prog.add(op);
+      return prog;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Fault commands
+  // ==========================================================================
+
+  typedef enum int {
+    FLT_NONE,
+    FLT_FLIP_WB,
+    FLT_CORRUPT_REG,
+    FLT_WRONG_ADDR,
+    FLT_FLIP_W,
+    FLT_HANG,
+    FLT_LATE,
+    FLT_RUN_AHEAD,
+    FLT_SKIP_IRQ,
+    FLT_SPURIOUS_AR,
+    FLT_SPURIOUS_RET
+  } tb_fault_kind_e;
+
+  typedef struct {
+    int             core;
+    tb_fault_kind_e kind;
+    int             at_op;
+    int             bit_index;
+    int             reg_index;
+    int             delay;
+  } tb_fault_t;
+
+  function automatic string fault_name(tb_fault_kind_e kind);
+    case (kind)
+      FLT_FLIP_WB:      return "flip_wb";
+      FLT_CORRUPT_REG:  return "corrupt_reg";
+      FLT_WRONG_ADDR:   return "wrong_addr";
+      FLT_FLIP_W:       return "flip_w";
+      FLT_HANG:         return "hang";
+      FLT_LATE:         return "late";
+      FLT_RUN_AHEAD:    return "run_ahead";
+      FLT_SKIP_IRQ:     return "skip_irq";
+      FLT_SPURIOUS_AR:  return "spurious_ar";
+      FLT_SPURIOUS_RET: return "spurious_ret";
+      default:          return "none";
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Core engine
+  // ==========================================================================
+
+  typedef struct {
+    bit           aw_ready;
+    bit           w_ready;
+    bit           ar_ready;
+    bit           r_valid;
+    logic [3:0]   r_id;
+    logic [127:0] r_data;
+    logic [1:0]   r_resp;
+    bit           r_last;
+    bit           b_valid;
+    logic [3:0]   b_id;
+    bit           irq;
+  } tb_core_in_t;
+
+  typedef struct {
+    int           fill_op;
+    int           beats_left;
+    logic [127:0] beats[$];
+  } tb_read_t;
+
+  class tb_core;
+    tb_cfg               cfg;
+    int                  index;
+    tb_program           prog;
+    tb_fault_t           faults          [ $];
+
+    // Outputs toward the block
+    tb_ret_t             ret             [ 2];
+    bit                  aw_valid;
+    tb_ax_t              aw;
+    bit                  w_valid;
+    tb_w_t               w;
+    bit                  ar_valid;
+    tb_ax_t              ar;
+    bit                  r_ready;
+    bit                  b_ready;
+    bit                  iack_valid;
+    logic        [  4:0] iack_cause;
+
+    // Program state
+    int                  op_index;
+    int                  stall;
+    bit                  hung;
+    bit                  done;
+    bit                  irq_armed;
+    bit                  load_issued;
+    bit                  load_done;
+    bit                  fault_done[int];
+    logic        [ 63:0] taint           [64];
+    tb_ax_t              aw_queue        [ $];
+    tb_w_t               w_queue         [ $];
+    tb_ax_t              ar_queue        [ $];
+    logic        [ 63:0] write_words     [ $];
+    int                  reads_open;
+    tb_read_t            reads[int]           [$];
+    logic        [127:0] fill_data[int]       [$];
+    bit                  fill_ready[int];
+    int unsigned         own_cycle;
+    int unsigned         ready_state;
+    int unsigned         stray_beats;
+    bit                  cur_irq;
+
+    // Per-record retire times on the core's port, for latency
+
+    function new(tb_cfg cfg_in, int index_in, tb_program prog_in);
+      cfg   = cfg_in;
+      index = index_in;
+      prog  = prog_in;
+      reset();
+    endfunction
+
+    function void reset();
+      ret[0] = '0;
+      ret[1] = '0;
+      aw_valid = 0;
+      aw = '0;
+      w_valid = 0;
+      w = '0;
+      ar_valid = 0;
+      ar = '0;
+      r_ready = 0;
+      b_ready = 0;
+      iack_valid = 0;
+      iack_cause = '0;
+      op_index = 0;
+      stall = 0;
+      hung = 0;
+      done = 0;
+      irq_armed = 1;
+      load_issued = 0;
+      load_done = 0;
+      fault_done.delete();
+      foreach (taint[i]) taint[i] = '0;
+      aw_queue.delete();
+      w_queue.delete();
+      ar_queue.delete();
+      write_words.delete();
+      reads_open = 0;
+      reads.delete();
+      fill_data.delete();
+      fill_ready.delete();
+      own_cycle   = 0;
+      ready_state = cfg.seed * 32'h2545_F491 + 1;
+      stray_beats = 0;
+    endfunction
+
+    function bit fault_at(tb_fault_kind_e kind, int at, output tb_fault_t fault);
+      foreach (faults[i]) begin
+        if (faults[i].kind == kind && faults[i].at_op == at && !fault_done.exists(i)) begin
+          fault = faults[i];
+          fault_done[i] = 1;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function int unsigned next_random();
+      ready_state = ready_state ^ (ready_state << 13);
+      ready_state = ready_state ^ (ready_state >> 17);
+      ready_state = ready_state ^ (ready_state << 5);
+      return ready_state;
+    endfunction
+
+    // Register taint follows data flow so a corrupted register surfaces later
+    function logic [63:0] source_taint(tb_op_t op);
+      logic [63:0] mask;
+      mask = '0;
+      if (op.rs1 >= 0) mask |= taint[op.rs1];
+      if (op.rs2 >= 0) mask |= taint[op.rs2];
+      return mask;
+    endfunction
+
+    function tb_ret_t finish_record(tb_op_t op, logic [63:0] value, bit has_value);
+      tb_ret_t rec;
+      tb_fault_t fault;
+      int slot;
+      rec = op.rec;
+      if (has_value) rec.rd_value = value;
+      if (rec.rd_valid) begin
+        slot = rec.rd_fp ? 32 + int'(rec.rd_idx) : int'(rec.rd_idx);
+        if (op.mem == MEM_LOAD || op.kind == OP_USE) taint[slot] = '0;
+        else taint[slot] = source_taint(op) & cfg.xmask();
+        rec.rd_value = rec.rd_value ^ taint[slot];
+      end
+      if (rec.csr_valid && !rec.trap_valid && op.rs1 >= 0) rec.csr_value ^= taint[op.rs1];
+      if (fault_at(FLT_FLIP_WB, op_index, fault)) rec.rd_value[fault.bit_index] ^= 1'b1;
+      return rec;
+    endfunction
+
+    function void push_write(tb_op_t op);
+      tb_ax_t request;
+      tb_w_t data;
+      tb_fault_t fault;
+      tb_op_t shaped;
+      shaped = op;
+      if (op.rs2 >= 0) shaped.data = op.data ^ taint[op.rs2];
+      request = make_ax(cfg, shaped);
+      data = make_w(cfg, shaped);
+      if (op.rs1 >= 0 && taint[op.rs1] != 0) request.addr ^= 40'(taint[op.rs1]) & 40'hFF8;
+      if (fault_at(FLT_WRONG_ADDR, op_index, fault)) request.addr[fault.bit_index] ^= 1'b1;
+      if (fault_at(FLT_FLIP_W, op_index, fault)) data.data[fault.bit_index] ^= 1'b1;
+      aw_queue.push_back(request);
+      w_queue.push_back(data);
+      write_words.push_back(op.addr & ~64'(cfg.xlen / 8 - 1));
+    endfunction
+
+    function void push_read(tb_op_t op, int fill_op);
+      tb_ax_t request;
+      tb_read_t pending;
+      tb_fault_t fault;
+      request = make_ax(cfg, op);
+      if (op.rs1 >= 0 && taint[op.rs1] != 0) request.addr ^= 40'(taint[op.rs1]) & 40'hFF8;
+      if (fault_at(FLT_WRONG_ADDR, op_index, fault)) request.addr[fault.bit_index] ^= 1'b1;
+      ar_queue.push_back(request);
+      pending.fill_op = fill_op;
+      pending.beats_left = int'(request.len) + 1;
+      reads[int'(request.id)].push_back(pending);
+      reads_open++;
+    endfunction
+
+    function bit word_pending(logic [63:0] addr);
+      logic [63:0] word;
+      word = addr & ~64'(cfg.xlen / 8 - 1);
+      foreach (write_words[i]) if (write_words[i] == word) return 1;
+      return 0;
+    endfunction
+
+    function void take_beat(tb_core_in_t in);
+      int id;
+      id = int'(in.r_id);
+      if (!reads.exists(id) || reads[id].size() == 0) begin
+        stray_beats++;
+        return;
+      end
+      reads[id][0].beats.push_back(in.r_data);
+      reads[id][0].beats_left--;
+      if (reads[id][0].beats_left == 0 || in.r_last) begin
+        tb_read_t done_read;
+        done_read = reads[id].pop_front();
+        reads_open--;
+        if (done_read.fill_op >= 0) begin
+          fill_data[done_read.fill_op]  = done_read.beats;
+          fill_ready[done_read.fill_op] = 1;
+        end else begin
+          load_done = 1;
+          fill_data[-1] = done_read.beats;
+        end
+      end
+    endfunction
+
+    // One retire of the current operation, or nothing; returns retired count
+    function int step_op(int lane);
+      tb_op_t op;
+      tb_fault_t fault;
+      if (op_index >= prog.ops.size()) return 0;
+      op = prog.ops[op_index];
+
+      if (fault_at(FLT_HANG, op_index, fault)) begin
+        hung = 1;
+        return 0;
+      end
+      if (fault_at(FLT_CORRUPT_REG, op_index, fault))
+        taint[fault.reg_index][fault.bit_index] ^= 1'b1;
+      if (fault_at(FLT_LATE, op_index, fault)) begin
+        stall = fault.delay;
+        return 0;
+      end
+
+      case (op.kind)
+        OP_STALL: begin
+          if (fault_at(FLT_RUN_AHEAD, op_index, fault)) begin
+            op_index++;
+            return 0;
+          end
+          if (fault_at(FLT_SPURIOUS_AR, op_index, fault)) begin
+            tb_op_t extra;
+            extra = op_blank();
+            extra.addr = LoadBase;
+            extra.size = cfg.xlen / 8;
+            extra.id = 0;
+            ar_queue.push_back(make_ax(cfg, extra));
+          end
+          if (fault_at(FLT_SPURIOUS_RET, op_index, fault)) begin
+            ret[lane] = '0;
+            ret[lane].valid = 1'b1;
+            ret[lane].pc = 64'hDEAD_0000 & cfg.xmask();
+            stall = op.cycles;
+            op_index++;
+            return 1;
+          end
+          stall = op.cycles;
+          op_index++;
+          return 0;
+        end
+
+        OP_END: begin
+          if (aw_queue.size() == 0 && w_queue.size() == 0) done = 1;
+          return 0;
+        end
+
+        OP_FILL: begin
+          if (lane != 0 || reads_open >= int'(cfg.outstanding)) return 0;
+          push_read(op, op_index);
+          op_index++;
+          return 0;
+        end
+
+        OP_USE: begin
+          if (!fill_ready.exists(op.fill)) return 0;
+          ret[lane] = finish_record(op, fold_line(cfg, fill_data[op.fill]), 1);
+          fill_data.delete(op.fill);
+          fill_ready.delete(op.fill);
+          op_index++;
+          return 1;
+        end
+
+        OP_IRQ: begin
+          if (lane != 0 || !irq_armed || !cur_irq) return 0;
+          if (fault_at(FLT_SKIP_IRQ, op_index, fault)) begin
+            irq_armed = 0;
+            op_index  = (op.skip_to > 0) ? op.skip_to : op_index + 1;
+            return 0;
+          end
+          ret[lane]  = finish_record(op, 0, 0);
+          iack_valid = 1;
+          iack_cause = 5'(op.rec.trap_cause[4:0]);
+          irq_armed  = 0;
+          op_index++;
+          return 1;
+        end
+
+        default: begin
+          if (op.mem == MEM_STORE) begin
+            if (lane != 0) return 0;
+            if (write_words.size() >= int'(cfg.outstanding) || aw_queue.size() >= 2) return 0;
+            push_write(op);
+            ret[lane] = finish_record(op, 0, 0);
+            op_index++;
+            return 1;
+          end
+          if (op.mem == MEM_LOAD) begin
+            if (lane != 0) return 0;
+            if (!load_issued) begin
+              if (reads_open >= int'(cfg.outstanding)) return 0;
+              if (is_device(op.addr) && (aw_queue.size() != 0 || w_queue.size() != 0)) return 0;
+              if (word_pending(op.addr)) return 0;
+              push_read(op, -1);
+              load_issued = 1;
+              load_done   = 0;
+              return 0;
+            end
+            if (!load_done) return 0;
+            ret[lane] = finish_record(op, load_value(cfg, op, fill_data[-1][0]), 1);
+            fill_data.delete(-1);
+            load_issued = 0;
+            load_done   = 0;
+            op_index++;
+            return 1;
+          end
+          ret[lane] = finish_record(op, 0, 0);
+          op_index++;
+          return 1;
+        end
+      endcase
+    endfunction
+
+    function void tick(tb_core_in_t in);
+      // Handshakes of the previous cycle
+      if (aw_valid && in.aw_ready) void'(aw_queue.pop_front());
+      if (w_valid && in.w_ready) void'(w_queue.pop_front());
+      if (ar_valid && in.ar_ready) void'(ar_queue.pop_front());
+      if (in.r_valid && r_ready) take_beat(in);
+      if (in.b_valid && b_ready && write_words.size() > 0) void'(write_words.pop_front());
+      cur_irq = in.irq;
+      if (!in.irq) irq_armed = 1;
+
+      ret[0] = '0;
+      ret[1] = '0;
+      iack_valid = 0;
+
+      // Program
+      if (!hung && !done) begin
+        if (stall > 0) begin
+          stall--;
+        end else begin
+          int count;
+          tb_op_t first;
+          first = (op_index < prog.ops.size()) ? prog.ops[op_index] : op_blank();
+          count = step_op(0);
+          if (count == 1 && first.pair && cfg.lanes > 1 && stall == 0) void'(step_op(1));
+        end
+      end
+      // Outputs
+      aw_valid = !hung && aw_queue.size() > 0;
+      if (aw_valid) aw = aw_queue[0];
+      w_valid = !hung && w_queue.size() > 0;
+      if (w_valid) w = w_queue[0];
+      ar_valid = !hung && ar_queue.size() > 0;
+      if (ar_valid) ar = ar_queue[0];
+
+      // Response readies follow a sequence seeded alike in every core
+      begin
+        int unsigned draw;
+        draw = next_random();
+        r_ready = (draw % 100) >= cfg.core_ready_off;
+        b_ready = ((draw >> 8) % 100) >= cfg.core_ready_off;
+        if (cfg.rready_hold > 0 && (own_cycle % 97) < cfg.rready_hold) r_ready = 0;
+      end
+      own_cycle++;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  class tb_model;
+    tb_cfg            cfg;
+    tb_program        prog;
+    tb_fault_t        faults             [$];
+
+    // Fault-free voted streams
+    tb_ret_t          exp_ret            [$];
+    int               exp_lane           [$];
+    int               exp_ret_op         [$];
+    tb_ax_t           exp_aw             [$];
+    int               exp_aw_op          [$];
+    tb_w_t            exp_w              [$];
+    tb_ax_t           exp_ar             [$];
+    logic       [4:0] exp_iack           [$];
+
+    // Classifier prediction
+    bit               safe_expected;
+    int               faulty             [$];
+    int               excluded           [$];
+    int               min_records;
+    int               drop_record;
+    int               drop_count;
+    int               drop_aw;
+    bit               w_check_limit;
+    int               w_limit;
+    opk_fault_e       code_kinds         [$];
+    opk_lane_e        code_lanes         [$];
+    int               code_core;
+    int               code_bit;
+    bit               transient_expected;
+
+    function new(tb_cfg cfg_in, tb_program prog_in);
+      cfg  = cfg_in;
+      prog = prog_in;
+    endfunction
+
+    // Voted streams of fault-free cores in program order
+    function void build_streams();
+      int lane;
+      lane = 0;
+      exp_ret.delete();
+      exp_lane.delete();
+      exp_ret_op.delete();
+      exp_aw.delete();
+      exp_aw_op.delete();
+      exp_w.delete();
+      exp_ar.delete();
+      exp_iack.delete();
+      foreach (prog.ops[i]) begin
+        tb_op_t op;
+        op = prog.ops[i];
+        if (op.kind == OP_FILL) begin
+          exp_ar.push_back(make_ax(cfg, op));
+          continue;
+        end
+        if (op.kind == OP_STALL || op.kind == OP_END) continue;
+        if (op.mem == MEM_STORE) begin
+          exp_aw.push_back(make_ax(cfg, op));
+          exp_aw_op.push_back(i);
+          exp_w.push_back(make_w(cfg, op));
+        end
+        if (op.mem == MEM_LOAD) begin
+          exp_ar.push_back(make_ax(cfg, op));
+        end
+        if (op.kind == OP_IRQ) exp_iack.push_back(5'(op.rec.trap_cause[4:0]));
+        exp_ret.push_back(op.rec);
+        exp_lane.push_back(lane);
+        exp_ret_op.push_back(i);
+        lane = (op.pair && cfg.lanes > 1 && lane == 0) ? 1 : 0;
+      end
+    endfunction
+
+    function int record_of_op(int op_index);
+      foreach (exp_ret_op[i]) if (exp_ret_op[i] >= op_index) return i;
+      return exp_ret_op.size();
+    endfunction
+
+    function opk_lane_e record_lane(int record);
+      return (exp_lane[record] == 1) ? OPK_LANE_RET1 : OPK_LANE_RET0;
+    endfunction
+
+    // Lane record bit of a register value bit, field order from trap_cause up
+    function int wb_bit(int value_bit);
+      return int'(TrapCauseW) + 1 + int'(cfg.xlen) + int'(CsrAddrW) + 1 + value_bit;
+    endfunction
+
+    // Address bit above the attribute fields of the AW and AR record
+    function int ax_bit(int addr_bit);
+      return int'(AxiQosW + AxiProtW + AxiCacheW + 1 + 2 + AxiSizeW + AxiLenW) + addr_bit;
+    endfunction
+
+    function void expect_codes(tb_fault_t fault);
+      code_core = fault.core;
+      code_bit  = -1;
+      code_kinds.delete();
+      code_lanes.delete();
+      case (fault.kind)
+        FLT_FLIP_WB: begin
+          code_kinds.push_back(OPK_FAULT_VALUE);
+          code_lanes.push_back(record_lane(record_of_op(fault.at_op)));
+          code_bit = wb_bit(fault.bit_index);
+        end
+        FLT_CORRUPT_REG, FLT_SKIP_IRQ: begin
+          code_kinds.push_back(OPK_FAULT_VALUE);
+          code_kinds.push_back(OPK_FAULT_LATE);
+          code_kinds.push_back(OPK_FAULT_AHEAD);
+          for (int l = 0; l < int'(NumLanes); l++)
+          if (opk_lane_present(opk_cfg_of(cfg.build), l)) code_lanes.push_back(opk_lane_e'(l));
+        end
+        FLT_WRONG_ADDR: begin
+          code_kinds.push_back(OPK_FAULT_VALUE);
+          code_lanes.push_back(
+              (prog.ops[fault.at_op].mem == MEM_STORE) ? OPK_LANE_AW : OPK_LANE_AR);
+          code_bit = ax_bit(fault.bit_index);
+        end
+        FLT_FLIP_W: begin
+          code_kinds.push_back(OPK_FAULT_VALUE);
+          code_lanes.push_back(OPK_LANE_W);
+          code_bit = int'(cfg.bus_bytes) + 1 + fault.bit_index;
+        end
+        FLT_HANG, FLT_LATE: begin
+          code_kinds.push_back(OPK_FAULT_LATE);
+          for (int l = 0; l < int'(NumLanes); l++)
+          if (opk_lane_present(opk_cfg_of(cfg.build), l)) code_lanes.push_back(opk_lane_e'(l));
+        end
+        FLT_RUN_AHEAD: begin
+          code_kinds.push_back(OPK_FAULT_AHEAD);
+          code_lanes.push_back(OPK_LANE_RET0);
+          if (cfg.lanes > 1) code_lanes.push_back(OPK_LANE_RET1);
+        end
+        FLT_SPURIOUS_AR: begin
+          code_kinds.push_back(OPK_FAULT_LONE);
+          code_lanes.push_back(OPK_LANE_AR);
+        end
+        FLT_SPURIOUS_RET: begin
+          code_kinds.push_back(OPK_FAULT_LONE);
+          code_lanes.push_back(OPK_LANE_RET0);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Decisions of the classifier for the injected faults
+    function void predict();
+      int first_op;
+      int second_op;
+      build_streams();
+      faulty.delete();
+      excluded.delete();
+      safe_expected = 0;
+      min_records = exp_ret.size();
+      drop_record = -1;
+      drop_count = 0;
+      drop_aw = -1;
+      w_check_limit = 0;
+      w_limit = exp_w.size();
+      code_core = -1;
+      transient_expected = 0;
+      foreach (faults[i]) begin
+        bit seen;
+        seen = 0;
+        foreach (faulty[j]) if (faulty[j] == faults[i].core) seen = 1;
+        if (!seen) faulty.push_back(faults[i].core);
+      end
+      if (faults.size() == 0) return;
+
+      // One faulty core is masked and leaves the vote
+      expect_codes(faults[0]);
+      excluded.push_back(faults[0].core);
+      transient_expected = 1;
+      if (faulty.size() == 1) return;
+
+      // Two faulty cores: common cause
+      safe_expected = 1;
+      first_op = faults[0].at_op;
+      second_op = faults[1].at_op;
+      if (first_op == second_op && faults[0].kind == FLT_FLIP_WB && faults[1].kind == FLT_FLIP_WB) begin
+        min_records = record_of_op(first_op) + 1;
+      end else begin
+        int record;
+        record = record_of_op(second_op);
+        if (faults[1].kind == FLT_WRONG_ADDR && prog.ops[second_op].mem == MEM_STORE) begin
+          foreach (exp_aw_op[k]) if (exp_aw_op[k] == second_op) drop_aw = k;
+          w_check_limit = 1;
+          w_limit = drop_aw;
+          min_records = record;
+        end else begin
+          // The whole retire group of a slot without majority is dropped
+          if (exp_lane[record] == 1) record--;
+          drop_record = record;
+          drop_count  = (record + 1 < exp_ret.size() && exp_lane[record+1] == 1) ? 2 : 1;
+          min_records = record;
+        end
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Plant on the voted master
+  // ==========================================================================
+
+  typedef struct {
+    int unsigned  due;
+    logic [3:0]   id;
+    logic [127:0] data;
+    bit           last;
+  } tb_beat_t;
+
+  class tb_plant;
+    tb_cfg              cfg;
+    tb_program          prog;
+    logic        [ 7:0] ram[logic             [63:0]];
+    tb_ax_t             aw_queue         [$];
+    tb_w_t              w_queue          [$];
+    tb_beat_t           r_queue[int]                  [$];
+    tb_beat_t           b_queue[int]                  [$];
+    int                 r_burst;
+
+    // Outputs toward the voted master
+    bit                 aw_ready;
+    bit                 w_ready;
+    bit                 ar_ready;
+    bit                 r_valid;
+    tb_beat_t           r_beat;
+    bit                 b_valid;
+    tb_beat_t           b_beat;
+    bit                 irq;
+
+    int unsigned        now;
+    int unsigned        torque_count;
+    int unsigned        timer_count;
+    bit                 test_end_seen;
+    logic        [63:0] test_end_value;
+    logic        [63:0] device_regs[logic     [63:0]];
+    int unsigned        random_state;
+    bit                 stale;
+
+    function new(tb_cfg cfg_in, tb_program prog_in);
+      cfg = cfg_in;
+      prog = prog_in;
+      random_state = cfg.seed * 32'h6C07_8965 + 7;
+      reset();
+    endfunction
+
+    function void reset();
+      ram.delete();
+      aw_queue.delete();
+      w_queue.delete();
+      r_queue.delete();
+      b_queue.delete();
+      r_burst = -1;
+      aw_ready = 0;
+      w_ready = 0;
+      ar_ready = 0;
+      r_valid = 0;
+      r_beat = '{default: '0};
+      b_valid = 0;
+      b_beat = '{default: '0};
+      irq = 0;
+      torque_count = 0;
+      timer_count = 0;
+      test_end_seen = 0;
+      test_end_value = '0;
+      device_regs.delete();
+      stale = 0;
+    endfunction
+
+    // A response of a transaction abandoned by a block reset, shown in the
+    // first cycle after reset while the cores are still held in reset
+    function void present_stale_beat();
+      stale = 1;
+      r_valid = 1;
+      r_beat.due = 0;
+      r_beat.id = 4'd9;
+      r_beat.data = {4{32'hBAD0_BEA7}};
+      r_beat.last = 1;
+    endfunction
+
+    function int unsigned draw();
+      random_state = random_state ^ (random_state << 13);
+      random_state = random_state ^ (random_state >> 17);
+      random_state = random_state ^ (random_state << 5);
+      return random_state % 100;
+    endfunction
+
+    function logic [7:0] read_byte(logic [63:0] addr);
+      if (ram.exists(addr)) return ram[addr];
+      if (prog != null && prog.preload.exists(addr)) return prog.preload[addr];
+      return mem_init_byte(addr);
+    endfunction
+
+    function void accept_read(tb_ax_t ar);
+      logic [63:0] base;
+      int unsigned step;
+      step = 1 << ar.size;
+      base = 64'(ar.addr);
+      for (int beat = 0; beat <= int'(ar.len); beat++) begin
+        tb_beat_t item;
+        logic [63:0] addr;
+        logic [63:0] line;
+        addr = (beat == 0) ? base : ((base & ~64'(step - 1)) + 64'(beat * step));
+        line = addr & ~64'(cfg.bus_bytes - 1);
+        item.due = now + cfg.latency + 64'(beat);
+        item.id = ar.id;
+        item.last = (beat == int'(ar.len));
+        item.data = '0;
+        if (is_device(addr)) begin
+          if ((addr & ~64'h7) == TorqueAddr) begin
+            item.data = 128'(torque_sample(torque_count)) << (8 * (addr % cfg.bus_bytes));
+            torque_count++;
+          end else if (device_regs.exists(addr & ~64'h7)) begin
+            item.data = 128'(device_regs[addr&~64'h7]) << (8 * ((addr & ~64'h7) % cfg.bus_bytes));
+          end
+        end else begin
+          for (int i = 0; i < int'(cfg.bus_bytes); i++)
+          item.data[8*i+:8] = read_byte(line + 64'(i));
+        end
+        r_queue[int'(ar.id)].push_back(item);
+      end
+    endfunction
+
+    function void apply_write(tb_ax_t aw, tb_w_t w);
+      logic [63:0] line;
+      logic [63:0] value;
+      tb_beat_t item;
+      line  = 64'(aw.addr) & ~64'(cfg.bus_bytes - 1);
+      value = '0;
+      for (int i = 0; i < int'(cfg.bus_bytes); i++) begin
+        if (w.strb[i]) begin
+          if (!is_device(line)) ram[line+64'(i)] = w.data[8*i+:8];
+          value = value | (64'(w.data[8*i+:8]) << (8 * ((line + 64'(i)) % 8)));
+        end
+      end
+      if (is_device(64'(aw.addr))) begin
+        logic [63:0] word;
+        logic [63:0] merged;
+        word   = 64'(aw.addr) & ~64'h7;
+        merged = device_regs.exists(word) ? device_regs[word] : '0;
+        for (int i = 0; i < 8; i++)
+        if (w.strb[int'((word+64'(i))%cfg.bus_bytes)]) merged[8*i+:8] = value[8*i+:8];
+        device_regs[word] = merged;
+        value = merged;
+        case (word)
+          TimerAddr: begin
+            timer_count = int'(value);
+            irq = 0;
+          end
+          TestEndAddr: begin
+            test_end_seen  = 1;
+            test_end_value = value;
+          end
+          default: ;
+        endcase
+      end
+      item.due  = now + cfg.latency;
+      item.id   = aw.id;
+      item.data = '0;
+      item.last = 1;
+      b_queue[int'(aw.id)].push_back(item);
+    endfunction
+
+    // Pick a due head among the IDs, so responses of different IDs reorder
+    function int pick(ref tb_beat_t queues[int][$]);
+      int ready_ids[$];
+      foreach (queues[id])
+      if (queues[id].size() > 0 && queues[id][0].due <= now) ready_ids.push_back(id);
+      if (ready_ids.size() == 0) return -1;
+      return ready_ids[draw()%ready_ids.size()];
+    endfunction
+
+    function void tick(bit aw_valid, tb_ax_t aw, bit w_valid, tb_w_t w, bit ar_valid, tb_ax_t ar,
+                       bit r_ready, bit b_ready, bit iack_valid, logic [4:0] iack_cause);
+      if (aw_valid && aw_ready) aw_queue.push_back(aw);
+      if (w_valid && w_ready) w_queue.push_back(w);
+      if (ar_valid && ar_ready) accept_read(ar);
+      if (r_valid && r_ready && stale) begin
+        stale   = 0;
+        r_valid = 0;
+      end else if (r_valid && r_ready) begin
+        void'(r_queue[int'(r_beat.id)].pop_front());
+        r_burst = r_beat.last ? -1 : int'(r_beat.id);
+        r_valid = 0;
+      end
+      if (b_valid && b_ready) begin
+        void'(b_queue[int'(b_beat.id)].pop_front());
+        b_valid = 0;
+      end
+      while (aw_queue.size() > 0 && w_queue.size() > 0) begin
+        tb_w_t data;
+        data = w_queue.pop_front();
+        apply_write(aw_queue.pop_front(), data);
+      end
+      if (iack_valid && iack_cause == 5'(TimerCause)) irq = 0;
+      if (timer_count > 0) begin
+        timer_count--;
+        if (timer_count == 0) irq = 1;
+      end
+      now++;
+
+      // Next outputs
+      aw_ready = draw() >= cfg.mem_ready_off;
+      w_ready  = draw() >= cfg.mem_ready_off;
+      ar_ready = draw() >= cfg.mem_ready_off;
+      if (!r_valid && draw() >= cfg.mem_resp_gap) begin
+        int id;
+        id = (r_burst >= 0) ? r_burst : pick(r_queue);
+        if (id >= 0 && r_queue[id].size() > 0 && r_queue[id][0].due <= now) begin
+          r_valid = 1;
+          r_beat  = r_queue[id][0];
+        end
+      end
+      if (!b_valid && draw() >= cfg.mem_resp_gap) begin
+        int id;
+        id = pick(b_queue);
+        if (id >= 0) begin
+          b_valid = 1;
+          b_beat  = b_queue[id][0];
+        end
+      end
+    endfunction
+  endclass
+
+endpackage

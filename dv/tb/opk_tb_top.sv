@@ -1,0 +1,1548 @@
+// ============================================================================
+// opk_tb_top.sv  Top-level testbench of the lockstep subsystem
+// ============================================================================
+
+`include "opk_typedef.svh"
+
+module opk_tb_top;
+
+  import opk_pkg::*;
+  import opk_tb_pkg::*;
+
+`ifdef OPK_TB_SMALL
+  localparam opk_build_e Build = OPK_BUILD_SMALL;
+`else
+  localparam opk_build_e Build = OPK_BUILD_LARGE;
+`endif
+
+  localparam opk_cfg_t Cfg = opk_cfg_of(Build);
+  localparam int unsigned Lanes = Cfg.ret_lanes;
+  localparam int unsigned Xlen = Cfg.xlen;
+  localparam int unsigned AddrW = Cfg.axi_addr_w;
+  localparam int unsigned DataW = Cfg.axi_data_w;
+  localparam int unsigned StrbW = Cfg.axi_data_w / 8;
+  localparam int unsigned IdW = Cfg.axi_id_w;
+
+  // ==========================================================================
+  // Clock and reset
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // DUT signals
+  // ==========================================================================
+
+  logic      [  NumCores-1:0][     Lanes-1:0]                 core_ret_valid;
+  logic      [  NumCores-1:0][     Lanes-1:0][      Xlen-1:0] core_ret_pc;
+  logic      [  NumCores-1:0][     Lanes-1:0]                 core_ret_rd_valid;
+  logic      [  NumCores-1:0][     Lanes-1:0]                 core_ret_rd_fp;
+  logic      [  NumCores-1:0][     Lanes-1:0][   RegIdxW-1:0] core_ret_rd_idx;
+  logic      [  NumCores-1:0][     Lanes-1:0][      Xlen-1:0] core_ret_rd_value;
+  logic      [  NumCores-1:0][     Lanes-1:0]                 core_ret_csr_valid;
+  logic      [  NumCores-1:0][     Lanes-1:0][  CsrAddrW-1:0] core_ret_csr_addr;
+  logic      [  NumCores-1:0][     Lanes-1:0][      Xlen-1:0] core_ret_csr_value;
+  logic      [  NumCores-1:0][     Lanes-1:0]                 core_ret_trap_valid;
+  logic      [  NumCores-1:0][     Lanes-1:0][TrapCauseW-1:0] core_ret_trap_cause;
+
+  logic      [  NumCores-1:0]                                 core_aw_valid;
+  logic      [  NumCores-1:0]                                 core_aw_ready;
+  logic      [  NumCores-1:0][       IdW-1:0]                 core_aw_id;
+  logic      [  NumCores-1:0][     AddrW-1:0]                 core_aw_addr;
+  logic      [  NumCores-1:0][   AxiLenW-1:0]                 core_aw_len;
+  logic      [  NumCores-1:0][  AxiSizeW-1:0]                 core_aw_size;
+  logic      [  NumCores-1:0][           1:0]                 core_aw_burst;
+  logic      [  NumCores-1:0]                                 core_aw_lock;
+  logic      [  NumCores-1:0][ AxiCacheW-1:0]                 core_aw_cache;
+  logic      [  NumCores-1:0][  AxiProtW-1:0]                 core_aw_prot;
+  logic      [  NumCores-1:0][   AxiQosW-1:0]                 core_aw_qos;
+  logic      [  NumCores-1:0]                                 core_w_valid;
+  logic      [  NumCores-1:0]                                 core_w_ready;
+  logic      [  NumCores-1:0][     DataW-1:0]                 core_w_data;
+  logic      [  NumCores-1:0][     StrbW-1:0]                 core_w_strb;
+  logic      [  NumCores-1:0]                                 core_w_last;
+  logic      [  NumCores-1:0]                                 core_b_valid;
+  logic      [  NumCores-1:0]                                 core_b_ready;
+  logic      [  NumCores-1:0][       IdW-1:0]                 core_b_id;
+  logic      [  NumCores-1:0][           1:0]                 core_b_resp;
+  logic      [  NumCores-1:0]                                 core_ar_valid;
+  logic      [  NumCores-1:0]                                 core_ar_ready;
+  logic      [  NumCores-1:0][       IdW-1:0]                 core_ar_id;
+  logic      [  NumCores-1:0][     AddrW-1:0]                 core_ar_addr;
+  logic      [  NumCores-1:0][   AxiLenW-1:0]                 core_ar_len;
+  logic      [  NumCores-1:0][  AxiSizeW-1:0]                 core_ar_size;
+  logic      [  NumCores-1:0][           1:0]                 core_ar_burst;
+  logic      [  NumCores-1:0]                                 core_ar_lock;
+  logic      [  NumCores-1:0][ AxiCacheW-1:0]                 core_ar_cache;
+  logic      [  NumCores-1:0][  AxiProtW-1:0]                 core_ar_prot;
+  logic      [  NumCores-1:0][   AxiQosW-1:0]                 core_ar_qos;
+  logic      [  NumCores-1:0]                                 core_r_valid;
+  logic      [  NumCores-1:0]                                 core_r_ready;
+  logic      [  NumCores-1:0][       IdW-1:0]                 core_r_id;
+  logic      [  NumCores-1:0][     DataW-1:0]                 core_r_data;
+  logic      [  NumCores-1:0][           1:0]                 core_r_resp;
+  logic      [  NumCores-1:0]                                 core_r_last;
+
+  logic      [  NumCores-1:0][    NumIrq-1:0]                 core_irq;
+  logic      [  NumCores-1:0]                                 core_iack_valid;
+  logic      [  NumCores-1:0][ IrqCauseW-1:0]                 core_iack_cause;
+
+  logic      [  NumCores-1:0]                                 core_rst_n;
+  logic      [  NumCores-1:0]                                 core_clk_en;
+  logic      [  NumCores-1:0]                                 core_halt;
+  logic      [  NumCores-1:0]                                 core_resume;
+  logic      [  NumCores-1:0]                                 core_halted;
+  logic      [  NumCores-1:0][      Xlen-1:0]                 core_resume_pc;
+  logic      [  NumCores-1:0]                                 core_resume_priv;
+  logic      [  NumCores-1:0]                                 core_sw_valid;
+  logic      [  NumCores-1:0][           1:0]                 core_sw_target;
+  logic      [  NumCores-1:0][  CsrAddrW-1:0]                 core_sw_index;
+  logic      [  NumCores-1:0][      Xlen-1:0]                 core_sw_value;
+  logic      [  NumCores-1:0]                                 core_sw_priv;
+  logic      [  NumCores-1:0]                                 core_inv;
+  logic      [  NumCores-1:0]                                 core_inv_done;
+
+  logic      [  NumCores-1:0]                                 core_qreqn;
+  logic      [  NumCores-1:0]                                 core_qacceptn;
+  logic      [  NumCores-1:0]                                 core_qdeny;
+  logic      [  NumCores-1:0]                                 core_qactive;
+
+  logic                                                       m_aw_valid;
+  logic                                                       m_aw_ready;
+  logic      [       IdW-1:0]                                 m_aw_id;
+  logic      [     AddrW-1:0]                                 m_aw_addr;
+  logic      [   AxiLenW-1:0]                                 m_aw_len;
+  logic      [  AxiSizeW-1:0]                                 m_aw_size;
+  logic      [           1:0]                                 m_aw_burst;
+  logic                                                       m_aw_lock;
+  logic      [ AxiCacheW-1:0]                                 m_aw_cache;
+  logic      [  AxiProtW-1:0]                                 m_aw_prot;
+  logic      [   AxiQosW-1:0]                                 m_aw_qos;
+  logic                                                       m_w_valid;
+  logic                                                       m_w_ready;
+  logic      [     DataW-1:0]                                 m_w_data;
+  logic      [     StrbW-1:0]                                 m_w_strb;
+  logic                                                       m_w_last;
+  logic                                                       m_b_valid;
+  logic                                                       m_b_ready;
+  logic      [       IdW-1:0]                                 m_b_id;
+  logic      [           1:0]                                 m_b_resp;
+  logic                                                       m_ar_valid;
+  logic                                                       m_ar_ready;
+  logic      [       IdW-1:0]                                 m_ar_id;
+  logic      [     AddrW-1:0]                                 m_ar_addr;
+  logic      [   AxiLenW-1:0]                                 m_ar_len;
+  logic      [  AxiSizeW-1:0]                                 m_ar_size;
+  logic      [           1:0]                                 m_ar_burst;
+  logic                                                       m_ar_lock;
+  logic      [ AxiCacheW-1:0]                                 m_ar_cache;
+  logic      [  AxiProtW-1:0]                                 m_ar_prot;
+  logic      [   AxiQosW-1:0]                                 m_ar_qos;
+  logic                                                       m_r_valid;
+  logic                                                       m_r_ready;
+  logic      [       IdW-1:0]                                 m_r_id;
+  logic      [     DataW-1:0]                                 m_r_data;
+  logic      [           1:0]                                 m_r_resp;
+  logic                                                       m_r_last;
+
+  logic      [    NumIrq-1:0]                                 irq;
+  logic                                                       irq_ack_valid;
+  logic      [ IrqCauseW-1:0]                                 irq_ack_cause;
+
+  logic                                                       apb_psel;
+  logic                                                       apb_penable;
+  logic                                                       apb_pwrite;
+  logic      [  ApbAddrW-1:0]                                 apb_paddr;
+  logic      [  ApbDataW-1:0]                                 apb_pwdata;
+  logic      [ApbDataW/8-1:0]                                 apb_pstrb;
+  logic      [           2:0]                                 apb_pprot;
+  logic      [  ApbDataW-1:0]                                 apb_prdata;
+  logic                                                       apb_pready;
+  logic                                                       apb_pslverr;
+
+  logic                                                       err_p;
+  logic                                                       err_n;
+  logic                                                       fcu_valid;
+  logic                                                       fcu_ready;
+  logic      [FaultCodeW-1:0]                                 fcu_code;
+  logic                                                       safe_state;
+  opk_mode_e                                                  mode;
+
+  logic      [     Lanes-1:0]                                 mon_valid;
+  logic      [     Lanes-1:0][      Xlen-1:0]                 mon_pc;
+  logic      [     Lanes-1:0]                                 mon_rd_valid;
+  logic      [     Lanes-1:0]                                 mon_rd_fp;
+  logic      [     Lanes-1:0][   RegIdxW-1:0]                 mon_rd_idx;
+  logic      [     Lanes-1:0][      Xlen-1:0]                 mon_rd_value;
+  logic      [     Lanes-1:0]                                 mon_csr_valid;
+  logic      [     Lanes-1:0][  CsrAddrW-1:0]                 mon_csr_addr;
+  logic      [     Lanes-1:0][      Xlen-1:0]                 mon_csr_value;
+  logic      [     Lanes-1:0]                                 mon_trap_valid;
+  logic      [     Lanes-1:0][TrapCauseW-1:0]                 mon_trap_cause;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  opk_tmr_top #(
+      .Build(Build)
+  ) dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .core_ret_valid_i     (core_ret_valid),
+      .core_ret_pc_i        (core_ret_pc),
+      .core_ret_rd_valid_i  (core_ret_rd_valid),
+      .core_ret_rd_fp_i     (core_ret_rd_fp),
+      .core_ret_rd_idx_i    (core_ret_rd_idx),
+      .core_ret_rd_value_i  (core_ret_rd_value),
+      .core_ret_csr_valid_i (core_ret_csr_valid),
+      .core_ret_csr_addr_i  (core_ret_csr_addr),
+      .core_ret_csr_value_i (core_ret_csr_value),
+      .core_ret_trap_valid_i(core_ret_trap_valid),
+      .core_ret_trap_cause_i(core_ret_trap_cause),
+      .core_aw_valid_i      (core_aw_valid),
+      .core_aw_ready_o      (core_aw_ready),
+      .core_aw_id_i         (core_aw_id),
+      .core_aw_addr_i       (core_aw_addr),
+      .core_aw_len_i        (core_aw_len),
+      .core_aw_size_i       (core_aw_size),
+      .core_aw_burst_i      (core_aw_burst),
+      .core_aw_lock_i       (core_aw_lock),
+      .core_aw_cache_i      (core_aw_cache),
+      .core_aw_prot_i       (core_aw_prot),
+      .core_aw_qos_i        (core_aw_qos),
+      .core_w_valid_i       (core_w_valid),
+      .core_w_ready_o       (core_w_ready),
+      .core_w_data_i        (core_w_data),
+      .core_w_strb_i        (core_w_strb),
+      .core_w_last_i        (core_w_last),
+      .core_b_valid_o       (core_b_valid),
+      .core_b_ready_i       (core_b_ready),
+      .core_b_id_o          (core_b_id),
+      .core_b_resp_o        (core_b_resp),
+      .core_ar_valid_i      (core_ar_valid),
+      .core_ar_ready_o      (core_ar_ready),
+      .core_ar_id_i         (core_ar_id),
+      .core_ar_addr_i       (core_ar_addr),
+      .core_ar_len_i        (core_ar_len),
+      .core_ar_size_i       (core_ar_size),
+      .core_ar_burst_i      (core_ar_burst),
+      .core_ar_lock_i       (core_ar_lock),
+      .core_ar_cache_i      (core_ar_cache),
+      .core_ar_prot_i       (core_ar_prot),
+      .core_ar_qos_i        (core_ar_qos),
+      .core_r_valid_o       (core_r_valid),
+      .core_r_ready_i       (core_r_ready),
+      .core_r_id_o          (core_r_id),
+      .core_r_data_o        (core_r_data),
+      .core_r_resp_o        (core_r_resp),
+      .core_r_last_o        (core_r_last),
+      .core_irq_o           (core_irq),
+      .core_iack_valid_i    (core_iack_valid),
+      .core_iack_cause_i    (core_iack_cause),
+      .core_rst_no          (core_rst_n),
+      .core_clk_en_o        (core_clk_en),
+      .core_halt_o          (core_halt),
+      .core_resume_o        (core_resume),
+      .core_halted_i        (core_halted),
+      .core_resume_pc_i     (core_resume_pc),
+      .core_resume_priv_i   (core_resume_priv),
+      .core_sw_valid_o      (core_sw_valid),
+      .core_sw_target_o     (core_sw_target),
+      .core_sw_index_o      (core_sw_index),
+      .core_sw_value_o      (core_sw_value),
+      .core_sw_priv_o       (core_sw_priv),
+      .core_inv_o           (core_inv),
+      .core_inv_done_i      (core_inv_done),
+      .core_qreqn_o         (core_qreqn),
+      .core_qacceptn_i      (core_qacceptn),
+      .core_qdeny_i         (core_qdeny),
+      .core_qactive_i       (core_qactive),
+      .m_aw_valid_o         (m_aw_valid),
+      .m_aw_ready_i         (m_aw_ready),
+      .m_aw_id_o            (m_aw_id),
+      .m_aw_addr_o          (m_aw_addr),
+      .m_aw_len_o           (m_aw_len),
+      .m_aw_size_o          (m_aw_size),
+      .m_aw_burst_o         (m_aw_burst),
+      .m_aw_lock_o          (m_aw_lock),
+      .m_aw_cache_o         (m_aw_cache),
+      .m_aw_prot_o          (m_aw_prot),
+      .m_aw_qos_o           (m_aw_qos),
+      .m_w_valid_o          (m_w_valid),
+      .m_w_ready_i          (m_w_ready),
+      .m_w_data_o           (m_w_data),
+      .m_w_strb_o           (m_w_strb),
+      .m_w_last_o           (m_w_last),
+      .m_b_valid_i          (m_b_valid),
+      .m_b_ready_o          (m_b_ready),
+      .m_b_id_i             (m_b_id),
+      .m_b_resp_i           (m_b_resp),
+      .m_ar_valid_o         (m_ar_valid),
+      .m_ar_ready_i         (m_ar_ready),
+      .m_ar_id_o            (m_ar_id),
+      .m_ar_addr_o          (m_ar_addr),
+      .m_ar_len_o           (m_ar_len),
+      .m_ar_size_o          (m_ar_size),
+      .m_ar_burst_o         (m_ar_burst),
+      .m_ar_lock_o          (m_ar_lock),
+      .m_ar_cache_o         (m_ar_cache),
+      .m_ar_prot_o          (m_ar_prot),
+      .m_ar_qos_o           (m_ar_qos),
+      .m_r_valid_i          (m_r_valid),
+      .m_r_ready_o          (m_r_ready),
+      .m_r_id_i             (m_r_id),
+      .m_r_data_i           (m_r_data),
+      .m_r_resp_i           (m_r_resp),
+      .m_r_last_i           (m_r_last),
+      .irq_i                (irq),
+      .irq_ack_valid_o      (irq_ack_valid),
+      .irq_ack_cause_o      (irq_ack_cause),
+      .apb_psel_i           (apb_psel),
+      .apb_penable_i        (apb_penable),
+      .apb_pwrite_i         (apb_pwrite),
+      .apb_paddr_i          (apb_paddr),
+      .apb_pwdata_i         (apb_pwdata),
+      .apb_pstrb_i          (apb_pstrb),
+      .apb_pprot_i          (apb_pprot),
+      .apb_prdata_o         (apb_prdata),
+      .apb_pready_o         (apb_pready),
+      .apb_pslverr_o        (apb_pslverr),
+      .err_p_o              (err_p),
+      .err_n_o              (err_n),
+      .fcu_valid_o          (fcu_valid),
+      .fcu_ready_i          (fcu_ready),
+      .fcu_code_o           (fcu_code),
+      .safe_state_o         (safe_state),
+      .mode_o               (mode),
+      .mon_valid_o          (mon_valid),
+      .mon_pc_o             (mon_pc),
+      .mon_rd_valid_o       (mon_rd_valid),
+      .mon_rd_fp_o          (mon_rd_fp),
+      .mon_rd_idx_o         (mon_rd_idx),
+      .mon_rd_value_o       (mon_rd_value),
+      .mon_csr_valid_o      (mon_csr_valid),
+      .mon_csr_addr_o       (mon_csr_addr),
+      .mon_csr_value_o      (mon_csr_value),
+      .mon_trap_valid_o     (mon_trap_valid),
+      .mon_trap_cause_o     (mon_trap_cause)
+  );
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+
+  tb_cfg           cfg;
+  tb_program       prog;
+  tb_model         model;
+  tb_core          cores               [NumCores];
+  tb_plant         plant;
+  tb_fault_t       faults              [       $];
+
+  int unsigned     cycle;
+  int              special_op;
+  int unsigned     fail_count;
+  string           fail_text;
+  int unsigned     fail_cycle;
+  int unsigned     code_fail_count;
+  string           code_fail_text;
+  bit              running;
+  bit              measure_assert;
+  int              reset_at;
+  bit              safe_seen;
+  int unsigned     safe_cycle;
+  int unsigned     end_cycle;
+
+  // Scoreboard positions
+  int unsigned     mon_count;
+  int unsigned     aw_count;
+  int unsigned     w_count;
+  int unsigned     ar_count;
+  int unsigned     iack_count;
+
+  // Fault codes seen at the collection unit
+  opk_fault_code_t codes               [       $];
+
+  // Measurements, in testbench cycles
+  int unsigned     ret_time            [NumCores] [$];
+  int unsigned     aw_time             [NumCores] [$];
+  int unsigned     w_time              [NumCores] [$];
+  int unsigned     ar_time             [NumCores] [$];
+  int unsigned     iack_time           [NumCores] [$];
+  int unsigned     r_seen_time         [NumCores] [$];
+  int unsigned     b_seen_time         [NumCores] [$];
+  bit              r_shown             [NumCores];
+  bit              b_shown             [NumCores];
+  int unsigned     m_r_time            [       $];
+  int unsigned     m_b_time            [       $];
+  bit              m_aw_shown;
+  bit              m_w_shown;
+  bit              m_ar_shown;
+  int              max_ret_latency;
+  int              max_aw_latency;
+  int              max_w_latency;
+  int              max_ar_latency;
+  int              max_iack_latency;
+  int              max_r_latency       [NumCores];
+  int              max_b_latency       [NumCores];
+  int              max_irq_latency;
+  int unsigned     irq_rise_time       [       $];
+  int unsigned     core0_irq_rise      [       $];
+  int unsigned     r_beats;
+  int unsigned     r_stall_cycles;
+  int unsigned     r_timeline_errors;
+  logic            irq_previous;
+  logic            core0_irq_previous;
+
+  int unsigned     cycles_out_of_reset;
+  bit              check_first_cycle;
+  bit              bursty;
+  bit              present_stale;
+
+  // Previous-cycle voted master, for stability checks
+  logic            prev_aw_stall;
+  logic            prev_w_stall;
+  logic            prev_ar_stall;
+  tb_ax_t          prev_aw;
+  tb_w_t           prev_w;
+  tb_ax_t          prev_ar;
+
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  int unsigned     cover_hits          [string];
+
+  covergroup cg_fault with function sample (int core, int kind);
+    cp_core: coverpoint core {bins core[] = {[0 : 2]};}
+    cp_kind: coverpoint kind {bins kind[] = {[1 : 10]};}
+    cx_core_kind: cross cp_core, cp_kind;
+  endgroup
+
+  covergroup cg_code with function sample (int kind, int lane, int core);
+    cp_kind: coverpoint kind {bins kind[] = {[0 : 18]};}
+    cp_lane: coverpoint lane {bins lane[] = {[0 : 5]};}
+    cp_core: coverpoint core {bins core[] = {[0 : 3]};}
+    cx_kind_lane: cross cp_kind, cp_lane;
+  endgroup
+
+  covergroup cg_run with function sample (int stagger, int build);
+    cp_stagger: coverpoint stagger {bins stagger[] = {[0 : 3]};}
+    cp_build: coverpoint build {bins build[] = {[0 : 1]};}
+    cx_stagger_build: cross cp_stagger, cp_build;
+  endgroup
+
+  covergroup cg_retire with function sample (int lanes_valid);
+    cp_group: coverpoint lanes_valid {bins one = {1}; bins two = {3};}
+  endgroup
+
+  cg_fault  cover_fault;
+  cg_code   cover_code;
+  cg_run    cover_run;
+  cg_retire cover_retire;
+
+  function automatic void hit(string name);
+    if (cover_hits.exists(name)) cover_hits[name]++;
+    else cover_hits[name] = 1;
+  endfunction
+
+  // ==========================================================================
+  // Failure reporting
+  // ==========================================================================
+
+  function automatic void fail(string what, string expected, string seen);
+    if (fail_count == 0) begin
+      fail_text  = $sformatf("expected %s %s seen %s", what, expected, seen);
+      fail_cycle = cycle;
+    end
+    fail_count++;
+    if (fail_count <= 5)
+      $display("ERROR cycle=%0d %s expected %s seen %s", cycle, what, expected, seen);
+  endfunction
+
+  function automatic void code_fail(string expected, string seen);
+    if (code_fail_count == 0) code_fail_text = $sformatf("expected %s seen %s", expected, seen);
+    code_fail_count++;
+  endfunction
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+
+  function automatic int find_op(int from, int kind);
+    for (int i = from; i < prog.ops.size(); i++) begin
+      tb_op_t op;
+      op = prog.ops[i];
+      case (kind)
+        0:
+        if (op.kind == OP_REC && op.mem == MEM_NONE && op.rec.rd_valid && !op.rec.trap_valid)
+          return i;
+        1: if (op.kind == OP_REC && op.mem == MEM_STORE && !is_device(op.addr)) return i;
+        2: if (op.kind == OP_REC && op.mem == MEM_LOAD && !is_device(op.addr)) return i;
+        3: if (op.kind == OP_IRQ) return i;
+        4: if (op.kind == OP_STALL) return i;
+        6:
+        if (op.kind == OP_REC && op.mem == MEM_NONE && !op.rec.trap_valid &&
+               (i == 0 || !prog.ops[i-1].pair))
+          return i;
+        5:
+        if (op.kind == OP_REC && op.mem == MEM_NONE && op.rec.rd_valid && !op.rec.rd_fp &&
+               op.rs1 > 0 && !op.rec.trap_valid)
+          return i;
+        default: return i;
+      endcase
+    end
+    return -1;
+  endfunction
+
+  function automatic void add_fault(int core, tb_fault_kind_e kind, int at_op, int bit_index);
+    tb_fault_t fault;
+    fault.core = core;
+    fault.kind = kind;
+    fault.at_op = at_op;
+    fault.bit_index = bit_index;
+    fault.reg_index = 0;
+    fault.delay = 20;
+    if (kind == FLT_CORRUPT_REG) begin
+      int reader;
+      int writer;
+      reader = at_op;
+      fault.reg_index = prog.ops[reader].rs1;
+      writer = 0;
+      for (int i = 0; i < reader; i++)
+      if (prog.ops[i].rec.rd_valid && !prog.ops[i].rec.rd_fp &&
+            int'(prog.ops[i].rec.rd_idx) == fault.reg_index)
+        writer = i;
+      fault.at_op = (reader - 4 > writer) ? reader - 4 : writer + 1;
+    end
+    if (at_op < 0) begin
+      fail("setup", "fault position", "none in program");
+      return;
+    end
+    faults.push_back(fault);
+    cover_fault.sample(core, int'(kind));
+    hit($sformatf("fault.c%0d.%s", core, fault_name(kind)));
+  endfunction
+
+  // Single-fault command from its test-name word
+  function automatic void single_fault(string kind, int core, int from);
+    int at;
+    int bit_index;
+    bit_index = int'($urandom % Xlen);
+    case (kind)
+      "flip_wb": add_fault(core, FLT_FLIP_WB, find_op(from, 0), bit_index);
+      "corrupt_reg": add_fault(core, FLT_CORRUPT_REG, find_op(from, 5), bit_index);
+      "wrong_aw": add_fault(core, FLT_WRONG_ADDR, find_op(from, 1), 6);
+      "wrong_ar": add_fault(core, FLT_WRONG_ADDR, find_op(from, 2), 6);
+      "flip_w": begin
+        at = find_op(from, 1);
+        if (at >= 0)
+          bit_index = 8 * int'(prog.ops[at].addr % cfg.bus_bytes) +
+              int'($urandom % (8 * prog.ops[at].size));
+        add_fault(core, FLT_FLIP_W, at, bit_index);
+      end
+      "hang": add_fault(core, FLT_HANG, find_op(from, 6), 0);
+      "late": add_fault(core, FLT_LATE, find_op(from, 6), 0);
+      "run_ahead": add_fault(core, FLT_RUN_AHEAD, special_op, 0);
+      "skip_irq": add_fault(core, FLT_SKIP_IRQ, find_op(from, 3), 0);
+      "lone_ar": add_fault(core, FLT_SPURIOUS_AR, special_op, 0);
+      "lone_ret": add_fault(core, FLT_SPURIOUS_RET, special_op, 0);
+      default: fail("setup", "known fault kind", kind);
+    endcase
+  endfunction
+
+  function automatic tb_program make_random(int length, string special, int torque_base);
+    tb_gen gen;
+    void'($urandom(cfg.seed));
+    gen = new(cfg);
+    gen.torque_reads = torque_base;
+    special_op = -1;
+    if (special == "first_access") begin
+      tb_op_t op;
+      gen.load_op();
+      op = gen.base_op();
+      op.mem = MEM_STORE;
+      op.size = int'(Xlen / 8);
+      op.addr = StoreBase;
+      op.data = '0;
+      gen.prog.add(op);
+    end
+    gen.prologue();
+    gen.random_body(length / 3, 1);
+    if (special == "run_ahead") begin
+      special_op = gen.prog.ops.size();
+      gen.stall_op(60);
+      gen.alu_burst(48);
+    end else if (special == "lone") begin
+      special_op = gen.prog.ops.size();
+      gen.stall_op(int'(cfg.hang_time) + 150);
+      gen.alu_burst(8);
+    end else if (special == "fills") begin
+      special_op = gen.prog.ops.size();
+      for (int i = 0; i < int'(cfg.outstanding); i++) gen.fill_op();
+      gen.alu_burst(4);
+      while (gen.open_fills.size() > 0) gen.use_op();
+    end
+    gen.random_body(length, 1);
+    gen.end_op();
+    gen.prog.name = "random";
+    return gen.prog;
+  endfunction
+
+  function automatic void setup_test();
+    string test;
+    string words[$];
+    string part;
+    int length;
+    test   = cfg.test;
+    length = 1500;
+
+    // Split the test name at underscores
+    part   = "";
+    for (int i = 0; i < test.len(); i++) begin
+      if (test[i] == "_") begin
+        words.push_back(part);
+        part = "";
+      end else begin
+        part = {part, string'(test[i])};
+      end
+    end
+    words.push_back(part);
+
+    measure_assert = 0;
+    check_first_cycle = (test == "reset_ready");
+    present_stale = (test == "reset_stale");
+    reset_at = -1;
+    if (test == "trace") begin
+      tb_trace_loader loader;
+      loader = new(cfg);
+      prog   = loader.load(cfg.trace);
+      if (prog == null) begin
+        fail("trace", "parsed trace", loader.error);
+        prog = new();
+      end
+    end else if (test == "latency") begin
+      prog = make_random(length, "fills", 0);
+      measure_assert = 1;
+    end else if (words[0] == "single" && words.size() >= 3) begin
+      string kind;
+      int core;
+      kind = words[1];
+      for (int i = 2; i < words.size() - 1; i++) kind = {kind, "_", words[i]};
+      core = words[words.size()-1].substr(1, 1).atoi();
+      if (kind == "run_ahead") prog = make_random(length, "run_ahead", 0);
+      else if (kind == "lone_ar" || kind == "lone_ret") prog = make_random(length, "lone", 0);
+      else prog = make_random(length, "", 0);
+      single_fault(kind, core, prog.ops.size() / 3);
+    end else if (test == "random_fault") begin
+      string kinds[$];
+      string kind;
+      kinds = '{
+          "flip_wb",
+          "corrupt_reg",
+          "wrong_aw",
+          "wrong_ar",
+          "flip_w",
+          "hang",
+          "late",
+          "skip_irq"
+      };
+      prog = make_random(length, "", 0);
+      kind = kinds[$urandom%kinds.size()];
+      single_fault(kind, int'($urandom % 3),
+                   int'(prog.ops.size() / 4 + $urandom % (prog.ops.size() / 2)));
+      $display("INFO random_fault kind=%s core=%0d op=%0d", kind, faults[0].core, faults[0].at_op);
+    end else if (test == "double_word") begin
+      int at;
+      int first_bit;
+      prog = make_random(length, "", 0);
+      at = find_op(prog.ops.size() / 3, 0);
+      first_bit = int'($urandom % Xlen);
+      add_fault(0, FLT_FLIP_WB, at, first_bit);
+      add_fault(1, FLT_FLIP_WB, at, (first_bit + 1 + int'($urandom % (Xlen - 1))) % Xlen);
+    end else if (test == "split_ret") begin
+      int first;
+      prog  = make_random(length, "", 0);
+      first = find_op(prog.ops.size() / 4, 6);
+      add_fault(0, FLT_HANG, first, 0);
+      add_fault(1, FLT_FLIP_WB, find_op(first + 200, 6), int'($urandom % Xlen));
+    end else if (test == "split_aw") begin
+      int first;
+      prog  = make_random(length, "", 0);
+      first = find_op(prog.ops.size() / 4, 0);
+      add_fault(2, FLT_FLIP_WB, first, int'($urandom % Xlen));
+      add_fault(0, FLT_WRONG_ADDR, find_op(first + 200, 1), 6);
+    end else if (test == "fault_free") begin
+      prog = make_random(length, "", 0);
+    end else if (test == "backpressure") begin
+      prog   = make_random(length, "", 0);
+      bursty = 1;
+    end else if (test == "rready_hold") begin
+      prog = make_random(length, "", 0);
+      cfg.rready_hold = 10;
+    end else if (test == "reset_mid") begin
+      prog = make_random(length, "first_access", 0);
+      reset_at = 1500 + int'($urandom % 500);
+    end else if (test == "reset_ready" || test == "reset_stale") begin
+      prog = make_random(length, "first_access", 0);
+      reset_at = 1200 + int'($urandom % 500);
+    end else if (test == "first_access") begin
+      prog = make_random(length, "first_access", 0);
+    end else begin
+      fail("setup", "known test", test);
+      prog = new();
+    end
+
+    // Backpressure on every channel, for this test or any test on request
+    if (bursty) begin
+      cfg.mem_ready_off  = 30;
+      cfg.mem_resp_gap   = 30;
+      cfg.core_ready_off = 25;
+      cfg.fcu_ready_off  = 50;
+    end
+  endfunction
+
+  // Fresh cores, plant and model for the current program
+  function automatic void start_run();
+    plant = new(cfg, prog);
+    for (int c = 0; c < int'(NumCores); c++) begin
+      cores[c] = new(cfg, c, prog);
+      foreach (faults[i]) if (faults[i].core == c) cores[c].faults.push_back(faults[i]);
+      ret_time[c].delete();
+      aw_time[c].delete();
+      w_time[c].delete();
+      ar_time[c].delete();
+      iack_time[c].delete();
+      r_seen_time[c].delete();
+      b_seen_time[c].delete();
+      r_shown[c] = 0;
+      b_shown[c] = 0;
+    end
+    model = new(cfg, prog);
+    model.faults = faults;
+    model.predict();
+    mon_count = 0;
+    aw_count = 0;
+    w_count = 0;
+    ar_count = 0;
+    iack_count = 0;
+    m_r_time.delete();
+    m_b_time.delete();
+    m_aw_shown = 0;
+    m_w_shown  = 0;
+    m_ar_shown = 0;
+    irq_rise_time.delete();
+    core0_irq_rise.delete();
+  endfunction
+
+  // ==========================================================================
+  // Stimulus toward the DUT
+  // ==========================================================================
+
+  task automatic drive_idle();
+    core_ret_valid <= '0;
+    core_ret_pc <= '0;
+    core_ret_rd_valid <= '0;
+    core_ret_rd_fp <= '0;
+    core_ret_rd_idx <= '0;
+    core_ret_rd_value <= '0;
+    core_ret_csr_valid <= '0;
+    core_ret_csr_addr <= '0;
+    core_ret_csr_value <= '0;
+    core_ret_trap_valid <= '0;
+    core_ret_trap_cause <= '0;
+    core_aw_valid <= '0;
+    core_w_valid <= '0;
+    core_ar_valid <= '0;
+    core_r_ready <= '0;
+    core_b_ready <= '0;
+    core_iack_valid <= '0;
+    core_iack_cause <= '0;
+    m_aw_ready <= 1'b0;
+    m_w_ready <= 1'b0;
+    m_ar_ready <= 1'b0;
+    m_r_valid <= 1'b0;
+    m_b_valid <= 1'b0;
+    irq <= '0;
+  endtask
+
+  // State port and power controller of each core stay in run state
+  assign core_halted = '0;
+  assign core_resume_pc = '0;
+  assign core_resume_priv = '0;
+  assign core_inv_done = '0;
+
+  opk_tb_qch qch[NumCores-1:0] (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .qreqn_i   (core_qreqn),
+      .qacceptn_o(core_qacceptn),
+      .qdeny_o   (core_qdeny),
+      .qactive_o (core_qactive)
+  );
+
+  opk_tb_apb #(
+      .AddrW(ApbAddrW),
+      .DataW(ApbDataW)
+  ) apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .psel_o   (apb_psel),
+      .penable_o(apb_penable),
+      .pwrite_o (apb_pwrite),
+      .paddr_o  (apb_paddr),
+      .pwdata_o (apb_pwdata),
+      .pstrb_o  (apb_pstrb),
+      .pprot_o  (apb_pprot),
+      .prdata_i (apb_prdata),
+      .pready_i (apb_pready),
+      .pslverr_i(apb_pslverr)
+  );
+
+  function automatic tb_core_in_t core_inputs(int c);
+    tb_core_in_t in;
+    in.aw_ready = core_aw_ready[c];
+    in.w_ready = core_w_ready[c];
+    in.ar_ready = core_ar_ready[c];
+    in.r_valid = core_r_valid[c];
+    in.r_id = 4'(core_r_id[c]);
+    in.r_data = 128'(core_r_data[c]);
+    in.r_resp = core_r_resp[c];
+    in.r_last = core_r_last[c];
+    in.b_valid = core_b_valid[c];
+    in.b_id = 4'(core_b_id[c]);
+    in.irq = core_irq[c][0];
+    return in;
+  endfunction
+
+  // Core engines and plant, clocked on the DUT clock
+  always @(posedge clk) begin
+    if (running && rst_n) begin
+      for (int c = 0; c < int'(NumCores); c++) begin
+        tb_core core;
+        core = cores[c];
+        if (!core_rst_n[c]) begin
+          core.reset();
+        end else begin
+          core.tick(core_inputs(c));
+        end
+        for (int l = 0; l < int'(Lanes); l++) begin
+          core_ret_valid[c][l] <= core.ret[l].valid;
+          core_ret_pc[c][l] <= Xlen'(core.ret[l].pc);
+          core_ret_rd_valid[c][l] <= core.ret[l].rd_valid;
+          core_ret_rd_fp[c][l] <= core.ret[l].rd_fp;
+          core_ret_rd_idx[c][l] <= core.ret[l].rd_idx;
+          core_ret_rd_value[c][l] <= Xlen'(core.ret[l].rd_value);
+          core_ret_csr_valid[c][l] <= core.ret[l].csr_valid;
+          core_ret_csr_addr[c][l] <= core.ret[l].csr_addr;
+          core_ret_csr_value[c][l] <= Xlen'(core.ret[l].csr_value);
+          core_ret_trap_valid[c][l] <= core.ret[l].trap_valid;
+          core_ret_trap_cause[c][l] <= core.ret[l].trap_cause;
+        end
+        core_aw_valid[c] <= core.aw_valid;
+        core_aw_id[c] <= IdW'(core.aw.id);
+        core_aw_addr[c] <= AddrW'(core.aw.addr);
+        core_aw_len[c] <= core.aw.len;
+        core_aw_size[c] <= core.aw.size;
+        core_aw_burst[c] <= core.aw.burst;
+        core_aw_lock[c] <= core.aw.lock;
+        core_aw_cache[c] <= core.aw.cache;
+        core_aw_prot[c] <= core.aw.prot;
+        core_aw_qos[c] <= core.aw.qos;
+        core_w_valid[c] <= core.w_valid;
+        core_w_data[c] <= DataW'(core.w.data);
+        core_w_strb[c] <= StrbW'(core.w.strb);
+        core_w_last[c] <= core.w.last;
+        core_ar_valid[c] <= core.ar_valid;
+        core_ar_id[c] <= IdW'(core.ar.id);
+        core_ar_addr[c] <= AddrW'(core.ar.addr);
+        core_ar_len[c] <= core.ar.len;
+        core_ar_size[c] <= core.ar.size;
+        core_ar_burst[c] <= core.ar.burst;
+        core_ar_lock[c] <= core.ar.lock;
+        core_ar_cache[c] <= core.ar.cache;
+        core_ar_prot[c] <= core.ar.prot;
+        core_ar_qos[c] <= core.ar.qos;
+        core_r_ready[c] <= core.r_ready;
+        core_b_ready[c] <= core.b_ready;
+        core_iack_valid[c] <= core.iack_valid;
+        core_iack_cause[c] <= core.iack_cause;
+      end
+
+      // Plant
+      begin
+        tb_ax_t aw;
+        tb_ax_t ar;
+        tb_w_t  w;
+        aw = voted_aw();
+        ar = voted_ar();
+        w  = voted_w();
+        plant.tick(m_aw_valid, aw, m_w_valid, w, m_ar_valid, ar, m_r_ready && m_r_valid,
+                   m_b_ready && m_b_valid, irq_ack_valid, irq_ack_cause);
+        m_aw_ready <= plant.aw_ready;
+        m_w_ready <= plant.w_ready;
+        m_ar_ready <= plant.ar_ready;
+        m_r_valid <= plant.r_valid;
+        m_r_id <= IdW'(plant.r_beat.id);
+        m_r_data <= DataW'(plant.r_beat.data);
+        m_r_resp <= AxiRespOkay;
+        m_r_last <= plant.r_beat.last;
+        m_b_valid <= plant.b_valid;
+        m_b_id <= IdW'(plant.b_beat.id);
+        m_b_resp <= AxiRespOkay;
+        irq <= {1'b0, plant.irq};
+      end
+      fcu_ready <= ($urandom % 100) >= cfg.fcu_ready_off;
+    end else begin
+      drive_idle();
+      fcu_ready <= 1'b0;
+    end
+  end
+
+  function automatic tb_ax_t voted_aw();
+    tb_ax_t ax;
+    ax = '0;
+    ax.id = 4'(m_aw_id);
+    ax.addr = 40'(m_aw_addr);
+    ax.len = m_aw_len;
+    ax.size = m_aw_size;
+    ax.burst = m_aw_burst;
+    ax.lock = m_aw_lock;
+    ax.cache = m_aw_cache;
+    ax.prot = m_aw_prot;
+    ax.qos = m_aw_qos;
+    return ax;
+  endfunction
+
+  function automatic tb_ax_t voted_ar();
+    tb_ax_t ax;
+    ax = '0;
+    ax.id = 4'(m_ar_id);
+    ax.addr = 40'(m_ar_addr);
+    ax.len = m_ar_len;
+    ax.size = m_ar_size;
+    ax.burst = m_ar_burst;
+    ax.lock = m_ar_lock;
+    ax.cache = m_ar_cache;
+    ax.prot = m_ar_prot;
+    ax.qos = m_ar_qos;
+    return ax;
+  endfunction
+
+  function automatic tb_w_t voted_w();
+    tb_w_t w;
+    w = '0;
+    w.data = 128'(m_w_data);
+    w.strb = 16'(m_w_strb);
+    w.last = m_w_last;
+    return w;
+  endfunction
+
+  function automatic tb_ret_t mon_record(int l);
+    tb_ret_t rec;
+    rec.valid = mon_valid[l];
+    rec.pc = 64'(mon_pc[l]);
+    rec.rd_valid = mon_rd_valid[l];
+    rec.rd_fp = mon_rd_fp[l];
+    rec.rd_idx = mon_rd_idx[l];
+    rec.rd_value = 64'(mon_rd_value[l]);
+    rec.csr_valid = mon_csr_valid[l];
+    rec.csr_addr = mon_csr_addr[l];
+    rec.csr_value = 64'(mon_csr_value[l]);
+    rec.trap_valid = mon_trap_valid[l];
+    rec.trap_cause = mon_trap_cause[l];
+    return rec;
+  endfunction
+
+  // ==========================================================================
+  // Scoreboards and monitors
+  // ==========================================================================
+
+  // Next expected record index, skipping a slot that must not be forwarded
+  function automatic int expected_record(int position);
+    if (model.drop_record >= 0 && position >= model.drop_record) return position + model.drop_count;
+    return position;
+  endfunction
+
+  function automatic int expected_aw(int position);
+    if (model.drop_aw >= 0 && position >= model.drop_aw) return position + 1;
+    return position;
+  endfunction
+
+  always @(posedge clk) begin
+    if (running && rst_n) begin
+      // Retire monitor
+      if (Lanes > 1 && mon_valid[Lanes-1] && !mon_valid[0])
+        fail("monitor", "lane 1 only with lane 0", "lane 1 alone");
+      if (mon_valid != 0) cover_retire.sample(int'(mon_valid));
+      for (int l = 0; l < int'(Lanes); l++) begin
+        if (mon_valid[l]) begin
+          tb_ret_t seen;
+          int index;
+          seen  = mon_record(l);
+          index = expected_record(int'(mon_count));
+          hit($sformatf("retire.lane%0d", l));
+          if (index >= model.exp_ret.size()) begin
+            fail("monitor", "no further record", hex_ret(seen));
+          end else begin
+            tb_ret_t expected;
+            expected = model.exp_ret[index];
+            expected.pc = expected.pc & cfg.xmask();
+            expected.rd_value = expected.rd_value & cfg.xmask();
+            expected.csr_value = expected.csr_value & cfg.xmask();
+            if (seen != expected)
+              fail($sformatf("monitor record %0d", index), hex_ret(expected), hex_ret(seen));
+            else if (model.exp_lane[index] != l)
+              fail($sformatf("monitor record %0d lane", index), $sformatf(
+                   "%0d", model.exp_lane[index]), $sformatf("%0d", l));
+            if (index < ret_time[lead_core()].size()) begin
+              int latency;
+              latency = int'(cycle) - int'(ret_time[lead_core()][index]);
+              if (latency > max_ret_latency) max_ret_latency = latency;
+            end
+          end
+          mon_count++;
+        end
+      end
+
+      // Voted write address
+      if (m_aw_valid && !m_aw_shown) begin
+        m_aw_shown = 1;
+        if (aw_count < aw_time[lead_core()].size()) begin
+          int latency;
+          latency = int'(cycle) - int'(aw_time[lead_core()][aw_count]);
+          if (latency > max_aw_latency) max_aw_latency = latency;
+        end
+      end
+      if (m_aw_valid && m_aw_ready) begin
+        int index;
+        index = expected_aw(int'(aw_count));
+        if (index >= model.exp_aw.size()) fail("voted AW", "no further write", hex_ax(voted_aw()));
+        else if (voted_aw() != model.exp_aw[index])
+          fail($sformatf("voted AW %0d", index), hex_ax(model.exp_aw[index]), hex_ax(voted_aw()));
+        aw_count++;
+        m_aw_shown = 0;
+      end
+
+      // Voted write data
+      if (m_w_valid && !m_w_shown) begin
+        m_w_shown = 1;
+        if (w_count < w_time[lead_core()].size()) begin
+          int latency;
+          latency = int'(cycle) - int'(w_time[lead_core()][w_count]);
+          if (latency > max_w_latency) max_w_latency = latency;
+        end
+      end
+      if (m_w_valid && m_w_ready) begin
+        // Beats after a dropped write address are not compared
+        if (!model.w_check_limit || w_count < model.w_limit) begin
+          if (w_count >= model.exp_w.size()) fail("voted W", "no further beat", hex_w(voted_w()));
+          else if (voted_w() != model.exp_w[w_count])
+            fail($sformatf("voted W %0d", w_count), hex_w(model.exp_w[w_count]), hex_w(voted_w()));
+        end
+        w_count++;
+        m_w_shown = 0;
+      end
+
+      // Voted read address
+      if (m_ar_valid && !m_ar_shown) begin
+        m_ar_shown = 1;
+        if (ar_count < ar_time[lead_core()].size()) begin
+          int latency;
+          latency = int'(cycle) - int'(ar_time[lead_core()][ar_count]);
+          if (latency > max_ar_latency) max_ar_latency = latency;
+        end
+      end
+      if (m_ar_valid && m_ar_ready) begin
+        if (ar_count >= model.exp_ar.size())
+          fail("voted AR", "no further read", hex_ax(voted_ar()));
+        else if (voted_ar() != model.exp_ar[ar_count])
+          fail($sformatf("voted AR %0d", ar_count), hex_ax(model.exp_ar[ar_count]), hex_ax(
+               voted_ar()));
+        ar_count++;
+        m_ar_shown = 0;
+      end
+
+      // Voted interrupt acknowledge
+      if (irq_ack_valid) begin
+        if (iack_count >= model.exp_iack.size())
+          fail("voted acknowledge", "no further acknowledge", $sformatf("cause %0d", irq_ack_cause
+               ));
+        else if (irq_ack_cause != model.exp_iack[iack_count])
+          fail($sformatf("voted acknowledge %0d", iack_count), $sformatf(
+               "cause %0d", model.exp_iack[iack_count]), $sformatf("cause %0d", irq_ack_cause));
+        if (iack_count < iack_time[lead_core()].size()) begin
+          int latency;
+          latency = int'(cycle) - int'(iack_time[lead_core()][iack_count]);
+          if (latency > max_iack_latency) max_iack_latency = latency;
+        end
+        iack_count++;
+      end
+
+      // Voted master holds valid and payload while stalled
+      if (prev_aw_stall && (!m_aw_valid || voted_aw() != prev_aw))
+        fail("voted AW stability", hex_ax(prev_aw), m_aw_valid ? hex_ax(voted_aw()) : "valid low");
+      if (prev_w_stall && (!m_w_valid || voted_w() != prev_w))
+        fail("voted W stability", hex_w(prev_w), m_w_valid ? hex_w(voted_w()) : "valid low");
+      if (prev_ar_stall && (!m_ar_valid || voted_ar() != prev_ar))
+        fail("voted AR stability", hex_ax(prev_ar), m_ar_valid ? hex_ax(voted_ar()) : "valid low");
+      prev_aw_stall <= m_aw_valid && !m_aw_ready;
+      prev_w_stall <= m_w_valid && !m_w_ready;
+      prev_ar_stall <= m_ar_valid && !m_ar_ready;
+      prev_aw <= voted_aw();
+      prev_w <= voted_w();
+      prev_ar <= voted_ar();
+
+      // Response delivery and R throughput
+      if (m_r_valid) begin
+        if (m_r_ready) begin
+          r_beats++;
+          m_r_time.push_back(cycle);
+        end else begin
+          r_stall_cycles++;
+        end
+      end
+      if (m_b_valid && m_b_ready) m_b_time.push_back(cycle);
+
+      // Core-side handshakes and deliveries
+      for (int c = 0; c < int'(NumCores); c++) begin
+        if (core_rst_n[c]) begin
+          if (core_ret_valid[c][0]) ret_time[c].push_back(cycle);
+          if (Lanes > 1 && core_ret_valid[c][Lanes-1]) ret_time[c].push_back(cycle);
+          if (core_aw_valid[c] && core_aw_ready[c]) aw_time[c].push_back(cycle);
+          if (core_w_valid[c] && core_w_ready[c]) w_time[c].push_back(cycle);
+          if (core_ar_valid[c] && core_ar_ready[c]) ar_time[c].push_back(cycle);
+          if (core_iack_valid[c]) iack_time[c].push_back(cycle);
+          if (core_r_valid[c] && !r_shown[c]) begin
+            int k;
+            k = r_seen_time[c].size();
+            r_seen_time[c].push_back(cycle);
+            r_shown[c] = 1;
+            if (k < m_r_time.size()) begin
+              int latency;
+              latency = int'(cycle) - int'(m_r_time[k]) - int'(c * cfg.stagger);
+              if (latency > max_r_latency[c]) max_r_latency[c] = latency;
+              if (c > 0 && k < r_seen_time[0].size() && measure_assert &&
+                  int'(cycle) != int'(r_seen_time[0][k]) + int'(c * cfg.stagger))
+                r_timeline_errors++;
+            end
+          end
+          if (core_r_valid[c] && core_r_ready[c]) r_shown[c] = 0;
+          if (core_b_valid[c] && !b_shown[c]) begin
+            int k;
+            k = b_seen_time[c].size();
+            b_seen_time[c].push_back(cycle);
+            b_shown[c] = 1;
+            if (k < m_b_time.size()) begin
+              int latency;
+              latency = int'(cycle) - int'(m_b_time[k]) - int'(c * cfg.stagger);
+              if (latency > max_b_latency[c]) max_b_latency[c] = latency;
+            end
+          end
+          if (core_b_valid[c] && core_b_ready[c]) b_shown[c] = 0;
+        end
+      end
+
+      // Interrupt request to the leading core
+      if (irq[0] && !irq_previous) irq_rise_time.push_back(cycle);
+      if (core_irq[0][0] && !core0_irq_previous) begin
+        int k;
+        k = core0_irq_rise.size();
+        core0_irq_rise.push_back(cycle);
+        if (k < irq_rise_time.size()) begin
+          int latency;
+          latency = int'(cycle) - int'(irq_rise_time[k]);
+          if (latency > max_irq_latency) max_irq_latency = latency;
+        end
+      end
+      irq_previous <= irq[0];
+      core0_irq_previous <= core_irq[0][0];
+
+      // Fault codes
+      if (fcu_valid && fcu_ready) begin
+        opk_fault_code_t code;
+        code = opk_fault_code_t'(fcu_code);
+        codes.push_back(code);
+        cover_code.sample(int'(code.kind), int'(code.lane), int'(code.core));
+        hit($sformatf("code.%s.lane%0d", code.kind.name(), code.lane));
+        $display("INFO cycle=%0d fault code kind=%s core=%0d lane=%0d bit=%0d", cycle,
+                 code.kind.name(), code.core, code.lane, code.first_bit);
+      end
+
+      // Safe state
+      if (safe_state && !safe_seen) begin
+        safe_seen  = 1;
+        safe_cycle = cycle;
+        $display("INFO cycle=%0d safe state requested", cycle);
+      end
+      if (safe_seen && !safe_state) fail("safe state", "sticky until reset", "dropped");
+      if (safe_state && !model.safe_expected) fail("safe state", "no request", "request");
+    end
+  end
+
+  // Leading voting core for latency, the lowest index outside the faulty set
+  function automatic int lead_core();
+    foreach (model.excluded[i]) if (model.excluded[i] == 0) return 1;
+    return 0;
+  endfunction
+
+  // Nothing is accepted or issued while in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prev_aw_stall <= 1'b0;
+      prev_w_stall <= 1'b0;
+      prev_ar_stall <= 1'b0;
+      irq_previous <= 1'b0;
+      core0_irq_previous <= 1'b0;
+      cycles_out_of_reset <= 0;
+    end else begin
+      cycles_out_of_reset <= cycles_out_of_reset + 1;
+    end
+
+    // Voted response readies are registered: low in the first cycle after
+    // reset and high from the second
+    if (rst_n && running && check_first_cycle && cycles_out_of_reset == 0 && (m_r_ready || m_b_ready))
+      fail("first cycle after reset", "RREADY and BREADY low", $sformatf(
+           "%b %b", m_r_ready, m_b_ready));
+    if (rst_n && running && check_first_cycle && cycles_out_of_reset == 1 && (!m_r_ready || !m_b_ready))
+      fail("second cycle after reset", "RREADY and BREADY high", $sformatf(
+           "%b %b", m_r_ready, m_b_ready));
+
+    if (!rst_n && running) begin
+      if (core_aw_ready != 0 || core_w_ready != 0 || core_ar_ready != 0)
+        fail("reset", "core readies low", $sformatf(
+             "%b %b %b", core_aw_ready, core_w_ready, core_ar_ready));
+      if (core_r_valid != 0 || core_b_valid != 0)
+        fail("reset", "core response valids low", $sformatf("%b %b", core_r_valid, core_b_valid));
+      if (m_aw_valid || m_w_valid || m_ar_valid || m_r_ready || m_b_ready)
+        fail("reset", "voted valids and readies low", $sformatf(
+             "%b%b%b %b%b", m_aw_valid, m_w_valid, m_ar_valid, m_r_ready, m_b_ready));
+      if (core_rst_n != 0) fail("reset", "cores held in reset", $sformatf("%b", core_rst_n));
+      if (safe_state) fail("reset", "safe state low", "high");
+      if (irq_ack_valid || fcu_valid || mon_valid != 0) fail("reset", "outputs idle", "valid");
+      if (core_qreqn != '1) fail("reset", "QREQn high", $sformatf("%b", core_qreqn));
+    end
+  end
+
+  // ==========================================================================
+  // Run control
+  // ==========================================================================
+
+  function automatic bit stream_done();
+    bit done;
+    int good;
+    done = plant.test_end_seen;
+    if (mon_count < model.exp_ret.size()) done = 0;
+    if (aw_count < model.exp_aw.size()) done = 0;
+    if (w_count < model.exp_w.size()) done = 0;
+    if (ar_count < model.exp_ar.size()) done = 0;
+    if (iack_count < model.exp_iack.size()) done = 0;
+    return done;
+  endfunction
+
+  task automatic apply_reset(int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // Code checks against the model's classifier prediction
+  function automatic void check_codes();
+    bit found_core;
+    bit common;
+    if (model.faults.size() == 0) begin
+      if (codes.size() != 0)
+        code_fail("no fault code", $sformatf("%s core %0d", codes[0].kind.name(), codes[0].core));
+      return;
+    end
+    if (codes.size() == 0) begin
+      code_fail($sformatf("fault code naming core %0d", model.code_core), "none");
+      return;
+    end
+    if (model.faulty.size() == 1) begin
+      bit kind_ok;
+      bit lane_ok;
+      bit transient;
+      int first;
+      kind_ok = 0;
+      lane_ok = 0;
+      transient = 0;
+      first = -1;
+
+      // Decisions and disagreements may come in either order
+      foreach (codes[i]) begin
+        if (first < 0 && codes[i].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD,
+                                              OPK_FAULT_LONE, OPK_FAULT_NO_MAJORITY})
+          first = i;
+        if (codes[i].kind == OPK_FAULT_TRANSIENT && int'(codes[i].core) == model.code_core)
+          transient = 1;
+      end
+      if (first < 0) begin
+        code_fail($sformatf("disagreement code naming core %0d", model.code_core), "none");
+        return;
+      end
+      foreach (model.code_kinds[i]) if (codes[first].kind == model.code_kinds[i]) kind_ok = 1;
+      foreach (model.code_lanes[i]) if (codes[first].lane == model.code_lanes[i]) lane_ok = 1;
+      if (int'(codes[first].core) != model.code_core || !kind_ok || !lane_ok)
+        code_fail($sformatf(
+                  "first disagreement core %0d kind %s lane %s",
+                  model.code_core,
+                  model.code_kinds[0].name(),
+                  model.code_lanes[0].name()
+                  ), $sformatf(
+                  "core %0d kind %s lane %0d",
+                  codes[first].core,
+                  codes[first].kind.name(),
+                  codes[first].lane
+                  ));
+      if (model.code_bit >= 0 && int'(codes[first].first_bit) != model.code_bit)
+        code_fail($sformatf("first disagreement bit %0d", model.code_bit), $sformatf(
+                  "bit %0d", codes[first].first_bit));
+      if (model.transient_expected && !transient)
+        code_fail($sformatf("TRANSIENT decision on core %0d", model.code_core), "none");
+      foreach (codes[i]) begin
+        if (codes[i].core != OpkCoreNone && int'(codes[i].core) != model.code_core)
+          code_fail($sformatf("codes of core %0d only", model.code_core), $sformatf(
+                    "%s core %0d", codes[i].kind.name(), codes[i].core));
+        if (codes[i].kind == OPK_FAULT_PERMANENT) code_fail("transient decision", "PERMANENT");
+        if (codes[i].kind == OPK_FAULT_COMMON_CAUSE || codes[i].kind == OPK_FAULT_NO_MAJORITY)
+          code_fail("no common cause", codes[i].kind.name());
+      end
+      return;
+    end
+    common = 0;
+    foreach (codes[i])
+    if (codes[i].kind == OPK_FAULT_COMMON_CAUSE || codes[i].kind == OPK_FAULT_NO_MAJORITY)
+      common = 1;
+    if (!common) code_fail("COMMON_CAUSE or NO_MAJORITY code", "none");
+  endfunction
+
+  function automatic string figure(int value);
+    return (value < -100 || value == -1) ? "none" : $sformatf("%0d", value);
+  endfunction
+
+  function automatic void report_measures();
+    $display("MEASURE retire_latency max=%s target=S+2 S=%0d", figure(max_ret_latency),
+             cfg.stagger);
+    $display("MEASURE aw_latency max=%s target=S+2 S=%0d", figure(max_aw_latency), cfg.stagger);
+    $display("MEASURE w_latency max=%s target=S+2 S=%0d", figure(max_w_latency), cfg.stagger);
+    $display("MEASURE ar_latency max=%s target=S+2 S=%0d", figure(max_ar_latency), cfg.stagger);
+    $display("MEASURE iack_latency max=%s target=S+2 S=%0d", figure(max_iack_latency), cfg.stagger);
+    $display("MEASURE irq_latency max=%s target=2", figure(max_irq_latency));
+    for (int c = 0; c < int'(NumCores); c++) begin
+      $display("MEASURE r_latency_core%0d max=%s target=2+d d=%0d", c, figure(
+               max_r_latency[c] + c * int'(cfg.stagger)), c * cfg.stagger);
+      $display("MEASURE b_latency_core%0d max=%s target=2+d d=%0d", c, figure(
+               max_b_latency[c] + c * int'(cfg.stagger)), c * cfg.stagger);
+    end
+    $display("MEASURE r_throughput beats=%0d stall_cycles=%0d target=1 beat per cycle", r_beats,
+             r_stall_cycles);
+  endfunction
+
+  function automatic void check_measures();
+    int bound;
+    bound = int'(cfg.stagger) + 2;
+    if (max_ret_latency < 0 || max_aw_latency < 0 || max_w_latency < 0 || max_ar_latency < 0 ||
+        max_iack_latency < 0 || max_irq_latency < 0 || max_r_latency[0] < -100 || max_b_latency[0] < -100)
+      fail("latency", "every figure measured", "a figure without samples");
+    if (max_ret_latency > bound)
+      fail("retire latency", $sformatf("<= %0d", bound), $sformatf("%0d", max_ret_latency));
+    if (max_aw_latency > bound)
+      fail("AW latency", $sformatf("<= %0d", bound), $sformatf("%0d", max_aw_latency));
+    if (max_w_latency > bound)
+      fail("W latency", $sformatf("<= %0d", bound), $sformatf("%0d", max_w_latency));
+    if (max_ar_latency > bound)
+      fail("AR latency", $sformatf("<= %0d", bound), $sformatf("%0d", max_ar_latency));
+    if (max_iack_latency > bound)
+      fail("acknowledge latency", $sformatf("<= %0d", bound), $sformatf("%0d", max_iack_latency));
+    if (max_irq_latency > 2) fail("interrupt latency", "<= 2", $sformatf("%0d", max_irq_latency));
+    for (int c = 0; c < int'(NumCores); c++) begin
+      if (max_r_latency[c] > 2)
+        fail($sformatf("R delivery core %0d", c), "<= 2+d", $sformatf("%0d+d", max_r_latency[c]));
+      if (max_b_latency[c] > 2)
+        fail($sformatf("B delivery core %0d", c), "<= 2+d", $sformatf("%0d+d", max_b_latency[c]));
+    end
+    if (r_timeline_errors != 0)
+      fail("R timeline", "lead time + offset", $sformatf("%0d beats off", r_timeline_errors));
+    if (r_stall_cycles != 0)
+      fail("R throughput", "no stall cycle", $sformatf("%0d stall cycles", r_stall_cycles));
+    if (r_beats < 64) fail("R throughput", "at least 64 beats", $sformatf("%0d", r_beats));
+  endfunction
+
+  initial begin
+    string name;
+    int unsigned seed;
+    int unsigned value;
+
+    // Reset falls at 1 ps so every flop with an asynchronous reset sees the edge
+    running = 0;
+    rst_n   = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    cycle = 0;
+    fail_count = 0;
+    code_fail_count = 0;
+    safe_seen = 0;
+    max_ret_latency = -1;
+    max_aw_latency = -1;
+    max_w_latency = -1;
+    max_ar_latency = -1;
+    max_iack_latency = -1;
+    max_irq_latency = -1;
+    for (int c = 0; c < int'(NumCores); c++) begin
+      max_r_latency[c] = -1000;
+      max_b_latency[c] = -1000;
+    end
+    r_beats = 0;
+    r_stall_cycles = 0;
+    r_timeline_errors = 0;
+    cover_fault = new();
+    cover_code = new();
+    cover_run = new();
+    cover_retire = new();
+
+    cfg = new(Build);
+    if (!$value$plusargs("test=%s", name)) name = "fault_free";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("latency=%d", value)) cfg.latency = value;
+    if (!$value$plusargs("trace=%s", cfg.trace)) cfg.trace = "";
+    cfg.test = name;
+    cfg.seed = seed;
+    bursty   = $test$plusargs("backpressure");
+    void'($urandom(seed));
+    setup_test();
+    cover_run.sample(int'(cfg.stagger), int'(Build));
+    hit($sformatf("stagger.%0d", cfg.stagger));
+    if (name == "trace") begin
+      string base;
+      base = "";
+      for (int i = cfg.trace.len() - 1; i >= 0; i--) begin
+        if (cfg.trace[i] == "/") break;
+        base = {string'(cfg.trace[i]), base};
+      end
+      if (base.len() > 4) base = base.substr(0, base.len() - 5);
+      name = {"trace_", base};
+    end
+    start_run();
+    $display(
+        "INFO test=%s build=%s seed=%0d ops=%0d records=%0d aw=%0d ar=%0d iack=%0d faults=%0d safe_expected=%0d",
+        name, cfg.build_name, seed, prog.ops.size(), model.exp_ret.size(), model.exp_aw.size(),
+        model.exp_ar.size(), model.exp_iack.size(), faults.size(), model.safe_expected);
+
+    // Reset with the plant idle
+    repeat (4) @(posedge clk);
+    running = 1;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    end_cycle = 0;
+    while (fail_count == 0 || cycle < fail_cycle + 20) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+
+      // Reset in mid-traffic, then the program starts over
+      if (reset_at >= 0 && int'(cycle) == reset_at) begin
+        $display("INFO cycle=%0d reset in mid-traffic, mon=%0d aw=%0d ar=%0d", cycle, mon_count,
+                 aw_count, ar_count);
+        rst_n = 1'b0;
+        repeat (3) begin
+          @(posedge clk);
+          #1;
+          cycle++;
+        end
+        hit("reset.mid_traffic");
+        start_run();
+        if (present_stale) plant.present_stale_beat();
+        rst_n = 1'b1;
+      end
+
+      if (model.safe_expected) begin
+        if (safe_seen && int'(mon_count) >= model.min_records && cycle > safe_cycle + 300) break;
+      end else if (stream_done()) begin
+        if (end_cycle == 0) end_cycle = cycle;
+        if (cycle > end_cycle + 300) break;
+      end
+      if (cycle >= cfg.max_cycles) begin
+        fail("watchdog", $sformatf("end within %0d cycles", cfg.max_cycles), $sformatf(
+             "records %0d/%0d aw %0d/%0d w %0d/%0d ar %0d/%0d iack %0d/%0d end %0d safe %0d",
+             mon_count,
+             model.exp_ret.size(),
+             aw_count,
+             model.exp_aw.size(),
+             w_count,
+             model.exp_w.size(),
+             ar_count,
+             model.exp_ar.size(),
+             iack_count,
+             model.exp_iack.size(),
+             plant.test_end_seen,
+             safe_seen
+             ));
+        hit("watchdog.expired");
+        break;
+      end
+      if (fail_count != 0 && cycle >= fail_cycle + 20) break;
+    end
+
+    // End-of-test checks
+    if (fail_count == 0) begin
+      if (model.safe_expected && !safe_seen) fail("safe state", "request", "none");
+      if (!model.safe_expected && plant.test_end_value != 0)
+        fail("test end", "value 0", $sformatf("%0d", plant.test_end_value));
+      if (model.safe_expected && int'(mon_count) < model.min_records)
+        fail("monitor", $sformatf("at least %0d records", model.min_records), $sformatf(
+             "%0d", mon_count));
+      for (int c = 0; c < int'(NumCores); c++) begin
+        bit is_faulty;
+        is_faulty = 0;
+        foreach (model.faulty[i]) if (model.faulty[i] == c) is_faulty = 1;
+        if (!is_faulty && cores[c].stray_beats != 0)
+          fail($sformatf("core %0d read data", c), "no beat without a request", $sformatf(
+               "%0d stray beats", cores[c].stray_beats));
+      end
+    end
+    report_measures();
+    if (measure_assert && fail_count == 0) check_measures();
+    check_codes();
+
+    // Window and hang expiry seen through the fault codes
+    foreach (codes[i]) begin
+      if (codes[i].kind == OPK_FAULT_LATE) hit("expiry.window");
+      if (codes[i].kind == OPK_FAULT_LONE) hit("expiry.hang");
+    end
+    if (safe_seen) hit("safe_state.requested");
+    foreach (cover_hits[key]) $display("COVER %s %0d", key, cover_hits[key]);
+
+    if (fail_count == 0) $display("RESULT %s_%s_s%0d PASS", name, cfg.build_name, seed);
+    else
+      $display(
+          "RESULT %s_%s_s%0d FAIL seed=%0d cycle=%0d %s",
+          name,
+          cfg.build_name,
+          seed,
+          seed,
+          fail_cycle,
+          fail_text
+      );
+    if (code_fail_count == 0) $display("RESULT %s_codes_%s_s%0d PASS", name, cfg.build_name, seed);
+    else
+      $display(
+          "RESULT %s_codes_%s_s%0d FAIL seed=%0d cycle=%0d %s",
+          name,
+          cfg.build_name,
+          seed,
+          seed,
+          cycle,
+          code_fail_text
+      );
+    $finish;
+  end
+
+endmodule

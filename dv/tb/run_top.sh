@@ -1,0 +1,81 @@
+#!/bin/bash
+# ============================================================================
+# run_top.sh  Run the top-level tests and sum their results
+# ============================================================================
+#
+# Usage: run_top.sh <build folder> <run list> <known issues> <jobs>
+
+set -u
+
+build=$1
+runs=$2
+known=$3
+jobs=$4
+logs=$build/top_logs
+
+rm -rf "$logs"
+mkdir -p "$logs"
+
+# Each run logs to its own file; a run without a RESULT line is a failure
+run_one() {
+    line=$1
+    set -- $line
+    flavour=$1
+    shift
+    name=$(echo "$*" | tr -c 'A-Za-z0-9_\n' '_')
+    log=$logs/${flavour}_$name.log
+    seed=$(echo "$*" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
+    timeout 300 "$build/top_$flavour/opk_tb_top" "$@" +verilator+rand+reset+2 \
+        +verilator+seed+"${seed:-1}" +verilator+coverage+file+"$logs/${flavour}_$name.dat" \
+        > "$log" 2>&1
+    status=$?
+    test=$(echo "$*" | sed -n 's/.*+test=\([^ ]*\).*/\1/p')
+    trace=$(echo "$*" | sed -n 's/.*+trace=\([^ ]*\).*/\1/p')
+    [ -n "$trace" ] && test=trace_$(basename "$trace" .log)
+    result=${test}_${flavour}_s${seed:-1}
+    error=$(grep -m1 'Error' "$log" | tr -s ' ')
+    if ! grep -q '^RESULT ' "$log"; then
+        echo "RESULT $result FAIL seed=${seed:-1} cycle=- expected a RESULT line seen exit status $status $error" >> "$log"
+    elif [ $status -ne 0 ] && ! grep -q '^RESULT .* FAIL' "$log"; then
+        echo "RESULT $result FAIL seed=${seed:-1} cycle=- expected exit status 0 seen $status $error" >> "$log"
+    fi
+}
+
+export logs build
+export -f run_one
+rm -f "$build/top_measure.txt" "$build/top_cover_raw.txt"
+
+tr '\n' '\0' < "$runs" | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+passed=0
+failed=0
+waived=0
+for log in "$logs"/*.log; do
+    grep -h '^MEASURE ' "$log" | sed "s|^|$(basename "$log" .log) |" >> "$build/top_measure.txt"
+    grep -h '^COVER ' "$log" >> "$build/top_cover_raw.txt"
+done
+: > "$build/top_results.txt"
+for log in "$logs"/*.log; do
+    grep -h '^RESULT ' "$log" >> "$build/top_results.txt"
+done
+while read -r tag result verdict rest; do
+    if [ "$verdict" = PASS ]; then
+        passed=$((passed + 1))
+        echo "$tag $result PASS"
+    elif [ -f "$known" ] && grep -q "^$result " "$known"; then
+        waived=$((waived + 1))
+        echo "$tag $result KNOWN $rest"
+    else
+        failed=$((failed + 1))
+        echo "$tag $result FAIL $rest"
+    fi
+done < "$build/top_results.txt"
+
+# Cover point totals over every run
+awk '{ hits[$2] += $3 } END { for (name in hits) printf "COVER %s %d\n", name, hits[name] }' \
+    "$build/top_cover_raw.txt" 2>/dev/null | sort > "$build/top_cover.txt"
+rm -f "$build/top_cover_raw.txt"
+echo "top_tests: cover totals in $build/top_cover.txt, measurements in $build/top_measure.txt"
+echo "top_tests: $waived known issues"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,76 @@
+# ============================================================================
+# top.mk  Top-level testbench build and regression
+# ============================================================================
+
+BUILD ?= build
+
+TOP_RTL_LIST_large ?= rtl/opk_large.f
+TOP_RTL_LIST_small ?= rtl/opk_small.f
+TOP_RTL_WAIVERS    := $(wildcard rtl/lint/waivers.vlt)
+TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_qch.sv dv/tb/opk_tb_apb.sv dv/tb/opk_tb_top.sv
+TOP_BUILDS   := large small
+TOP_JOBS     ?= 2
+
+# Testbench-only waivers, and low C++ optimization because the runs are short
+# and the compile dominates the regression time:
+#   WIDTHTRUNC/WIDTHEXPAND  records are carried at the widest build and cut at the ports
+#   UNUSEDSIGNAL            state-port and APB outputs are not checked until those units exist
+#   BLKSEQ, SYNCASYNCNET    class-based engines are clocked from plain always blocks
+TOP_VERILATOR_FLAGS := --binary --timing --assert --coverage-user -j 2 --build-jobs 2 \
+  --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
+  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+TOP_FAULT_KINDS := flip_wb corrupt_reg wrong_aw wrong_ar flip_w hang late run_ahead \
+  skip_irq lone_ar lone_ret
+TOP_TESTS_FIXED := fault_free latency backpressure rready_hold reset_mid reset_ready reset_stale \
+  first_access \
+  double_word split_ret split_aw \
+  $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,single_$(kind)_c$(core)))
+TOP_SEEDS        := 1 2
+TOP_RANDOM_SEEDS := 1 2 3 4
+
+TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
+TOP_TRACES_small := $(sort $(wildcard dv/tests/cases/traces/*_rv32.log))
+
+top_rtl_files = $(filter %.sv %.svh,$(shell cat $(TOP_RTL_LIST_$(1)) 2>/dev/null))
+
+# One binary per build
+define top_build_rule
+$(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_RTL_LIST_$(1)) $(call top_rtl_files,$(1))
+	mkdir -p $(BUILD)/top_$(1)
+	verilator $(TOP_VERILATOR_FLAGS) $(if $(filter small,$(1)),-DOPK_TB_SMALL) $(TOP_RTL_WAIVERS) \
+	  -f $(TOP_RTL_LIST_$(1)) $(TOP_TB_FILES) --Mdir $(BUILD)/top_$(1)/obj -o ../opk_tb_top \
+	  > $(BUILD)/top_$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top_$(1)/build.log; exit 1)
+endef
+
+$(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rule,$(build))))
+
+# Run list, one line of plusargs per test; seed 2 of a trace runs with
+# backpressure and a short memory latency
+$(BUILD)/top_runs.txt: FORCE
+	mkdir -p $(BUILD)
+	rm -f $@
+	for build in $(TOP_BUILDS); do \
+	  for test in $(TOP_TESTS_FIXED); do \
+	    for seed in $(TOP_SEEDS); do echo "$$build +test=$$test +seed=$$seed" >> $@; done; \
+	  done; \
+	  for seed in $(TOP_RANDOM_SEEDS); do echo "$$build +test=random_fault +seed=$$seed" >> $@; done; \
+	done
+	for trace in $(TOP_TRACES_large); do \
+	  echo "large +test=trace +trace=$$trace +seed=1" >> $@; \
+	  echo "large +test=trace +trace=$$trace +seed=2 +backpressure +latency=12" >> $@; \
+	done
+	for trace in $(TOP_TRACES_small); do \
+	  echo "small +test=trace +trace=$$trace +seed=1" >> $@; \
+	  echo "small +test=trace +trace=$$trace +seed=2 +backpressure +latency=12" >> $@; \
+	done
+
+top_tests: $(foreach build,$(TOP_BUILDS),$(BUILD)/top_$(build)/opk_tb_top) $(BUILD)/top_runs.txt
+	bash dv/tb/run_top.sh $(BUILD) $(BUILD)/top_runs.txt dv/tb/known_issues.txt $(TOP_JOBS)
+
+TOP_TESTS += top_tests
+
+.PHONY: top_tests FORCE
+
+FORCE:
