@@ -116,7 +116,7 @@ def main():
     if not rows:
         rows = [header]
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
-    next_id = len(rows)
+    next_id = 1 + max([int(r.split("\t")[0][1:]) for r in rows[1:]] or [0])
 
     pool = {"control": [], "data": []}
     for name in args.files:

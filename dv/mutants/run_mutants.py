@@ -51,11 +51,22 @@ def run_one(row, build):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
+    # File lists name rtl/ paths, so the copy gets lists of its own
+    copy_dir = work / "rtl"
+    for file_list in copy_dir.glob("*.f"):
+        text = file_list.read_text()
+        text = re.sub(r"(^|\+incdir\+)rtl/", lambda m: m.group(1) + str(copy_dir) + "/",
+                      text, flags=re.M)
+        text = text.replace("+incdir+rtl\n", f"+incdir+{copy_dir}\n")
+        file_list.write_text(text)
+
     log = work / "test.log"
     with log.open("w") as handle:
         result = subprocess.run(
             ["make", "--no-print-directory", row["test"],
-             f"RTL_DIR={work / 'rtl'}", f"BUILD={work / 'build'}"],
+             f"RTL_DIR={copy_dir}", f"BUILD={work / 'build'}",
+             f"TOP_RTL_LIST_large={copy_dir / 'opk_large.f'}",
+             f"TOP_RTL_LIST_small={copy_dir / 'opk_small.f'}", "JOBS=2"],
             stdout=handle, stderr=subprocess.STDOUT, timeout=1800)
     text = log.read_text(errors="replace")
     if re.search(r"^RESULT \S+ FAIL", text, re.M):
