@@ -55,9 +55,9 @@ The following table lists the findings, one per row.
      - The window opens at the second voting copy, a core ahead by the slot
        depth is the disagreeing core, and a separate hang time covers two
        missing cores (section 5.1).
-     - Core model skips a 40-cycle stall and retires ahead. It is outvoted, no
-       safe state. Aligner unit test and top-level run-ahead test.
-     - See README
+     - Top-level ``single_run_ahead_c0`` to ``c2`` (a core skips a 60-cycle
+       stall, is charged AHEAD, no safe state) and the aligner unit test.
+     - Exists, passes
    * - Early write responses let drained writes to one address reorder. Two
        writes to one word with different IDs drain, the second response returns
        first and frees its entry, and a later load merges the older value.
@@ -92,9 +92,10 @@ The following table lists the findings, one per row.
      - A no-majority slot is never forwarded. AW and AR are dropped, an open W
        burst is completed with zero-strobe beats, then rollback or safe state
        (sections 5.1 and 5.2).
-     - Address bit flip with one core excluded. No transaction to the flipped
-       address on the voted master. Bus-voter unit test and top-level test.
-     - See README
+     - Top-level ``split_aw`` (one core excluded, the other two differ on a
+       write, nothing forwarded, safe state) and the bus-voter unit cases for
+       no-majority AW, W and AR.
+     - Exists, passes
    * - In dual mode the interrupt acknowledge escaped rollback, so the replay
        lost the interrupt.
      - High
@@ -110,9 +111,9 @@ The following table lists the findings, one per row.
      - A self-test cycle uses all three core inputs whatever the vote mask
        (section 11).
      - Self test enabled through a resynchronization and a dual-mode session,
-       no self-test miss. Aligner and bus-voter unit tests drive self-test
-       requests with a reduced vote mask.
-     - See README
+       no self-test miss. Until those sequences exist, the aligner and
+       bus-voter unit tests drive self-test requests with a reduced vote mask.
+     - Unit part exists and passes, sequence part planned
    * - A mismatch during a slow power-up queued the rollback behind the rejoin,
        which timed out or deadlocked a held device read.
      - High
@@ -126,8 +127,8 @@ The following table lists the findings, one per row.
      - High
      - 12 entries per channel (section 5.3).
      - S = 3, back-to-back read bursts, one R beat per cycle on the voted
-       master. Top-level throughput test.
-     - See README
+       master. Top-level stagger sweep measures it.
+     - See the README results
    * - 32 store-hold entries of 128 data and 16 strobe bits were 4,608 bits in
        flops, over the RAM threshold, and a RAM macro cannot serve the merge.
      - High
@@ -186,8 +187,8 @@ The following table lists the cases of the second reading of the plan.
        errors are corrected, uncorrectable ones request the safe state
        (section 7).
      - Shadow-state unit test flips a bank flag after two writes to one
-       register in different banks.
-     - See README
+       register in different banks, and flips every other flag kind.
+     - Exists, passes
    * - Resynchronization lowered AW ready before the halt, while the halt
        acknowledge waits for every write to be accepted, so a retired store
        blocked the halt and the watchdog raised the safe state.
@@ -204,15 +205,17 @@ The following table lists the cases of the second reading of the plan.
      - The lateness window starts when the second voting core takes the beat,
        and until then the entry is kept and the voted port backpressured
        (section 5.3).
-     - Top-level test with all three core models holding RREADY low for 10
-       cycles, no fault charged.
-     - See README
+     - Top-level ``rready_hold``: all three core models hold RREADY low for
+       10 cycles in every 97, no fault charged.
+     - Exists, passes
    * - One spurious interrupt acknowledge from one core left a lone copy that
        outlasted the hang time and was read as two missing cores, so the safe
        state followed a single fault.
      - High
      - In TMR mode a lone copy past the hang time is discarded and its own core
        is charged and resynchronized (section 5.1).
-     - Bus-voter unit test and top-level test with a spurious acknowledge and a
-       spurious AW on one core.
-     - See README
+     - Top-level ``single_lone_ar_c0`` to ``c2`` and ``single_lone_ret_c0``
+       to ``c2`` (a spurious read request or retire record on one core,
+       charged LONE, no safe state) and the bus-voter unit cases for spurious
+       requests on every channel.
+     - Exists, passes

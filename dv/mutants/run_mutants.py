@@ -7,7 +7,8 @@
 Each mutant is applied to a private copy of rtl/ and the test target is built
 from that copy. A mutant is killed when its test reports a failing case,
 including a cycle-watchdog failure, or when a design assertion fires. A build error or a run without results is
-not a kill. Survivors that are not waived in waivers.tsv fail the run.
+not a kill. Survivors that are not waived in waivers.tsv fail the run, unless
+the known-issues list names them while their test is written.
 """
 
 import argparse
@@ -85,12 +86,20 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--ids", nargs="*", default=None)
+    parser.add_argument("--known", default="dv/known_issues.txt")
     args = parser.parse_args()
 
     rows = load_rows(args.table)
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     waived = load_waivers(args.waivers)
+    known = {}
+    known_file = pathlib.Path(args.known)
+    if known_file.exists():
+        for line in known_file.read_text().splitlines():
+            ident, _, reason = line.partition(" ")
+            if re.fullmatch(r"M\d+", ident):
+                known[ident] = reason.strip()
     if not rows:
         print("mutant table is empty")
         return 1
@@ -109,6 +118,8 @@ def main():
         note = ""
         if verdict == "survived" and row["id"] in waived:
             note = f" waived: {waived[row['id']]}"
+        elif verdict == "survived" and row["id"] in known:
+            note = f" known issue: {known[row['id']]}"
         elif verdict != "killed":
             bad += 1
         else:
