@@ -806,3 +806,385 @@ traffic
 Counter increment and COUNTER_CLEAR in one     The clear wins, the increment is lost.
 cycle
 =============================================  ===================================================
+
+15. Sequence protocol
+=====================
+
+The rules of this section govern the resynchronization, dual-mode, rollback,
+rejoin and store-hold sequences. They were settled with two rumur models
+(``make model``) before the RTL of those sequences was written.
+
+15.1 Protocol
+-------------
+
+The mode and power manager owns the vote mask and grants the halt and
+state ports of the cores to one sequence at a time. The sequences are
+resynchronization (TMR mode), dual-mode entry, epoch close and rollback
+(dual mode) and rejoin. Each sequence sends commands to the cores (halt,
+reset, restore and release) and waits for halt acknowledges, which carry
+the resume PC. The Q-Channel controller of each core drives QREQn and
+receives QACCEPTn, QDENY and QACTIVE from the power controller. A core
+whose Q-Channel is not in its run state (QREQn, QACCEPTn high and QDENY
+low) is never in the vote mask.
+
+The rules below were settled with two rumur models (section 15.6). A
+command or acknowledge that the receiving state does not expect is a
+protocol error, and the models treat it as one.
+
+15.2 Sequences and priorities
+-----------------------------
+
+15.2.1 Priorities
+~~~~~~~~~~~~~~~~~
+
+At most one sequence holds the halt and state ports. The table below
+gives the arbitration between them.
+
+=========================  =====================================================
+Request                    Outcome
+=========================  =====================================================
+Transient fault, TMR       Resynchronization of the faulty core, when idle
+Permanent fault, TMR       Dual-mode entry dropping the faulty core, when idle
+Mode write to dual         Dual-mode entry dropping core 2, when idle
+Epoch close                Only when no rollback, entry or rejoin halt is active
+Mismatch, dual mode        Rollback at once, preempting an epoch close or a
+                           rejoin halt whose close has not passed
+Rejoin request             Q-Channel phase at once, halt phase when the port
+                           is free
+=========================  =====================================================
+
+A halt-and-copy phase of a rejoin is under way from the moment its epoch
+close passes. No mismatch can be raised after that point, because the
+pair is halted and every slot before the boundary is decided, so the
+rule that rollback never preempts such a phase needs no arbitration.
+Before its close passes, a rejoin halt is preempted by rollback and
+retried after the rollback releases the pair. The Q-Channel phase of a
+rejoin never delays a rollback.
+
+15.2.2 Resynchronization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Resynchronization of core m runs in this order:
+
+1. Core m leaves the vote mask, and the AW and AR leading readies are
+   lowered.
+2. Outstanding voted transactions drain.
+3. Halt is sent to all three cores and the AW ready is raised again.
+   Retired stores that were waiting for AW are accepted, because a
+   core acknowledges a halt only once every one of its writes is
+   accepted. AR stays low, and reads that were not accepted are
+   abandoned and re-executed after release.
+4. When every voting core has acknowledged with an equal resume PC and
+   the writes accepted in step 3 have completed, all three cores are
+   reset and restored from the live shadow copy.
+5. All three cores are released and core m returns to the vote mask.
+
+A fault on another voting core during the sequence requests the safe
+state. A further fault on core m is ignored. Differing resume PCs from
+the two voting cores are such a second fault.
+
+A request copy from a single core that stays alone in its slot past the
+hang time is discarded and counted as a disagreement of that core, which
+is then resynchronized. When the other two cores are really hung, their
+halt acknowledges never arrive and the resynchronization watchdog
+requests the safe state.
+
+15.2.3 Dual-mode entry
+~~~~~~~~~~~~~~~~~~~~~~
+
+All three cores are halted. The checkpoint is taken only when every
+voting core has acknowledged and no classifier decision is in flight,
+like an epoch close. The dropped core is the one already out of the vote
+mask or, when all three vote, core 2. A fault on a second core during
+the entry halt leaves one good core and requests the safe state. The
+pair is released, the dropped core is reset and held, and quiescence is
+requested on its Q-Channel only after its reset has taken effect.
+
+15.2.4 Epoch close and rollback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A close halts the pair and waits for both halt acknowledges and for no
+mismatch in flight. It then compares the two resume PCs. Equal PCs flip
+the shadow flags and the checkpoint PC is taken from them. Differing
+PCs block the close, and the pair is rolled back to the previous
+checkpoint, so a resume PC from a faulty core never enters the verified
+copy. The rejoin close applies the same compare.
+
+Rollback discards the unreleased entries, lowers the leading readies,
+restores both cores from the verified copy, drains outstanding voted
+transactions with their responses dropped and releases the pair.
+Further mismatches during a rollback are ignored, because the whole
+epoch is discarded.
+
+15.2.5 Halt acknowledges
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table below gives how the manager treats a halt acknowledge.
+
+===================================================  ========================
+Condition                                            Action
+===================================================  ========================
+Halt open for the core                               Recorded with its PC
+Reset or restore sent to the core after the halt     Dropped
+Safe state                                           Dropped
+Any other case                                       Protocol error
+===================================================  ========================
+
+The halt of a core that is not waited for (core m in resynchronization,
+the dropped core in entry) stays open until its reset is sent. A
+rollback that preempts a close keeps the close's halts open until it
+sends its restore, so late acknowledges of the preempted close are taken
+and dropped. A release is sent only when the core has taken every
+earlier command and no acknowledge of it is in flight.
+
+15.2.6 Core commands
+~~~~~~~~~~~~~~~~~~~~
+
+The table below gives what a core does with each command. Any
+combination not listed is a protocol error.
+
+=======================  ===================================  ================
+Command                  Accepted in                          Next state
+=======================  ===================================  ================
+Halt                     Running                              Halting
+Reset                    Running, halting, halted, held       Held, no state
+Restore (reset, state)   Running, halting, halted, held       Held, with state
+Release                  Halted, or held with state           Running
+=======================  ===================================  ================
+
+A powered-off core receives no command.
+
+15.2.7 Rejoin and the Q-Channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rejoin starts on a mode write of TMR or on QACTIVE, unless the
+dropped core is permanently faulty. Its Q-Channel phase depends on the
+channel state, as the table below gives.
+
+===========================  ===============================================
+Q-Channel state at rejoin    Action
+===========================  ===============================================
+Request pending              Wait for accept or deny
+Stopped (accepted)           Raise QREQn, wait for QACCEPTn high (power-up)
+Denied                       Raise QREQn, wait for QDENY low
+Run                          Phase ends
+===========================  ===============================================
+
+A deny means that the core was never powered off, so no power-up
+follows. The phase still ends only in the run state, after QDENY has
+fallen, because the core joins the vote mask at the end of the rejoin.
+The halt phase then closes the epoch with the PC compare, drains the
+held writes, restores all three cores from the shadow state and releases
+them in TMR mode.
+
+15.3 Store-hold ordering
+------------------------
+
+15.3.1 Writes
+~~~~~~~~~~~~~
+
+Writes from agreed slots are held and answered at once with OKAY. An
+epoch close releases every held entry. Released entries drain in
+program order. A released write waits for the responses of older writes
+to the same word, and a device write waits for the responses of every
+older write. Entries are freed in order from the head, only after their
+write response, and never while the snapshot of an outstanding read
+refers to them. A rollback discards every unreleased entry. Unreleased
+entries are always younger than released ones, so the discard cuts the
+buffer at its tail, and released entries keep draining.
+
+The high-water mark must leave room for every store that can retire
+between the close trigger and the halt taking effect. Otherwise the
+buffer fills with unreleased entries, a retired store cannot be
+accepted, the halt is never acknowledged and the close never completes.
+
+15.3.2 Reads
+~~~~~~~~~~~~
+
+A normal read goes to memory when it is accepted, and every entry whose
+word falls in its beats is snapshotted, held or released. When the data
+returns, each byte covered by the snapshot is replaced by the newest
+snapshotted entry's byte. Memory may serve the read before older
+released writes reach it, so the snapshot must include released and
+issued entries, not only held ones. A normal read is accepted only once
+every older write of the core is accepted, because a write still inside
+the core is in no snapshot.
+
+Device reads are never merged from held entries, because device
+registers do not behave as memory.
+
+15.3.3 Device read bracket
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A device read is held until every slot before it is decided without
+mismatch. The older held entries are then released and drained, and the
+read is issued only when every older write has its response, so a device
+read that follows writes to the same device register observes them. The
+cores halt after the read retires and the epoch closes there. A mismatch
+between the release and that close requests the safe state. Device
+writes and interrupt acknowledges are held with their epoch and start a
+close when they enter the buffer.
+
+15.4 Decisions
+--------------
+
+The table below lists every rule that the models had to settle beyond
+the architecture, and the case that forced it.
+
+====  =====================================================================
+No.   Decision
+====  =====================================================================
+D1    A lone request copy past the hang time is charged to its own core,
+      which is resynchronized, and the safe state is left to the
+      resynchronization watchdog.
+D2    The AW ready is raised again once halt is sent in resynchronization.
+      Only reads are abandoned at a halt.
+D3    Every dual-mode close compares both resume PCs, and a difference
+      rolls back to the previous checkpoint.
+D4    The dual-mode entry checkpoint waits for no classifier decision in
+      flight.
+D5    A second fault during the entry halt requests the safe state.
+D6    A halt stays open until the reset or restore of its core is sent,
+      and acknowledges after that are dropped.
+D7    Rollback preempts a rejoin halt until its close passes. The
+      halt-and-copy phase is under way only after the close passes.
+D8    The rejoin Q-Channel phase ends only in the run state. After a deny
+      it waits for QDENY to fall.
+D9    Released writes to one word wait for the older write's response,
+      and entries free in order from the head.
+D10   Read snapshots include released and issued entries, and an entry
+      under a snapshot is not freed.
+D11   A device read is issued only after every older write has its
+      response, and is never merged from held entries.
+D12   The high-water mark plus the stores that can retire before the halt
+      takes effect must not exceed the entry count.
+D13   Close and device-read release count a slot decided in the same
+      cycle as a mismatch in flight.
+D14   A normal read is accepted only once every older write is accepted
+      (core contract).
+D15   Dual mode detects one faulty core of the pair. Two cores corrupted
+      identically are outside the fault model.
+====  =====================================================================
+
+15.5 Counterexamples
+--------------------
+
+The models were first written to the plan without D1 to D14 and each
+failure was recorded before its fix. The table below lists them. Each is
+a directed top-level test in the protocol test cases (PC-1 to PC-14).
+
+=====  ====================================================  =========
+Test   Failure in the unfixed model                          Fix
+=====  ====================================================  =========
+PC-1   Lone request copy requests the safe state on one      D1
+       fault
+PC-2   Entry checkpoint taken with a TMR decision in         D4
+       flight, which then arrives in dual mode
+PC-3   Late acknowledge of the core not waited for arrives   D6
+       after the restore
+PC-4   Acknowledge of a close preempted by rollback          D6
+PC-5   Checkpoint PC taken from a faulty core                D3
+PC-6   Resynchronization deadlock on a retired store         D2
+       waiting for AW
+PC-7   Deny during rejoin puts a core in the vote mask with  D8
+       its Q-Channel denied
+PC-8   Mismatch during rejoin halt waits forever             D7
+PC-9   Writes to one word reach memory out of order          D9
+PC-10  Entry freed under a snapshot, read returns stale      D10
+PC-11  Snapshot of held entries only, read returns stale     D10
+PC-12  Device read issued before older device write          D11
+       completed returns the old value
+PC-13  Buffer full of held entries at a close deadlocks      D12
+PC-14  Epoch closed over a mismatch in flight                D13
+=====  ====================================================  =========
+
+15.6 Models
+-----------
+
+15.6.1 Mode and power protocol
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The message model contains three cores (running, halting, halted, held
+in reset, powered off) with a two-entry command queue each, the halt
+acknowledge channel, the manager with its vote mask, the
+resynchronization engine, entry, epoch close, rollback and rejoin
+sequences, one Q-Channel controller and one power controller per core
+(accept, deny and any delay) and the voted bus reduced to one
+outstanding flag and the AW and AR readies. The resume PC has two
+values, a correct and a corrupted one. At most two faults are injected,
+at any point, as transient, permanent, hang, lone request copy, two
+hung cores at once, and in dual mode as latent state corruption,
+corrupted resume PC or hang of one pair core.
+
+It checks that no unexpected message is received, that a voting core
+always has its Q-Channel in run and is powered, that at most one halt
+sequence is active, that rollback never waits behind a rejoin halt,
+that two or more cores always vote outside the safe state, that the
+checkpoint PC is always the correct one, and that the safe state is
+requested only with two faulty cores. Liveness checks that from every
+state each sequence and each rejoin can end or the safe state is
+reached, which together with the stuck-state check shows that no
+sequence can hang. The watchdogs are not timed. The resynchronization
+watchdog can expire only while it waits for an acknowledge from a hung
+voting core, so every other wait is proved to end by the liveness check.
+
+The model leaves out timing (stagger, window, the 3,000 and 400 cycle
+bounds, which simulation measures), the retire and bus voters, the
+store-hold buffer, the pair bucket, register writes during a sequence,
+and permanent decisions in dual mode.
+
+15.6.2 Store-hold pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cycle model advances the whole block in one rule per clock, with
+every stage reading the state from the start of the cycle. Write
+responses (in any order across IDs) are separate events of the memory.
+The sizes are 3 entries, high-water mark 2, epoch length 3, one normal
+word and one device word, two data values, two write IDs, one read ID
+and one undecided slot with a fixed decision latency of one cycle. A
+stalled store holds the core. A sequential reference memory, its
+checkpoint and a device write parity are kept beside the design.
+
+It checks that no unverified write is issued and no release happens
+over an undecided mismatch, that every returned read equals the
+reference memory, that a settled word equals the reference (no write
+lost or duplicated, device writes counted by parity), that writes to one
+word reach memory in program order, that the epoch stays within its
+length, and, as liveness, that the buffer can always drain.
+
+The model leaves out byte strobes (whole-word writes), multi-beat reads,
+a second normal word, a second outstanding read, the early OKAY
+responses on the core side, interrupt acknowledges (modelled as device
+writes) and decision latencies above one cycle. With one cycle of
+latency a device read is never accepted while a slot before it is
+undecided, so the wait of the bracket for decided slots (D13 for the
+device read) is not exercised, and the rule that a device write waits
+for writes to other words is not checked, because ordering is checked
+per word only.
+
+15.6.3 Results
+~~~~~~~~~~~~~~
+
+The table below gives the results of ``make model``, each verifier
+running on one thread. The target fails when a verifier reports an
+error, leaves a cover point unreached or runs past 300 s.
+
+=====================  ============  ==============  ==========  ========
+Model                  States        Rules fired     Time        Result
+=====================  ============  ==============  ==========  ========
+opk_mode_protocol      452,984       2,360,981       21 s        No error
+opk_store_hold         1,538,625     7,326,497       174 s       No error
+=====================  ============  ==============  ==========  ========
+
+Both models list cover points for the cases above (second fault during
+resynchronization, deny and power-up during rejoin, rollback during the
+Q-Channel phase and preempting a close or a rejoin halt, differing
+resume PCs, two writes to one word issued with different IDs, a read
+snapshot of a held write, a device load after a store to its register
+still in the buffer, a store stalled at a close). Every cover point was
+reached.
+
+Two bad variants of the store-hold model were not caught at these
+sizes, as section 15.6.2 explains: a device read released without waiting
+for decided slots, and a device write that does not wait for older
+writes to other words.
