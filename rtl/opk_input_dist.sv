@@ -308,15 +308,13 @@ module opk_input_dist
       offset_i[0] <= OffsetW'(MaxOffset) && offset_i[1] <= OffsetW'(MaxOffset)
       && offset_i[2] <= OffsetW'(MaxOffset));
 
-  // Offsets move only at a release, when nothing is in flight. A strobe that
-  // is still in the line at the release of held cores reaches each core's tap
-  // before that core leaves reset, so it is dropped like every beat in reset.
+  // Offsets move only at a release, when nothing is in flight. This holds
+  // in reset too, because a held core still counts the strobes at its tap, and
+  // a strobe caught between the old and the new tap would be counted twice.
   a_offset_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
       offset_i
-  ) |-> !$past(
-      cores_run_i
-  ) || (arrival_in_line == '0 && take_tap[MaxOffset:1] == '0));
+  ) |-> arrival_in_line == '0 && take_tap[MaxOffset:1] == '0);
 
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |->

@@ -104,14 +104,16 @@ module opk_resp_buf
   // Entry storage
   // ==========================================================================
 
-  ptr_t  write_q;
-  logic  write;
-  logic  ready_q;
-  logic  arrive_q;
-  beat_t entry_q  [Entries];
+  ptr_t                 write_q;
+  logic                 write;
+  logic                 ready_q;
+  logic                 arrive_q;
+  beat_t                entry_q  [Entries];
+  logic  [NumCores-1:0] holder;
+  logic  [NumCores-1:0] late_q;
 
   assign m_ready_o = ready_q;
-  assign write     = m_valid_i & ready_q;
+  assign write     = m_valid_i & ready_q & (|holder);  // discarded with no holder
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry
     always_ff @(posedge clk_i) begin
@@ -145,8 +147,6 @@ module opk_resp_buf
 
   ptr_t [NumCores-1:0] visible_q;
   ptr_t [NumCores-1:0] read_q;
-  logic [NumCores-1:0] late_q;
-  logic [NumCores-1:0] holder;
   logic [NumCores-1:0] take;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
@@ -340,6 +340,15 @@ module opk_resp_buf
     assert property (@(posedge clk_i) disable iff (!rst_ni) ptr_dist(
         write_q, visible_q[c]
     ) <= (IdxW + 1)'(2 * MaxStagger + 1));
+
+    // A beat accepted while no core holds entries is not written, because its
+    // strobe could still be in the line when the offsets change at a release
+    // and a held core would then count it twice. This check covers every core,
+    // so a core that becomes a holder never starts beyond the entries.
+    a_read_behind_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ptr_dist(
+        write_q, read_q[c]
+    ) <= (IdxW + 1)'(Entries));
 
     a_read_behind_visible :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ptr_dist(

@@ -701,6 +701,60 @@ module tb_align_voter;
       end_test();
     endtask
 
+    // An excluded core sends garbage, then rejoins at a quiet boundary as the
+    // leading core and votes from the oldest open slot. A flip on it and a
+    // flip on another core afterwards need its copies compared and counted.
+    task automatic test_rejoin();
+      int offset[NumCores];
+      int stagger = $urandom_range(0, MaxStagger);
+      longint t;
+      int out = $urandom_range(0, NumCores - 1);
+      int other = (out + 1 + $urandom_range(0, 1)) % NumCores;
+      int first;
+      int k_out;
+      int k_other;
+      int lane_out = $urandom_range(0, Lanes - 1);
+      int lane_other = $urandom_range(0, Lanes - 1);
+      rec_t m_out = '0;
+      rec_t m_other = '0;
+      begin_test("rejoin_oldest_slot");
+      random_ranks(stagger, '1, offset);
+      t = add_traffic(traffic_start, 90, offset, '1, 10);
+      drop_at[out] = deliver[out][30];
+      stop(out, 30);
+      garbage_cores[out] = 1'b1;
+      run(int'(t - cycle) + 20);
+      drain();
+      if (vote_mask[out]) fail($sformatf("core %0d out of the vote", out), "in the vote");
+
+      // Rejoin with nothing open, the returning core leading
+      drop_at[out] = -1;
+      garbage_cores[out] = 1'b0;
+      vote_mask = '1;
+      run(2);
+      stagger = $urandom_range(1, MaxStagger);
+      random_ranks(stagger, '1, offset);
+      for (int c = 0; c < NumCores; c++) begin
+        if (offset[c] == 0) offset[c] = offset[out];
+      end
+      offset[out] = 0;
+      first = prog.size();
+      t = add_traffic(cycle + 1, 80, offset, '1, 10, 1);
+      k_out = first + $urandom_range(0, 3);
+      k_other = first + $urandom_range(10, 70);
+      m_out[$urandom_range(0, LaneW-2)] = 1'b1;
+      m_other[$urandom_range(0, LaneW-2)] = 1'b1;
+      flip(out, k_out, lane_out, m_out);
+      flip(other, k_other, lane_other, m_other);
+      run(int'(t - cycle) + 20);
+      drain();
+      expect_stream();
+      expect_charged(out, OPK_FAULT_VALUE, lane_out);
+      expect_charged(other, OPK_FAULT_VALUE, lane_other);
+      expect_only((NumCores'(1) << out) | (NumCores'(1) << other));
+      end_test();
+    endtask
+
     task automatic test_self_test();
       int offset[NumCores];
       // A stagger of two or more leaves open slots waiting, so lanes go idle
@@ -825,6 +879,7 @@ module tb_align_voter;
       test_lone(1'b1);
       test_no_majority();
       test_mask_change();
+      test_rejoin();
       test_self_test();
       test_reset_mid();
       for (int r = 0; r < 6; r++) test_random(r);

@@ -892,6 +892,128 @@ module tb_bus_voter
   endtask
 
   // ==========================================================================
+  // Self test against a stuck comparison path
+  // ==========================================================================
+
+  typedef enum {
+    StuckDecideBit,
+    StuckDecideEqual,
+    StuckReportBit
+  } stuck_path_e;
+
+  string stuck_name[3] = '{
+      "decision majority bit 0",
+      "decision comparator 0-1",
+      "report majority bit 0"
+  };
+
+  // Bit 0 of the test pattern is one, so a stuck-at-0 there is always seen.
+  // The 0-1 comparator is held equal, which a request on core 0 or 1 exposes.
+  task automatic force_stuck(input int lane, input stuck_path_e path);
+    case (lane)
+      LaneAw: begin
+        if (path == StuckDecideBit) force u_dut.u_aw_lane.decide_majority[0] = 1'b0;
+        else if (path == StuckDecideEqual) force u_dut.u_aw_lane.equal01 = 1'b1;
+        else force u_dut.u_aw_lane.report_majority[0] = 1'b0;
+      end
+      LaneW: begin
+        if (path == StuckDecideBit) force u_dut.u_w_lane.decide_majority[0] = 1'b0;
+        else if (path == StuckDecideEqual) force u_dut.u_w_lane.equal01 = 1'b1;
+        else force u_dut.u_w_lane.report_majority[0] = 1'b0;
+      end
+      LaneAr: begin
+        if (path == StuckDecideBit) force u_dut.u_ar_lane.decide_majority[0] = 1'b0;
+        else if (path == StuckDecideEqual) force u_dut.u_ar_lane.equal01 = 1'b1;
+        else force u_dut.u_ar_lane.report_majority[0] = 1'b0;
+      end
+      default: begin
+        if (path == StuckDecideBit) force u_dut.u_iack_lane.decide_majority[0] = 1'b0;
+        else if (path == StuckDecideEqual) force u_dut.u_iack_lane.equal01 = 1'b1;
+        else force u_dut.u_iack_lane.report_majority[0] = 1'b0;
+      end
+    endcase
+  endtask
+
+  task automatic release_stuck(input int lane);
+    case (lane)
+      LaneAw: begin
+        release u_dut.u_aw_lane.decide_majority[0];
+        release u_dut.u_aw_lane.equal01;
+        release u_dut.u_aw_lane.report_majority[0];
+      end
+      LaneW: begin
+        release u_dut.u_w_lane.decide_majority[0];
+        release u_dut.u_w_lane.equal01;
+        release u_dut.u_w_lane.report_majority[0];
+      end
+      LaneAr: begin
+        release u_dut.u_ar_lane.decide_majority[0];
+        release u_dut.u_ar_lane.equal01;
+        release u_dut.u_ar_lane.report_majority[0];
+      end
+      default: begin
+        release u_dut.u_iack_lane.decide_majority[0];
+        release u_dut.u_iack_lane.equal01;
+        release u_dut.u_iack_lane.report_majority[0];
+      end
+    endcase
+  endtask
+
+  // One request with an in-range bit, checked in the report two cycles later
+  task automatic stuck_request(input int lane, input int core, input bit expect_ok,
+                               input string what);
+    int bit_index;
+    bit_index = rand_below(lane_width[lane]);
+    @(posedge clk_i);
+    #1;
+    st_req = '0;
+    st_req[lane].valid = 1'b1;
+    st_req[lane].core = CoreIdxW'(core);
+    st_req[lane].bit_index = FirstBitW'(bit_index);
+    @(posedge clk_i);
+    #1;
+    st_req = '0;
+    @(posedge clk_i);
+    #1;
+    if (!rpt[lane].valid || !rpt[lane].self_test || rpt[lane].self_test_ok != expect_ok) begin
+      fail(cycle, $sformatf(
+           "%s self test core %0d bit %0d ok=%0d %s",
+           lane_name[lane],
+           core,
+           bit_index,
+           expect_ok,
+           what
+           ), $sformatf(
+           "valid=%0d st=%0d ok=%0d", rpt[lane].valid, rpt[lane].self_test, rpt[lane].self_test_ok
+           ));
+    end
+    if (m_aw_valid || m_w_valid || m_ar_valid || iack_valid) begin
+      fail(cycle, "no voted beat in self test", "voted beat");
+    end
+  endtask
+
+  // Each path is held stuck across one request on an idle lane, then
+  // released and tested again
+  task automatic run_self_test_stuck();
+    clear_logs();
+    apply_reset();
+    repeat (4) @(posedge clk_i);
+    for (int l = 0; l < 4; l++) begin
+      for (int p = 0; p < 3; p++) begin
+        stuck_path_e path;
+        int core;
+        path = stuck_path_e'(p);
+        core = (path == StuckDecideEqual) ? rand_below(2) : rand_below(NumCores);
+        force_stuck(l, path);
+        stuck_request(l, core, 1'b0, $sformatf("with a stuck %s", stuck_name[p]));
+        release_stuck(l);
+        stuck_request(l, core, 1'b1, $sformatf("after release of the %s", stuck_name[p]));
+      end
+    end
+    finish_case();
+  endtask
+
+  // ==========================================================================
   // Core running ahead
   // ==========================================================================
 
@@ -953,6 +1075,7 @@ module tb_bus_voter
   typedef enum {
     RunTraffic,
     RunSelfTest,
+    RunSelfTestStuck,
     RunAhead
   } run_kind_e;
 
@@ -1091,6 +1214,10 @@ module tb_bus_voter
         default_case("ahead");
         return RunAhead;
       end
+      19: begin
+        default_case("self_test_stuck");
+        return RunSelfTestStuck;
+      end
       default: begin
         default_case("random_long");
         stagger = 3;
@@ -1157,6 +1284,7 @@ module tb_bus_voter
       kind = setup_case(index, last);
       case (kind)
         RunSelfTest: run_self_test();
+        RunSelfTestStuck: run_self_test_stuck();
         RunAhead: run_ahead();
         default: run_case();
       endcase

@@ -8,6 +8,7 @@ BUS_VOTER_DIR  := dv/unit/bus_voter
 BUS_VOTER_OUT  := $(BUILD)/unit_bus_voter
 BUS_VOTER_SRC  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_bus_lane.sv $(RTL_DIR)/opk_bus_voter.sv \
                   $(BUS_VOTER_DIR)/tb_bus_voter.sv
+BUS_VOTER_VLT  := $(BUS_VOTER_DIR)/tb_waivers.vlt
 BUS_VOTER_SEED ?= 1
 
 # Testbench only: the model compares records of several widths in one
@@ -27,12 +28,14 @@ unit_bus_voter: $(BUS_VOTER_OUT)/large/Vtb_bus_voter $(BUS_VOTER_OUT)/small/Vtb_
 	grep -h "^RESULT" $(BUS_VOTER_OUT)/large.log $(BUS_VOTER_OUT)/small.log; \
 	test $$large -eq 0 -a $$small -eq 0
 
-$(BUS_VOTER_OUT)/large/Vtb_bus_voter: $(BUS_VOTER_SRC) $(RTL_DIR)/opk_typedef.svh
+$(BUS_VOTER_OUT)/large/Vtb_bus_voter: $(BUS_VOTER_SRC) $(BUS_VOTER_VLT) $(RTL_DIR)/opk_typedef.svh
 	mkdir -p $(BUS_VOTER_OUT)/large
-	verilator $(BUS_VOTER_VFLAGS) -GSmall=0 --Mdir $(BUS_VOTER_OUT)/large $(BUS_VOTER_SRC)
+	verilator $(BUS_VOTER_VFLAGS) -GSmall=0 --Mdir $(BUS_VOTER_OUT)/large $(BUS_VOTER_VLT) \
+	  $(BUS_VOTER_SRC)
 
-$(BUS_VOTER_OUT)/small/Vtb_bus_voter: $(BUS_VOTER_SRC) $(RTL_DIR)/opk_typedef.svh
+$(BUS_VOTER_OUT)/small/Vtb_bus_voter: $(BUS_VOTER_SRC) $(BUS_VOTER_VLT) $(RTL_DIR)/opk_typedef.svh
 	mkdir -p $(BUS_VOTER_OUT)/small
-	verilator $(BUS_VOTER_VFLAGS) -GSmall=1 --Mdir $(BUS_VOTER_OUT)/small $(BUS_VOTER_SRC)
+	verilator $(BUS_VOTER_VFLAGS) -GSmall=1 --Mdir $(BUS_VOTER_OUT)/small $(BUS_VOTER_VLT) \
+	  $(BUS_VOTER_SRC)
 
 UNIT_TESTS += unit_bus_voter
