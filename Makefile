@@ -20,6 +20,8 @@ FORMAL_TARGETS :=
 -include dv/tb/top.mk
 -include dv/formal/*/formal.mk
 -include dv/model/model.mk
+-include dv/mutants/mutants.mk
+-include syn/synth.mk
 
 .PHONY: all ci lint lint_verilator lint_slang test elab formal mutants synth \
         clean $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL_TARGETS)
@@ -57,15 +59,13 @@ lint_slang:
 
 test:
 	@mkdir -p $(BUILD)/logs
-	@rm -f $(BUILD)/logs/*.log
-	@for t in $(UNIT_TESTS) $(TOP_TESTS); do \
-	  echo "run $$t"; \
-	  $(MAKE) --no-print-directory $$t > $(BUILD)/logs/$$t.log 2>&1; \
-	  echo $$? > $(BUILD)/logs/$$t.rc; \
-	  grep -E '^(RESULT|MEASURE) ' $(BUILD)/logs/$$t.log || true; \
-	done; \
-	$(PYTHON) dv/summary.py --known dv/known_issues.txt $(wildcard dv/tb/known_issues.txt) --logs $(BUILD)/logs \
-	  $(UNIT_TESTS) $(TOP_TESTS)
+	@rm -f $(BUILD)/logs/*.log $(BUILD)/logs/*.rc
+	@echo $(UNIT_TESTS) $(TOP_TESTS) | tr ' ' '\n' | \
+	  xargs -P $(JOBS) -I{} sh -c '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; \
+	    echo $$? > $(BUILD)/logs/{}.rc; echo "ran {}"'
+	@grep -h -E '^(RESULT|MEASURE) ' $(BUILD)/logs/*.log || true
+	@$(PYTHON) dv/summary.py --known dv/known_issues.txt $(wildcard dv/tb/known_issues.txt) \
+	  --logs $(BUILD)/logs $(UNIT_TESTS) $(TOP_TESTS)
 
 # ----------------------------------------------------------------------------
 # Elaboration check

@@ -27,15 +27,40 @@ module opk_ram_1r1w #(
   localparam bit UseMacro = 1'b0;
 `endif
 
+  // ASAP7 register file macro geometry
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned MacroAddrW = 7;
+  localparam int unsigned Slices = (Width + MacroWidth - 1) / MacroWidth;
+
   if (UseMacro) begin : g_macro
-    fakeregfile_128x72 u_macro (
-        .clk   (clk_i),
-        .we_in (we_i),
-        .w_addr(waddr_i),
-        .wd_in (wdata_i),
-        .r_addr(raddr_i),
-        .rd_out(rdata_o)
-    );
+    if (Depth > MacroDepth) begin : g_bad_depth
+      $error("opk_ram_1r1w: depth above the ASAP7 register file macro");
+    end
+
+    // The platform register file is 64 bits wide. A wider word is split over
+    // slices, and the spare columns of the last slice are written as zero.
+    logic [Slices*MacroWidth-1:0] wdata_wide;
+    logic [Slices*MacroWidth-1:0] rdata_wide;
+
+    assign wdata_wide = (Slices * MacroWidth)'(wdata_i);
+    assign rdata_o    = rdata_wide[Width-1:0];
+
+    // wen_in and wmask_in are taken as active high. The Liberty view does
+    // not state their polarity, so check it against the macro model.
+    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+      fakeregfile_128x64 u_macro (
+          .wclk     (clk_i),
+          .wen_in   (we_i),
+          .waddr_in (MacroAddrW'(waddr_i)),
+          .wdata_in (wdata_wide[slice*MacroWidth+:MacroWidth]),
+          .wmask_in ({MacroWidth{1'b1}}),
+          .rclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (MacroAddrW'(raddr_i)),
+          .rdata_out(rdata_wide[slice*MacroWidth+:MacroWidth])
+      );
+    end
   end else begin : g_flops
     logic [Width-1:0] mem_q  [Depth];
     logic [Width-1:0] rdata_q;

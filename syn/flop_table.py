@@ -1,0 +1,204 @@
+#!/usr/bin/env python3
+# ============================================================================
+# flop_table.py  Per-unit flop, clock gate and timing summary
+# ============================================================================
+
+import argparse
+import json
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+TOP = "opk_tmr_top"
+UNITS = [
+    "u_input_dist", "u_retire_align", "u_wb_voter", "u_bus_voter",
+    "u_shadow_state", "u_fault_class", "u_cfg_regs", "u_err_sig",
+]
+FLOP_BITS_LIMIT = 4096
+MACRO = "fakeregfile_128x64"
+MACRO_BITS = 128 * 64
+CHECKS = ("setup", "hold", "recovery", "removal")
+
+
+def param_int(value):
+    if isinstance(value, int):
+        return value
+    return int(value, 2)
+
+
+def is_design(modules, kind):
+    return kind in modules and "blackbox" not in modules[kind].get("attributes", {})
+
+
+def instances(modules, module, path=""):
+    """Yield (path, module name) for the module and every kept submodule."""
+    yield path, module
+    for name, cell in modules[module]["cells"].items():
+        if is_design(modules, cell["type"]):
+            child = f"{path}.{name}" if path else name
+            yield from instances(modules, cell["type"], child)
+
+
+def unit_of(path):
+    head = path.split(".")[0] if path else ""
+    return head if head in UNITS else "(top level)"
+
+
+def bit_names(module):
+    names = {}
+    for name, net in module["netnames"].items():
+        hidden = name.startswith("$")
+        for bit in net["bits"]:
+            if isinstance(bit, int) and (bit not in names or (names[bit][1] and not hidden)):
+                names[bit] = (name, hidden)
+    return names
+
+
+# ----------------------------------------------------------------------------
+# Mapped netlist
+# ----------------------------------------------------------------------------
+
+def mapped_counts(netlist):
+    modules = netlist["modules"]
+    rows = {}
+    for path, module in instances(modules, TOP):
+        row = defaultdict(int)
+        cells = modules[module]["cells"].values()
+        gated_clocks = set()
+        for cell in cells:
+            if cell["type"].startswith("ICG"):
+                gated_clocks.update(cell["connections"]["GCLK"])
+        for cell in cells:
+            kind = cell["type"]
+            if is_design(modules, kind):
+                continue
+            row["cells"] += 1
+            if kind.startswith("DFF"):
+                row["flops"] += 1
+                if cell["connections"]["CLK"][0] in gated_clocks:
+                    row["gated"] += 1
+            elif kind.startswith("ICG"):
+                row["icgs"] += 1
+            elif kind == MACRO:
+                row["macros"] += 1
+        rows[path] = row
+    return rows
+
+
+# ----------------------------------------------------------------------------
+# Word-level arrays
+# ----------------------------------------------------------------------------
+
+def coarse_arrays(coarse):
+    modules = coarse["modules"]
+    arrays = defaultdict(int)
+    for path, module in instances(modules, TOP):
+        names = bit_names(modules[module])
+        for cell_name, cell in modules[module]["cells"].items():
+            kind = cell["type"]
+            if kind == "$mem_v2":
+                memid = cell["parameters"]["MEMID"].lstrip("\\")
+                bits = param_int(cell["parameters"]["WIDTH"]) * param_int(cell["parameters"]["SIZE"])
+                arrays[(path, memid)] += bits
+            elif kind.startswith("$") and ("dff" in kind or kind == "$ff"):
+                for bit in cell["connections"]["Q"]:
+                    name = names.get(bit, (cell_name, True))[0]
+                    # Generate copies of one register count as one array
+                    base = re.sub(r"\[\d+\]", "[]", name.lstrip("\\"))
+                    base = re.sub(r"(\[\])+$", "", base)
+                    arrays[(path, base)] += 1
+    return arrays
+
+
+# ----------------------------------------------------------------------------
+# Timing
+# ----------------------------------------------------------------------------
+
+def read_timing(sta_file):
+    timing = {}
+    paths = []
+    for line in sta_file.read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "path" and len(fields) == 6:
+            paths.append((float(fields[1]), int(fields[2]), fields[3], fields[4], fields[5]))
+        elif len(fields) == 2 and fields[0].endswith(("_wns", "_tns")):
+            timing[fields[0]] = float(fields[1])
+        elif len(fields) == 2 and fields[0].endswith("_violations"):
+            timing[fields[0]] = int(fields[1])
+        else:
+            sys.exit(f"flop_table: unparsed STA line: {line}")
+    missing = {f"{check}_{item}" for check in CHECKS for item in ("wns", "tns", "violations")}
+    missing -= timing.keys()
+    if missing or not paths:
+        sys.exit(f"flop_table: STA summary incomplete, missing {sorted(missing) or 'paths'}")
+    return timing, paths
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--dir", required=True, type=Path)
+    args = parser.parse_args()
+
+    with open(args.dir / "netlist.json") as handle:
+        rows = mapped_counts(json.load(handle))
+    with open(args.dir / "coarse.json") as handle:
+        arrays = coarse_arrays(json.load(handle))
+    timing, paths = read_timing(args.dir / "sta.txt")
+
+    # Per unit
+    units = defaultdict(lambda: defaultdict(int))
+    for path, row in rows.items():
+        for key, value in row.items():
+            units[unit_of(path)][key] += value
+    total = defaultdict(int)
+    for row in units.values():
+        for key, value in row.items():
+            total[key] += value
+
+    build = args.build
+    print(f"== {build}")
+    print(f"{'unit':<40} {'cells':>8} {'flops':>8} {'icgs':>6} {'gated':>8} {'share':>6} {'macros':>6}")
+    order = UNITS + ["(top level)"]
+    for unit in order:
+        row = units[unit]
+        share = row["gated"] / row["flops"] if row["flops"] else 0.0
+        print(f"{unit:<40} {row['cells']:>8} {row['flops']:>8} {row['icgs']:>6} "
+              f"{row['gated']:>8} {share:>6.1%} {row['macros']:>6}")
+        for path in sorted(p for p in rows if p and unit_of(p) == unit and p != unit):
+            sub = rows[path]
+            print(f"  {path:<38} {sub['cells']:>8} {sub['flops']:>8} {sub['icgs']:>6} "
+                  f"{sub['gated']:>8} {'':>6} {sub['macros']:>6}")
+    share = total["gated"] / total["flops"] if total["flops"] else 0.0
+    print(f"{'total':<40} {total['cells']:>8} {total['flops']:>8} {total['icgs']:>6} "
+          f"{total['gated']:>8} {share:>6.1%} {total['macros']:>6}")
+
+    # Arrays above the flop limit
+    print(f"arrays above {FLOP_BITS_LIMIT} bits")
+    large_flops = 0
+    for (path, name), bits in sorted(arrays.items(), key=lambda item: -item[1]):
+        if bits > FLOP_BITS_LIMIT:
+            large_flops += 1
+            print(f"  flops  {bits:>7}  {path}.{name}")
+    for path, row in sorted(rows.items()):
+        if row["macros"]:
+            print(f"  macro  {row['macros'] * MACRO_BITS:>7}  {path} ({row['macros']} x {MACRO})")
+
+    # Timing
+    for check in CHECKS:
+        print(f"{check:<9} WNS {timing[check + '_wns']:>9.1f} ps  TNS {timing[check + '_tns']:>12.1f} ps  "
+              f"failing endpoints {timing[check + '_violations']}")
+    print(f"{'slack':>9} {'depth':>5}  units crossed; startpoint -> endpoint")
+    for slack, depth, units_crossed, start, end in paths:
+        print(f"{slack:>9.1f} {depth:>5}  {units_crossed}; {start} -> {end}")
+
+    print(f"MEASURE synth_{build} cells={total['cells']} flops={total['flops']} "
+          f"icgs={total['icgs']} gated={total['gated']} macros={total['macros']}")
+    for check in CHECKS:
+        print(f"RESULT synth_{build}_{check} {'PASS' if timing[check + '_wns'] >= 0 else 'FAIL'}")
+    print(f"RESULT synth_{build}_flop_arrays {'FAIL' if large_flops else 'PASS'}")
+
+
+if __name__ == "__main__":
+    main()
