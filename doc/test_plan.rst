@@ -27,6 +27,12 @@ Core engine            One class instance per core; replays the program on the c
                        own timeline and obeys the core contract
 Plant                  AXI memory with 40-cycle latency, backpressure, response reorder
                        across IDs, torque sensor, gate driver, test end and timer
+Q-Channel model        Power controller of one core; can hold its domain stopped after
+                       reset and answer the exit request after a set number of cycles
+APB4 master            Register accesses, including one whose setup phase is in the
+                       first cycle after reset and one cut by a reset
+Register model         Expected read data and PSLVERR of every access, with the lock
+Collection unit model  Takes fault codes with random or held-off ready
 Reference model        Predicts the voted retire, AW, W, AR and acknowledge streams and
                        the classifier decisions from the program and the fault commands
 Scoreboards            Compare the monitor port and the voted master with the model
@@ -45,6 +51,13 @@ word, device reads wait until every older write is accepted, and line fills
 are bursts of 64 bytes with up to the build's outstanding limit in flight.
 Interrupts are taken at fixed points of the program while the timer request is
 high, so every core takes them at the same instruction.
+
+A test that configures the block writes its registers from the first cycle
+after reset and reads each value back. Where the setting must hold from the
+first release (STAGGER, SELF_TEST_RATE), the Q-Channel models keep every domain
+stopped (QACCEPTn low) and answer the exit request of the block only after a
+fixed delay, so the cores are released after the write. A run with one fault
+sets LEAK_PERIOD to 0xFFFF, so no bucket drains inside the run.
 
 The plant map is given below.
 
@@ -94,7 +107,12 @@ valid output must be low, the cores must be held in reset and the safe state
 must be low. The safe state must be requested exactly when the model predicts
 common cause and must stay asserted.
 
-Fault codes are checked in a second result of each run (``NAME_codes``). A
+A run reports up to five results. ``NAME`` holds the stream checks above,
+``NAME_codes`` the fault codes, ``NAME_signal`` the error pair and the code
+handshake, ``NAME_counters`` the counter readout and ``NAME_safe`` the safe
+state. The last two are reported only where the model predicts them.
+
+Fault codes are checked in ``NAME_codes``. A
 fault-free run must produce no code. In a single-fault run the first
 disagreement code (VALUE, LATE, AHEAD, LONE or NO_MAJORITY) must name the
 faulty core with the kind and lane of the table below, a TRANSIENT decision
@@ -119,10 +137,50 @@ skip_irq            VALUE, LATE or      Any lane
 lone_ar, lone_ret   LONE                AR or RET0
 ==================  ==================  ======================================
 
+The error pair must be complementary and toggle every cycle until the first
+fault, and it must be held at ``err_p_o`` low and ``err_n_o`` high in reset. Once
+both lines are low they must stay low until reset. They may fall only in a run
+whose model raises a kind set in SIGNAL_MASK or the safe state, never before the
+fault is injected, and no later than the cycle after the first code of a
+signaled kind is offered to the collection unit. A code held off by the
+collection unit must keep its valid and value. Every run must see ``mode_o`` at
+0 while the safe state is low. A COMMON_CAUSE or OVERFLOW code must carry core
+3, and no run may produce a SELF_TEST code.
+
+The counter readout at the end of a run compares every COUNTER of every core
+and present lane, BUCKET0 to BUCKET2, FAULT_STATUS, FAULT_LOST and PAIR_BUCKET
+with the model. A faulty core is charged once, because it leaves the vote at its
+first charge, and its bucket holds BUCKET_INC. For the faults whose first lane
+depends on timing (hang, late, corrupt_reg, skip_irq) the model gives the lanes
+and kinds that may be charged, and the bucket must equal BUCKET_INC times the
+counters read. The charge of each fault is listed below.
+
+==================  =====================  ==================================
+Fault               Counter                FAULT_STATUS
+==================  =====================  ==================================
+flip_wb             1 on RET0 or RET1 of   VALUE, TRANSIENT
+                    the record
+wrong_aw, wrong_ar  1 on AW or AR          VALUE, TRANSIENT
+flip_w              1 on W                 VALUE, TRANSIENT
+run_ahead           1 on RET0              AHEAD, TRANSIENT
+lone_ar, lone_ret   1 on AR or RET0        LONE, TRANSIENT
+hang, late          At least 1, any lane   LATE, TRANSIENT
+corrupt_reg,        At least 1, any lane   VALUE, LATE or AHEAD, TRANSIENT
+skip_irq
+==================  =====================  ==================================
+
+In a run that reaches the safe state, ``mode_o`` must read 2 and the error pair
+must be low while ``safe_state_o`` is high. No AW or AR may newly appear on the
+voted master later than the cycle after ``safe_state_o`` rises. At the end STATUS
+must show mode 2 and the safe bit, every accepted read and write must have
+completed at the plant and the voted master must be idle.
+
 4. Tests
 ========
 
-Each test runs on both builds. The tests are listed below.
+Each test runs on both builds, the tests up to random_fault with seeds 1 and
+2 (random_fault with seeds 1 to 4) and the newer tests with seed 1. The tests
+are listed below.
 
 =====================  ==================================================================
 Test                   Purpose
@@ -152,6 +210,25 @@ split_ret              Core 0 hangs, later cores 1 and 2 differ on a record; tha
 split_aw               Core 2 is excluded, later cores 0 and 1 differ on a write
                        address; that write never reaches the voted master, safe state
 random_fault           One random fault kind on a random core at a random point
+stagger_sS             Domains held at boot while STAGGER is written to S (0 to 3), then
+                       the latency program; offsets, inputs of every core shifted by
+                       exactly its offset, latency bounds and back-to-back R bursts
+regs                   Reset values, every RW field, PSLVERR cases, LOCK, a reset in
+                       mid-access and accesses in the first cycle after reset, then
+                       locked writes during traffic
+counter_clear          flip_wb on core 1; counters read, then COUNTER_CLEAR clears the
+                       counters and keeps the buckets; FAULT_STATUS W1C
+signal_mask            flip_wb on core 0 with VALUE and TRANSIENT masked; the pair keeps
+                       toggling; FAULT_STATUS sticky and cleared bit by bit
+fcu_overflow           Core 0 hangs and later cores 1 and 2 differ, with the collection
+                       unit held off until 100 cycles after the safe state
+self_test_rR           SELF_TEST_RATE R (1 and 4) from the first release, no fault
+self_test_rR_KIND_cC   As self_test_rR with one fault (flip_wb on core 1 at rate 1,
+                       wrong_aw on core 2 at rate 4)
+safe_state             Cores 0 and 1 flip different bits of one record while the line
+                       fills of the latency program are outstanding
+safe_reset             As safe_state, then a block reset; the safe state clears and the
+                       pair toggles again
 trace_NAME             Replay of each commit-log trace of the build; seed 2 runs with
                        the backpressure of that test and a 12-cycle memory latency
 =====================  ==================================================================
@@ -187,7 +264,14 @@ from a core retire or AW, W, AR or acknowledge handshake to the voted output, 2
 from a voted R or B handshake to the leading core and 2 + d to a core with
 offset d, and 2 from ``irq_i`` to the leading core. R throughput is measured
 as the number of cycles in which the voted R channel was valid and not ready,
-which must be zero in the latency test.
+which must be zero in the latency and stagger tests.
+
+The stagger tests also report the release offset of cores 1 and 2 after core 0
+(``release_offset_coreN``, which must be S and 2S), the number of cycles in which
+a core's inputs differ from those of core 0 on the same cycle of its own
+timeline (``input_shift_errors``, which must be zero) and the longest run of
+voted R handshakes in consecutive cycles (``r_back_to_back``), which must cover
+at least two line fills.
 
 7. Results
 ==========
@@ -208,6 +292,23 @@ Voted R or B beat to core 2 (d 4)   6          2 + d
 Voted R stall cycles                0          0
 ==================================  =========  =========
 
+The stagger tests gave the figures below in ``make top_tests``. Both builds
+gave the same figures except the longest run of back-to-back R beats, which is
+64 beats in the large build and 32 in the small build (16 and 4 line fills).
+The retire, AW, W, AR and acknowledge paths gave the same figure, which is
+listed once as core to chip.
+
+=====  ===============  =========  ================  ================  ===========
+S      Core to chip     R or B to  Release offset    Input shift       R stall
+       (S + 2)          core 2     cores 1 and 2     errors            cycles
+                        (2 + 2S)   (S, 2S)           (0)               (0)
+=====  ===============  =========  ================  ================  ===========
+0      2                2          0, 0              0                 0
+1      3                4          1, 2              0                 0
+2      4                6          2, 4              0                 0
+3      5                8          3, 6              0                 0
+=====  ===============  =========  ================  ================  ===========
+
 Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 ``top_tests`` reports them as KNOWN and does not fail on them. A failure that
 is not listed fails the run.
@@ -215,14 +316,25 @@ is not listed fails the run.
 8. Limits
 =========
 
-The stagger is the reset value of the STAGGER register (2). It takes effect
-only at a release after resynchronization or rejoin, so runs at stagger 0, 1
-and 3 wait for those sequences. The tests take S from one place in the
-configuration and are written for any S. Resynchronization, dual mode and
-rollback, the configuration registers, the mode and power manager and the
-error signaling and self test have no top-level tests yet. The Q-Channel
-models stay in run state, the state port of each core model acknowledges
-nothing, and the APB master is idle. Counters and buckets are neither
-predicted nor read, because they are seen only through the registers. In
-reset_mid the plant is reset together with the block, and only reset_stale
-keeps a response of the plant across a block reset.
+Resynchronization, dual mode and rollback and the mode and power manager have
+no top-level tests, so MODE is written only with 0 and its value 1 is never
+tried. The state port of each core model acknowledges nothing.
+
+The fault collection FIFO cannot be overflowed from the ports while
+resynchronization is missing, because a run reaches the safe state after at
+most four codes. fcu_overflow therefore fails and is listed, and the OVERFLOW
+code, FAULT_LOST and the FAULT_STATUS OVERFLOW bit are checked only for a FIFO
+that does not overflow. Configuration parity and shadow-state ECC errors cannot
+be injected from the ports and are not tested.
+
+The following cases are not exercised: a counter increment and COUNTER_CLEAR in
+one cycle, a FAULT_STATUS bit set in the cycle of its clear, the bucket leak
+(LEAK_PERIOD is raised in every faulty run) and the permanent-fault threshold.
+The self test cannot be observed at the ports, so the self-test runs show only
+that it leaves the streams, codes, counters and error pair unchanged, not that
+it ran. COUNTER lane 1 is not read in the small build, because its decoding is
+not specified. The error pair is checked against the first signaled code
+offered to the collection unit, not against the cycle of the fault inside the
+block, and a voted AW or AR is accepted up to the cycle after ``safe_state_o``
+rises. In reset_mid the plant is reset together with the block, and only
+reset_stale keeps a response of the plant across a block reset.

@@ -30,11 +30,11 @@ module opk_tb_apb #(
     pprot_o = '0;
   end
 
-  // Setup and access phases, waiting for PREADY
-  task automatic transfer(input bit write, input logic [AddrW-1:0] addr,
-                          input logic [DataW-1:0] wdata, output logic [DataW-1:0] rdata,
-                          output bit error);
-    @(posedge clk_i);
+  // Setup and access phases, waiting for PREADY. The setup phase is driven
+  // at once, so a caller just past a clock edge gets it in that cycle.
+  task automatic start(input bit write, input logic [AddrW-1:0] addr,
+                       input logic [DataW-1:0] wdata, output logic [DataW-1:0] rdata,
+                       output bit error);
     psel_o <= 1'b1;
     penable_o <= 1'b0;
     pwrite_o <= write;
@@ -46,6 +46,33 @@ module opk_tb_apb #(
     do @(posedge clk_i); while (!pready_i);
     rdata = prdata_i;
     error = pslverr_i;
+    psel_o <= 1'b0;
+    penable_o <= 1'b0;
+  endtask
+
+  task automatic transfer(input bit write, input logic [AddrW-1:0] addr,
+                          input logic [DataW-1:0] wdata, output logic [DataW-1:0] rdata,
+                          output bit error);
+    @(posedge clk_i);
+    start(write, addr, wdata, rdata, error);
+  endtask
+
+  // Setup and access phase without waiting for the end, for a reset that
+  // cuts the access
+  task automatic begin_access(input bit write, input logic [AddrW-1:0] addr,
+                              input logic [DataW-1:0] wdata);
+    @(posedge clk_i);
+    psel_o <= 1'b1;
+    penable_o <= 1'b0;
+    pwrite_o <= write;
+    paddr_o <= addr;
+    pwdata_o <= wdata;
+    pstrb_o <= '1;
+    @(posedge clk_i);
+    penable_o <= 1'b1;
+  endtask
+
+  task automatic idle();
     psel_o <= 1'b0;
     penable_o <= 1'b0;
   endtask

@@ -1411,6 +1411,14 @@ package opk_tb_pkg;
     int               code_bit;
     bit               transient_expected;
 
+    // Counter and bucket prediction
+    bit               counters_known;
+    bit               counter_exact;
+    int               exp_counter        [NumCores][NumLanes];
+    bit               counter_lane_ok    [NumLanes];
+    logic      [31:0] status_must;
+    logic      [31:0] status_may;
+
     function new(tb_cfg cfg_in, tb_program prog_in);
       cfg  = cfg_in;
       prog = prog_in;
@@ -1522,6 +1530,36 @@ package opk_tb_pkg;
       endcase
     endfunction
 
+    // Charges of one faulty core. A core leaves the vote at its first charge
+    // and is not charged again, so a fault with one known lane charges once.
+    // Faults whose first lane depends on timing give the lane set only.
+    function void predict_counters();
+      counters_known = (faulty.size() <= 1);
+      counter_exact = 1;
+      status_must = '0;
+      status_may = '0;
+      foreach (exp_counter[c, l]) exp_counter[c][l] = 0;
+      foreach (counter_lane_ok[l]) counter_lane_ok[l] = 0;
+      if (faults.size() == 0 || !counters_known) return;
+      status_must[OPK_FAULT_TRANSIENT] = 1'b1;
+      status_may[OPK_FAULT_TRANSIENT] = 1'b1;
+      foreach (code_kinds[i]) status_may[code_kinds[i]] = 1'b1;
+      case (faults[0].kind)
+        FLT_RUN_AHEAD, FLT_SPURIOUS_RET: begin
+          exp_counter[code_core][OPK_LANE_RET0] = 1;
+          status_must[code_kinds[0]] = 1'b1;
+        end
+        FLT_FLIP_WB, FLT_WRONG_ADDR, FLT_FLIP_W, FLT_SPURIOUS_AR: begin
+          exp_counter[code_core][code_lanes[0]] = 1;
+          status_must[code_kinds[0]] = 1'b1;
+        end
+        default: begin
+          counter_exact = 0;
+          foreach (code_lanes[i]) counter_lane_ok[code_lanes[i]] = 1;
+        end
+      endcase
+    endfunction
+
     // Decisions of the classifier for the injected faults
     function void predict();
       int first_op;
@@ -1538,6 +1576,12 @@ package opk_tb_pkg;
       w_limit = exp_w.size();
       code_core = -1;
       transient_expected = 0;
+      counters_known = 1;
+      counter_exact = 1;
+      status_must = '0;
+      status_may = '0;
+      foreach (exp_counter[c, l]) exp_counter[c][l] = 0;
+      foreach (counter_lane_ok[l]) counter_lane_ok[l] = 0;
       foreach (faults[i]) begin
         bit seen;
         seen = 0;
@@ -1550,6 +1594,7 @@ package opk_tb_pkg;
       expect_codes(faults[0]);
       excluded.push_back(faults[0].core);
       transient_expected = 1;
+      predict_counters();
       if (faulty.size() == 1) return;
 
       // Two faulty cores: common cause
@@ -1574,6 +1619,158 @@ package opk_tb_pkg;
           min_records = record;
         end
       end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegMode = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegStagger = 12'h00C;
+  localparam logic [11:0] RegBucketInc = 12'h010;
+  localparam logic [11:0] RegLeakPeriod = 12'h014;
+  localparam logic [11:0] RegBucketThreshold = 12'h018;
+  localparam logic [11:0] RegPairThreshold = 12'h01C;
+  localparam logic [11:0] RegHangTime = 12'h020;
+  localparam logic [11:0] RegEpochLen = 12'h024;
+  localparam logic [11:0] RegSelfTestRate = 12'h028;
+  localparam logic [11:0] RegSignalMask = 12'h02C;
+  localparam logic [11:0] RegControl = 12'h030;
+  localparam logic [11:0] RegLock = 12'h034;
+  localparam logic [11:0] RegCounterClear = 12'h038;
+  localparam logic [11:0] RegFaultStatus = 12'h03C;
+  localparam logic [11:0] RegFaultLost = 12'h040;
+  localparam logic [11:0] RegBucket0 = 12'h044;
+  localparam logic [11:0] RegPairBucket = 12'h050;
+  localparam logic [11:0] RegCounter = 12'h100;
+
+  localparam logic [31:0] IdValue = 32'h4F4B_0001;
+  localparam logic [31:0] IdSmallBuild = 32'h0001_0000;
+  localparam logic [31:0] StatusSafe = 32'h0000_4000;
+  localparam logic [31:0] StatusLock = 32'h0020_0000;
+  localparam logic [31:0] FaultKindMask = 32'h0007_FFFF;
+
+  function automatic logic [11:0] counter_addr(int core, int lane);
+    return RegCounter + 12'(32 * core + 4 * lane);
+  endfunction
+
+  typedef enum int {
+    REG_RO,
+    REG_RW,
+    REG_WO,
+    REG_W1C,
+    REG_NONE
+  } tb_reg_kind_e;
+
+  typedef struct {
+    string        name;
+    tb_reg_kind_e kind;
+    bit           lockable;
+    logic [31:0]  reset;
+    logic [31:0]  mask;
+  } tb_reg_t;
+
+  // Register file as software sees it. Status, fault and counter registers
+  // change on their own, so reads of them are predicted by the caller.
+  class tb_regs;
+    opk_build_e  build;
+    logic [31:0] value[logic [11:0]];
+    bit          locked;
+
+    function new(opk_build_e build_in);
+      build = build_in;
+      reset();
+    endfunction
+
+    function tb_reg_t info(logic [11:0] addr);
+      tb_reg_t entry;
+      entry.name = "unmapped";
+      entry.kind = REG_NONE;
+      entry.lockable = 0;
+      entry.reset = '0;
+      entry.mask = '0;
+      if (addr[1:0] != 2'b00) return entry;
+      case (addr)
+        RegId:              entry = '{"ID", REG_RO, 0, IdValue | ((build == OPK_BUILD_SMALL) ? IdSmallBuild : 0), '1};
+        RegMode:            entry = '{"MODE", REG_RW, 0, 32'h0, 32'h3};
+        RegStatus:          entry = '{"STATUS", REG_RO, 0, 32'h0, 32'h003F_FFFF};
+        RegStagger:         entry = '{"STAGGER", REG_RW, 1, 32'h2, 32'h3};
+        RegBucketInc:       entry = '{"BUCKET_INC", REG_RW, 1, 32'h10, 32'hFFFF};
+        RegLeakPeriod:      entry = '{"LEAK_PERIOD", REG_RW, 1, 32'h400, 32'hFFFF};
+        RegBucketThreshold: entry = '{"BUCKET_THRESHOLD", REG_RW, 1, 32'h40, 32'hFFFF};
+        RegPairThreshold:   entry = '{"PAIR_THRESHOLD", REG_RW, 1, 32'h40, 32'hFFFF};
+        RegHangTime:        entry = '{"HANG_TIME", REG_RW, 1, 32'h100, 32'hFFF};
+        RegEpochLen:        entry = '{"EPOCH_LEN", REG_RW, 1, 32'h100, 32'h1FF};
+        RegSelfTestRate:    entry = '{"SELF_TEST_RATE", REG_RW, 1, 32'h0, 32'hFF};
+        RegSignalMask:      entry = '{"SIGNAL_MASK", REG_RW, 1, FaultKindMask, FaultKindMask};
+        RegControl:         entry = '{"CONTROL", REG_RW, 1, 32'h0, 32'h1};
+        RegLock:            entry = '{"LOCK", REG_RW, 0, 32'h0, 32'h1};
+        RegCounterClear:    entry = '{"COUNTER_CLEAR", REG_WO, 0, 32'h0, 32'h1};
+        RegFaultStatus:     entry = '{"FAULT_STATUS", REG_W1C, 0, 32'h0, FaultKindMask};
+        RegFaultLost:       entry = '{"FAULT_LOST", REG_RO, 0, 32'h0, 32'hFFFF};
+        RegBucket0:         entry = '{"BUCKET0", REG_RO, 0, 32'h0, 32'hFFFF};
+        RegBucket0 + 4:     entry = '{"BUCKET1", REG_RO, 0, 32'h0, 32'hFFFF};
+        RegBucket0 + 8:     entry = '{"BUCKET2", REG_RO, 0, 32'h0, 32'hFFFF};
+        RegPairBucket:      entry = '{"PAIR_BUCKET", REG_RO, 0, 32'h0, 32'hFFFF};
+        default: begin
+          if (addr >= RegCounter && addr < RegCounter + 12'd96 && (addr[4:0] >> 2) < NumLanes) begin
+            entry.name = $sformatf("COUNTER[%0d][%0d]", (addr - RegCounter) / 32, addr[4:2]);
+            entry.kind = REG_RO;
+            entry.mask = 32'hFFFF;
+          end
+        end
+      endcase
+      return entry;
+    endfunction
+
+    function void reset();
+      value.delete();
+      locked = 0;
+      for (int addr = 0; addr < 12'h060; addr += 4) begin
+        tb_reg_t entry;
+        entry = info(12'(addr));
+        if (entry.kind != REG_NONE) value[12'(addr)] = entry.reset;
+      end
+    endfunction
+
+    // Expected PSLVERR of a write, and its effect on the model
+    function bit write(logic [11:0] addr, logic [31:0] data);
+      tb_reg_t entry;
+      entry = info(addr);
+      if (entry.kind == REG_NONE || entry.kind == REG_RO) return 1;
+      if (entry.lockable && locked) return 1;
+      if (addr == RegMode && data > 32'd1) return 1;
+      if (addr == RegEpochLen && (data == 0 || data > 32'd256)) return 1;
+      if (addr == RegLock) begin
+        if (data[0]) locked = 1;
+        value[addr] = 32'(locked);
+        return 0;
+      end
+      if (entry.kind == REG_RW) value[addr] = data & entry.mask;
+      return 0;
+    endfunction
+
+    // Expected PSLVERR of a read
+    function bit read_error(logic [11:0] addr);
+      return info(addr).kind == REG_NONE;
+    endfunction
+
+    // Predicted read data of a register that holds what was written
+    function bit predictable(logic [11:0] addr);
+      tb_reg_kind_e kind;
+      kind = info(addr).kind;
+      return kind == REG_RW || kind == REG_WO || addr == RegId;
+    endfunction
+
+    function logic [31:0] read(logic [11:0] addr);
+      tb_reg_t entry;
+      entry = info(addr);
+      if (entry.kind == REG_NONE || entry.kind == REG_WO) return '0;
+      if (addr == RegId) return entry.reset;
+      return value.exists(addr) ? value[addr] : '0;
     endfunction
   endclass
 

@@ -393,6 +393,8 @@ module opk_tb_top;
   int unsigned     irq_rise_time       [       $];
   int unsigned     core0_irq_rise      [       $];
   int unsigned     r_beats;
+  int unsigned     r_run;
+  int unsigned     r_longest_run;
   int unsigned     r_stall_cycles;
   int unsigned     r_timeline_errors;
   logic            irq_previous;
@@ -402,6 +404,31 @@ module opk_tb_top;
   bit              check_first_cycle;
   bit              bursty;
   bit              present_stale;
+
+  // Register access, sub-results and added checks
+  tb_regs          regs;
+  string           extra_names         [       $];
+  int unsigned     extra_count         [string];
+  string           extra_text          [string];
+  int unsigned     extra_cycle         [string];
+  string           apb_result;
+  logic [    11:0] prologue_addr       [       $];
+  logic [    31:0] prologue_data       [       $];
+  bit              prologue_busy;
+  int              prologue_done_cycle;
+  bit              register_busy;
+  bit              register_test;
+  bit              check_counters;
+  bit              shift_check;
+  bit              fcu_hold;
+  int              fcu_release_after;
+  int              all_run_cycle;
+  int              release_cycle       [NumCores];
+  int unsigned     inbound_errors;
+  int              fault_inject_cycle;
+  int unsigned     codes_before_release;
+  int unsigned     apb_accesses;
+  bit              apb_trace;
 
   // Previous-cycle voted master, for stability checks
   logic            prev_aw_stall;
@@ -462,6 +489,28 @@ module opk_tb_top;
     fail_count++;
     if (fail_count <= 5)
       $display("ERROR cycle=%0d %s expected %s seen %s", cycle, what, expected, seen);
+  endfunction
+
+  function automatic void add_result(string result);
+    extra_names.push_back(result);
+    extra_count[result] = 0;
+  endfunction
+
+  function automatic void sub_fail(string result, string what, string expected, string seen);
+    if (!extra_count.exists(result)) add_result(result);
+    if (extra_count[result] == 0) begin
+      extra_text[result]  = $sformatf("expected %s %s seen %s", what, expected, seen);
+      extra_cycle[result] = cycle;
+    end
+    extra_count[result]++;
+    if (extra_count[result] <= 5)
+      $display("ERROR cycle=%0d %s: %s expected %s seen %s", cycle, result, what, expected, seen);
+  endfunction
+
+  // Register checks report to the main result or to a sub-result
+  function automatic void check_fail(string what, string expected, string seen);
+    if (apb_result == "") fail(what, expected, seen);
+    else sub_fail(apb_result, what, expected, seen);
   endfunction
 
   function automatic void code_fail(string expected, string seen);
@@ -614,6 +663,10 @@ module opk_tb_top;
     words.push_back(part);
 
     measure_assert = 0;
+    shift_check = 0;
+    register_test = 0;
+    fcu_hold = 0;
+    fcu_release_after = -1;
     check_first_cycle = (test == "reset_ready");
     present_stale = (test == "reset_stale");
     reset_at = -1;
@@ -692,10 +745,66 @@ module opk_tb_top;
       reset_at = 1200 + int'($urandom % 500);
     end else if (test == "first_access") begin
       prog = make_random(length, "first_access", 0);
+    end else if (words[0] == "stagger" && words.size() == 2) begin
+      // Domains held off at boot while STAGGER is written
+      prog = make_random(length, "fills", 0);
+      measure_assert = 1;
+      shift_check = 1;
+      cfg.stagger = words[1].substr(1, 1).atoi();
+      prologue(RegStagger, cfg.stagger);
+      hold_domains(40, 55, 47);
+    end else if (test == "regs") begin
+      prog = make_random(length, "", 0);
+      register_test = 1;
+      hold_domains(32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+    end else if (test == "counter_clear") begin
+      prog = make_random(length, "", 0);
+      single_fault("flip_wb", 1, prog.ops.size() / 3);
+    end else if (test == "signal_mask") begin
+      prog = make_random(length, "", 0);
+      single_fault("flip_wb", 0, prog.ops.size() / 3);
+      prologue(RegSignalMask, FaultKindMask & ~((32'd1 << OPK_FAULT_VALUE) |
+                                                (32'd1 << OPK_FAULT_TRANSIENT)));
+    end else if (test == "fcu_overflow") begin
+      int first;
+      prog = make_random(length, "", 0);
+      first = find_op(prog.ops.size() / 4, 6);
+      add_fault(0, FLT_HANG, first, 0);
+      add_fault(1, FLT_FLIP_WB, find_op(first + 200, 6), int'($urandom % Xlen));
+      fcu_hold = 1;
+      fcu_release_after = 100;
+    end else if (words[0] == "self" && words.size() >= 3 && words[1] == "test") begin
+      // self_test_rN, or self_test_rN_KIND_cC with one fault
+      prog = make_random(length, "", 0);
+      prologue(RegSelfTestRate, words[2].substr(1, words[2].len() - 1).atoi());
+      hold_domains(30, 30, 30);
+      if (words.size() >= 5) begin
+        string kind;
+        kind = words[3];
+        for (int i = 4; i < words.size() - 1; i++) kind = {kind, "_", words[i]};
+        single_fault(kind, words[words.size()-1].substr(1, 1).atoi(), prog.ops.size() / 3);
+      end
+    end else if (test == "safe_state" || test == "safe_reset") begin
+      // Both flips land while the line fills are outstanding
+      int at;
+      int first_bit;
+      prog = make_random(length, "fills", 0);
+      at = find_op(special_op, 0);
+      first_bit = int'($urandom % Xlen);
+      add_fault(0, FLT_FLIP_WB, at, first_bit);
+      add_fault(1, FLT_FLIP_WB, at, (first_bit + 1 + int'($urandom % (Xlen - 1))) % Xlen);
     end else begin
       fail("setup", "known test", test);
       prog = new();
     end
+
+    // Counters and buckets are read at the end where the model predicts them.
+    // A run with a fault raises the leak period so that no drain falls
+    // inside the run and the buckets can be predicted exactly.
+    check_counters = !present_stale && test != "reset_mid" && test != "reset_ready" &&
+        test != "fcu_overflow" && test != "safe_state" && test != "safe_reset" &&
+        faults.size() <= 1;
+    if (check_counters && faults.size() > 0) prologue(RegLeakPeriod, 32'hFFFF);
 
     // Backpressure on every channel, for this test or any test on request
     if (bursty) begin
@@ -704,6 +813,28 @@ module opk_tb_top;
       cfg.core_ready_off = 25;
       cfg.fcu_ready_off  = 50;
     end
+  endfunction
+
+  function automatic void prologue(logic [11:0] addr, logic [31:0] data);
+    prologue_addr.push_back(addr);
+    prologue_data.push_back(data);
+  endfunction
+
+  // Power domains come out of reset stopped and run after their own delays
+  function automatic void hold_domains(int unsigned hold0, int unsigned hold1,
+                                       int unsigned hold2);
+    qch[0].boot_hold = 1;
+    qch[0].hold_cycles = hold0;
+    qch[1].boot_hold = 1;
+    qch[1].hold_cycles = hold1;
+    qch[2].boot_hold = 1;
+    qch[2].hold_cycles = hold2;
+  endfunction
+
+  function automatic void release_domains();
+    qch[0].hold_cycles = 0;
+    qch[1].hold_cycles = 0;
+    qch[2].hold_cycles = 0;
   endfunction
 
   // Fresh cores, plant and model for the current program
@@ -896,7 +1027,10 @@ module opk_tb_top;
         m_b_resp <= AxiRespOkay;
         irq <= {1'b0, plant.irq};
       end
-      fcu_ready <= ($urandom % 100) >= cfg.fcu_ready_off;
+      fcu_ready <= !fcu_hold && ($urandom % 100) >= cfg.fcu_ready_off;
+      if (fault_inject_cycle < 0)
+        for (int c = 0; c < int'(NumCores); c++)
+          if (cores[c].fault_done.size() > 0) fault_inject_cycle = cycle;
     end else begin
       drive_idle();
       fcu_ready <= 1'b0;
@@ -1098,9 +1232,12 @@ module opk_tb_top;
       prev_ar <= voted_ar();
 
       // Response delivery and R throughput
+      if (!(m_r_valid && m_r_ready)) r_run = 0;
       if (m_r_valid) begin
         if (m_r_ready) begin
           r_beats++;
+          r_run++;
+          if (r_run > r_longest_run) r_longest_run = r_run;
           m_r_time.push_back(cycle);
         end else begin
           r_stall_cycles++;
@@ -1229,6 +1366,390 @@ module opk_tb_top;
   end
 
   // ==========================================================================
+  // Offsets of the core timelines
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                 aw_ready;
+    logic                 w_ready;
+    logic                 ar_ready;
+    logic                 r_valid;
+    logic [IdW-1:0]       r_id;
+    logic [DataW-1:0]     r_data;
+    logic [1:0]           r_resp;
+    logic                 r_last;
+    logic                 b_valid;
+    logic [IdW-1:0]       b_id;
+    logic [1:0]           b_resp;
+    logic [NumIrq-1:0]    irq;
+    logic                 halt;
+    logic                 resume;
+    logic                 sw_valid;
+    logic                 invalidate;
+  } tb_inbound_t;
+
+  tb_inbound_t inbound[NumCores][$];
+
+  // Payload is compared only with its valid
+  function automatic tb_inbound_t inbound_of(int c);
+    tb_inbound_t in;
+    in = '0;
+    in.aw_ready = core_aw_ready[c];
+    in.w_ready = core_w_ready[c];
+    in.ar_ready = core_ar_ready[c];
+    in.r_valid = core_r_valid[c];
+    if (core_r_valid[c]) begin
+      in.r_id   = core_r_id[c];
+      in.r_data = core_r_data[c];
+      in.r_resp = core_r_resp[c];
+      in.r_last = core_r_last[c];
+    end
+    in.b_valid = core_b_valid[c];
+    if (core_b_valid[c]) begin
+      in.b_id   = core_b_id[c];
+      in.b_resp = core_b_resp[c];
+    end
+    in.irq = core_irq[c];
+    in.halt = core_halt[c];
+    in.resume = core_resume[c];
+    in.sw_valid = core_sw_valid[c];
+    in.invalidate = core_inv[c];
+    return in;
+  endfunction
+
+  // Core c must see on its n-th cycle out of reset what core 0 saw on its own
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      all_run_cycle <= -1;
+    end else if (running) begin
+      if (all_run_cycle < 0 && core_qacceptn == '1 && core_qreqn == '1) all_run_cycle <= cycle;
+      for (int c = 0; c < int'(NumCores); c++) begin
+        if (core_rst_n[c] && (shift_check || release_cycle[c] < 0)) begin
+          tb_inbound_t seen;
+          int n;
+          if (release_cycle[c] < 0) begin
+            release_cycle[c] = cycle;
+            if (all_run_cycle < 0)
+              fail($sformatf("core %0d release", c), "after every Q-Channel is in run state",
+                   "release while a domain is held");
+            if (c == 0 && shift_check &&
+                (prologue_done_cycle < 0 || prologue_done_cycle >= int'(cycle)))
+              fail("setup", "STAGGER written before the release", "release first");
+          end
+          if (!shift_check) continue;
+          seen = inbound_of(c);
+          inbound[c].push_back(seen);
+          n = inbound[c].size() - 1;
+          if (c != 0) begin
+            if (n >= inbound[0].size() || inbound[0][n] != seen) begin
+              inbound_errors++;
+              if (inbound_errors == 1)
+                fail($sformatf("core %0d inputs on its cycle %0d", c, n), (n < inbound[0].size()) ?
+                     $sformatf("%h as core 0", inbound[0][n]) : "core 0 ahead", $sformatf(
+                     "%h", seen));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Error pair, fault code handshake and safe state
+  // ==========================================================================
+
+  bit          pair_low_seen;
+  int          pair_low_cycle;
+  int          pair_samples;
+  logic        pair_previous;
+  int          signaled_code_cycle;
+  logic        fcu_stall;
+  logic [FaultCodeW-1:0] fcu_previous;
+  logic        aw_busy;
+  logic        ar_busy;
+
+  // Kinds the run is expected to raise, and whether any of them drives the pair
+  function automatic logic [31:0] signal_mask();
+    return regs.read(RegSignalMask);
+  endfunction
+
+  function automatic bit pair_must_fall();
+    if (model.safe_expected) return 1;
+    if (model.faults.size() == 0) return 0;
+    return (model.status_must & signal_mask()) != 0;
+  endfunction
+
+  function automatic bit pair_may_fall();
+    if (model.safe_expected) return 1;
+    if (model.faults.size() == 0) return 0;
+    return ((model.status_may | model.status_must) & signal_mask()) != 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (running && (err_p || !err_n))
+        sub_fail("signal", "error pair in reset", "p 0 n 1", $sformatf("p %b n %b", err_p, err_n));
+      pair_low_seen <= 0;
+      pair_low_cycle <= -1;
+      pair_samples <= 0;
+      fcu_stall <= 0;
+      aw_busy <= 0;
+      ar_busy <= 0;
+    end else if (running) begin
+      // Pair toggles complementary, or is low on both lines and stays low
+      if (pair_low_seen) begin
+        if (err_p || err_n)
+          sub_fail("signal", "error pair after it fell", "both low until reset", $sformatf(
+                   "p %b n %b", err_p, err_n));
+      end else if (!err_p && !err_n) begin
+        pair_low_seen = 1;
+        pair_low_cycle = cycle;
+        if (!pair_may_fall())
+          sub_fail("signal", "error pair", "toggling, no signaled fault", "both low");
+        else if (fault_inject_cycle < 0 || int'(cycle) < fault_inject_cycle)
+          sub_fail("signal", "error pair", "toggling until the fault", "both low before it");
+      end else begin
+        if (err_p == err_n)
+          sub_fail("signal", "error pair", "complementary", $sformatf("p %b n %b", err_p, err_n));
+        else if (pair_samples > 0 && err_p == pair_previous)
+          sub_fail("signal", "error pair", "toggling every cycle", $sformatf("p held at %b", err_p));
+      end
+      pair_previous <= err_p;
+      pair_samples <= pair_samples + 1;
+
+      // A signaled code offered to the collection unit means the pair has fallen
+      if (fcu_valid && signaled_code_cycle < 0) begin
+        logic [31:0] mask;
+        opk_fault_code_t code;
+        mask = signal_mask();
+        code = opk_fault_code_t'(fcu_code);
+        if (mask[code.kind]) signaled_code_cycle = cycle;
+      end
+      if (signaled_code_cycle >= 0 && int'(cycle) > signaled_code_cycle + 1 && !pair_low_seen)
+        sub_fail("signal", "error pair after a signaled fault code", "both low", "toggling");
+
+      // Fault code held while the collection unit is not ready
+      if (fcu_stall && (!fcu_valid || fcu_code != fcu_previous))
+        sub_fail("signal", "fault code while FCU ready low", $sformatf("%h held", fcu_previous),
+                 fcu_valid ? $sformatf("%h", fcu_code) : "valid low");
+      fcu_stall <= fcu_valid && !fcu_ready;
+      fcu_previous <= fcu_code;
+
+      // Safe state mode, and no voted AW or AR issued after the request
+      if (model.safe_expected) begin
+        if (safe_state && mode != OPK_MODE_SAFE)
+          sub_fail("safe", "mode_o in safe state", "2", $sformatf("%0d", mode));
+        if (safe_seen && safe_state && (err_p || err_n))
+          sub_fail("safe", "error pair in safe state", "both low", $sformatf(
+                   "p %b n %b", err_p, err_n));
+        if (safe_seen && int'(cycle) > int'(safe_cycle) + 1) begin
+          if (m_aw_valid && !aw_busy)
+            sub_fail("safe", "voted AW after the safe state", "none new", hex_ax(voted_aw()));
+          if (m_ar_valid && !ar_busy)
+            sub_fail("safe", "voted AR after the safe state", "none new", hex_ax(voted_ar()));
+        end
+      end
+      if (!safe_state && mode != OPK_MODE_TMR)
+        sub_fail("signal", "mode_o without safe state", "0", $sformatf("%0d", mode));
+      aw_busy <= m_aw_valid && !m_aw_ready;
+      ar_busy <= m_ar_valid && !m_ar_ready;
+    end
+  end
+
+  // APB outputs idle in reset
+  always @(posedge clk) begin
+    if (!rst_n && running && (apb_pready || apb_pslverr))
+      fail("reset", "PREADY and PSLVERR low", $sformatf("%b %b", apb_pready, apb_pslverr));
+  end
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  // A transfer started at once when first is set, else after the next edge
+  task automatic apb_access(bit write, logic [11:0] addr, logic [31:0] data, bit first,
+                            output logic [31:0] rdata, output bit error);
+    if (first) apb.start(write, addr, data, rdata, error);
+    else apb.transfer(write, addr, data, rdata, error);
+    apb_accesses++;
+    if (apb_trace)
+      $display("INFO cycle=%0d APB %s %h data %h error %b", cycle, write ? "write" : "read", addr,
+               write ? data : rdata, error);
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data, bit first = 0);
+    logic [31:0] rdata;
+    bit error;
+    bit expected;
+    expected = regs.write(addr, data);
+    apb_access(1, addr, data, first, rdata, error);
+    if (error != expected)
+      check_fail($sformatf("PSLVERR of write %h to %s at %h", data, regs.info(addr).name, addr),
+                 $sformatf("%b", expected), $sformatf("%b", error));
+    if (error && rdata != 0)
+      check_fail($sformatf("read data of failed write to %h", addr), "0", $sformatf("%h", rdata));
+  endtask
+
+  // Read checked against the register model where it holds the value
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] rdata, input bit first = 0,
+                          input bit check_error = 1);
+    bit error;
+    bit expected;
+    expected = regs.read_error(addr);
+    apb_access(0, addr, 0, first, rdata, error);
+    if (check_error && error != expected)
+      check_fail($sformatf("PSLVERR of read of %s at %h", regs.info(addr).name, addr), $sformatf(
+                 "%b", expected), $sformatf("%b", error));
+    if (error && rdata != 0)
+      check_fail($sformatf("read data of failed read at %h", addr), "0", $sformatf("%h", rdata));
+    if (regs.predictable(addr) && rdata != regs.read(addr))
+      check_fail($sformatf("read of %s at %h", regs.info(addr).name, addr), $sformatf(
+                 "%h", regs.read(addr)), $sformatf("%h", rdata));
+  endtask
+
+  task automatic reg_expect(logic [11:0] addr, logic [31:0] expected, bit first = 0);
+    logic [31:0] rdata;
+    reg_read(addr, rdata, first);
+    if (!regs.predictable(addr) && rdata != expected)
+      check_fail($sformatf("read of %s at %h", regs.info(addr).name, addr), $sformatf(
+                 "%h", expected), $sformatf("%h", rdata));
+  endtask
+
+  // Writes of the test setup, from the first cycle after reset
+  task automatic register_prologue();
+    prologue_busy = 1;
+    foreach (prologue_addr[i]) begin
+      reg_write(prologue_addr[i], prologue_data[i], i == 0);
+      reg_expect(prologue_addr[i], prologue_data[i]);
+    end
+    prologue_done_cycle = cycle;
+    prologue_busy = 0;
+  endtask
+
+  // STATUS with every domain running in TMR mode
+  localparam logic [31:0] StatusRunning = (32'h7 << 2) | (32'h7 << 5);
+
+  task automatic register_sequence();
+    logic [31:0] patterns[$];
+    logic [11:0] addr;
+    logic [31:0] rdata;
+    register_busy = 1;
+
+    // First access after reset, then every reset value with the domains held
+    reg_expect(RegId, regs.read(RegId), 1);
+    for (int a = 0; a < 'h60; a += 4) begin
+      addr = 12'(a);
+      if (regs.predictable(addr) || regs.info(addr).kind == REG_NONE) reg_read(addr, rdata);
+      else reg_expect(addr, regs.info(addr).reset);
+    end
+    for (int c = 0; c < int'(NumCores); c++)
+      for (int l = 0; l < int'(NumLanes); l++)
+        if (opk_lane_present(Cfg, l)) reg_expect(counter_addr(c, l), 0);
+
+    // Every RW field, ending on the reset value
+    for (int a = 'h4; a <= 'h30; a += 4) begin
+      addr = 12'(a);
+      if (regs.info(addr).kind != REG_RW) continue;
+      patterns.delete();
+      if (addr == RegMode) patterns = '{32'h0};
+      else if (addr == RegEpochLen) patterns = '{32'd1, 32'd256, 32'h55, 32'hAA};
+      else patterns = '{32'hFFFF_FFFF, 32'h5555_5555, 32'hAAAA_AAAA, 32'h0};
+      patterns.push_back(regs.info(addr).reset);
+      foreach (patterns[i]) begin
+        reg_write(addr, patterns[i]);
+        reg_read(addr, rdata);
+      end
+    end
+
+    // Unmapped and misaligned addresses
+    begin
+      logic [11:0] bad[$];
+      bad = '{12'h054, 12'h058, 12'h05C, 12'h0FC, 12'h118, 12'h11C, 12'h160, 12'h200, 12'h800,
+              12'hFFC, 12'h001, 12'h002, 12'h003, 12'h00D, 12'h00E, 12'h025, 12'h036, 12'h101};
+      foreach (bad[i]) begin
+        reg_read(bad[i], rdata);
+        reg_write(bad[i], 32'h1);
+      end
+    end
+
+    // Read-only registers refuse writes, W1C and write-only accept them
+    begin
+      logic [11:0] read_only[$];
+      read_only = '{RegId, RegStatus, RegFaultLost, RegBucket0, RegBucket0 + 12'd4,
+                    RegBucket0 + 12'd8, RegPairBucket, counter_addr(0, 0), counter_addr(2, 4)};
+      foreach (read_only[i]) begin
+        reg_write(read_only[i], 32'hFFFF_FFFF);
+        reg_expect(read_only[i], (read_only[i] == RegId) ? regs.read(RegId) : 0);
+      end
+    end
+    reg_write(RegFaultStatus, FaultKindMask);
+    reg_expect(RegFaultStatus, 0);
+    reg_write(RegCounterClear, 32'h1);
+    reg_read(RegCounterClear, rdata);
+
+    // Illegal values
+    reg_write(RegMode, 32'd2);
+    reg_write(RegMode, 32'd3);
+    reg_read(RegMode, rdata);
+    reg_write(RegEpochLen, 32'd0);
+    reg_write(RegEpochLen, 32'd257);
+    reg_write(RegEpochLen, 32'h1FF);
+    reg_write(RegEpochLen, 32'hFFFF_FFFF);
+    reg_read(RegEpochLen, rdata);
+    for (int a = 'h4; a <= 'h34; a += 4) reg_read(12'(a), rdata);
+
+    // Lock
+    reg_write(RegLock, 32'h0);
+    reg_read(RegLock, rdata);
+    reg_expect(RegStatus, 0);
+    reg_write(RegLock, 32'h1);
+    reg_read(RegLock, rdata);
+    reg_expect(RegStatus, StatusLock);
+    for (int a = 'hC; a <= 'h30; a += 4) begin
+      reg_write(12'(a), (12'(a) == RegEpochLen) ? 32'd7 : 32'h1);
+      reg_read(12'(a), rdata);
+    end
+    reg_write(RegMode, 32'h0);
+    reg_write(RegLock, 32'h0);
+    reg_read(RegLock, rdata);
+    reg_write(RegLock, 32'h1);
+    reg_write(RegCounterClear, 32'h1);
+    reg_write(RegFaultStatus, FaultKindMask);
+
+    // Reset in the access phase of a read, then a read in the first cycle
+    apb.begin_access(0, RegStatus, 0);
+    #3;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    apb.idle();
+    @(posedge clk);
+    #1;
+    regs.reset();
+    rst_n = 1'b1;
+    reg_read(RegLock, rdata, 1);
+    reg_expect(RegStatus, 0);
+    reg_write(RegStagger, 32'h1);
+    reg_read(RegStagger, rdata);
+    reg_write(RegStagger, 32'h2);
+    reg_read(RegStagger, rdata);
+
+    // Locked registers during traffic
+    reg_write(RegLock, 32'h1);
+    release_domains();
+    while (mon_count < 200) @(posedge clk);
+    reg_expect(RegStatus, StatusRunning | StatusLock);
+    for (int a = 'hC; a <= 'h30; a += 4) begin
+      reg_write(12'(a), (12'(a) == RegEpochLen) ? 32'd9 : 32'h3);
+      reg_read(12'(a), rdata);
+    end
+    reg_write(RegMode, 32'h0);
+    reg_expect(RegFaultStatus, 0);
+    reg_write(RegCounterClear, 32'h1);
+    reg_expect(RegStatus, StatusRunning | StatusLock);
+    register_busy = 0;
+  endtask
+
+  // ==========================================================================
   // Run control
   // ==========================================================================
 
@@ -1255,6 +1776,13 @@ module opk_tb_top;
   function automatic void check_codes();
     bit found_core;
     bit common;
+    foreach (codes[i]) begin
+      if (codes[i].kind inside {OPK_FAULT_COMMON_CAUSE, OPK_FAULT_OVERFLOW} &&
+          codes[i].core != OpkCoreNone)
+        code_fail($sformatf("%s code with core 3", codes[i].kind.name()), $sformatf(
+                  "core %0d", codes[i].core));
+      if (codes[i].kind == OPK_FAULT_SELF_TEST) code_fail("no SELF_TEST code", "SELF_TEST");
+    end
     if (model.faults.size() == 0) begin
       if (codes.size() != 0)
         code_fail("no fault code", $sformatf("%s core %0d", codes[0].kind.name(), codes[0].core));
@@ -1322,6 +1850,175 @@ module opk_tb_top;
     if (!common) code_fail("COMMON_CAUSE or NO_MAJORITY code", "none");
   endfunction
 
+  // ==========================================================================
+  // End-of-test register checks
+  // ==========================================================================
+
+  task automatic check_counter_registers();
+    logic [31:0] rdata;
+    logic [31:0] increment;
+    int          seen       [NumCores][NumLanes];
+    int          total;
+    increment = regs.read(RegBucketInc);
+    if (model.faults.size() > 0 && cycle > 60000)
+      check_fail("counter readout", "within one leak period of 65535 cycles", $sformatf(
+                 "cycle %0d", cycle));
+    for (int c = 0; c < int'(NumCores); c++) begin
+      total = 0;
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        seen[c][l] = 0;
+        if (!opk_lane_present(Cfg, l)) continue;
+        reg_read(counter_addr(c, l), rdata);
+        seen[c][l] = int'(rdata);
+        if (model.counter_exact) begin
+          if (seen[c][l] != model.exp_counter[c][l])
+            check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf(
+                       "%0d", model.exp_counter[c][l]), $sformatf("%0d", seen[c][l]));
+        end else if (seen[c][l] != 0 && (c != model.code_core || !model.counter_lane_ok[l])) begin
+          check_fail($sformatf("COUNTER[%0d][%0d]", c, l), "0", $sformatf("%0d", seen[c][l]));
+        end
+        total += model.counter_exact ? model.exp_counter[c][l] : seen[c][l];
+      end
+      if (!model.counter_exact && c == model.code_core && total == 0)
+        check_fail($sformatf("counters of core %0d", c), "at least one charge", "none");
+      reg_read(RegBucket0 + 12'(4 * c), rdata);
+      if (rdata != 32'(total) * increment)
+        check_fail($sformatf("BUCKET%0d", c), $sformatf("%0d", 32'(total) * increment), $sformatf(
+                   "%0d", rdata));
+    end
+    reg_read(RegFaultStatus, rdata);
+    if ((rdata & model.status_must) != model.status_must ||
+        (rdata & ~(model.status_must | model.status_may)) != 0 ||
+        (!model.counter_exact && (rdata & model.status_may & ~model.status_must) == 0))
+      check_fail("FAULT_STATUS", $sformatf("%h with any of %h", model.status_must, model.status_may),
+                 $sformatf("%h", rdata));
+    reg_expect(RegFaultLost, 0);
+    reg_expect(RegPairBucket, 0);
+  endtask
+
+  // COUNTER_CLEAR clears every counter and leaves the buckets, then W1C
+  task automatic check_counter_clear();
+    logic [31:0] rdata;
+    logic [31:0] buckets[NumCores];
+    logic [31:0] status;
+    for (int c = 0; c < int'(NumCores); c++) reg_read(RegBucket0 + 12'(4 * c), buckets[c]);
+    reg_read(RegFaultStatus, status);
+    reg_write(RegCounterClear, 32'h1);
+    for (int c = 0; c < int'(NumCores); c++)
+      for (int l = 0; l < int'(NumLanes); l++)
+        if (opk_lane_present(Cfg, l)) reg_expect(counter_addr(c, l), 0);
+    for (int c = 0; c < int'(NumCores); c++) reg_expect(RegBucket0 + 12'(4 * c), buckets[c]);
+    if (buckets[model.code_core] == 0)
+      check_fail("bucket of the faulty core before the clear", "non-zero", "0");
+    reg_expect(RegFaultStatus, status);
+    reg_write(RegFaultStatus, status);
+    reg_expect(RegFaultStatus, 0);
+  endtask
+
+  // FAULT_STATUS bits are sticky and clear one at a time
+  task automatic check_fault_status_clear();
+    logic [31:0] status;
+    reg_read(RegFaultStatus, status);
+    if (status != model.status_must)
+      check_fail("FAULT_STATUS", $sformatf("%h", model.status_must), $sformatf("%h", status));
+    reg_write(RegFaultStatus, 32'h0);
+    reg_expect(RegFaultStatus, status);
+    reg_write(RegFaultStatus, 32'd1 << OPK_FAULT_VALUE);
+    reg_expect(RegFaultStatus, status & ~(32'd1 << OPK_FAULT_VALUE));
+    reg_write(RegFaultStatus, FaultKindMask);
+    reg_expect(RegFaultStatus, 0);
+  endtask
+
+  // Safe state seen through STATUS, and the voted master drained
+  task automatic check_safe_registers();
+    logic [31:0] rdata;
+    reg_read(RegStatus, rdata);
+    if (rdata[1:0] != 2'd2 || !rdata[14])
+      check_fail("STATUS in safe state", "mode 2 and safe bit", $sformatf("%h", rdata));
+    reg_read(RegMode, rdata);
+    foreach (plant.r_queue[id])
+      if (plant.r_queue[id].size() != 0)
+        check_fail("outstanding read", "complete", $sformatf(
+                   "%0d beats left on ID %0d", plant.r_queue[id].size(), id));
+    foreach (plant.b_queue[id])
+      if (plant.b_queue[id].size() != 0)
+        check_fail("outstanding write response", "delivered", $sformatf(
+                   "%0d left on ID %0d", plant.b_queue[id].size(), id));
+    if (plant.aw_queue.size() != plant.w_queue.size())
+      check_fail("accepted writes", "every AW with its W", $sformatf(
+                 "%0d AW %0d W", plant.aw_queue.size(), plant.w_queue.size()));
+    if (m_aw_valid || m_ar_valid || m_w_valid)
+      check_fail("voted master at the end", "idle", $sformatf(
+                 "AW %b W %b AR %b", m_aw_valid, m_w_valid, m_ar_valid));
+  endtask
+
+  // Reset clears the safe state and the pair toggles again
+  task automatic check_safe_reset();
+    logic [31:0] rdata;
+    logic        previous;
+    running = 0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      if (safe_state || err_p || !err_n)
+        check_fail("reset after the safe state", "safe low, p 0 n 1", $sformatf(
+                   "safe %b p %b n %b", safe_state, err_p, err_n));
+    end
+    #1;
+    rst_n = 1'b1;
+    regs.reset();
+    previous = err_p;
+    for (int k = 0; k < 60; k++) begin
+      @(posedge clk);
+      if (safe_state || mode != OPK_MODE_TMR)
+        check_fail("after reset", "safe low and mode 0", $sformatf("safe %b mode %0d", safe_state,
+                   mode));
+      if (err_p == err_n || (k > 0 && err_p == previous))
+        check_fail("error pair after reset", "complementary and toggling", $sformatf(
+                   "p %b n %b", err_p, err_n));
+      previous = err_p;
+    end
+    reg_expect(RegStatus, StatusRunning);
+    reg_expect(RegFaultStatus, 0);
+  endtask
+
+  // Codes raised while the collection unit was held off
+  task automatic check_overflow();
+    logic [31:0] lost;
+    logic [31:0] status;
+    int overflow_at;
+    apb_result = "";
+    reg_read(RegFaultLost, lost);
+    reg_read(RegFaultStatus, status);
+    overflow_at = -1;
+    foreach (codes[i]) if (overflow_at < 0 && codes[i].kind == OPK_FAULT_OVERFLOW) overflow_at = i;
+    if (lost == 0 && overflow_at < 0) begin
+      if (status[OPK_FAULT_OVERFLOW])
+        fail("FAULT_STATUS OVERFLOW without a lost code", "0", "1");
+      fail("FIFO overflow", "at least 17 codes raised while FCU ready was low", $sformatf(
+           "%0d codes, FAULT_LOST 0", codes.size()));
+      return;
+    end
+    if (overflow_at != 16)
+      fail("OVERFLOW code position", "after the 16 oldest codes", $sformatf("code %0d", overflow_at));
+    if (lost == 0) fail("FAULT_LOST", "at least 1", "0");
+    if (!status[OPK_FAULT_OVERFLOW]) fail("FAULT_STATUS OVERFLOW", "1", "0");
+  endtask
+
+  task automatic end_checks();
+    apb_result = "counters";
+    if (check_counters && model.counters_known) check_counter_registers();
+    if (cfg.test == "counter_clear") check_counter_clear();
+    if (cfg.test == "signal_mask") check_fault_status_clear();
+    apb_result = "safe";
+    if (model.safe_expected) check_safe_registers();
+    if (cfg.test == "safe_reset") check_safe_reset();
+    if (cfg.test == "fcu_overflow") check_overflow();
+    apb_result = "";
+  endtask
+
   function automatic string figure(int value);
     return (value < -100 || value == -1) ? "none" : $sformatf("%0d", value);
   endfunction
@@ -1342,6 +2039,20 @@ module opk_tb_top;
     end
     $display("MEASURE r_throughput beats=%0d stall_cycles=%0d target=1 beat per cycle", r_beats,
              r_stall_cycles);
+    if (shift_check) begin
+      for (int c = 1; c < int'(NumCores); c++) begin
+        string offset;
+        string target;
+        offset = (release_cycle[c] < 0 || release_cycle[0] < 0) ? "none" : $sformatf(
+            "%0d", release_cycle[c] - release_cycle[0]);
+        target = (c == 1) ? "S" : "2S";
+        $display("MEASURE release_offset_core%0d max=%s target=%s S=%0d", c, offset, target,
+                 cfg.stagger);
+      end
+      $display("MEASURE input_shift_errors max=%0d target=0 S=%0d", inbound_errors, cfg.stagger);
+      $display("MEASURE r_back_to_back max=%0d target=>=%0d S=%0d", r_longest_run,
+               2 * LineBytes / cfg.bus_bytes, cfg.stagger);
+    end
   endfunction
 
   function automatic void check_measures();
@@ -1372,6 +2083,15 @@ module opk_tb_top;
     if (r_stall_cycles != 0)
       fail("R throughput", "no stall cycle", $sformatf("%0d stall cycles", r_stall_cycles));
     if (r_beats < 64) fail("R throughput", "at least 64 beats", $sformatf("%0d", r_beats));
+    // Two whole line fills back to back show the burst boundary costs no cycle
+    if (shift_check && r_longest_run < 2 * LineBytes / cfg.bus_bytes)
+      fail("R beats back to back", $sformatf("at least %0d", 2 * LineBytes / cfg.bus_bytes),
+           $sformatf("%0d", r_longest_run));
+    if (shift_check)
+      for (int c = 1; c < int'(NumCores); c++)
+        if (release_cycle[c] < 0 || release_cycle[c] - release_cycle[0] != c * int'(cfg.stagger))
+          fail($sformatf("core %0d release offset", c), $sformatf("%0d", c * cfg.stagger),
+               $sformatf("%0d", release_cycle[c] - release_cycle[0]));
   endfunction
 
   initial begin
@@ -1399,8 +2119,22 @@ module opk_tb_top;
       max_b_latency[c] = -1000;
     end
     r_beats = 0;
+    r_run = 0;
+    r_longest_run = 0;
     r_stall_cycles = 0;
     r_timeline_errors = 0;
+    regs = new(Build);
+    apb_result = "";
+    prologue_busy = 0;
+    prologue_done_cycle = -1;
+    register_busy = 0;
+    inbound_errors = 0;
+    fault_inject_cycle = -1;
+    signaled_code_cycle = -1;
+    codes_before_release = 0;
+    apb_accesses = 0;
+    apb_trace = $test$plusargs("apb_trace");
+    for (int c = 0; c < int'(NumCores); c++) release_cycle[c] = -1;
     cover_fault = new();
     cover_code = new();
     cover_run = new();
@@ -1429,6 +2163,9 @@ module opk_tb_top;
       name = {"trace_", base};
     end
     start_run();
+    add_result("signal");
+    if (check_counters && model.counters_known) add_result("counters");
+    if (model.safe_expected) add_result("safe");
     $display(
         "INFO test=%s build=%s seed=%0d ops=%0d records=%0d aw=%0d ar=%0d iack=%0d faults=%0d safe_expected=%0d",
         name, cfg.build_name, seed, prog.ops.size(), model.exp_ret.size(), model.exp_aw.size(),
@@ -1440,6 +2177,19 @@ module opk_tb_top;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
+
+    // Register traffic starts in the first cycle after reset
+    if (register_test) begin
+      register_busy = 1;
+      fork
+        register_sequence();
+      join_none
+    end else if (prologue_addr.size() > 0) begin
+      prologue_busy = 1;
+      fork
+        register_prologue();
+      join_none
+    end
 
     end_cycle = 0;
     while (fail_count == 0 || cycle < fail_cycle + 20) begin
@@ -1463,7 +2213,14 @@ module opk_tb_top;
         rst_n = 1'b1;
       end
 
-      if (model.safe_expected) begin
+      if (fcu_hold && safe_seen && int'(cycle) >= int'(safe_cycle) + fcu_release_after) begin
+        codes_before_release = codes.size();
+        fcu_hold = 0;
+      end
+
+      if (register_busy || prologue_busy) begin
+        end_cycle = 0;
+      end else if (model.safe_expected) begin
         if (safe_seen && int'(mon_count) >= model.min_records && cycle > safe_cycle + 300) break;
       end else if (stream_done()) begin
         if (end_cycle == 0) end_cycle = cycle;
@@ -1508,6 +2265,29 @@ module opk_tb_top;
                "%0d stray beats", cores[c].stray_beats));
       end
     end
+    // Register readout, bounded in case the APB slave stops answering
+    if (register_busy || prologue_busy) fail("register sequence", "complete", "still running");
+    else begin
+      bit finished;
+      finished = 0;
+      fork
+        begin
+          end_checks();
+          finished = 1;
+        end
+        begin
+          repeat (5000) @(posedge clk);
+        end
+      join_any
+      disable fork;
+      if (!finished) fail("register readout", "complete within 5000 cycles", "stuck");
+    end
+    if (fcu_hold) fail("fault code hold", "released after the safe state", "never released");
+    if (pair_must_fall() && !pair_low_seen && cfg.test != "safe_reset")
+      sub_fail("signal", "error pair after the fault", "both low", "toggling");
+
+    $display("INFO register accesses=%0d release cycles=%0d %0d %0d", apb_accesses, release_cycle[0],
+             release_cycle[1], release_cycle[2]);
     report_measures();
     if (measure_assert && fail_count == 0) check_measures();
     check_codes();
@@ -1531,6 +2311,15 @@ module opk_tb_top;
           fail_cycle,
           fail_text
       );
+    foreach (extra_names[i]) begin
+      string result;
+      result = extra_names[i];
+      if (extra_count[result] == 0)
+        $display("RESULT %s_%s_%s_s%0d PASS", name, result, cfg.build_name, seed);
+      else
+        $display("RESULT %s_%s_%s_s%0d FAIL seed=%0d cycle=%0d %s", name, result, cfg.build_name,
+                 seed, seed, extra_cycle[result], extra_text[result]);
+    end
     if (code_fail_count == 0) $display("RESULT %s_codes_%s_s%0d PASS", name, cfg.build_name, seed);
     else
       $display(

@@ -27,6 +27,9 @@ TOP_TESTS_FIXED := fault_free latency backpressure rready_hold reset_mid reset_r
   first_access \
   double_word split_ret split_aw \
   $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,single_$(kind)_c$(core)))
+TOP_TESTS_ONE_SEED := stagger_s0 stagger_s1 stagger_s2 stagger_s3 regs counter_clear signal_mask \
+  fcu_overflow self_test_r1 self_test_r4 self_test_r1_flip_wb_c1 self_test_r4_wrong_aw_c2 \
+  safe_state safe_reset
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
@@ -56,6 +59,7 @@ $(BUILD)/top_runs.txt: FORCE
 	    for seed in $(TOP_SEEDS); do echo "$$build +test=$$test +seed=$$seed" >> $@; done; \
 	  done; \
 	  for seed in $(TOP_RANDOM_SEEDS); do echo "$$build +test=random_fault +seed=$$seed" >> $@; done; \
+	  for test in $(TOP_TESTS_ONE_SEED); do echo "$$build +test=$$test +seed=1" >> $@; done; \
 	done
 	for trace in $(TOP_TRACES_large); do \
 	  echo "large +test=trace +trace=$$trace +seed=1" >> $@; \
