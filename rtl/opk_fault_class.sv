@@ -191,7 +191,7 @@ module opk_fault_class
       if ((dis != '0) || no_majority) begin
         stage_d.event_valid[l]          = 1'b1;
         stage_d.event_code[l].kind      = no_majority ? OPK_FAULT_NO_MAJORITY : rpt.kind;
-        stage_d.event_code[l].core      = lowest_core(dis);
+        stage_d.event_code[l].core      = no_majority ? OpkCoreNone : lowest_core(dis);
         stage_d.event_code[l].lane      = LaneIdxW'(l);
         stage_d.event_code[l].first_bit = rpt.first_bit;
         stage_d.merged                  = stage_d.merged | (late != '0);

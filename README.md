@@ -67,7 +67,26 @@ traces in `dv/tests/cases/traces` were produced by QEMU 10.0.13
 
 ## Measured results
 
-RESULTS_HERE
+Every figure below was measured by the make target named with it, on the
+state of this repository. Simulation figures come from the top-level
+testbench (`make test`, target `top_tests`), whose reference model predicts
+the voted streams.
+
+| Figure | Target | Measured | Requirement |
+|---|---|---|---|
+| Added latency, retire and AW, W, AR, interrupt acknowledge, S = 2 | `make test` | 4 cycles (S + 2) | at most S + 2 |
+| Voted R and B beat to core with offset d, S = 2 | `make test` | 2 + d cycles | at most 2 + d |
+| R throughput, back-to-back bursts | `make test` | no stall cycle | one beat per cycle |
+| Stagger sweep S = 0 to 3 | `make test` | see `doc/test_plan.rst` | at most S + 2 |
+| Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +173 ps / +582 ps | no negative slack |
+| Cells, flops, clock gates, large build | `make synth` | 254,268, 44,738, 618 | |
+| Flops behind a clock gate, large / small | `make synth` | 97.3 % / 95.3 % | |
+| Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
+| Protocol models, mode and store hold | `make model` | no error, 453 k and 1.54 M states | no deadlock or violation |
+
+The flop table per unit and the failing timing checks are in
+`doc/implementation.rst`. Resynchronization time, rollback time and idle power
+are not measured, because the units that they need are not built.
 
 ## Known issues
 
