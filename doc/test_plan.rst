@@ -92,6 +92,12 @@ run_ahead           The core skips a 60-cycle stall and runs ahead
 skip_irq            The core does not take an interrupt that the others take
 lone_ar, lone_ret   The core sends a spurious read request or retire record during
                     a stall longer than the hang time
+flip_pc             One PC bit of a retired record flips
+slow_rready         RREADY falls at a 150-cycle stall of the program and stays low
+                    for 30 cycles from the first R beat shown, while every core
+                    stalls, so the retire stream is unchanged
+slow_bready         As slow_rready for BREADY and the B beats of three stores
+                    issued before the stall
 ==================  ==============================================================
 
 3. Checks
@@ -135,6 +141,8 @@ corrupt_reg         VALUE, LATE or      Any lane
 skip_irq            VALUE, LATE or      Any lane
                     AHEAD
 lone_ar, lone_ret   LONE                AR or RET0
+slow_rready         LATE                AR, bit 0
+slow_bready         LATE                AW, bit 0
 ==================  ==================  ======================================
 
 The error pair must be complementary and toggle every cycle until the first
@@ -144,8 +152,36 @@ whose model raises a kind set in SIGNAL_MASK or the safe state, never before the
 fault is injected, and no later than the cycle after the first code of a
 signaled kind is offered to the collection unit. A code held off by the
 collection unit must keep its valid and value. Every run must see ``mode_o`` at
-0 while the safe state is low. A COMMON_CAUSE or OVERFLOW code must carry core
-3, and no run may produce a SELF_TEST code.
+0 while the safe state is low. A COMMON_CAUSE, NO_MAJORITY or OVERFLOW code must
+carry core 3, and no run may produce a SELF_TEST code.
+
+In a run with two faulty cores every COMMON_CAUSE and NO_MAJORITY code must name
+the lane where the common cause is found, as listed below. Where two slots of
+different lanes close in one cycle, the specification names no order between
+them, so either lane is accepted.
+
+=====================  ===========================================================
+Test                   Accepted lane
+=====================  ===========================================================
+double_word,           RET0 or RET1 of the flipped record, the slot in which both
+safe_state,            cores are charged
+safe_reset
+split_ret,             RET0, because a retire slot without majority is reported
+fcu_overflow           on RET0 whatever the lane of the record
+split_aw               AW, the write address slot without majority
+same_cycle             W or RET0, the two slots that close in one cycle
+=====================  ===========================================================
+
+In double_word, safe_state, safe_reset and same_cycle both faults fall on one
+instruction and every slot keeps a majority, so the voted copies are forwarded
+exactly. These runs must produce a COMMON_CAUSE code and no NO_MAJORITY or
+PERMANENT code. Each disagreement code must be a VALUE code of a faulty core on
+the lane of its fault, with the lowest bit in which any copy of that slot
+differs. In same_cycle COUNTER[0][W] and COUNTER[1][RET0] must read 1, BUCKET0
+and BUCKET1 BUCKET_INC and FAULT_STATUS VALUE and COMMON_CAUSE, with TRANSIENT
+allowed. The run fails when core 2 does not
+transfer the store's retire record and W beat in one cycle, because the
+same-cycle charge then rests on no rule of the specification.
 
 The counter readout at the end of a run compares every COUNTER of every core
 and present lane, BUCKET0 to BUCKET2, FAULT_STATUS, FAULT_LOST and PAIR_BUCKET
@@ -164,6 +200,8 @@ wrong_aw, wrong_ar  1 on AW or AR          VALUE, TRANSIENT
 flip_w              1 on W                 VALUE, TRANSIENT
 run_ahead           1 on RET0              AHEAD, TRANSIENT
 lone_ar, lone_ret   1 on AR or RET0        LONE, TRANSIENT
+slow_rready         1 on AR                LATE, TRANSIENT
+slow_bready         1 on AW                LATE, TRANSIENT
 hang, late          At least 1, any lane   LATE, TRANSIENT
 corrupt_reg,        At least 1, any lane   VALUE, LATE or AHEAD, TRANSIENT
 skip_irq
@@ -179,7 +217,10 @@ completed at the plant and the voted master must be idle.
 ========
 
 Each test runs on both builds, the tests up to random_fault with seeds 1 and
-2 (random_fault with seeds 1 to 4) and the newer tests with seed 1. The tests
+2 (random_fault with seeds 1 to 4) and the newer tests with seed 1. The
+rready_window tests measure the lag of every R take of core 1 behind the later
+of the other two cores, counted from each core's release, and fail when the lag
+is not the one the test sets. The tests
 are listed below.
 
 =====================  ==================================================================
@@ -201,14 +242,21 @@ reset_stale            A read beat of an abandoned transaction is presented in t
                        first cycle after a block reset; it must be accepted and
                        never reach a core
 first_access           A read and a write as the first operations after reset
-single_KIND_cN         One fault of each kind of section 2 on each core; masked,
-                       no safe state
+single_KIND_cN         One fault of each kind of section 2 except flip_pc on each
+                       core; masked, no safe state
 double_word            Cores 0 and 1 flip different bits of one record; voted value
                        correct, safe state
 split_ret              Core 0 hangs, later cores 1 and 2 differ on a record; that
                        record is never forwarded, safe state
 split_aw               Core 2 is excluded, later cores 0 and 1 differ on a write
                        address; that write never reaches the voted master, safe state
+same_cycle             On one store core 0 flips a W data bit and core 1 a PC bit
+                       of the retire record; both slots close when core 2's copies
+                       arrive in one cycle, COMMON_CAUSE, safe state
+rready_window_in       Core 1 holds RREADY so that it takes a fill beat exactly 8
+                       cycles after the later of the other two cores (own
+                       timelines); no charge
+rready_window_out      As rready_window_in with a lag of 9 cycles; LATE on AR
 random_fault           One random fault kind on a random core at a random point
 stagger_sS             Domains held at boot while STAGGER is written to S (0 to 3), then
                        the latency program; offsets, inputs of every core shifted by
@@ -338,3 +386,10 @@ offered to the collection unit, not against the cycle of the fault inside the
 block, and a voted AW or AR is accepted up to the cycle after ``safe_state_o``
 rises. In reset_mid the plant is reset together with the block, and only
 reset_stale keeps a response of the plant across a block reset.
+
+random_fault does not draw slow_rready or slow_bready, because these need the
+stall of their own program. The cycle in which a LATE response charge is raised
+is not checked, only its core, lane and bit and the window edge of
+rready_window_in and rready_window_out, for read data only. In single_slow_rready
+and single_slow_bready the LATE code reached the collection unit in the same
+cycle whichever core held its ready, which the code checks accept.

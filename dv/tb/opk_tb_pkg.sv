@@ -971,7 +971,10 @@ package opk_tb_pkg;
     FLT_RUN_AHEAD,
     FLT_SKIP_IRQ,
     FLT_SPURIOUS_AR,
-    FLT_SPURIOUS_RET
+    FLT_SPURIOUS_RET,
+    FLT_FLIP_PC,
+    FLT_SLOW_RREADY,
+    FLT_SLOW_BREADY
   } tb_fault_kind_e;
 
   typedef struct {
@@ -995,6 +998,9 @@ package opk_tb_pkg;
       FLT_SKIP_IRQ:     return "skip_irq";
       FLT_SPURIOUS_AR:  return "spurious_ar";
       FLT_SPURIOUS_RET: return "spurious_ret";
+      FLT_FLIP_PC:      return "flip_pc";
+      FLT_SLOW_RREADY:  return "slow_rready";
+      FLT_SLOW_BREADY:  return "slow_bready";
       default:          return "none";
     endcase
   endfunction
@@ -1065,6 +1071,14 @@ package opk_tb_pkg;
     int unsigned         stray_beats;
     bit                  cur_irq;
 
+    // Response hold faults
+    bit                  r_hold_wait;
+    int                  r_hold_cycles;
+    int                  r_hold_left;
+    bit                  b_hold_wait;
+    int                  b_hold_cycles;
+    int                  b_hold_left;
+
     // Per-record retire times on the core's port, for latency
 
     function new(tb_cfg cfg_in, int index_in, tb_program prog_in);
@@ -1107,6 +1121,12 @@ package opk_tb_pkg;
       own_cycle   = 0;
       ready_state = cfg.seed * 32'h2545_F491 + 1;
       stray_beats = 0;
+      r_hold_wait = 0;
+      r_hold_cycles = 0;
+      r_hold_left = 0;
+      b_hold_wait = 0;
+      b_hold_cycles = 0;
+      b_hold_left = 0;
     endfunction
 
     function bit fault_at(tb_fault_kind_e kind, int at, output tb_fault_t fault);
@@ -1150,6 +1170,7 @@ package opk_tb_pkg;
       end
       if (rec.csr_valid && !rec.trap_valid && op.rs1 >= 0) rec.csr_value ^= taint[op.rs1];
       if (fault_at(FLT_FLIP_WB, op_index, fault)) rec.rd_value[fault.bit_index] ^= 1'b1;
+      if (fault_at(FLT_FLIP_PC, op_index, fault)) rec.pc[fault.bit_index] ^= 1'b1;
       return rec;
     endfunction
 
@@ -1234,6 +1255,14 @@ package opk_tb_pkg;
 
       case (op.kind)
         OP_STALL: begin
+          if (fault_at(FLT_SLOW_RREADY, op_index, fault)) begin
+            r_hold_wait   = 1;
+            r_hold_cycles = fault.delay;
+          end
+          if (fault_at(FLT_SLOW_BREADY, op_index, fault)) begin
+            b_hold_wait   = 1;
+            b_hold_cycles = fault.delay;
+          end
           if (fault_at(FLT_RUN_AHEAD, op_index, fault)) begin
             op_index++;
             return 0;
@@ -1372,6 +1401,21 @@ package opk_tb_pkg;
         b_ready = ((draw >> 8) % 100) >= cfg.core_ready_off;
         if (cfg.rready_hold > 0 && (own_cycle % 97) < cfg.rready_hold) r_ready = 0;
       end
+
+      // Response hold faults. The ready falls at the command so the first
+      // beat shown afterwards is refused, and the hold is counted from it.
+      if (r_hold_wait && in.r_valid) begin
+        r_hold_wait = 0;
+        r_hold_left = r_hold_cycles;
+      end
+      if (r_hold_wait || r_hold_left > 0) r_ready = 0;
+      if (r_hold_left > 0) r_hold_left--;
+      if (b_hold_wait && in.b_valid) begin
+        b_hold_wait = 0;
+        b_hold_left = b_hold_cycles;
+      end
+      if (b_hold_wait || b_hold_left > 0) b_ready = 0;
+      if (b_hold_left > 0) b_hold_left--;
       own_cycle++;
     endfunction
   endclass
@@ -1410,6 +1454,10 @@ package opk_tb_pkg;
     int               code_core;
     int               code_bit;
     bit               transient_expected;
+
+    // Two faults decided in one slot cycle, and the lanes a common cause may name
+    bit               same_slot;
+    opk_lane_e        common_lanes       [$];
 
     // Counter and bucket prediction
     bit               counters_known;
@@ -1474,9 +1522,33 @@ package opk_tb_pkg;
       return int'(TrapCauseW) + 1 + int'(cfg.xlen) + int'(CsrAddrW) + 1 + value_bit;
     endfunction
 
+    function int pc_bit(int address_bit);
+      return wb_bit(int'(cfg.xlen)) + int'(RegIdxW) + 2 + address_bit;
+    endfunction
+
     // Address bit above the attribute fields of the AW and AR record
     function int ax_bit(int addr_bit);
       return int'(AxiQosW + AxiProtW + AxiCacheW + 1 + 2 + AxiSizeW + AxiLenW) + addr_bit;
+    endfunction
+
+    // Lane record bit of a value fault
+    function int value_bit(tb_fault_t fault);
+      case (fault.kind)
+        FLT_FLIP_W: return int'(cfg.bus_bytes) + 1 + fault.bit_index;
+        FLT_WRONG_ADDR: return ax_bit(fault.bit_index);
+        FLT_FLIP_PC: return pc_bit(fault.bit_index);
+        default: return wb_bit(fault.bit_index);
+      endcase
+    endfunction
+
+    // Lane charged by a value fault
+    function opk_lane_e value_lane(tb_fault_t fault);
+      case (fault.kind)
+        FLT_FLIP_W: return OPK_LANE_W;
+        FLT_WRONG_ADDR:
+        return (prog.ops[fault.at_op].mem == MEM_STORE) ? OPK_LANE_AW : OPK_LANE_AR;
+        default: return record_lane(record_of_op(fault.at_op));
+      endcase
     endfunction
 
     function void expect_codes(tb_fault_t fault);
@@ -1526,6 +1598,21 @@ package opk_tb_pkg;
           code_kinds.push_back(OPK_FAULT_LONE);
           code_lanes.push_back(OPK_LANE_RET0);
         end
+        FLT_FLIP_PC: begin
+          code_kinds.push_back(OPK_FAULT_VALUE);
+          code_lanes.push_back(record_lane(record_of_op(fault.at_op)));
+          code_bit = pc_bit(fault.bit_index);
+        end
+        FLT_SLOW_RREADY: begin
+          code_kinds.push_back(OPK_FAULT_LATE);
+          code_lanes.push_back(OPK_LANE_AR);
+          code_bit = 0;
+        end
+        FLT_SLOW_BREADY: begin
+          code_kinds.push_back(OPK_FAULT_LATE);
+          code_lanes.push_back(OPK_LANE_AW);
+          code_bit = 0;
+        end
         default: ;
       endcase
     endfunction
@@ -1549,7 +1636,8 @@ package opk_tb_pkg;
           exp_counter[code_core][OPK_LANE_RET0] = 1;
           status_must[code_kinds[0]] = 1'b1;
         end
-        FLT_FLIP_WB, FLT_WRONG_ADDR, FLT_FLIP_W, FLT_SPURIOUS_AR: begin
+        FLT_FLIP_WB, FLT_WRONG_ADDR, FLT_FLIP_W, FLT_SPURIOUS_AR, FLT_FLIP_PC, FLT_SLOW_RREADY,
+        FLT_SLOW_BREADY: begin
           exp_counter[code_core][code_lanes[0]] = 1;
           status_must[code_kinds[0]] = 1'b1;
         end
@@ -1576,6 +1664,8 @@ package opk_tb_pkg;
       w_limit = exp_w.size();
       code_core = -1;
       transient_expected = 0;
+      same_slot = 0;
+      common_lanes.delete();
       counters_known = 1;
       counter_exact = 1;
       status_must = '0;
@@ -1601,8 +1691,25 @@ package opk_tb_pkg;
       safe_expected = 1;
       first_op = faults[0].at_op;
       second_op = faults[1].at_op;
-      if (first_op == second_op && faults[0].kind == FLT_FLIP_WB && faults[1].kind == FLT_FLIP_WB) begin
+      if (first_op == second_op && faults[0].kind inside {FLT_FLIP_WB, FLT_FLIP_W, FLT_FLIP_PC} &&
+          faults[1].kind inside {FLT_FLIP_WB, FLT_FLIP_W, FLT_FLIP_PC}) begin
+        // Each slot keeps a majority and closes when the last core's copy
+        // arrives, so both charges fall in one cycle
+        same_slot = 1;
         min_records = record_of_op(first_op) + 1;
+        common_lanes.push_back(value_lane(faults[0]));
+        if (value_lane(faults[1]) != value_lane(faults[0]))
+          common_lanes.push_back(value_lane(faults[1]));
+        counters_known = 1;
+        counter_exact = 1;
+        foreach (exp_counter[c, l]) exp_counter[c][l] = 0;
+        exp_counter[faults[0].core][value_lane(faults[0])] = 1;
+        exp_counter[faults[1].core][value_lane(faults[1])] = 1;
+        status_must = '0;
+        status_must[OPK_FAULT_VALUE] = 1'b1;
+        status_must[OPK_FAULT_COMMON_CAUSE] = 1'b1;
+        status_may = status_must;
+        status_may[OPK_FAULT_TRANSIENT] = 1'b1;
       end else begin
         int record;
         record = record_of_op(second_op);
@@ -1611,7 +1718,10 @@ package opk_tb_pkg;
           w_check_limit = 1;
           w_limit = drop_aw;
           min_records = record;
+          common_lanes.push_back(OPK_LANE_AW);
         end else begin
+          // A retire slot without majority is reported on RET0
+          common_lanes.push_back(OPK_LANE_RET0);
           // The whole retire group of a slot without majority is dropped
           if (exp_lane[record] == 1) record--;
           drop_record = record;

@@ -429,6 +429,13 @@ module opk_tb_top;
   int unsigned     codes_before_release;
   int unsigned     apb_accesses;
   bit              apb_trace;
+  int              same_cycle_op;
+
+  // RREADY window edge: faults the model does not see, and R takes per core
+  tb_fault_t       core_faults         [       $];
+  int              window_core;
+  int              window_lag;
+  int unsigned     r_take_own          [NumCores] [$];
 
   // Previous-cycle voted master, for stability checks
   logic            prev_aw_stall;
@@ -446,7 +453,7 @@ module opk_tb_top;
 
   covergroup cg_fault with function sample (int core, int kind);
     cp_core: coverpoint core {bins core[] = {[0 : 2]};}
-    cp_kind: coverpoint kind {bins kind[] = {[1 : 10]};}
+    cp_kind: coverpoint kind {bins kind[] = {[1 : 13]};}
     cx_core_kind: cross cp_core, cp_kind;
   endgroup
 
@@ -555,7 +562,7 @@ module opk_tb_top;
     fault.at_op = at_op;
     fault.bit_index = bit_index;
     fault.reg_index = 0;
-    fault.delay = 20;
+    fault.delay = (kind inside {FLT_SLOW_RREADY, FLT_SLOW_BREADY}) ? 30 : 20;
     if (kind == FLT_CORRUPT_REG) begin
       int reader;
       int writer;
@@ -600,6 +607,8 @@ module opk_tb_top;
       "skip_irq": add_fault(core, FLT_SKIP_IRQ, find_op(from, 3), 0);
       "lone_ar": add_fault(core, FLT_SPURIOUS_AR, special_op, 0);
       "lone_ret": add_fault(core, FLT_SPURIOUS_RET, special_op, 0);
+      "slow_rready": add_fault(core, FLT_SLOW_RREADY, special_op, 0);
+      "slow_bready": add_fault(core, FLT_SLOW_BREADY, special_op, 0);
       default: fail("setup", "known fault kind", kind);
     endcase
   endfunction
@@ -630,6 +639,16 @@ module opk_tb_top;
       special_op = gen.prog.ops.size();
       gen.stall_op(int'(cfg.hang_time) + 150);
       gen.alu_burst(8);
+    end else if (special == "slow_r") begin
+      // Fill beats arrive while every core stalls, so no retire waits on them
+      for (int i = 0; i < int'(cfg.outstanding); i++) gen.fill_op();
+      special_op = gen.prog.ops.size();
+      gen.stall_op(150);
+      while (gen.open_fills.size() > 0) gen.use_op();
+    end else if (special == "slow_b") begin
+      for (int i = 0; i < 3; i++) gen.random_store();
+      special_op = gen.prog.ops.size();
+      gen.stall_op(150);
     end else if (special == "fills") begin
       special_op = gen.prog.ops.size();
       for (int i = 0; i < int'(cfg.outstanding); i++) gen.fill_op();
@@ -667,6 +686,9 @@ module opk_tb_top;
     register_test = 0;
     fcu_hold = 0;
     fcu_release_after = -1;
+    same_cycle_op = -1;
+    window_core = -1;
+    window_lag = 0;
     check_first_cycle = (test == "reset_ready");
     present_stale = (test == "reset_stale");
     reset_at = -1;
@@ -689,6 +711,8 @@ module opk_tb_top;
       core = words[words.size()-1].substr(1, 1).atoi();
       if (kind == "run_ahead") prog = make_random(length, "run_ahead", 0);
       else if (kind == "lone_ar" || kind == "lone_ret") prog = make_random(length, "lone", 0);
+      else if (kind == "slow_rready") prog = make_random(length, "slow_r", 0);
+      else if (kind == "slow_bready") prog = make_random(length, "slow_b", 0);
       else prog = make_random(length, "", 0);
       single_fault(kind, core, prog.ops.size() / 3);
     end else if (test == "random_fault") begin
@@ -729,6 +753,26 @@ module opk_tb_top;
       first = find_op(prog.ops.size() / 4, 0);
       add_fault(2, FLT_FLIP_WB, first, int'($urandom % Xlen));
       add_fault(0, FLT_WRONG_ADDR, find_op(first + 200, 1), 6);
+    end else if (test == "same_cycle") begin
+      // One store: core 0 flips its W data, core 1 its retire record
+      int at;
+      prog = make_random(length, "", 0);
+      at = find_op(prog.ops.size() / 3, 1);
+      add_fault(0, FLT_FLIP_W, at, 8 * int'(prog.ops[at].addr % cfg.bus_bytes) +
+                int'($urandom % (8 * prog.ops[at].size)));
+      add_fault(1, FLT_FLIP_PC, at, 2 + int'($urandom % 20));
+      same_cycle_op = at;
+    end else if (test == "rready_window_in" || test == "rready_window_out") begin
+      // Core 1 takes a read beat 8 (in) or 9 (out) cycles after the others
+      prog = make_random(length, "slow_r", 0);
+      window_core = 1;
+      window_lag = (test == "rready_window_in") ? 8 : 9;
+      add_fault(window_core, FLT_SLOW_RREADY, special_op, 0);
+      faults[0].delay = window_lag - 1;
+      if (window_lag == 8) begin
+        core_faults.push_back(faults[0]);
+        faults.delete();
+      end
     end else if (test == "fault_free") begin
       prog = make_random(length, "", 0);
     end else if (test == "backpressure") begin
@@ -803,7 +847,7 @@ module opk_tb_top;
     // inside the run and the buckets can be predicted exactly.
     check_counters = !present_stale && test != "reset_mid" && test != "reset_ready" &&
         test != "fcu_overflow" && test != "safe_state" && test != "safe_reset" &&
-        faults.size() <= 1;
+        (faults.size() <= 1 || test == "same_cycle");
     if (check_counters && faults.size() > 0) prologue(RegLeakPeriod, 32'hFFFF);
 
     // Backpressure on every channel, for this test or any test on request
@@ -843,6 +887,8 @@ module opk_tb_top;
     for (int c = 0; c < int'(NumCores); c++) begin
       cores[c] = new(cfg, c, prog);
       foreach (faults[i]) if (faults[i].core == c) cores[c].faults.push_back(faults[i]);
+      foreach (core_faults[i]) if (core_faults[i].core == c) cores[c].faults.push_back(core_faults[i]);
+      r_take_own[c].delete();
       ret_time[c].delete();
       aw_time[c].delete();
       w_time[c].delete();
@@ -1269,6 +1315,8 @@ module opk_tb_top;
             end
           end
           if (core_r_valid[c] && core_r_ready[c]) r_shown[c] = 0;
+          if (core_r_valid[c] && core_r_ready[c] && release_cycle[c] >= 0)
+            r_take_own[c].push_back(cycle - release_cycle[c]);
           if (core_b_valid[c] && !b_shown[c]) begin
             int k;
             k = b_seen_time[c].size();
@@ -1777,7 +1825,7 @@ module opk_tb_top;
     bit found_core;
     bit common;
     foreach (codes[i]) begin
-      if (codes[i].kind inside {OPK_FAULT_COMMON_CAUSE, OPK_FAULT_OVERFLOW} &&
+      if (codes[i].kind inside {OPK_FAULT_COMMON_CAUSE, OPK_FAULT_OVERFLOW, OPK_FAULT_NO_MAJORITY} &&
           codes[i].core != OpkCoreNone)
         code_fail($sformatf("%s code with core 3", codes[i].kind.name()), $sformatf(
                   "core %0d", codes[i].core));
@@ -1844,10 +1892,52 @@ module opk_tb_top;
       return;
     end
     common = 0;
-    foreach (codes[i])
-    if (codes[i].kind == OPK_FAULT_COMMON_CAUSE || codes[i].kind == OPK_FAULT_NO_MAJORITY)
-      common = 1;
-    if (!common) code_fail("COMMON_CAUSE or NO_MAJORITY code", "none");
+    foreach (codes[i]) begin
+      if (codes[i].kind == OPK_FAULT_COMMON_CAUSE || codes[i].kind == OPK_FAULT_NO_MAJORITY) begin
+        bit lane_ok;
+        string lanes;
+        lane_ok = 0;
+        lanes = "";
+        foreach (model.common_lanes[k]) begin
+          if (codes[i].lane == model.common_lanes[k]) lane_ok = 1;
+          lanes = {lanes, (k > 0) ? " or " : "", model.common_lanes[k].name()};
+        end
+        if (!lane_ok)
+          code_fail($sformatf("%s lane %s", codes[i].kind.name(), lanes), $sformatf(
+                    "lane %0d", codes[i].lane));
+        if (codes[i].kind == OPK_FAULT_COMMON_CAUSE || !model.same_slot) common = 1;
+      end
+    end
+    if (!common)
+      code_fail(model.same_slot ? "COMMON_CAUSE code" : "COMMON_CAUSE or NO_MAJORITY code", "none");
+    if (!model.same_slot) return;
+
+    // Both slots keep a majority, so a charge names one of the two faults
+    // with the lowest differing bit of its lane
+    foreach (codes[i]) begin
+      if (codes[i].kind == OPK_FAULT_NO_MAJORITY || codes[i].kind == OPK_FAULT_PERMANENT)
+        code_fail("no NO_MAJORITY or PERMANENT code", codes[i].kind.name());
+      if (codes[i].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE}) begin
+        bit charge_ok;
+        charge_ok = 0;
+        foreach (model.faults[k]) begin
+          int lowest;
+          lowest = model.value_bit(model.faults[k]);
+          foreach (model.faults[j])
+            if (model.value_lane(model.faults[j]) == model.value_lane(model.faults[k]) &&
+                model.value_bit(model.faults[j]) < lowest)
+              lowest = model.value_bit(model.faults[j]);
+          if (codes[i].kind == OPK_FAULT_VALUE && int'(codes[i].core) == model.faults[k].core &&
+              codes[i].lane == model.value_lane(model.faults[k]) &&
+              int'(codes[i].first_bit) == lowest)
+            charge_ok = 1;
+        end
+        if (!charge_ok)
+          code_fail("VALUE code of a faulty core on its lane and lowest bit", $sformatf(
+                    "%s core %0d lane %0d bit %0d", codes[i].kind.name(), codes[i].core,
+                    codes[i].lane, codes[i].first_bit));
+      end
+    end
   endfunction
 
   // ==========================================================================
@@ -2265,6 +2355,46 @@ module opk_tb_top;
                "%0d stray beats", cores[c].stray_beats));
       end
     end
+    // Both closing copies of the same_cycle store arrive together from core 2
+    if (same_cycle_op >= 0) begin
+      int record;
+      int write;
+      record = model.record_of_op(same_cycle_op);
+      write = -1;
+      foreach (model.exp_aw_op[k]) if (model.exp_aw_op[k] == same_cycle_op) write = k;
+      if (record >= ret_time[2].size() || write < 0 || write >= w_time[2].size())
+        fail("core 2 store copies", "retire record and W beat transferred", "missing");
+      else if (ret_time[2][record] != w_time[2][write])
+        fail("core 2 store copies", "retire record and W beat in one cycle", $sformatf(
+             "retire %0d W %0d", ret_time[2][record], w_time[2][write]));
+    end
+
+    // Largest lag of the held core's R takes behind the later of the other two
+    if (window_core >= 0) begin
+      int lag;
+      int first;
+      int second;
+      lag = 0;
+      first = (window_core == 0) ? 1 : 0;
+      second = (window_core == 2) ? 1 : 2;
+      foreach (r_take_own[first][k]) begin
+        int later;
+        if (k >= r_take_own[second].size()) break;
+        later = (r_take_own[first][k] > r_take_own[second][k]) ? r_take_own[first][k] :
+            r_take_own[second][k];
+        if (k >= r_take_own[window_core].size()) begin
+          lag = (lag > 9) ? lag : 9;
+          break;
+        end
+        if (int'(r_take_own[window_core][k]) - later > lag)
+          lag = int'(r_take_own[window_core][k]) - later;
+      end
+      $display("INFO R take lag of core %0d max=%0d", window_core, lag);
+      if ((window_lag == 8 && lag != 8) || (window_lag == 9 && lag < 9))
+        fail($sformatf("R take lag of core %0d", window_core), $sformatf(
+             "%s%0d cycles", (window_lag == 9) ? "at least " : "", window_lag), $sformatf("%0d", lag));
+    end
+
     // Register readout, bounded in case the APB slave stops answering
     if (register_busy || prologue_busy) fail("register sequence", "complete", "still running");
     else begin

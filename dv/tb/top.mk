@@ -22,10 +22,10 @@ TOP_VERILATOR_FLAGS := --binary --timing --assert --coverage-user -j 2 --build-j
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 TOP_FAULT_KINDS := flip_wb corrupt_reg wrong_aw wrong_ar flip_w hang late run_ahead \
-  skip_irq lone_ar lone_ret
+  skip_irq lone_ar lone_ret slow_rready slow_bready
 TOP_TESTS_FIXED := fault_free latency backpressure rready_hold reset_mid reset_ready reset_stale \
   first_access \
-  double_word split_ret split_aw \
+  double_word split_ret split_aw same_cycle rready_window_in rready_window_out \
   $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,single_$(kind)_c$(core)))
 TOP_TESTS_ONE_SEED := stagger_s0 stagger_s1 stagger_s2 stagger_s3 regs counter_clear signal_mask \
   fcu_overflow self_test_r1 self_test_r4 self_test_r1_flip_wb_c1 self_test_r4_wrong_aw_c2 \
