@@ -334,7 +334,8 @@ collect their halt acknowledges, and its watchdog requests the safe state.
 A slot is decided in the cycle after its deciding copy arrives, provided every
 earlier slot is decided, so decisions and forwarding are in slot order. A
 missing voting copy is late when it has not arrived 8 cycles after the cycle
-in which the second voting copy arrived. A core is ahead when its next group
+in which the second voting copy arrived, so a copy that arrives in the eighth
+cycle after is on time. A core is ahead when its next group
 would fall 16 slots past the oldest open slot. Its copy is then dropped and
 charged, and its count does not advance. The slot depth covers a correct
 leading core as long as 2S + 8 + 2 is at most 16, and the hang time must be at
@@ -394,7 +395,8 @@ A core may hold its RREADY or BREADY low for any number of cycles.
 
 A voting core is declared late on a beat when it has not taken the beat 8
 cycles after the second voting core took it, both measured on the cores' own
-timelines. Lateness is judged only while three cores vote. With two voting
+timelines. A take in the eighth cycle after is on time and a take in the ninth
+is late, as for retire copies. Lateness is judged only while three cores vote. With two voting
 cores a missing take is left to the hang time and the watchdogs. Until the second voting core takes a beat, the entry is kept and the
 voted port is backpressured if the buffer fills, so three healthy cores that
 hold RREADY low together for many cycles are never late. A late core is charged

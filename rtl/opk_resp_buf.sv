@@ -47,7 +47,7 @@ module opk_resp_buf
 
   typedef logic [CountW-1:0] count_t;
 
-  localparam int unsigned HistDepth = Window - 2;
+  localparam int unsigned HistDepth = Window - 1;
 
   // --------------------------------------------------------------------------
   // Pointer arithmetic
@@ -231,7 +231,7 @@ module opk_resp_buf
 
   // Takes arrive here aligned on one timeline. The window for a beat opens
   // when the median core takes it there, and due_q counts the beats whose
-  // window closed Window - 1 cycles ago.
+  // window closed Window cycles ago.
   logic                   judge;
   count_t [ NumCores-1:0] aligned_q;
   count_t                 median;

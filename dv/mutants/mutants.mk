@@ -7,6 +7,7 @@ BUILD ?= build
 # Large build only, one seed, the fault-free, single-fault and random-fault
 # tests, so a mutant of a unit without its own testbench runs in minutes
 TOP_MUTANT_TESTS := fault_free rready_hold double_word split_ret split_aw same_cycle rready_window_in rready_window_out \
+  $(TOP_TESTS_ONE_SEED) \
   $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,single_$(kind)_c$(core)))
 
 $(BUILD)/top_mutant_runs.txt: FORCE

@@ -37,6 +37,20 @@ def load_waivers(path):
     return waived
 
 
+# Tests that fail on the unmutated design cannot kill a mutant
+KNOWN_TESTS = set()
+
+
+def load_known_tests(paths):
+    for path in paths:
+        file = pathlib.Path(path)
+        if file.exists():
+            for line in file.read_text().splitlines():
+                name = line.split(" ")[0].strip()
+                if name and not name.startswith("#"):
+                    KNOWN_TESTS.add(name)
+
+
 def run_one(row, build):
     work = pathlib.Path(build) / row["id"]
     if work.exists():
@@ -70,7 +84,8 @@ def run_one(row, build):
              f"TOP_RTL_LIST_small={copy_dir / 'opk_small.f'}", "JOBS=2"],
             stdout=handle, stderr=subprocess.STDOUT, timeout=1800)
     text = log.read_text(errors="replace")
-    if re.search(r"^RESULT \S+ FAIL", text, re.M):
+    failing = set(re.findall(r"^RESULT (\S+) FAIL", text, re.M)) - KNOWN_TESTS
+    if failing:
         return row["id"], "killed", ""
     if re.search(r"Assertion failed", text):
         return row["id"], "killed", "by an assertion"
@@ -93,6 +108,7 @@ def main():
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     waived = load_waivers(args.waivers)
+    load_known_tests([args.known, "dv/tb/known_issues.txt"])
     known = {}
     known_file = pathlib.Path(args.known)
     if known_file.exists():
