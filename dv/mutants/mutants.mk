@@ -18,4 +18,4 @@ $(BUILD)/top_mutant_runs.txt: FORCE
 
 .PHONY: top_mutant
 top_mutant: $(BUILD)/top_large/opk_tb_top $(BUILD)/top_mutant_runs.txt
-	bash dv/tb/run_top.sh $(BUILD) $(BUILD)/top_mutant_runs.txt /dev/null $(JOBS)
+	STOP_ON_FAIL=1 bash dv/tb/run_top.sh $(BUILD) $(BUILD)/top_mutant_runs.txt dv/tb/known_issues.txt $(JOBS)

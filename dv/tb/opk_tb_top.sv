@@ -399,6 +399,7 @@ module opk_tb_top;
   int unsigned     r_timeline_errors;
   logic            irq_previous;
   logic            core0_irq_previous;
+  logic [NumCores-1:0] halt_previous;
 
   int unsigned     cycles_out_of_reset;
   bit              check_first_cycle;
@@ -1384,9 +1385,15 @@ module opk_tb_top;
       irq_previous <= 1'b0;
       core0_irq_previous <= 1'b0;
       cycles_out_of_reset <= 0;
+      halt_previous <= '0;
     end else begin
       cycles_out_of_reset <= cycles_out_of_reset + 1;
+      halt_previous <= core_halt;
     end
+
+    // Halt is a one-cycle command on every core
+    if (rst_n && running && ((core_halt & halt_previous) != '0))
+      fail("halt command", "one-cycle pulse", $sformatf("%b after %b", core_halt, halt_previous));
 
     // Voted response readies are registered: low in the first cycle after
     // reset and high from the second

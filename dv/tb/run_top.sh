@@ -13,11 +13,15 @@ known=$3
 jobs=$4
 logs=$build/top_logs
 
-rm -rf "$logs"
+rm -rf "$logs" "$build/stop_marker"
 mkdir -p "$logs"
 
 # Each run logs to its own file; a run without a RESULT line is a failure
 run_one() {
+    # A mutant run stops at the first unexpected failure
+    if [ -n "${STOP_ON_FAIL:-}" ] && [ -e "$build/stop_marker" ]; then
+        return 0
+    fi
     line=$1
     set -- $line
     flavour=$1
@@ -39,9 +43,13 @@ run_one() {
     elif [ $status -ne 0 ] && ! grep -q '^RESULT .* FAIL' "$log"; then
         echo "RESULT $result FAIL seed=${seed:-1} cycle=- expected exit status 0 seen $status $error" >> "$log"
     fi
+    if [ -n "${STOP_ON_FAIL:-}" ] && grep '^RESULT .* FAIL' "$log" | awk '{print $2}' \
+        | grep -q -v -x -F -f <(grep -v '^#' "$known" | cut -d' ' -f1 | grep . || echo none); then
+        touch "$build/stop_marker"
+    fi
 }
 
-export logs build
+export logs build known
 export -f run_one
 rm -f "$build/top_measure.txt" "$build/top_cover_raw.txt"
 

@@ -54,8 +54,9 @@ elaboration and the mutant run). CI calls it through `.ci/run`.
 | `make test` | Unit testbenches and the top-level testbench, both builds, fixed seeds |
 | `make elab` | Yosys `read_slang` of both builds, fails on a latch, logic loop, undriven or multiply driven net |
 | `make mutants` | The rows of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
-| `make formal` | SymbiYosys proofs |
-| `make model` | rumur protocol models (outside CI) |
+| `make formal` | SymbiYosys proof of single-fault masking (outside CI for now) |
+| `make model` | rumur protocol models, Debian package `rumur` (outside CI) |
+| `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
 
 The build is chosen by the file list, `rtl/opk_large.f` or `rtl/opk_small.f`.
 The register header for software is `sw/opk_tmr_regs.h`.
@@ -74,10 +75,10 @@ the voted streams.
 
 | Figure | Target | Measured | Requirement |
 |---|---|---|---|
-| Added latency, retire and AW, W, AR, interrupt acknowledge, S = 2 | `make test` | 4 cycles (S + 2) | at most S + 2 |
-| Voted R and B beat to core with offset d, S = 2 | `make test` | 2 + d cycles | at most 2 + d |
-| R throughput, back-to-back bursts | `make test` | no stall cycle | one beat per cycle |
-| Stagger sweep S = 0 to 3 | `make test` | see `doc/test_plan.rst` | at most S + 2 |
+| Added latency, retire, AW, W, AR and interrupt acknowledge, S = 0, 1, 2, 3 | `make test` | 2, 3, 4, 5 cycles | at most S + 2 |
+| Voted R and B beat to the core with offset 2S, S = 0, 1, 2, 3 | `make test` | 2, 4, 6, 8 cycles | at most 2 + 2S |
+| R throughput at S = 3, back-to-back line fills | `make test` | no stall cycle | one beat per cycle |
+| Voted streams with one faulty core, every injection kind on every core | `make test` | equal to the fault-free trace | equal |
 | Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +173 ps / +582 ps | no negative slack |
 | Cells, flops, clock gates, large build | `make synth` | 254,268, 44,738, 618 | |
 | Flops behind a clock gate, large / small | `make synth` | 97.3 % / 95.3 % | |
@@ -90,4 +91,20 @@ are not measured, because the units that they need are not built.
 
 ## Known issues
 
-KNOWN_HERE
+Each line names a failing test, a missed target or a feature not yet built,
+with its reason. The failing tests stay in the suite and are listed in
+`dv/known_issues.txt` and `dv/tb/known_issues.txt`.
+
+| Item | Kind | Reason |
+|---|---|---|
+| Resynchronization engine | Not built | A transiently faulty core stays excluded until reset. The resynchronization bound of 3,000 cycles is not measured. |
+| Rollback and store-hold buffer | Not built | Dual mode cannot run. The rollback bound of 400 cycles and the store-hold rules are checked only in the protocol models (`make model`). |
+| Mode and power manager | Not built | The top level releases the cores once every Q-Channel runs, takes the stagger at that release and keeps QREQn high. MODE accepts only TMR in effect. |
+| Idle power below 10 % of full-rate TMR | Not measured | Needs the power flow on simulation activity, not set up yet. |
+| `fcu_overflow_large_s1`, `fcu_overflow_small_s1` | Failing test | At most four fault codes reach the FIFO before the safe state while resynchronization is missing, so the FIFO cannot be overflowed from the ports. |
+| Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner keeps 21,120 bits of copies in flops (large build) and the W, AW and AR slots of the bus voter 9,280 and 4,416 bits each, above the 4,096-bit threshold for a RAM macro, because each slot array is read at two places every cycle (`make synth`). |
+| Hold and reset recovery before layout | Failing check | `make synth` shows 31 input-to-flop hold violations of up to 14.7 ps against a zero minimum input delay and the unbuffered reset net failing recovery. Both are expected to be repaired by layout, which was not run. |
+| Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
+| Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
+| Mutants M20, M21, M22, M23, M26, M31 | Surviving | 22 of the 30 deliberate test bugs in `dv/mutants/mutants.tsv` are killed and 2 are waived as equivalent (`make mutants`). Of the 6 survivors, M20 to M23 and M31 look equivalent but are not proved so, and M26 changes the self-test walk order, which the ports do not show. The rule allows at most two waivers, so this is unmet. |
+| Self-test walk order | Not observable | The order in which the self test walks bits and cores is not visible at the ports, so no top-level test checks that every bit and core position is reached. |
