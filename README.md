@@ -79,6 +79,9 @@ the voted streams.
 | Voted R and B beat to the core with offset 2S, S = 0, 1, 2, 3 | `make test` | 2, 4, 6, 8 cycles | at most 2 + 2S |
 | R throughput at S = 3, back-to-back line fills | `make test` | no stall cycle | one beat per cycle |
 | Voted streams with one faulty core, every injection kind on every core | `make test` | equal to the fault-free trace | equal |
+| Unit and top-level test cases, both builds | `make test` | 1,230 passed, 0 failed, 2 known failing | |
+| Deliberate test bugs caught | `make mutants` | 22 of 30 killed, 2 waived, 6 known survivors | every survivor tested or proved, at most two waived |
+| Full CI run (`.ci/run`) on 8 cores | | 17.5 minutes | 10 minutes aimed |
 | Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +173 ps / +582 ps | no negative slack |
 | Cells, flops, clock gates, large build | `make synth` | 254,268, 44,738, 618 | |
 | Flops behind a clock gate, large / small | `make synth` | 97.3 % / 95.3 % | |
