@@ -111,4 +111,5 @@ with its reason. The failing tests stay in the suite and are listed in
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Mutants M20, M21, M22, M23, M26, M31 | Surviving | 22 of the 30 deliberate test bugs in `dv/mutants/mutants.tsv` are killed and 2 are waived as equivalent (`make mutants`). Of the 6 survivors, M20 to M23 and M31 look equivalent but are not proved so, and M26 changes the self-test walk order, which the ports do not show. The rule allows at most two waivers, so this is unmet. |
 | CI run time | Missed aim | `.ci/run` took 17.5 minutes on 8 cores against the 10 minutes aimed at, mostly Verilator builds of the top-level testbench for the mutants. |
+| Fault-code details | Open | Seen in top-level runs and not yet explained or checked: in one `single_skip_irq_c2` run a VALUE code on RET1 came without a COUNTER[2][1] increment, TRANSIENT codes carry a non-zero first_bit where section 6.4 gives 0, and a LATE code on a response arrives in the same cycle whichever core is slow. |
 | Self-test walk order | Not observable | The order in which the self test walks bits and cores is not visible at the ports, so no top-level test checks that every bit and core position is reached. |
