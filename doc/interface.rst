@@ -1190,3 +1190,223 @@ Two bad variants of the store-hold model were not caught at these
 sizes, as section 15.6.2 explains: a device read released without waiting
 for decided slots, and a device write that does not wait for older
 writes to other words.
+
+16. Unit interfaces of the sequences
+====================================
+
+This section fixes the interfaces between the units that carry out the
+sequences of sections 8 to 10 and 15. Types are those of ``rtl/opk_pkg.sv``
+(``opk_seq_cmd_t``, ``opk_seq_op_e``, ``opk_seq_result_e``,
+``opk_qch_state_e``). Every signal below is on the leading timeline unless it
+says otherwise, and every command to a core passes through the delay lines of
+the input distributor.
+
+16.1 Division of work
+---------------------
+
+=====================  =========================================================
+Unit                   Role in the sequences
+=====================  =========================================================
+``opk_mode_pwr``       Mode (TMR, dual, safe), vote mask, offsets, Q-Channel
+                       controllers (``opk_qch_ctrl``, one per core), clock
+                       enables, arbitration between sequences, rejoin phases,
+                       the sequence fault codes. Issues one command at a time
+                       to the engine.
+``opk_resync``         The one sequence engine: stop and drain, halt and
+                       acknowledge collection with the resume PC compare,
+                       checkpoint, reset, invalidate, state copy from the
+                       shadow state, release. Used by every sequence.
+``opk_rollback``       Store-hold buffer (``opk_store_hold``), read merge,
+                       device-read bracket and epoch-close triggers
+                       (``opk_epoch``). Sits between the bus voter and the voted
+                       master and between the voted master and the input
+                       distributor.
+``opk_input_dist``     Delivers per-core halt, resume and run (reset release)
+                       bits of the leading timeline at each core's offset.
+``opk_fault_class``    Takes the sequence and bus-error codes into its code
+                       queue and reports when no decision is in flight.
+=====================  =========================================================
+
+16.2 Sequence command
+---------------------
+
+The manager raises ``seq_valid`` with a command and the engine takes it with
+``seq_ready``. The engine runs the steps below in order, skipping a step whose
+set or flag is empty.
+
+1. Stop (``stop``): the AW and AR leading readies are lowered. The engine
+   waits until no voted transaction is outstanding. With ``drop_resp`` low the
+   responses are also delivered to every running core before it goes on.
+2. Halt (``halt_set``): halt is sent once to the cores of the set, and the AW
+   leading ready is raised again while any awaited acknowledge is missing.
+   The engine waits for ``core_halted_i`` of every core of ``wait_set`` and
+   for the settled condition (every slot before the boundary decided, no
+   decision in flight). The resume PCs and privileges of ``wait_set`` are
+   compared. A difference ends the command with ``OPK_SEQ_PC_DIFF``. Equal
+   values are captured into the shadow state.
+3. Checkpoint (``checkpoint``): the shadow flags flip (``epoch_close``) and
+   every held write and acknowledge is released (``hold_release``).
+4. Drain hold (``drain_hold``): the engine waits until the store-hold buffer
+   is empty.
+5. Restore (``restore_set``): the cores of the set are reset and
+   invalidated, and every integer register, FP register (large build),
+   tracked CSR, mcycle, minstret and the PC with privilege are written from
+   the shadow copy ``copy``, one state write per cycle, to every core of the
+   set in parallel. The engine waits for every ``core_inv_done_i`` of the set.
+   In a rollback the shadow flags flip back (``rollback``) and the unreleased
+   held entries are discarded (``hold_discard``) when the command is taken.
+6. Reset (``reset_set``): the cores of the set are reset and stay held.
+7. Release (``release_set``): the engine pulses ``rel`` and in the next cycle
+   raises the run bit (for cores that were reset) or sends resume (for halted
+   cores) of every core of the set. The manager loads ``mask`` and ``offset``
+   of the command in the cycle of ``rel``.
+
+The engine pulses ``seq_done`` with the result. ``OPK_SEQ_START`` is a command
+with only a release set. A rollback command is taken while a close or a
+rejoin is in its halt step before its checkpoint, and the preempted command
+ends with ``OPK_SEQ_ABORTED``; its halts stay open and late acknowledges are
+dropped. The watchdog counts from the cycle the command is taken: 3,000
+cycles for resynchronization, entry and rejoin, 400 for rollback, none for
+start and close. The safe state ends any command with ``OPK_SEQ_ABORTED``,
+sends halt to every running core once and keeps the AW and AR leading readies
+low.
+
+16.3 Ports of the sequence engine (``opk_resync``)
+--------------------------------------------------
+
+===================  ====  ==========================================================
+Port                 Dir   Description
+===================  ====  ==========================================================
+seq_valid_i          in    Command valid (manager)
+seq_cmd_i            in    ``opk_seq_cmd_t``
+seq_ready_o          out   Command taken
+seq_done_o           out   One-cycle pulse at the end of a command
+seq_result_o         out   ``opk_seq_result_e``, valid with ``seq_done_o``
+seq_op_o             out   Op of the running command
+seq_busy_o           out   A command is running
+seq_copying_o        out   Halt-and-copy phase under way (after the checkpoint,
+                           or after the halt of a resynchronization or entry)
+rel_o                out   Release pulse, the manager loads mask and offsets
+safe_i               in    Safe state (sticky)
+settled_i            in    Every voter lane decided, no decision in flight
+wr_outstanding_i,    in    Voted transactions in flight (bus voter and store-hold
+rd_outstanding_i           drain)
+resp_idle_i          in    Response buffers empty
+hold_empty_i         in    Store-hold buffer holds nothing
+hold_release_o       out   Release every held entry (checkpoint)
+hold_discard_o       out   Discard every unreleased entry (rollback)
+stop_aw_o, stop_ar_o out   Lower the AW and AR leading readies
+halt_o[3]            out   Halt, leading timeline, per core
+resume_o[3]          out   Resume, leading timeline, per core
+run_o[3]             out   Core out of reset, leading timeline, per core
+out_mask_o[3]        out   Cores that are halted at the boundary, reset or held
+                           by the engine; they are kept out of the vote mask
+core_halted_i        in    Per core, from the ports
+core_resume_pc_i,    in    Per core, from the ports
+core_resume_priv_i
+core_sw_*_o          out   State writes, per core (section 2.4)
+core_inv_o           out   Invalidate, per core
+core_inv_done_i      in    Per core
+sh_capture_o         out   Shadow: capture resume PC and privilege
+sh_pc_o, sh_priv_o   out   Captured values
+sh_close_o           out   Shadow: epoch close (flip flags)
+sh_rollback_o        out   Shadow: rollback (flip flags back)
+rs_req_o, rs_copy_o, out   Shadow restore read port
+rs_kind_o, rs_index_o
+rs_valid_i, rs_data_i, in  Shadow restore data
+rs_priv_i
+count_cycle_o        out   The cores run (mcycle of the shadow state)
+===================  ====  ==========================================================
+
+16.4 Ports of the mode and power manager (``opk_mode_pwr``)
+------------------------------------------------------------
+
+======================  ====  =======================================================
+Port                    Dir   Description
+======================  ====  =======================================================
+mode_req_i              in    MODE register value
+mode_wr_i               in    MODE register written (pulse, from ``opk_cfg_regs``)
+stagger_i               in    STAGGER register value
+rejoin_on_qactive_i     in    CONTROL bit 0
+qacceptn_i, qdeny_i,    in    Synchronized Q-Channel inputs, per core
+qactive_i
+core_qreqn_o            out   Per core
+core_clk_en_o           out   Per core
+resync_req_i,           in    Transient decision (fault classifier)
+resync_core_i
+perm_req_i,             in    Permanent decision
+perm_core_i
+rollback_req_i          in    Dual-mode mismatch
+excluded_i,             in    Classifier state
+permanent_i
+close_req_i             in    Epoch close request (``opk_rollback``)
+safe_i                  in    Safe state (sticky)
+seq_*                   out,  Engine command interface (16.3)
+                        in
+mode_o                  out   ``opk_mode_e``
+dual_mode_o             out   Dual mode (also during rejoin)
+vote_mask_o             out   Vote mask
+run_mask_o              out   Q-Channels in run state
+offset_o                out   Per-core offset
+readmit_o               out   Clear exclusion of the cores (classifier)
+rollback_done_o         out   Rollback completed (classifier)
+deny_o                  out   Deny status per core
+resync_active_o,        out   Status bits of the STATUS register
+rollback_active_o,
+rejoin_active_o
+seq_safe_o              out   Safe-state request (watchdog, PC difference, one good
+                              core left)
+seq_fault_valid_o,      out   Sequence fault code (RESYNC_DONE, REJOIN_DONE,
+seq_fault_code_o              WATCHDOG, QCH_DENY, COMMON_CAUSE)
+======================  ====  =======================================================
+
+16.5 Ports of the rollback unit (``opk_rollback``)
+--------------------------------------------------
+
+======================  ====  =======================================================
+Port                    Dir   Description
+======================  ====  =======================================================
+dual_mode_i             in    Dual mode; with it low every channel passes through
+epoch_len_i             in    EPOCH_LEN register value
+lead_ret_i              in    Lanes retired by the leading voting core this cycle
+s_aw_*, s_w_*, s_ar_*   in,   Voted AW, W, AR from the bus voter
+                        out
+s_iack_valid_i, s_iack  in    Voted acknowledge from the bus voter
+m_aw_*, m_w_*, m_ar_*   out,  Voted master (chip ports)
+                        in
+m_r_*, m_b_*            in,   Voted master responses (chip ports)
+                        out
+c_r_*, c_b_*            out,  Responses toward the input distributor
+                        in
+irq_ack_valid_o,        out   Voted acknowledge toward the chip
+irq_ack_cause_o
+s_b_done_o, s_r_done_o  out   Write and read completions seen by the bus voter's
+                              outstanding counts
+hold_release_i          in    Release every held entry (engine)
+hold_discard_i          in    Discard every unreleased entry (engine)
+settled_i               in    Every voter lane decided, no decision in flight
+mismatch_i              in    Dual-mode mismatch (classifier rollback request)
+close_req_o             out   Epoch close requested (length, high-water mark, device
+                              write, acknowledge, idle, after a device read)
+hold_empty_o            out   Nothing held or draining
+drain_outstanding_o     out   Released writes in flight on the voted master
+safe_req_o              out   Mismatch between a device-read release and its close
+bus_err_valid_o,        out   BUS_ERROR code of a released write
+bus_err_code_o
+======================  ====  =======================================================
+
+16.6 Changes to existing units
+------------------------------
+
+* ``opk_input_dist``: ``halt_i``, ``resume_i`` and ``cores_run_i`` become
+  per-core vectors on the leading timeline, each bit delivered to its core at
+  that core's offset.
+* ``opk_cfg_regs``: ``mode_wr_o`` pulses when a MODE write takes effect.
+* ``opk_fault_class``: inputs ``seq_fault_valid_i``, ``seq_fault_code_i``,
+  ``bus_fault_valid_i``, ``bus_fault_code_i`` enter the code queue as sources
+  of their own, and ``idle_o`` is high when no report is in its pipeline and
+  no decision is pending.
+* ``opk_tmr_top``: instantiates the three units. The Q-Channel synchronizer,
+  release, mode and safe-halt glue of the top move into ``opk_mode_pwr`` and
+  ``opk_resync``. ``settled_i`` is the AND of the aligner, writeback voter and
+  bus voter being idle and the classifier's ``idle_o``.

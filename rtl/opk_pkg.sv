@@ -314,6 +314,57 @@ package opk_pkg;
   } opk_copy_e;
 
   // --------------------------------------------------------------------------
+  // Sequences: command of the mode and power manager to the sequence engine
+  // (specification, section 16)
+  // --------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    OPK_SEQ_START    = 3'd0,  // release cores held in reset with no state
+    OPK_SEQ_RESYNC   = 3'd1,  // TMR resynchronization of one core
+    OPK_SEQ_ENTRY    = 3'd2,  // dual-mode entry
+    OPK_SEQ_CLOSE    = 3'd3,  // epoch close in dual mode
+    OPK_SEQ_ROLLBACK = 3'd4,  // rollback of the pair
+    OPK_SEQ_REJOIN   = 3'd5   // halt-and-copy phase of a rejoin
+  } opk_seq_op_e;
+
+  typedef struct packed {
+    opk_seq_op_e                      op;
+    logic [NumCores-1:0]              halt_set;     // cores sent halt
+    logic [NumCores-1:0]              wait_set;     // acknowledges awaited and compared
+    logic [NumCores-1:0]              restore_set;  // cores reset, invalidated and written
+    opk_copy_e                        copy;         // shadow copy written to them
+    logic                             stop;         // lower AW and AR leading readies, drain
+    logic                             drop_resp;    // responses of the drain are dropped
+    logic                             checkpoint;   // epoch close at the halt boundary
+    logic                             drain_hold;   // store-hold buffer empty before restore
+    logic [NumCores-1:0]              reset_set;    // cores reset and held, not released
+    logic [NumCores-1:0]              release_set;  // cores released at the end
+    logic [NumCores-1:0]              mask;         // vote mask from the release
+    logic [NumCores-1:0][OffsetW-1:0] offset;       // offsets from the release
+  } opk_seq_cmd_t;
+
+  typedef enum logic [1:0] {
+    OPK_SEQ_OK      = 2'd0,  // completed and released
+    OPK_SEQ_PC_DIFF = 2'd1,  // resume PCs or privileges of the awaited cores differ
+    OPK_SEQ_TIMEOUT = 2'd2,  // watchdog expired
+    OPK_SEQ_ABORTED = 2'd3   // preempted by a rollback or stopped by the safe state
+  } opk_seq_result_e;
+
+  localparam int unsigned ResyncWatchdog = 3000;
+  localparam int unsigned RollbackWatchdog = 400;
+  localparam int unsigned SeqWatchdogW = 12;
+
+  // Q-Channel controller states (AMBA Low Power Interface)
+  typedef enum logic [2:0] {
+    OPK_Q_RUN      = 3'd0,
+    OPK_Q_REQUEST  = 3'd1,
+    OPK_Q_STOPPED  = 3'd2,
+    OPK_Q_EXIT     = 3'd3,
+    OPK_Q_DENIED   = 3'd4,
+    OPK_Q_CONTINUE = 3'd5
+  } opk_qch_state_e;
+
+  // --------------------------------------------------------------------------
   // AXI encodings
   // --------------------------------------------------------------------------
 
