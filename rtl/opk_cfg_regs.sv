@@ -24,6 +24,7 @@ module opk_cfg_regs
 
     // Configuration
     output opk_ctrl_t ctrl_o,
+    output logic      mode_wr_o,
     output logic      counter_clear_o,
     output logic      parity_error_o,
 
@@ -414,6 +415,19 @@ module opk_cfg_regs
 
   assign ctrl_o = ctrl_q;
 
+  // MODE write, in the first cycle that shows the new value
+  logic mode_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_wr_q <= 1'b0;
+    end else if (mode_wr_q || write_enable[RegMode]) begin
+      mode_wr_q <= write_enable[RegMode];
+    end
+  end
+
+  assign mode_wr_o = mode_wr_q;
+
   // Parity check, sticky until reset
   logic [NumParity-1:0] parity_mismatch;
   logic                 parity_error_q;
@@ -540,6 +554,12 @@ module opk_cfg_regs
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) counter_clear_o |=> !counter_clear_o)
   else $error("opk_cfg_regs: counter clear longer than one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_enable[RegMode] |=> mode_wr_o)
+  else $error("opk_cfg_regs: MODE write not signalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_wr_o |=> !mode_wr_o)
+  else $error("opk_cfg_regs: MODE write pulse longer than one cycle");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

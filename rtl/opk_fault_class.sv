@@ -19,6 +19,14 @@ module opk_fault_class
     input logic                         ecc_uncorr_i,
 
     // ------------------------------------------------------------------------
+    // Codes of the sequences and of released held writes
+    // ------------------------------------------------------------------------
+    input logic            seq_fault_valid_i,
+    input opk_fault_code_t seq_fault_code_i,
+    input logic            bus_fault_valid_i,
+    input opk_fault_code_t bus_fault_code_i,
+
+    // ------------------------------------------------------------------------
     // Configuration and control
     // ------------------------------------------------------------------------
     input logic [    BucketW-1:0] bucket_inc_i,
@@ -40,6 +48,7 @@ module opk_fault_class
     output logic [CoreIdxW-1:0] perm_core_o,
     output logic                rollback_req_o,
     output logic                safe_req_o,
+    output logic                idle_o,
 
     // ------------------------------------------------------------------------
     // Fault codes and readout
@@ -55,9 +64,12 @@ module opk_fault_class
   localparam int unsigned ChargeW = 2;
   localparam int unsigned SrcSafe = 0;
   localparam int unsigned SrcDecision = 1;
-  localparam int unsigned SrcEcc = 2;
-  localparam int unsigned SrcLane = 3;
+  localparam int unsigned SrcSequence = 2;
+  localparam int unsigned SrcEcc = 3;
+  localparam int unsigned SrcBus = 4;
+  localparam int unsigned SrcLane = 5;
   localparam int unsigned NumSources = SrcLane + NumLanes;
+  localparam int unsigned DropCountW = $clog2(NumSources + 2);
   localparam logic [CounterW-1:0] CounterMax = '1;
   localparam logic [BucketW-1:0] BucketMax = '1;
 
@@ -486,6 +498,11 @@ module opk_fault_class
       source_code[SrcEcc].core = OpkCoreNone;
     end
 
+    source_valid[SrcSequence] = seq_fault_valid_i;
+    source_code[SrcSequence]  = seq_fault_code_i;
+    source_valid[SrcBus]      = bus_fault_valid_i;
+    source_code[SrcBus]       = bus_fault_code_i;
+
     for (int l = 0; l < NumLanes; l++) begin
       source_valid[SrcLane+l] = stage_q.any && stage_q.event_valid[l];
       source_code[SrcLane+l]  = stage_q.event_code[l];
@@ -498,7 +515,7 @@ module opk_fault_class
   opk_fault_code_t [NumSources-1:0] pending_code_q;
   logic            [NumSources-1:0] grant;
   logic            [NumSources-1:0] dropped;
-  logic            [           2:0] drop_count;
+  logic            [DropCountW-1:0] drop_count;
 
   always_comb begin
     grant = '0;
@@ -534,9 +551,9 @@ module opk_fault_class
   end
 
   always_comb begin
-    drop_count = 3'(stage_q.any && stage_q.merged);
+    drop_count = DropCountW'(stage_q.any && stage_q.merged);
     for (int s = 0; s < NumSources; s++) begin
-      drop_count = drop_count + 3'(dropped[s]);
+      drop_count = drop_count + DropCountW'(dropped[s]);
     end
   end
 
@@ -570,6 +587,22 @@ module opk_fault_class
     end
   end
 
+  // ==========================================================================
+  // Idle
+  // ==========================================================================
+
+  // Reports and late pulses of this cycle count, so that a charge entering
+  // stage 1 is never missed by a sequence that waits for idle
+  logic incoming;
+
+  always_comb begin
+    incoming = (late_r_i != '0) || (late_b_i != '0);
+    for (int l = 0; l < NumLanes; l++) begin
+      incoming = incoming || (opk_lane_present(Cfg, l) && rpt_i[l].valid && !rpt_i[l].self_test);
+    end
+  end
+
+  assign idle_o = !incoming && !stage_q.any && !resync_req_o && !perm_req_o && !rollback_req_o;
 
   // ==========================================================================
   // Assertions

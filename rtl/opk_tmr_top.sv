@@ -277,6 +277,7 @@ module opk_tmr_top
   // --------------------------------------------------------------------------
 
   opk_ctrl_t                                     ctrl;
+  logic                                          mode_write;
   logic                                          counter_clear;
   logic                                          parity_error;
   logic      [NumCores-1:0]                      run_mask;
@@ -306,6 +307,7 @@ module opk_tmr_top
       .apb_pready_o     (apb_pready_o),
       .apb_pslverr_o    (apb_pslverr_o),
       .ctrl_o           (ctrl),
+      .mode_wr_o        (mode_write),
       .counter_clear_o  (counter_clear),
       .parity_error_o   (parity_error),
       .mode_i           (mode),
@@ -683,6 +685,7 @@ module opk_tmr_top
   logic          [CoreIdxW-1:0]  perm_core;
   logic                          rollback_req;
   logic                          class_safe;
+  logic                          class_idle;
   logic                          fault_valid;
   opk_fault_code_t               fault_code;
   logic          [CounterW-1:0]  fault_drop;
@@ -711,6 +714,10 @@ module opk_tmr_top
       .late_b_i          (late_b),
       .ecc_corr_i        (ecc_corr),
       .ecc_uncorr_i      (ecc_uncorr),
+      .seq_fault_valid_i (1'b0),
+      .seq_fault_code_i  ('0),
+      .bus_fault_valid_i (1'b0),
+      .bus_fault_code_i  ('0),
       .bucket_inc_i      (ctrl.bucket_inc),
       .leak_period_i     (ctrl.leak_period),
       .bucket_threshold_i(ctrl.bucket_threshold),
@@ -726,6 +733,7 @@ module opk_tmr_top
       .perm_core_o       (perm_core),
       .rollback_req_o    (rollback_req),
       .safe_req_o        (class_safe),
+      .idle_o            (class_idle),
       .fault_valid_o     (fault_valid),
       .fault_code_o      (fault_code),
       .fault_drop_o      (fault_drop),
@@ -775,7 +783,7 @@ module opk_tmr_top
                                      voter_busy, shadow_idle, restore_valid, restore_data,
                                      restore_priv, self_test_fail, ctrl.mode_req,
                                      ctrl.epoch_len, ctrl.rejoin_on_qactive,
-                                     ctrl.lock, st_req[OPK_LANE_RET1]};
+                                     ctrl.lock, st_req[OPK_LANE_RET1], mode_write, class_idle};
 
   assign core_sw_valid_o  = '0;
   assign core_sw_target_o = '0;
