@@ -396,13 +396,18 @@ A core may hold its RREADY or BREADY low for any number of cycles.
 A voting core is declared late on a beat when it has not taken the beat 8
 cycles after the second voting core took it, both measured on the cores' own
 timelines. A take in the eighth cycle after is on time and a take in the ninth
-is late, as for retire copies. Lateness is judged only while three cores vote. With two voting
-cores a missing take is left to the hang time and the watchdogs. Until the second voting core takes a beat, the entry is kept and the
-voted port is backpressured if the buffer fills, so three healthy cores that
-hold RREADY low together for many cycles are never late. A late core is charged
-on the AR lane (read data) or the AW lane (write response) with OPK_FAULT_LATE
-and stops holding entries. A beat that arrives while the cores are held in
-reset is accepted and discarded.
+is late, as for retire copies. Lateness is judged on the timeline of the voting
+core with the largest offset, where the takes of every core line up. The charge
+therefore reaches the fault classifier in the tenth cycle after the second take
+on that timeline (2S + 10 cycles after the second take on the leading
+timeline in TMR mode), in the same cycle whichever core is late. Lateness is
+judged only while three cores vote. With two voting cores a missing take is
+left to the hang time and the watchdogs. Until the second voting core takes a
+beat, the entry is kept and the voted port is backpressured if the buffer
+fills, so three healthy cores that hold RREADY low together for many cycles are
+never late. A late core is charged on the AR lane (read data) or the AW lane
+(write response) with OPK_FAULT_LATE and stops holding entries. A beat that
+arrives while the cores are held in reset is accepted and discarded.
 
 5.4 Interrupts
 --------------
@@ -480,39 +485,60 @@ A fault code is 18 bits wide. Its fields, from the MSB, are listed below.
 Field        Bits   Meaning
 ===========  =====  =======================================================
 kind         17:13  Fault kind, next table
-core         12:11  Core number, 3 for COMMON_CAUSE, OVERFLOW and where no
-                    single core applies
+core         12:11  Core number, 3 where no single core applies
 lane         10:8   Voter lane (section 6.1), 0 where no lane applies
-first_bit    7:0    Lowest differing bit of the lane record, 0 otherwise
+first_bit    7:0    Bit of the lane record (section 5.1), 0 where no bit
+                    applies
 ===========  =====  =======================================================
 
-A disagreement code and the TRANSIENT or PERMANENT decision it causes may
-reach the fault collection unit in either order. The fault kinds are listed in
-the following table.
+The following table lists the fault kinds and what each kind carries in the
+other three fields. A charged core is the core named by the slot report or the
+late pulse, the lowest-numbered one where several are named.
 
-====  =================  ===================================================
-Kind  Name               Meaning
-====  =================  ===================================================
-0     VALUE              Copy differed from the majority
-1     LATE               Copy or response missing at window end
-2     AHEAD              Core ran ahead by the slot depth
-3     LONE               Lone copy outlasted the hang time
-4     NO_MAJORITY        Two voting copies differed with no third to decide
-5     COMMON_CAUSE       Safe state requested for common cause
-6     TRANSIENT          Transient decision on a core
-7     PERMANENT          Permanent decision on a core
-8     RESYNC_DONE        Resynchronization completed
-9     ROLLBACK           Rollback performed in dual mode
-10    WATCHDOG           Resynchronization or rollback watchdog expired
-11    ECC_CORR           Corrected error in the shadow state
-12    ECC_UNCORR         Uncorrectable error in the shadow state
-13    CFG_PARITY         Configuration parity error
-14    SELF_TEST          Self-test miss
-15    QCH_DENY           Q-Channel deny received
-16    BUS_ERROR          Error response on a released held write
-17    OVERFLOW           Fault codes were lost on overflow
-18    REJOIN_DONE        A core rejoined the vote
-====  =================  ===================================================
+====  =================  ==========================================  =========  ==============  ==============
+Kind  Name               Meaning                                     Core       Lane            first_bit
+====  =================  ==========================================  =========  ==============  ==============
+0     VALUE              Copy differed from the majority             Charged    Of the report   Lowest
+                                                                                                differing bit
+1     LATE               Copy or response missing at window end      Charged    Of the report   0
+                                                                                or pulse
+2     AHEAD              Core ran ahead by the slot depth            Charged    Of the report   0
+3     LONE               Lone copy outlasted the hang time           Charged    Of the report   0
+4     NO_MAJORITY        Two voting copies differed with no third    3          Of the report   Lowest
+                         to decide                                                              differing bit
+5     COMMON_CAUSE       Safe state requested for common cause       3          Cause, below    0
+6     TRANSIENT          Transient decision on a core                Decided    Cause, below    0
+7     PERMANENT          Permanent decision on a core                Decided    Cause, below    0
+8     RESYNC_DONE        Resynchronization completed                 Repaired   0               0
+9     ROLLBACK           Rollback performed in dual mode             3          Cause, below    0
+10    WATCHDOG           Resynchronization or rollback watchdog      3          0               0
+                         expired
+11    ECC_CORR           Corrected error in the shadow state         3          0               0
+12    ECC_UNCORR         Uncorrectable error in the shadow state     3          0               0
+13    CFG_PARITY         Configuration parity error                  3          0               0
+14    SELF_TEST          Self-test miss                              Walk       Tested          Walk bit
+15    QCH_DENY           Q-Channel deny received                     Denying    0               0
+16    BUS_ERROR          Error response on a released held write     3          AW              0
+17    OVERFLOW           Fault codes were lost on overflow           3          0               0
+18    REJOIN_DONE        A core rejoined the vote                    Rejoined   0               0
+====  =================  ==========================================  =========  ==============  ==============
+
+The lowest differing bit is the lowest bit in which a charged copy differs from
+the majority, or for NO_MAJORITY the lowest bit in which the two voting copies
+differ. The lane of a decision is the lane of the disagreement that caused it.
+For TRANSIENT and PERMANENT it is the lowest lane on which the decided core was
+charged in the cycle of the decision, and for ROLLBACK the lowest lane with a
+mismatch in that cycle. For a COMMON_CAUSE code of the classifier it is the
+lowest lane whose report charged two cores or had no majority, or else the
+lowest lane charged in that cycle. For the pair bucket it is the lane of the
+mismatch, and a COMMON_CAUSE code of a sequence carries lane 0. A decision code
+carries no bit, because its disagreement code carries it. A SELF_TEST code
+carries the walk position of its lane (section 11) as core and first_bit.
+
+A disagreement code and the TRANSIENT or PERMANENT decision it causes may
+reach the fault collection unit in either order. In one cycle the classifier
+queues at most one code per lane. A late pulse that meets a report charge on
+the same lane is charged as usual, but only the code of the report is queued.
 
 7. Shadow state
 ===============

@@ -168,13 +168,15 @@ module opk_fault_class
       logic                         no_majority;
       logic          [NumCores-1:0] dis;
       logic          [NumCores-1:0] late;
+      logic                         value_bit;
 
-      rpt         = rpt_i[l];
-      counted     = opk_lane_present(Cfg, l) && rpt.valid && !rpt.self_test;
+      rpt = rpt_i[l];
+      counted = opk_lane_present(Cfg, l) && rpt.valid && !rpt.self_test;
       no_majority = counted && !rpt.forward && (rpt.kind == OPK_FAULT_NO_MAJORITY)
                   && (tmr || eligible != '0);
-      dis         = counted ? (rpt.dis & eligible) : '0;
-      late        = '0;
+      dis = counted ? (rpt.dis & eligible) : '0;
+      value_bit = no_majority || (rpt.kind == OPK_FAULT_VALUE);
+      late = '0;
       if (l == int'(OPK_LANE_AR)) begin
         late = late_r_i & eligible;
       end else if (l == int'(OPK_LANE_AW)) begin
@@ -199,13 +201,14 @@ module opk_fault_class
       end
 
       // One code per lane and cycle; a late pulse that meets a report on
-      // the same lane is merged into it and counted as dropped
+      // the same lane is merged into it and counted as dropped. Only codes
+      // of a value difference carry a differing bit.
       if ((dis != '0) || no_majority) begin
         stage_d.event_valid[l]          = 1'b1;
         stage_d.event_code[l].kind      = no_majority ? OPK_FAULT_NO_MAJORITY : rpt.kind;
         stage_d.event_code[l].core      = no_majority ? OpkCoreNone : lowest_core(dis);
         stage_d.event_code[l].lane      = LaneIdxW'(l);
-        stage_d.event_code[l].first_bit = rpt.first_bit;
+        stage_d.event_code[l].first_bit = value_bit ? rpt.first_bit : '0;
         stage_d.merged                  = stage_d.merged | (late != '0);
       end else if (late != '0) begin
         stage_d.event_valid[l]          = 1'b1;
@@ -470,14 +473,14 @@ module opk_fault_class
       source_code[SrcSafe].lane = stage_q.mismatch_lane;
     end
 
+    // Decisions name the lowest lane charged and no bit
     if (decide) begin
       source_valid[SrcDecision]     = 1'b1;
       source_code[SrcDecision].kind = decide_permanent ? OPK_FAULT_PERMANENT : OPK_FAULT_TRANSIENT;
       source_code[SrcDecision].core = decide_core;
       for (int l = NumLanes - 1; l >= 0; l--) begin
         if (stage_q.event_valid[l] && stage_q.event_code[l].core == decide_core) begin
-          source_code[SrcDecision].lane      = LaneIdxW'(l);
-          source_code[SrcDecision].first_bit = stage_q.event_code[l].first_bit;
+          source_code[SrcDecision].lane = LaneIdxW'(l);
         end
       end
     end else if (rollback) begin
@@ -485,11 +488,6 @@ module opk_fault_class
       source_code[SrcDecision].kind = OPK_FAULT_ROLLBACK;
       source_code[SrcDecision].core = OpkCoreNone;
       source_code[SrcDecision].lane = stage_q.mismatch_lane;
-      for (int l = 0; l < NumLanes; l++) begin
-        if (LaneIdxW'(l) == stage_q.mismatch_lane) begin
-          source_code[SrcDecision].first_bit = stage_q.event_code[l].first_bit;
-        end
-      end
     end
 
     if (stage_q.any && (stage_q.ecc_uncorr || stage_q.ecc_corr)) begin
