@@ -685,39 +685,79 @@ The error pair toggles complementary every cycle while healthy (``err_p_o`` is
 the inverse of ``err_n_o`` and both change every cycle). In the cycle after a
 fault whose kind is set in SIGNAL_MASK, after a safe-state request or after a
 self-test miss, both lines are driven low, and they stay low until reset.
-``safe_state_o`` rises one cycle after the request that causes it. Fault
-codes enter a 16-entry FIFO toward the fault collection unit with a valid and
-ready handshake. Up to two codes can enter in one cycle, an internal code
-(OVERFLOW, then SELF_TEST) ahead of a classifier code. On overflow the oldest
-codes are kept, an OVERFLOW code is queued when space returns, FAULT_STATUS
-bit OVERFLOW is set and the number of lost codes is counted in FAULT_LOST.
+``safe_state_o`` rises one cycle after the request that causes it.
+
+Fault codes enter a 16-entry FIFO toward the fault collection unit with a
+valid and ready handshake. Up to two codes can enter in one cycle, an internal
+code (OVERFLOW, then CFG_PARITY, then SELF_TEST) ahead of a classifier code. On
+overflow the oldest codes are kept, an OVERFLOW code is queued when space
+returns, FAULT_STATUS bit OVERFLOW is set and the number of lost codes is
+counted in FAULT_LOST. A configuration parity error queues one CFG_PARITY code
+and sets its FAULT_STATUS bit in the cycle after the parity check fails.
 
 The self test uses idle cycles of each voter lane at the rate set in
-SELF_TEST_RATE (0 disables it). It drives the lane's own comparison datapath
-with a pattern P on two core inputs and P with one flipped bit on the third,
-walking over every bit and core position, whatever the vote mask is. It checks
-that exactly that core and bit are flagged and that the majority equals P.
-Bit i of P is the XOR of bit 0 of i and bit 0 of the core number. A lane's
-request is raised SELF_TEST_RATE cycles after its previous test and held until
-the voter serves it in an idle cycle with a passing report for that bit. The
-voted output, counters and buckets are not loaded in a self-test cycle. A miss
-requests the safe state and is reported as SELF_TEST.
+SELF_TEST_RATE (0 disables it). A test of position (c, b) drives the lane's own
+comparison datapath with a pattern P on the inputs of the two cores other than
+c and with P with bit b flipped on the input of core c, whatever the vote mask
+is. It checks that exactly core c and bit b are flagged and that the majority
+equals P. Bit i of P is the XOR of bit 0 of i and bit 0 of c. The voted output,
+counters and buckets are not loaded in a self-test cycle.
+
+Each lane walks its positions in a fixed order. After reset it starts at
+(0, 0) and steps through bits 0 to W - 1 of core 0, then of core 1, then of core
+2, and then starts again at (0, 0). W is the width of the lane record, given in
+the following table.
+
+==========  =========  =========
+Lane        Large      Small
+==========  =========  =========
+RET0, RET1  220        124
+AW, AR      69         61
+W           145        73
+IACK        5          5
+==========  =========  =========
+
+A lane's request for its current position is raised SELF_TEST_RATE cycles
+after its previous test and held until the voter serves it in an idle cycle
+with a passing report for that position. The walk then moves to the next
+position and the lane's count of passed positions increases by one, so after n
+passed positions a lane stands at core (n / W) mod 3 and bit n mod W. Further
+reports of a position already passed are checked like any other report but do
+not move the walk. With SELF_TEST_RATE at zero or in the safe state the walk
+holds its position. The next position and the count are read in the SELF_TEST
+registers (section 12). A miss requests the safe state and is reported as
+SELF_TEST. The code names the lane and, as core and first_bit, the position
+that the lane's walk holds in the cycle the miss is reported.
 
 12. Registers
 =============
 
 The APB4 slave has a 12-bit byte address and 32-bit registers. Every access
-takes two cycles with no wait state, and a write takes effect at the end of its
-access cycle. Unmapped addresses, addresses with bits 1 to 0 non-zero, writes
-to read-only registers, MODE values 2 and 3 and EPOCH_LEN values of 0 or above
-256 return PSLVERR with no effect and read data zero. Byte strobes are
-ignored, and a write writes the whole register. Writing 0 to LOCK has no
-effect. A FAULT_STATUS bit set in the same cycle as its clear stays set. Every configuration flop is covered by a parity bit that is checked
-every cycle. Each register has one odd-parity bit. A parity error requests the
-safe state and stays flagged until reset. After the
-LOCK bit is set, writes to the registers marked L return PSLVERR and have no
-effect until reset. The stagger takes effect at the next release. The register
-map is listed below.
+takes two cycles with no wait state. A read returns the register contents of
+its setup cycle, and a write takes effect at the end of its access cycle, so an
+access that follows a write sees its effect. Byte strobes are ignored and a
+write writes the whole register. Bits outside the fields of a register read as
+zero and are ignored on write.
+
+The following accesses return PSLVERR with no effect and read data zero:
+
+* an unmapped address or an address with bits 1 to 0 non-zero,
+* a write to a read-only register,
+* a write to MODE of a word other than 0 or 1,
+* a write to EPOCH_LEN of a word that is 0 or above 256,
+* a write to a register marked L after the LOCK bit is set.
+
+MODE and EPOCH_LEN are judged on the whole written word, so a value that only
+fits once its upper bits are dropped is refused. LOCK is set by writing 1 and
+cleared only by reset, and writing 0 to it has no effect. A read of
+COUNTER_CLEAR returns zero. A FAULT_STATUS bit set in the same cycle as its
+clear stays set. The stagger takes effect at the next release.
+
+Each read-write register (MODE to LOCK) has one odd-parity bit over its field,
+written with the register and checked every cycle. A parity error requests the
+safe state, queues one CFG_PARITY code and stays flagged until reset.
+
+The register map is listed below.
 
 ======  ===================  ====  ==========  ==============================================
 Offset  Name                 Type  Reset       Fields
@@ -725,7 +765,7 @@ Offset  Name                 Type  Reset       Fields
 0x000   ID                   RO    0x4F4B0001  Block identifier, bit 16 set in the small
                                                build
 0x004   MODE                 RW    0x0         [1:0] requested mode: 0 TMR, 1 dual
-0x008   STATUS               RO    see text    [1:0] mode, [4:2] vote mask, [7:5] Q-Channel
+0x008   STATUS               RO    0x0         [1:0] mode, [4:2] vote mask, [7:5] Q-Channel
                                                run, [10:8] excluded, [13:11] permanent,
                                                [14] safe state, [15] resynchronization,
                                                [16] rollback, [17] rejoin, [20:18] deny,
@@ -742,16 +782,24 @@ Offset  Name                 Type  Reset       Fields
 0x02C   SIGNAL_MASK          RW L  0x7FFFF     [18:0] fault kinds that drive the error pair
 0x030   CONTROL              RW L  0x0         [0] rejoin on QACTIVE
 0x034   LOCK                 RW    0x0         [0] lock, write 1 to set, cleared by reset only
-0x038   COUNTER_CLEAR        WO    0x0         [0] write 1 to clear every counter
+0x038   COUNTER_CLEAR        WO    0x0         [0] write 1 to clear every disagreement counter
 0x03C   FAULT_STATUS         W1C   0x0         [18:0] one sticky bit per fault kind
 0x040   FAULT_LOST           RO    0x0         [15:0] fault codes lost on overflow
 0x044   BUCKET0              RO    0x0         [15:0] bucket of core 0
 0x048   BUCKET1              RO    0x0         [15:0] bucket of core 1
 0x04C   BUCKET2              RO    0x0         [15:0] bucket of core 2
 0x050   PAIR_BUCKET          RO    0x0         [15:0] dual-mode pair bucket
+0x080   SELF_TEST[l]         RO    0x0         [7:0] bit and [9:8] core of the next self-test
+                                               position of lane l, [31:16] positions passed
+                                               (wrapping), at 0x080 + 4 l
 0x100   COUNTER[c][l]        RO    0x0         [15:0] counter of core c and lane l at
                                                0x100 + 32 c + 4 l
 ======  ===================  ====  ==========  ==============================================
+
+STATUS is zero in reset and then follows the block state. The SELF_TEST and COUNTER registers of lane 1 read zero in the
+small build, and the addresses of lanes 6 and 7 and of core 3 are unmapped.
+COUNTER_CLEAR clears the disagreement counters only, not the buckets or the
+SELF_TEST counts.
 
 The register header ``sw/opk_tmr_regs.h`` gives every offset, field shift and
 mask of this table as C macros, together with the fault kinds and lane codes.

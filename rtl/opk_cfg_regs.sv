@@ -45,7 +45,12 @@ module opk_cfg_regs
     input logic [     NumCores-1:0][ BucketW-1:0]               bucket_i,
     input logic [      BucketW-1:0]                             pair_bucket_i,
     input logic [NumFaultKinds-1:0]                             fault_set_i,
-    input logic [     CounterW-1:0]                             fault_lost_i
+    input logic [     CounterW-1:0]                             fault_lost_i,
+
+    // Self-test walk per lane
+    input logic [NumLanes-1:0][ CoreIdxW-1:0] st_core_i,
+    input logic [NumLanes-1:0][FirstBitW-1:0] st_bit_i,
+    input logic [NumLanes-1:0][ CounterW-1:0] st_passed_i
 );
 
   // ==========================================================================
@@ -76,6 +81,12 @@ module opk_cfg_regs
   localparam addr_t AddrBucket1 = 12'h048;
   localparam addr_t AddrBucket2 = 12'h04C;
   localparam addr_t AddrPairBucket = 12'h050;
+
+  // Self-test walk window, 0x080 + 4 l
+  localparam int unsigned SelfTestBase = 'h080;
+  localparam int unsigned SelfTestRegionW = 5;
+  localparam int unsigned SelfTestCoreLsb = 8;
+  localparam int unsigned SelfTestPassedLsb = 16;
 
   // Counter window, 0x100 + 32 c + 4 l
   localparam int unsigned CounterBase = 'h100;
@@ -279,14 +290,24 @@ module opk_cfg_regs
         read_only              = 1'b1;
       end
       default: begin
-        // Counter window, lanes 6 and 7 and core 3 are holes
         read_only = 1'b1;
-        mapped    = apb_paddr_i[ApbAddrW-1:CounterRegionW] == (ApbAddrW - CounterRegionW)'(CounterBase >> CounterRegionW)
-                 && apb_paddr_i[1:0] == 2'b00
-                 && 32'(core) < NumCores
-                 && 32'(lane) < NumLanes;
-        if (mapped && opk_lane_present(Cfg, 32'(lane))) begin
-          read_word[CounterW-1:0] = counter_i[core][lane];
+        if (apb_paddr_i[ApbAddrW-1:SelfTestRegionW] == (ApbAddrW - SelfTestRegionW)'(SelfTestBase >> SelfTestRegionW)) begin
+          // Self-test walk window, lanes 6 and 7 are holes
+          mapped = apb_paddr_i[1:0] == 2'b00 && 32'(lane) < NumLanes;
+          if (mapped) begin
+            read_word[FirstBitW-1:0] = st_bit_i[lane];
+            read_word[SelfTestCoreLsb+:CoreIdxW] = st_core_i[lane];
+            read_word[SelfTestPassedLsb+:CounterW] = st_passed_i[lane];
+          end
+        end else begin
+          // Counter window, lanes 6 and 7 and core 3 are holes
+          mapped    = apb_paddr_i[ApbAddrW-1:CounterRegionW] == (ApbAddrW - CounterRegionW)'(CounterBase >> CounterRegionW)
+                   && apb_paddr_i[1:0] == 2'b00
+                   && 32'(core) < NumCores
+                   && 32'(lane) < NumLanes;
+          if (mapped && opk_lane_present(Cfg, 32'(lane))) begin
+            read_word[CounterW-1:0] = counter_i[core][lane];
+          end
         end
       end
     endcase

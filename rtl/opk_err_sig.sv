@@ -36,7 +36,12 @@ module opk_err_sig
     // Voter self test
     output opk_st_req_t   [NumLanes-1:0] st_req_o,
     input  opk_vote_rpt_t [NumLanes-1:0] st_rpt_i,
-    output logic                         st_fail_o
+    output logic                         st_fail_o,
+
+    // Walk position and passed positions per lane toward the registers
+    output logic [NumLanes-1:0][ CoreIdxW-1:0] st_core_o,
+    output logic [NumLanes-1:0][FirstBitW-1:0] st_bit_o,
+    output logic [NumLanes-1:0][ CounterW-1:0] st_passed_o
 );
 
   `OPK_TYPEDEF_ALL(Cfg)
@@ -94,6 +99,7 @@ module opk_err_sig
       logic [     CoreIdxW-1:0] core_q;
       logic [    FirstBitW-1:0] bit_q;
       logic [SelfTestRateW-1:0] timer_q;
+      logic [     CounterW-1:0] passed_q;
       logic                     tested;
       logic                     served;
       logic                     raise;
@@ -146,11 +152,23 @@ module opk_err_sig
         end
       end
 
+      // Passed positions, wrapping so that software keeps seeing progress
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          passed_q <= '0;
+        end else if (served) begin
+          passed_q <= passed_q + 1'b1;
+        end
+      end
+
       assign st_req_o[l].valid     = request_q;
       assign st_req_o[l].core      = core_q;
       assign st_req_o[l].bit_index = bit_q;
       assign test_core[l]          = core_q;
       assign test_bit[l]           = bit_q;
+      assign st_core_o[l]          = core_q;
+      assign st_bit_o[l]           = bit_q;
+      assign st_passed_o[l]        = passed_q;
 
 `ifndef SYNTHESIS
       /* verilator lint_off SYNCASYNCNET */
@@ -193,10 +211,13 @@ module opk_err_sig
 `endif
     end else begin : g_absent
       // The absent lane has no voter behind it
-      assign st_req_o[l]  = '0;
-      assign test_miss[l] = 1'b0;
-      assign test_core[l] = '0;
-      assign test_bit[l]  = '0;
+      assign st_req_o[l]    = '0;
+      assign test_miss[l]   = 1'b0;
+      assign test_core[l]   = '0;
+      assign test_bit[l]    = '0;
+      assign st_core_o[l]   = '0;
+      assign st_bit_o[l]    = '0;
+      assign st_passed_o[l] = '0;
 
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_report;

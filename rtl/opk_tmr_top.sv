@@ -278,6 +278,9 @@ module opk_tmr_top
 
   opk_ctrl_t                                     ctrl;
   logic                                          mode_write;
+  logic      [NumLanes-1:0][CoreIdxW-1:0]        st_core;
+  logic      [NumLanes-1:0][FirstBitW-1:0]       st_bit;
+  logic      [NumLanes-1:0][CounterW-1:0]        st_passed;
   logic                                          counter_clear;
   logic                                          parity_error;
   logic      [NumCores-1:0]                      run_mask;
@@ -324,7 +327,10 @@ module opk_tmr_top
       .bucket_i         (bucket),
       .pair_bucket_i    ('0),
       .fault_set_i      (fault_set),
-      .fault_lost_i     (fault_lost)
+      .fault_lost_i     (fault_lost),
+      .st_core_i        (st_core),
+      .st_bit_i         (st_bit),
+      .st_passed_i      (st_passed)
   );
 
   // --------------------------------------------------------------------------
@@ -768,7 +774,10 @@ module opk_tmr_top
       .fault_lost_o    (fault_lost),
       .st_req_o        (st_req),
       .st_rpt_i        (lane_rpt),
-      .st_fail_o       (self_test_fail)
+      .st_fail_o       (self_test_fail),
+      .st_core_o       (st_core),
+      .st_bit_o        (st_bit),
+      .st_passed_o     (st_passed)
   );
 
   assign fcu_code_o   = fcu_code;

@@ -26,11 +26,13 @@
 #define OPK_REG_FAULT_LOST        0x040u
 #define OPK_REG_BUCKET(core)      (0x044u + 4u * (core))
 #define OPK_REG_PAIR_BUCKET       0x050u
+#define OPK_REG_SELF_TEST(lane)   (0x080u + 4u * (lane))
 #define OPK_REG_COUNTER(core, lane) (0x100u + 32u * (core) + 4u * (lane))
 
 /* Reset values */
 #define OPK_ID_VALUE              0x4F4B0001u
 #define OPK_ID_SMALL_BUILD        (1u << 16)
+#define OPK_MODE_RESET            0x0u
 #define OPK_STAGGER_RESET         0x2u
 #define OPK_BUCKET_INC_RESET      0x10u
 #define OPK_LEAK_PERIOD_RESET     0x400u
@@ -40,8 +42,10 @@
 #define OPK_EPOCH_LEN_RESET       0x100u
 #define OPK_SELF_TEST_RATE_RESET  0x0u
 #define OPK_SIGNAL_MASK_RESET     0x7FFFFu
+#define OPK_CONTROL_RESET         0x0u
+#define OPK_LOCK_RESET            0x0u
 
-/* MODE */
+/* MODE register values, and the mode field of STATUS */
 #define OPK_MODE_TMR              0x0u
 #define OPK_MODE_DUAL             0x1u
 #define OPK_MODE_SAFE             0x2u
@@ -68,6 +72,10 @@
 
 /* Field masks of configuration registers */
 #define OPK_STAGGER_MASK          0x3u
+#define OPK_BUCKET_INC_MASK       0xFFFFu
+#define OPK_LEAK_PERIOD_MASK      0xFFFFu
+#define OPK_BUCKET_THRESHOLD_MASK 0xFFFFu
+#define OPK_PAIR_THRESHOLD_MASK   0xFFFFu
 #define OPK_BUCKET_MASK           0xFFFFu
 #define OPK_HANG_TIME_MASK        0xFFFu
 #define OPK_EPOCH_LEN_MASK        0x1FFu
@@ -81,6 +89,14 @@
 #define OPK_FAULT_LOST_MASK       0xFFFFu
 #define OPK_EPOCH_LEN_MIN         1u
 #define OPK_EPOCH_LEN_MAX         256u
+
+/* SELF_TEST fields */
+#define OPK_SELF_TEST_BIT_SHIFT   0
+#define OPK_SELF_TEST_BIT_MASK    0xFFu
+#define OPK_SELF_TEST_CORE_SHIFT  8
+#define OPK_SELF_TEST_CORE_MASK   0x3u
+#define OPK_SELF_TEST_PASSED_SHIFT 16
+#define OPK_SELF_TEST_PASSED_MASK 0xFFFFu
 
 /* Voter lanes */
 #define OPK_LANE_RET0             0u
