@@ -468,3 +468,70 @@ by ``make synth``, which therefore exits with an error.
    * - Place and route
      - Not run. No figure here includes wire delay, clock tree skew or
        placement.
+
+8. Configuration flops
+======================
+
+The configuration registers of the interface specification (section 12) are
+held in ``u_cfg_regs`` of ``opk_tmr_top`` as one packed ``opk_ctrl_t`` flop
+vector, ``ctrl_q`` (118 bits), and one odd-parity flop per register,
+``parity_q`` (12 bits). Both are loaded only by a register write and by reset,
+so a value deposited on one of their bits by a testbench stays until the
+register is next written. The parity of every register is compared with its
+field in every cycle. A single upset bit in either vector sets
+``u_cfg_regs.parity_error_q`` at the next clock edge, and ``safe_state_o``
+rises one edge later. With the fault-code FIFO empty, the CFG_PARITY code is
+shown on ``fcu_valid_o`` two edges after ``parity_error_q`` rises. The
+following table gives the bits of both vectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Register
+     - Field flops
+     - Parity flop
+   * - MODE
+     - ``ctrl_q[117:116]`` (``ctrl_q.mode_req``)
+     - ``parity_q[0]``
+   * - STAGGER
+     - ``ctrl_q[115:114]`` (``ctrl_q.stagger``)
+     - ``parity_q[1]``
+   * - BUCKET_INC
+     - ``ctrl_q[113:98]`` (``ctrl_q.bucket_inc``)
+     - ``parity_q[2]``
+   * - LEAK_PERIOD
+     - ``ctrl_q[97:82]`` (``ctrl_q.leak_period``)
+     - ``parity_q[3]``
+   * - BUCKET_THRESHOLD
+     - ``ctrl_q[81:66]`` (``ctrl_q.bucket_threshold``)
+     - ``parity_q[4]``
+   * - PAIR_THRESHOLD
+     - ``ctrl_q[65:50]`` (``ctrl_q.pair_threshold``)
+     - ``parity_q[5]``
+   * - HANG_TIME
+     - ``ctrl_q[49:38]`` (``ctrl_q.hang_time``)
+     - ``parity_q[6]``
+   * - EPOCH_LEN
+     - ``ctrl_q[37:29]`` (``ctrl_q.epoch_len``)
+     - ``parity_q[7]``
+   * - SELF_TEST_RATE
+     - ``ctrl_q[28:21]`` (``ctrl_q.self_test_rate``)
+     - ``parity_q[8]``
+   * - SIGNAL_MASK
+     - ``ctrl_q[20:2]`` (``ctrl_q.signal_mask``)
+     - ``parity_q[9]``
+   * - CONTROL
+     - ``ctrl_q[1]`` (``ctrl_q.rejoin_on_qactive``)
+     - ``parity_q[10]``
+   * - LOCK
+     - ``ctrl_q[0]`` (``ctrl_q.lock``)
+     - ``parity_q[11]``
+
+A parity flop holds the XNOR of its field bits, so the field and its parity bit
+together hold an odd number of ones. A testbench upsets a field bit by
+depositing the inverse of ``u_cfg_regs.ctrl_q[i]`` and a parity bit by
+depositing the inverse of ``u_cfg_regs.parity_q[j]``, between two clock edges
+in which the register is not written. The paths are relative to the instance of
+``opk_tmr_top``. After synthesis both vectors keep their names in the
+hierarchical netlist (``u_cfg_regs/ctrl_q[39]`` is bit 1 of HANG_TIME).

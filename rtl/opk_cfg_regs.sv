@@ -206,9 +206,9 @@ module opk_cfg_regs
         read_only = 1'b1;
       end
       AddrMode: begin
-        read_word[1:0] = ctrl_q.mode_req;
+        read_word[1:0]        = ctrl_q.mode_req;
         write_target[RegMode] = 1'b1;
-        value_legal = apb_pwdata_i[1:0] == OPK_MODE_TMR || apb_pwdata_i[1:0] == OPK_MODE_DUAL;
+        value_legal           = apb_pwdata_i <= data_t'(OPK_MODE_DUAL);
       end
       AddrStatus: begin
         read_word = status_word;
@@ -245,11 +245,10 @@ module opk_cfg_regs
         lock_protected            = 1'b1;
       end
       AddrEpochLen: begin
-        read_word[EpochLenW-1:0] = ctrl_q.epoch_len;
+        read_word[EpochLenW-1:0]  = ctrl_q.epoch_len;
         write_target[RegEpochLen] = 1'b1;
-        lock_protected = 1'b1;
-        value_legal               = apb_pwdata_i[EpochLenW-1:0] != '0
-                                 && apb_pwdata_i[EpochLenW-1:0] <= EpochLenW'(EpochLenMax);
+        lock_protected            = 1'b1;
+        value_legal               = apb_pwdata_i != '0 && apb_pwdata_i <= data_t'(EpochLenMax);
       end
       AddrSelfTestRate: begin
         read_word[SelfTestRateW-1:0]  = ctrl_q.self_test_rate;
@@ -469,14 +468,18 @@ module opk_cfg_regs
   // Counter clear and fault status
   // ==========================================================================
 
+  // The clear is decoded in the setup phase and held through the access
+  // cycle, so the counters read zero from the next access on like any write,
+  // without a path from the APB inputs to every counter.
   logic                     counter_clear_q;
   logic [NumFaultKinds-1:0] fault_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counter_clear_q <= 1'b0;
-    end else begin
-      counter_clear_q <= write_enable[RegCounterClear] && apb_pwdata_i[0];
+    end else if (decode || counter_clear_q) begin
+      counter_clear_q <= decode && apb_pwrite_i && !slave_error
+                      && write_target[RegCounterClear] && apb_pwdata_i[0];
     end
   end
 
@@ -575,6 +578,10 @@ module opk_cfg_regs
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) counter_clear_o |=> !counter_clear_o)
   else $error("opk_cfg_regs: counter clear longer than one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      counter_clear_o |-> access && write_select_q[RegCounterClear])
+  else $error("opk_cfg_regs: counter clear outside its access cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_enable[RegMode] |=> mode_wr_o)
   else $error("opk_cfg_regs: MODE write not signalled");

@@ -20,6 +20,7 @@ module opk_err_sig
     input logic            fault_valid_i,
     input opk_fault_code_t fault_code_i,
     input logic            safe_req_i,
+    input logic            parity_error_i,
 
     // Chip side
     output logic            err_p_o,
@@ -71,6 +72,13 @@ module opk_err_sig
 
   localparam opk_fault_code_t OverflowCode = '{
       kind: OPK_FAULT_OVERFLOW,
+      core: OpkCoreNone,
+      lane: '0,
+      first_bit: '0
+  };
+
+  localparam opk_fault_code_t ParityCode = '{
+      kind: OPK_FAULT_CFG_PARITY,
       core: OpkCoreNone,
       lane: '0,
       first_bit: '0
@@ -261,15 +269,19 @@ module opk_err_sig
   // Fault-code FIFO
   // ==========================================================================
 
-  // Up to two codes enter per cycle. The internal slot (overflow, then self
-  // test) goes ahead of the classifier event, because the loss it reports
-  // happened before the event.
+  // Up to two codes enter per cycle. The internal slot (overflow, parity,
+  // then self test) goes ahead of the classifier event, because the loss it
+  // reports happened before the event.
   ptr_t                         write_ptr_q;
   ptr_t                         read_ptr_q;
   ptr_t                         fill;
   logic            [FifoIdxW:0] space;
   logic                         pop;
   logic                         overflow_pending_q;
+  logic                         parity_seen_q;
+  logic                         parity_pending_q;
+  logic                         parity_rise;
+  logic                         parity_push;
   logic                         test_pending_q;
   opk_fault_code_t              test_pending_code_q;
   logic                         internal_valid;
@@ -288,15 +300,25 @@ module opk_err_sig
   assign pop            = fcu_valid_o && fcu_ready_i;
   assign space          = (FifoIdxW + 1)'(FifoDepth) - fill + (FifoIdxW + 1)'(pop);
 
-  assign internal_valid = overflow_pending_q || test_pending_q;
-  assign internal_code  = overflow_pending_q ? OverflowCode : test_pending_code_q;
+  assign internal_valid = overflow_pending_q || parity_pending_q || test_pending_q;
   assign internal_push  = internal_valid && (space != '0);
   assign event_push     = fault_valid_i && (space >= (FifoIdxW + 1)'(internal_valid) + 1'b1);
   assign event_lost     = fault_valid_i && !event_push;
-  assign test_push      = internal_push && !overflow_pending_q;
+  assign parity_push    = internal_push && !overflow_pending_q && parity_pending_q;
+  assign test_push      = internal_push && !overflow_pending_q && !parity_pending_q;
   assign test_lost      = test_fail && test_pending_q && !test_push;
   assign push_count     = 2'(internal_push) + 2'(event_push);
   assign first_code     = internal_push ? internal_code : fault_code_i;
+
+  always_comb begin
+    if (overflow_pending_q) begin
+      internal_code = OverflowCode;
+    end else if (parity_pending_q) begin
+      internal_code = ParityCode;
+    end else begin
+      internal_code = test_pending_code_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,6 +360,25 @@ module opk_err_sig
       overflow_pending_q <= 1'b0;
     end else if (overflow_pending_q || event_lost || test_lost) begin
       overflow_pending_q <= (overflow_pending_q && !internal_push) || event_lost || test_lost;
+    end
+  end
+
+  // One parity code, since the parity error holds until reset
+  assign parity_rise = parity_error_i && !parity_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_seen_q <= 1'b0;
+    end else if (parity_rise) begin
+      parity_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_pending_q <= 1'b0;
+    end else if (parity_rise || parity_push) begin
+      parity_pending_q <= parity_rise;
     end
   end
 
@@ -387,9 +428,10 @@ module opk_err_sig
     if (fault_valid_i && event_kind_ok) begin
       event_onehot[fault_code_i.kind] = 1'b1;
     end
-    fault_set_d                      = event_onehot;
-    fault_set_d[OPK_FAULT_SELF_TEST] = event_onehot[OPK_FAULT_SELF_TEST] || test_fail;
-    fault_set_d[OPK_FAULT_OVERFLOW]  = event_onehot[OPK_FAULT_OVERFLOW] || event_lost || test_lost;
+    fault_set_d                       = event_onehot;
+    fault_set_d[OPK_FAULT_CFG_PARITY] = event_onehot[OPK_FAULT_CFG_PARITY] || parity_rise;
+    fault_set_d[OPK_FAULT_SELF_TEST]  = event_onehot[OPK_FAULT_SELF_TEST] || test_fail;
+    fault_set_d[OPK_FAULT_OVERFLOW]   = event_onehot[OPK_FAULT_OVERFLOW] || event_lost || test_lost;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -412,7 +454,7 @@ module opk_err_sig
   logic err_p_q;
   logic err_n_q;
 
-  assign safe_d     = safe_q || safe_req_i || test_fail;
+  assign safe_d     = safe_q || safe_req_i || parity_error_i || test_fail;
   assign signaled_d = signaled_q || safe_d || ((fault_set_d & signal_mask_i) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -536,6 +578,15 @@ module opk_err_sig
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) fault_lost_o >= $past(fault_lost_o))
   else $error("opk_err_sig: loss count decreased");
+
+  // Parity error
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      parity_rise |=> parity_pending_q && safe_state_o && fault_set_o[OPK_FAULT_CFG_PARITY])
+  else $error("opk_err_sig: parity error not flagged");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      parity_pending_q && !parity_push |=> parity_pending_q)
+  else $error("opk_err_sig: parity code dropped before it was queued");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
