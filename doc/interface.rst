@@ -399,8 +399,8 @@ timelines. A take in the eighth cycle after is on time and a take in the ninth
 is late, as for retire copies. Lateness is judged on the timeline of the voting
 core with the largest offset, where the takes of every core line up. The charge
 therefore reaches the fault classifier in the tenth cycle after the second take
-on that timeline (2S + 10 cycles after the second take on the leading
-timeline in TMR mode), in the same cycle whichever core is late. Lateness is
+on that timeline, in the same cycle whichever core is late. In TMR mode this is
+2S + 10 cycles after the second take counted in the leading core's time. Lateness is
 judged only while three cores vote. With two voting cores a missing take is
 left to the hang time and the watchdogs. Until the second voting core takes a
 beat, the entry is kept and the voted port is backpressured if the buffer
@@ -693,7 +693,7 @@ code (OVERFLOW, then CFG_PARITY, then SELF_TEST) ahead of a classifier code. On
 overflow the oldest codes are kept, an OVERFLOW code is queued when space
 returns, FAULT_STATUS bit OVERFLOW is set and the number of lost codes is
 counted in FAULT_LOST. A configuration parity error queues one CFG_PARITY code
-and sets its FAULT_STATUS bit in the cycle after the parity check fails.
+and sets FAULT_STATUS bit CFG_PARITY.
 
 The self test uses idle cycles of each voter lane at the rate set in
 SELF_TEST_RATE (0 disables it). A test of position (c, b) drives the lane's own
@@ -721,7 +721,7 @@ A lane's request for its current position is raised SELF_TEST_RATE cycles
 after its previous test and held until the voter serves it in an idle cycle
 with a passing report for that position. The walk then moves to the next
 position and the lane's count of passed positions increases by one, so after n
-passed positions a lane stands at core (n / W) mod 3 and bit n mod W. Further
+passed positions a lane stands at core floor(n / W) mod 3 and bit n mod W. Further
 reports of a position already passed are checked like any other report but do
 not move the walk. With SELF_TEST_RATE at zero or in the safe state the walk
 holds its position. The next position and the count are read in the SELF_TEST
