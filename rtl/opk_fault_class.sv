@@ -57,7 +57,8 @@ module opk_fault_class
     output opk_fault_code_t                                            fault_code_o,
     output logic            [CounterW-1:0]                             fault_drop_o,
     output logic            [NumCores-1:0][NumLanes-1:0][CounterW-1:0] counter_o,
-    output logic            [NumCores-1:0][ BucketW-1:0]               bucket_o
+    output logic            [NumCores-1:0][ BucketW-1:0]               bucket_o,
+    output logic            [ BucketW-1:0]                             pair_bucket_o
 );
 
   localparam int unsigned SlotCountW = 4;
@@ -405,6 +406,7 @@ module opk_fault_class
   assign pair_sum      = {1'b0, pair_drained} + (rollback ? {1'b0, bucket_inc_i} : '0);
   assign pair_bucket_d = pair_sum[BucketW] ? BucketMax : pair_sum[BucketW-1:0];
   assign pair_over     = rollback && (pair_bucket_d >= pair_threshold_i);
+  assign pair_bucket_o = pair_bucket_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -289,6 +289,7 @@ module opk_tmr_top
   logic      [NumCores-1:0]                      permanent;
   logic      [NumCores-1:0][NumLanes-1:0][CounterW-1:0] counter;
   logic      [NumCores-1:0][ BucketW-1:0]        bucket;
+  logic      [BucketW-1:0]                       pair_bucket;
   logic      [NumFaultKinds-1:0]                 fault_set;
   logic      [CounterW-1:0]                      fault_lost;
   logic                                          safe_state;
@@ -325,7 +326,7 @@ module opk_tmr_top
       .rejoin_active_i  (1'b0),
       .counter_i        (counter),
       .bucket_i         (bucket),
-      .pair_bucket_i    ('0),
+      .pair_bucket_i    (pair_bucket),
       .fault_set_i      (fault_set),
       .fault_lost_i     (fault_lost),
       .st_core_i        (st_core),
@@ -744,7 +745,8 @@ module opk_tmr_top
       .fault_code_o      (fault_code),
       .fault_drop_o      (fault_drop),
       .counter_o         (counter),
-      .bucket_o          (bucket)
+      .bucket_o          (bucket),
+      .pair_bucket_o     (pair_bucket)
   );
 
   // --------------------------------------------------------------------------
