@@ -872,9 +872,10 @@ A Q-Channel deny during rejoin                 The core was never powered off, s
                                                continues without power-up.
 A Q-Channel deny when entering dual mode       The core stays powered, held in reset and
                                                clock-gated, the deny bit is set.
-Interrupt taken by two cores but not the       The third core is charged on the first lane that
-third                                          disagrees and leaves the vote, the voted stream
-                                               and acknowledge follow the two.
+Interrupt taken by two cores but not the       The third core is charged on every lane that
+third                                          disagrees in the deciding slot and leaves the
+                                               vote, the voted stream and acknowledge follow
+                                               the two.
 Core response beats due in the same cycle on   Each channel has its own buffer, the order
 R and B                                        between channels is free.
 APB write to a locked register during          PSLVERR, no effect.
@@ -1387,8 +1388,8 @@ sh_close_o           out   Shadow: epoch close (flip flags)
 sh_rollback_o        out   Shadow: rollback (flip flags back)
 rs_req_o, rs_copy_o, out   Shadow restore read port
 rs_kind_o, rs_index_o
-rs_valid_i, rs_data_i, in  Shadow restore data
-rs_priv_i
+rs_valid_i,          in    Shadow restore data
+rs_data_i, rs_priv_i
 count_cycle_o        out   The cores run (mcycle of the shadow state)
 ===================  ====  ==========================================================
 
