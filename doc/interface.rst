@@ -1370,7 +1370,8 @@ resp_idle_i          in    Response buffers empty
 hold_empty_i         in    Store-hold buffer holds nothing
 hold_release_o       out   Release every held entry (checkpoint)
 hold_discard_o       out   Discard every unreleased entry (rollback)
-stop_aw_o, stop_ar_o out   Lower the AW and AR leading readies
+stop_aw_o,           out   Lower the AW and AR leading readies
+stop_ar_o
 halt_o[3]            out   Halt, leading timeline, per core
 resume_o[3]          out   Resume, leading timeline, per core
 run_o[3]             out   Core out of reset, leading timeline, per core
@@ -1386,8 +1387,9 @@ sh_capture_o         out   Shadow: capture resume PC and privilege
 sh_pc_o, sh_priv_o   out   Captured values
 sh_close_o           out   Shadow: epoch close (flip flags)
 sh_rollback_o        out   Shadow: rollback (flip flags back)
-rs_req_o, rs_copy_o, out   Shadow restore read port
-rs_kind_o, rs_index_o
+rs_req_o, rs_copy_o  out   Shadow restore read port
+rs_kind_o,
+rs_index_o
 rs_valid_i,          in    Shadow restore data
 rs_data_i, rs_priv_i
 count_cycle_o        out   The cores run (mcycle of the shadow state)
