@@ -1387,7 +1387,8 @@ sh_capture_o         out   Shadow: capture resume PC and privilege
 sh_pc_o, sh_priv_o   out   Captured values
 sh_close_o           out   Shadow: epoch close (flip flags)
 sh_rollback_o        out   Shadow: rollback (flip flags back)
-rs_req_o, rs_copy_o, out   Shadow restore read port
+rs_req_o,            out   Shadow restore read port
+rs_copy_o,
 rs_kind_o,
 rs_index_o
 rs_valid_i,          in    Shadow restore data
