@@ -282,7 +282,9 @@ and the core models of the testbench follow them.
    register writes. A resume command restarts the core at the PC last written,
    or at its resume PC if no PC was written.
 7. Software writes every integer and FP register before reading it, so the
-   reset contents of a register never reach a voter.
+   reset contents of a register never reach a voter. Every tracked CSR resets
+   to zero in the core, because the shadow state restores a CSR that was never
+   written as zero.
 8. The core takes an interrupt only at an instruction boundary and reports it
    as a trap record. It raises ``core_iack_valid_i`` for one cycle in the cycle
    of that trap record.
@@ -556,8 +558,10 @@ zero.
 mepc, mcause and mtval are taken from trap records (EPC, cause with the
 interrupt flag in the MSB, and mtval), and mstatus from the CSR field of the
 trap record. minstret counts forwarded lanes other than trap records, because
-a trapping instruction does not retire, and mcycle counts cycles in which
-the cores run. The privilege mode and the resume PC are taken from the voted
+a trapping instruction does not retire, and mcycle counts the cycles in which
+the leading voting core runs, from its release to its halt acknowledge. A
+restored core therefore receives the count that every voting core held when
+it acknowledged the halt. The privilege mode and the resume PC are taken from the voted
 halt acknowledge at each halt boundary.
 
 8. Resynchronization
@@ -1026,7 +1030,8 @@ Command                  Accepted in                          Next state
 Halt                     Running                              Halting
 Reset                    Running, halting, halted, held       Held, no state
 Restore (reset, state)   Running, halting, halted, held       Held, with state
-Release                  Halted, or held with state           Running
+Release                  Halted, held with state, or held     Running
+                         with no state after a block reset
 =======================  ===================================  ================
 
 A powered-off core receives no command.
