@@ -51,12 +51,12 @@ module opk_input_dist
     input  logic [  NumIrq-1:0]             irq_i,
     output logic [NumCores-1:0][NumIrq-1:0] core_irq_o,
 
-    input  logic                halt_i,
-    input  logic                resume_i,
+    input  logic [NumCores-1:0] halt_i,
+    input  logic [NumCores-1:0] resume_i,
     output logic [NumCores-1:0] core_halt_o,
     output logic [NumCores-1:0] core_resume_o,
 
-    input  logic                cores_run_i,
+    input  logic [NumCores-1:0] cores_run_i,
     output logic [NumCores-1:0] core_rst_no,
 
     // ------------------------------------------------------------------------
@@ -71,17 +71,18 @@ module opk_input_dist
 
   typedef logic [OffsetW-1:0] offset_t;
 
-  // Leading-timeline word carried by the delivery line
+  // Leading-timeline word carried by the delivery line. Commands carry one bit
+  // per core, and each core reads its own bit at its own tap.
   typedef struct packed {
-    logic              run;
-    logic              resume;
-    logic              halt;
-    logic [NumIrq-1:0] irq;
-    logic              ar_ready;
-    logic              w_ready;
-    logic              aw_ready;
-    logic              b_arrive;
-    logic              r_arrive;
+    logic [NumCores-1:0] run;
+    logic [NumCores-1:0] resume;
+    logic [NumCores-1:0] halt;
+    logic [NumIrq-1:0]   irq;
+    logic                ar_ready;
+    logic                w_ready;
+    logic                aw_ready;
+    logic                b_arrive;
+    logic                r_arrive;
   } deliver_t;
 
   localparam int unsigned DeliverW = $bits(deliver_t);
@@ -162,7 +163,7 @@ module opk_input_dist
   for (genvar c = 0; c < NumCores; c++) begin : g_run
     logic run_d;
 
-    assign run_d = view[c].run & run_mask_i[c];
+    assign run_d = view[c].run[c] & run_mask_i[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -186,8 +187,8 @@ module opk_input_dist
     assign core_w_ready_o[c]  = live[c] & view[c].w_ready;
     assign core_ar_ready_o[c] = live[c] & view[c].ar_ready;
     assign core_irq_o[c]      = live[c] ? view[c].irq : '0;
-    assign core_halt_o[c]     = live[c] & view[c].halt;
-    assign core_resume_o[c]   = live[c] & view[c].resume;
+    assign core_halt_o[c]     = live[c] & view[c].halt[c];
+    assign core_resume_o[c]   = live[c] & view[c].resume[c];
   end
 
   // ==========================================================================
