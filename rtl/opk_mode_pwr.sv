@@ -1,0 +1,984 @@
+// ============================================================================
+// opk_mode_pwr.sv  Mode, vote mask and core power manager
+// ============================================================================
+
+module opk_mode_pwr
+  import opk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    input opk_mode_e                mode_req_i,
+    input logic                     mode_wr_i,
+    input logic      [StaggerW-1:0] stagger_i,
+    input logic                     rejoin_on_qactive_i,
+
+    // ------------------------------------------------------------------------
+    // Q-Channels, inputs synchronized
+    // ------------------------------------------------------------------------
+    input  logic [NumCores-1:0] qacceptn_i,
+    input  logic [NumCores-1:0] qdeny_i,
+    input  logic [NumCores-1:0] qactive_i,
+    output logic [NumCores-1:0] core_qreqn_o,
+    output logic [NumCores-1:0] core_clk_en_o,
+
+    // ------------------------------------------------------------------------
+    // Fault classifier and rollback unit
+    // ------------------------------------------------------------------------
+    input logic                resync_req_i,
+    input logic [CoreIdxW-1:0] resync_core_i,
+    input logic                perm_req_i,
+    input logic [CoreIdxW-1:0] perm_core_i,
+    input logic                rollback_req_i,
+    input logic [NumCores-1:0] excluded_i,
+    input logic [NumCores-1:0] permanent_i,
+    input logic                close_req_i,
+    input logic                safe_i,
+
+    // ------------------------------------------------------------------------
+    // Sequence engine
+    // ------------------------------------------------------------------------
+    output logic                           seq_valid_o,
+    output opk_seq_cmd_t                   seq_cmd_o,
+    input  logic                           seq_ready_i,
+    input  logic                           seq_done_i,
+    input  opk_seq_result_e                seq_result_i,
+    input  logic                           seq_busy_i,
+    input  logic                           seq_rel_i,
+    input  logic            [NumCores-1:0] seq_out_mask_i,
+
+    // ------------------------------------------------------------------------
+    // Mode, masks and status
+    // ------------------------------------------------------------------------
+    output opk_mode_e                                   mode_o,
+    output logic                                        dual_mode_o,
+    output logic            [NumCores-1:0]              vote_mask_o,
+    output logic            [NumCores-1:0]              run_mask_o,
+    output logic            [NumCores-1:0][OffsetW-1:0] offset_o,
+    output logic            [NumCores-1:0]              readmit_o,
+    output logic                                        rollback_done_o,
+    output logic            [NumCores-1:0]              deny_o,
+    output logic                                        resync_active_o,
+    output logic                                        rollback_active_o,
+    output logic                                        rejoin_active_o,
+    output logic                                        seq_safe_o,
+    output logic                                        seq_fault_valid_o,
+    output opk_fault_code_t                             seq_fault_code_o
+);
+
+  // Reset of a dropped core reaches it through its delay line before the
+  // quiescence request
+  localparam int unsigned SettleCycles = 2 * MaxStagger + 2;
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+  localparam logic [CoreIdxW-1:0] DefaultDrop = CoreIdxW'(NumCores - 1);
+
+  typedef logic [NumCores-1:0] core_mask_t;
+  typedef logic [NumCores-1:0][OffsetW-1:0] offsets_t;
+
+  typedef enum logic [1:0] {
+    JOB_NONE   = 2'd0,
+    JOB_RESYNC = 2'd1,
+    JOB_ENTRY  = 2'd2
+  } job_e;
+
+  typedef enum logic [1:0] {
+    DROP_IDLE   = 2'd0,
+    DROP_SETTLE = 2'd1,
+    DROP_WAIT   = 2'd2,
+    DROP_DONE   = 2'd3
+  } drop_phase_e;
+
+  typedef enum logic [1:0] {
+    REJOIN_IDLE = 2'd0,
+    REJOIN_QCH  = 2'd1,
+    REJOIN_WAIT = 2'd2,
+    REJOIN_HALT = 2'd3
+  } rejoin_phase_e;
+
+  // Sequence fault code sources, highest priority first
+  localparam int unsigned CodeCommon = 0;
+  localparam int unsigned CodeWatchdog = 1;
+  localparam int unsigned CodeDeny = 2;
+  localparam int unsigned CodeResync = CodeDeny + NumCores;
+  localparam int unsigned CodeRejoin = CodeResync + 1;
+  localparam int unsigned NumCodes = CodeRejoin + 1;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic core_mask_t core_bit(logic [CoreIdxW-1:0] core);
+    core_mask_t mask;
+    for (int c = 0; c < NumCores; c++) begin
+      mask[c] = (core == CoreIdxW'(c));
+    end
+    return mask;
+  endfunction
+
+  // Offsets by rank, the cores of the mask first in index order
+  function automatic offsets_t rank_offsets(core_mask_t lead, logic [StaggerW-1:0] stagger);
+    offsets_t                offsets;
+    logic     [CoreIdxW-1:0] rank;
+    logic     [ OffsetW-1:0] step;
+    rank = '0;
+    step = OffsetW'(stagger);
+    for (int c = 0; c < NumCores; c++) begin
+      if (lead[c]) begin
+        offsets[c] = OffsetW'(rank) * step;
+        rank       = rank + 1'b1;
+      end
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      if (!lead[c]) begin
+        offsets[c] = OffsetW'(rank) * step;
+        rank       = rank + 1'b1;
+      end
+    end
+    return offsets;
+  endfunction
+
+  function automatic logic [1:0] ones(core_mask_t mask);
+    logic [1:0] count;
+    count = '0;
+    for (int c = 0; c < NumCores; c++) begin
+      count = count + 2'(mask[c]);
+    end
+    return count;
+  endfunction
+
+  function automatic opk_fault_code_t seq_code(opk_fault_e kind, logic [CoreIdxW-1:0] core);
+    opk_fault_code_t code;
+    code      = '0;
+    code.kind = kind;
+    code.core = core;
+    return code;
+  endfunction
+
+  // ==========================================================================
+  // Q-Channel controllers
+  // ==========================================================================
+
+  core_mask_t                    run;
+  core_mask_t                    quiesce_q;
+  opk_qch_state_e [NumCores-1:0] qch_state;
+  opk_qch_state_e [NumCores-1:0] qch_state_q;
+  core_mask_t                    deny_event;
+  core_mask_t                    stop_event;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_qch
+    opk_qch_ctrl u_qch_ctrl (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .quiesce_i (quiesce_q[c]),
+        .qacceptn_i(qacceptn_i[c]),
+        .qdeny_i   (qdeny_i[c]),
+        .qreqn_o   (core_qreqn_o[c]),
+        .state_o   (qch_state[c]),
+        .run_o     (run[c])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        qch_state_q[c] <= OPK_Q_RUN;
+      end else begin
+        qch_state_q[c] <= qch_state[c];
+      end
+    end
+
+    assign deny_event[c] = (qch_state[c] == OPK_Q_DENIED) && (qch_state_q[c] != OPK_Q_DENIED);
+    assign stop_event[c] = (qch_state[c] == OPK_Q_STOPPED) && (qch_state_q[c] == OPK_Q_REQUEST);
+  end
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  logic                         started_q;
+  logic                         dual_q;
+  logic          [CoreIdxW-1:0] dropped_q;
+  core_mask_t                   mask_q;
+  offsets_t                     offset_q;
+
+  logic                         valid_q;
+  opk_seq_cmd_t                 cmd_q;
+  logic                         run_q;
+  opk_seq_cmd_t                 run_cmd_q;
+
+  job_e                         job_q;
+  logic          [CoreIdxW-1:0] job_core_q;
+  logic                         job_issued_q;
+  logic                         fault_q;
+  logic          [CoreIdxW-1:0] fault_core_q;
+  logic                         pair_fault_q;
+
+  logic                         mode_pend_q;
+  opk_mode_e                    mode_val_q;
+  logic                         rollback_pend_q;
+  logic                         close_pend_q;
+
+  rejoin_phase_e                rejoin_q;
+  drop_phase_e                  drop_q;
+  logic          [ SettleW-1:0] settle_q;
+  core_mask_t                   gate_q;
+  core_mask_t                   deny_q;
+
+  logic                         safe_req_q;
+
+  // Next state
+  logic                         started_d;
+  logic                         dual_d;
+  logic          [CoreIdxW-1:0] dropped_d;
+  core_mask_t                   mask_d;
+  offsets_t                     offset_d;
+  logic                         valid_d;
+  opk_seq_cmd_t                 cmd_d;
+  logic                         run_d;
+  opk_seq_cmd_t                 run_cmd_d;
+  job_e                         job_d;
+  logic          [CoreIdxW-1:0] job_core_d;
+  logic                         job_issued_d;
+  logic                         fault_d;
+  logic          [CoreIdxW-1:0] fault_core_d;
+  logic                         pair_fault_d;
+  logic                         mode_pend_d;
+  opk_mode_e                    mode_val_d;
+  logic                         rollback_pend_d;
+  logic                         close_pend_d;
+  rejoin_phase_e                rejoin_d;
+  drop_phase_e                  drop_d;
+  logic          [ SettleW-1:0] settle_d;
+  core_mask_t                   gate_d;
+  core_mask_t                   quiesce_d;
+  core_mask_t                   deny_d;
+
+  // Events of this cycle
+  logic                         active;
+  logic                         engine_free;
+  logic                         take;
+  logic                         done;
+  opk_seq_op_e                  done_op;
+  logic                         rb_running;
+  logic                         rb_want;
+  logic                         rb_present;
+  logic                         rb_take;
+  opk_seq_cmd_t                 rb_cmd;
+  logic                         issue;
+  opk_seq_cmd_t                 issue_cmd;
+  logic                         new_fault;
+  logic          [CoreIdxW-1:0] new_fault_core;
+  logic                         new_fault_perm;
+  logic                         rejoin_go;
+  logic                         close_busy;
+  logic                         safe_set;
+  logic                         safe_watchdog;
+  logic                         rollback_ok;
+  logic                         resync_ok;
+  logic                         rejoin_ok;
+  core_mask_t                   pair;
+  core_mask_t                   all_cores;
+
+  assign all_cores = '1;
+  assign pair = all_cores & ~core_bit(dropped_q);
+  assign active = started_q && !safe_i && !safe_req_q;
+  assign engine_free = !run_q && !valid_q && !seq_busy_i;
+  assign take = valid_q && seq_ready_i;
+  assign done = seq_done_i && (seq_result_i != OPK_SEQ_ABORTED);
+  assign done_op = run_cmd_q.op;
+  assign close_busy  = (run_q && run_cmd_q.op == OPK_SEQ_CLOSE) ||
+                       (valid_q && cmd_q.op == OPK_SEQ_CLOSE) || issue;
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+
+  function automatic opk_seq_cmd_t cmd_start(logic [StaggerW-1:0] stagger);
+    opk_seq_cmd_t cmd;
+    cmd             = '0;
+    cmd.op          = OPK_SEQ_START;
+    cmd.release_set = '1;
+    cmd.mask        = '1;
+    cmd.offset      = rank_offsets('1, stagger);
+    return cmd;
+  endfunction
+
+  function automatic opk_seq_cmd_t cmd_resync(logic [CoreIdxW-1:0] core,
+                                              logic [StaggerW-1:0] stagger);
+    opk_seq_cmd_t cmd;
+    cmd             = '0;
+    cmd.op          = OPK_SEQ_RESYNC;
+    cmd.stop        = 1'b1;
+    cmd.halt_set    = '1;
+    cmd.wait_set    = ~core_bit(core);
+    cmd.restore_set = '1;
+    cmd.copy        = OPK_COPY_LIVE;
+    cmd.release_set = '1;
+    cmd.mask        = '1;
+    cmd.offset      = rank_offsets('1, stagger);
+    return cmd;
+  endfunction
+
+  function automatic opk_seq_cmd_t cmd_entry(logic [CoreIdxW-1:0] drop, core_mask_t powered,
+                                             logic [StaggerW-1:0] stagger);
+    opk_seq_cmd_t cmd;
+    core_mask_t   keep;
+    keep            = ~core_bit(drop);
+    cmd             = '0;
+    cmd.op          = OPK_SEQ_ENTRY;
+    cmd.stop        = 1'b1;
+    cmd.halt_set    = powered;
+    cmd.wait_set    = keep;
+    cmd.checkpoint  = 1'b1;
+    cmd.reset_set   = core_bit(drop) & powered;
+    cmd.release_set = keep;
+    cmd.mask        = keep;
+    cmd.offset      = rank_offsets(keep, stagger);
+    return cmd;
+  endfunction
+
+  function automatic opk_seq_cmd_t cmd_close(core_mask_t keep, offsets_t offsets);
+    opk_seq_cmd_t cmd;
+    cmd             = '0;
+    cmd.op          = OPK_SEQ_CLOSE;
+    cmd.halt_set    = keep;
+    cmd.wait_set    = keep;
+    cmd.checkpoint  = 1'b1;
+    cmd.release_set = keep;
+    cmd.mask        = keep;
+    cmd.offset      = offsets;
+    return cmd;
+  endfunction
+
+  function automatic opk_seq_cmd_t cmd_rollback(core_mask_t keep, offsets_t offsets);
+    opk_seq_cmd_t cmd;
+    cmd             = '0;
+    cmd.op          = OPK_SEQ_ROLLBACK;
+    cmd.stop        = 1'b1;
+    cmd.drop_resp   = 1'b1;
+    cmd.restore_set = keep;
+    cmd.copy        = OPK_COPY_VERIFIED;
+    cmd.release_set = keep;
+    cmd.mask        = keep;
+    cmd.offset      = offsets;
+    return cmd;
+  endfunction
+
+  function automatic opk_seq_cmd_t cmd_rejoin(core_mask_t keep, logic [StaggerW-1:0] stagger);
+    opk_seq_cmd_t cmd;
+    cmd             = '0;
+    cmd.op          = OPK_SEQ_REJOIN;
+    cmd.stop        = 1'b1;
+    cmd.halt_set    = keep;
+    cmd.wait_set    = keep;
+    cmd.checkpoint  = 1'b1;
+    cmd.drain_hold  = 1'b1;
+    cmd.restore_set = '1;
+    cmd.copy        = OPK_COPY_VERIFIED;
+    cmd.release_set = '1;
+    cmd.mask        = '1;
+    cmd.offset      = rank_offsets('1, stagger);
+    return cmd;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Rollback, taken by the engine at once or after a halt-and-copy phase
+  // --------------------------------------------------------------------------
+
+  // The mismatch pulse itself raises the request, so the engine sees it in
+  // the cycle the classifier reports it and cannot pass a close checkpoint
+  // over it. Mismatches during a rollback are ignored.
+  assign rb_running  = run_q && (run_cmd_q.op == OPK_SEQ_ROLLBACK);
+  assign rb_want     = active && dual_q && (rollback_req_i || rollback_pend_q) && !rb_running;
+  assign rb_present  = rb_want && !valid_q;
+  assign rb_take     = rb_present && seq_ready_i;
+  assign rb_cmd      = cmd_rollback(mask_q, offset_q);
+
+  assign seq_valid_o = valid_q || rb_present;
+  assign seq_cmd_o   = valid_q ? cmd_q : rb_cmd;
+
+  // --------------------------------------------------------------------------
+  // Other sequences, one at a time on a free engine
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    issue     = 1'b0;
+    issue_cmd = cmd_start(stagger_i);
+    if (!safe_i && !safe_req_q && engine_free && !rb_want) begin
+      if (!started_q) begin
+        issue = (run == all_cores);
+      end else if (!dual_q) begin
+        if (job_q == JOB_RESYNC && !job_issued_q && run == all_cores) begin
+          issue     = 1'b1;
+          issue_cmd = cmd_resync(job_core_q, stagger_i);
+        end else if (job_q == JOB_ENTRY && !job_issued_q) begin
+          issue     = 1'b1;
+          issue_cmd = cmd_entry(job_core_q, run, stagger_i);
+        end
+      end else if (rejoin_q == REJOIN_WAIT && run[dropped_q]) begin
+        issue     = 1'b1;
+        issue_cmd = cmd_rejoin(pair, stagger_i);
+      end else if (close_pend_q && !pair_fault_q) begin
+        issue     = 1'b1;
+        issue_cmd = cmd_close(mask_q, offset_q);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Faults in TMR mode
+  // ==========================================================================
+
+  // A classifier decision, a voting core whose domain left its run state or
+  // a permanently faulty core back in the mask after a rejoin
+  always_comb begin
+    new_fault      = 1'b0;
+    new_fault_core = OpkCoreNone;
+    new_fault_perm = 1'b0;
+    if (active && !dual_q) begin
+      if (perm_req_i) begin
+        new_fault      = 1'b1;
+        new_fault_core = perm_core_i;
+        new_fault_perm = 1'b1;
+      end else if (resync_req_i) begin
+        new_fault      = 1'b1;
+        new_fault_core = resync_core_i;
+      end else begin
+        for (int c = NumCores - 1; c >= 0; c--) begin
+          if (mask_q[c] && (!run[c] || permanent_i[c])) begin
+            new_fault      = 1'b1;
+            new_fault_core = CoreIdxW'(c);
+            new_fault_perm = permanent_i[c];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequencing
+  // ==========================================================================
+
+  always_comb begin
+    started_d       = started_q;
+    dual_d          = dual_q;
+    dropped_d       = dropped_q;
+    mask_d          = mask_q;
+    offset_d        = offset_q;
+    valid_d         = valid_q;
+    cmd_d           = cmd_q;
+    run_d           = run_q;
+    run_cmd_d       = run_cmd_q;
+    job_d           = job_q;
+    job_core_d      = job_core_q;
+    job_issued_d    = job_issued_q;
+    fault_d         = fault_q;
+    fault_core_d    = fault_core_q;
+    pair_fault_d    = pair_fault_q;
+    mode_pend_d     = mode_pend_q;
+    mode_val_d      = mode_val_q;
+    rollback_pend_d = rollback_pend_q;
+    close_pend_d    = close_pend_q;
+    rejoin_d        = rejoin_q;
+    drop_d          = drop_q;
+    settle_d        = settle_q;
+    gate_d          = gate_q;
+    quiesce_d       = quiesce_q;
+    deny_d          = deny_q | deny_event;
+    safe_set        = 1'b0;
+    safe_watchdog   = 1'b0;
+    rollback_ok     = 1'b0;
+    resync_ok       = 1'b0;
+    rejoin_ok       = 1'b0;
+    rejoin_go       = 1'b0;
+
+    // ------------------------------------------------------------------------
+    // Engine handshake
+    // ------------------------------------------------------------------------
+    if (done) begin
+      run_d = 1'b0;
+    end
+
+    if (take) begin
+      valid_d   = 1'b0;
+      run_d     = 1'b1;
+      run_cmd_d = cmd_q;
+    end
+
+    if (rb_take) begin
+      run_d           = 1'b1;
+      run_cmd_d       = rb_cmd;
+      rollback_pend_d = 1'b0;
+      close_pend_d    = 1'b0;
+      if (run_q && run_cmd_q.op == OPK_SEQ_REJOIN) begin
+        rejoin_d = REJOIN_WAIT;
+      end
+    end
+
+    if (issue) begin
+      valid_d      = 1'b1;
+      cmd_d        = issue_cmd;
+      job_issued_d = job_q != JOB_NONE;
+      if (issue_cmd.op == OPK_SEQ_REJOIN) begin
+        rejoin_d = REJOIN_HALT;
+      end
+      if (issue_cmd.op == OPK_SEQ_CLOSE || issue_cmd.op == OPK_SEQ_REJOIN) begin
+        close_pend_d = 1'b0;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Release: mask, offsets and mode
+    // ------------------------------------------------------------------------
+    if (seq_rel_i) begin
+      mask_d   = run_cmd_q.mask;
+      offset_d = run_cmd_q.offset;
+      if (run_cmd_q.op == OPK_SEQ_ENTRY) begin
+        dual_d    = 1'b1;
+        dropped_d = job_core_q;
+      end else if (run_cmd_q.op == OPK_SEQ_REJOIN) begin
+        dual_d          = 1'b0;
+        rollback_pend_d = 1'b0;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Results
+    // ------------------------------------------------------------------------
+    if (done && !safe_i) begin
+      case (seq_result_i)
+        OPK_SEQ_OK: begin
+          case (done_op)
+            OPK_SEQ_START: started_d = 1'b1;
+            OPK_SEQ_RESYNC: begin
+              resync_ok = 1'b1;
+              job_d     = JOB_NONE;
+              fault_d   = 1'b0;
+            end
+            OPK_SEQ_ENTRY: begin
+              job_d    = JOB_NONE;
+              fault_d  = 1'b0;
+              drop_d   = DROP_SETTLE;
+              settle_d = '0;
+              if (pair_fault_q) begin
+                rollback_pend_d = 1'b1;
+              end
+            end
+            OPK_SEQ_ROLLBACK: begin
+              rollback_ok  = 1'b1;
+              pair_fault_d = 1'b0;
+            end
+            OPK_SEQ_REJOIN: begin
+              rejoin_ok = 1'b1;
+              rejoin_d  = REJOIN_IDLE;
+              deny_d    = deny_event;
+            end
+            default:       ;
+          endcase
+        end
+        OPK_SEQ_PC_DIFF: begin
+          // A close, or the close of a rejoin, rolls back to the previous
+          // checkpoint. Elsewhere two voting cores disagree.
+          if (done_op == OPK_SEQ_CLOSE || done_op == OPK_SEQ_REJOIN) begin
+            rollback_pend_d = !rb_take;
+            if (done_op == OPK_SEQ_REJOIN) begin
+              rejoin_d = REJOIN_WAIT;
+            end
+          end else begin
+            safe_set = 1'b1;
+          end
+        end
+        default: begin
+          safe_set      = 1'b1;
+          safe_watchdog = 1'b1;
+        end
+      endcase
+    end
+
+    // ------------------------------------------------------------------------
+    // TMR faults: one faulty core at a time
+    // ------------------------------------------------------------------------
+    if (new_fault) begin
+      if (fault_q) begin
+        if (new_fault_core != fault_core_q) begin
+          safe_set = 1'b1;
+        end
+      end else begin
+        fault_d      = 1'b1;
+        fault_core_d = new_fault_core;
+        if (job_q == JOB_NONE) begin
+          job_d        = new_fault_perm ? JOB_ENTRY : JOB_RESYNC;
+          job_core_d   = new_fault_core;
+          job_issued_d = 1'b0;
+        end else if (!job_issued_q && !issue) begin
+          job_core_d = new_fault_core;
+        end else if (new_fault_core != job_core_q) begin
+          // Entry already under way drops core 2, so the faulty pair core is
+          // restored by a rollback as soon as the pair runs
+          pair_fault_d = 1'b1;
+        end
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Dual mode: a pair core lost, or permanently faulty after an entry that
+    // dropped another core
+    // ------------------------------------------------------------------------
+    if (active && dual_q) begin
+      if ((mask_q & ~run) != '0) begin
+        safe_set = 1'b1;
+      end
+      if ((mask_q & permanent_i) != '0 && rejoin_q == REJOIN_IDLE && !permanent_i[dropped_q]) begin
+        rejoin_go = 1'b1;
+      end
+    end
+
+    if (active && ones(permanent_i) > 2'd1) begin
+      safe_set = 1'b1;
+    end
+
+    // ------------------------------------------------------------------------
+    // Mode writes, taken between sequences
+    // ------------------------------------------------------------------------
+    if (mode_wr_i) begin
+      mode_pend_d = 1'b1;
+      mode_val_d  = mode_req_i;
+    end else if (mode_pend_q && active) begin
+      if (!dual_q) begin
+        if (job_q == JOB_NONE && !fault_q && !new_fault && engine_free && !issue &&
+            mask_q == all_cores && run == all_cores) begin
+          mode_pend_d = 1'b0;
+          if (mode_val_q == OPK_MODE_DUAL) begin
+            job_d        = JOB_ENTRY;
+            job_core_d   = DefaultDrop;
+            job_issued_d = 1'b0;
+          end
+        end
+      end else if (rejoin_q == REJOIN_IDLE && !rb_want && !run_q && !valid_q) begin
+        mode_pend_d = 1'b0;
+        if (mode_val_q == OPK_MODE_TMR && !permanent_i[dropped_q]) begin
+          rejoin_go = 1'b1;
+        end
+      end
+    end
+
+    if (active && dual_q && rejoin_q == REJOIN_IDLE && rejoin_on_qactive_i &&
+        qactive_i[dropped_q] && !permanent_i[dropped_q]) begin
+      rejoin_go = 1'b1;
+    end
+
+    // ------------------------------------------------------------------------
+    // Dropped core: reset settles, then clock gate and quiescence
+    // ------------------------------------------------------------------------
+    case (drop_q)
+      DROP_SETTLE: begin
+        settle_d = settle_q + 1'b1;
+        if (settle_q == SettleW'(SettleCycles)) begin
+          drop_d               = DROP_WAIT;
+          gate_d[dropped_q]    = 1'b1;
+          quiesce_d[dropped_q] = 1'b1;
+        end
+      end
+      DROP_WAIT: begin
+        if (stop_event[dropped_q] || deny_event[dropped_q]) begin
+          drop_d = DROP_DONE;
+        end
+      end
+      default: ;
+    endcase
+
+    // ------------------------------------------------------------------------
+    // Rejoin: Q-Channel phase while the pair runs, then the halt phase
+    // ------------------------------------------------------------------------
+    if (rejoin_go && rejoin_q == REJOIN_IDLE) begin
+      rejoin_d             = REJOIN_QCH;
+      drop_d               = DROP_IDLE;
+      quiesce_d[dropped_q] = 1'b0;
+    end
+
+    case (rejoin_q)
+      REJOIN_QCH: begin
+        if (qch_state[dropped_q] == OPK_Q_RUN && !quiesce_q[dropped_q]) begin
+          rejoin_d          = REJOIN_WAIT;
+          gate_d[dropped_q] = 1'b0;
+        end
+      end
+      REJOIN_WAIT: begin
+        if (!run[dropped_q] && !issue) begin
+          rejoin_d = REJOIN_QCH;
+        end
+      end
+      default: ;
+    endcase
+
+    // ------------------------------------------------------------------------
+    // Epoch close and rollback requests
+    // ------------------------------------------------------------------------
+    if (active && dual_q) begin
+      if (rollback_req_i && !rb_running && !rb_take) begin
+        rollback_pend_d = 1'b1;
+      end
+      if (close_req_i && !close_busy) begin
+        close_pend_d = 1'b1;
+      end
+    end
+
+    if (!dual_d) begin
+      close_pend_d = 1'b0;
+    end
+
+    // ------------------------------------------------------------------------
+    // Safe state: no further commands
+    // ------------------------------------------------------------------------
+    if (safe_i || safe_req_q) begin
+      valid_d         = 1'b0;
+      rollback_pend_d = 1'b0;
+      close_pend_d    = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q       <= 1'b0;
+      dual_q          <= 1'b0;
+      dropped_q       <= DefaultDrop;
+      mask_q          <= '0;
+      offset_q        <= '0;
+      valid_q         <= 1'b0;
+      cmd_q           <= '0;
+      run_q           <= 1'b0;
+      run_cmd_q       <= '0;
+      job_q           <= JOB_NONE;
+      job_core_q      <= OpkCoreNone;
+      job_issued_q    <= 1'b0;
+      fault_q         <= 1'b0;
+      fault_core_q    <= OpkCoreNone;
+      pair_fault_q    <= 1'b0;
+      mode_pend_q     <= 1'b0;
+      mode_val_q      <= OPK_MODE_TMR;
+      rollback_pend_q <= 1'b0;
+      close_pend_q    <= 1'b0;
+      rejoin_q        <= REJOIN_IDLE;
+      drop_q          <= DROP_IDLE;
+      settle_q        <= '0;
+      gate_q          <= '0;
+      quiesce_q       <= '0;
+      deny_q          <= '0;
+    end else begin
+      started_q       <= started_d;
+      dual_q          <= dual_d;
+      dropped_q       <= dropped_d;
+      mask_q          <= mask_d;
+      offset_q        <= offset_d;
+      valid_q         <= valid_d;
+      cmd_q           <= cmd_d;
+      run_q           <= run_d;
+      run_cmd_q       <= run_cmd_d;
+      job_q           <= job_d;
+      job_core_q      <= job_core_d;
+      job_issued_q    <= job_issued_d;
+      fault_q         <= fault_d;
+      fault_core_q    <= fault_core_d;
+      pair_fault_q    <= pair_fault_d;
+      mode_pend_q     <= mode_pend_d;
+      mode_val_q      <= mode_val_d;
+      rollback_pend_q <= rollback_pend_d;
+      close_pend_q    <= close_pend_d;
+      rejoin_q        <= rejoin_d;
+      drop_q          <= drop_d;
+      settle_q        <= settle_d;
+      gate_q          <= gate_d;
+      quiesce_q       <= quiesce_d;
+      deny_q          <= deny_d;
+    end
+  end
+
+  // ==========================================================================
+  // Safe-state request and sequence fault codes
+  // ==========================================================================
+
+  logic                                    safe_new;
+  logic       [NumCodes-1:0]               code_pend_q;
+  logic       [NumCodes-1:0]               code_set;
+  logic       [NumCodes-1:0]               code_grant;
+  logic       [NumCodes-1:0][CoreIdxW-1:0] code_core_q;
+  logic       [NumCodes-1:0][CoreIdxW-1:0] code_core_set;
+  opk_fault_e [NumCodes-1:0]               code_kind;
+
+  assign safe_new = safe_set && !safe_i && !safe_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_req_q <= 1'b0;
+    end else if (safe_new) begin
+      safe_req_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    code_set                    = '0;
+    code_core_set               = code_core_q;
+    code_set[CodeCommon]        = safe_new && !safe_watchdog;
+    code_set[CodeWatchdog]      = safe_new && safe_watchdog;
+    code_core_set[CodeCommon]   = OpkCoreNone;
+    code_core_set[CodeWatchdog] = (done_op == OPK_SEQ_RESYNC) ? job_core_q : OpkCoreNone;
+    code_set[CodeResync]        = resync_ok;
+    code_core_set[CodeResync]   = job_core_q;
+    code_set[CodeRejoin]        = rejoin_ok;
+    code_core_set[CodeRejoin]   = dropped_q;
+    for (int c = 0; c < NumCores; c++) begin
+      code_set[CodeDeny+c]      = deny_event[c];
+      code_core_set[CodeDeny+c] = CoreIdxW'(c);
+      code_kind[CodeDeny+c]     = OPK_FAULT_QCH_DENY;
+    end
+    code_kind[CodeCommon]   = OPK_FAULT_COMMON_CAUSE;
+    code_kind[CodeWatchdog] = OPK_FAULT_WATCHDOG;
+    code_kind[CodeResync]   = OPK_FAULT_RESYNC_DONE;
+    code_kind[CodeRejoin]   = OPK_FAULT_REJOIN_DONE;
+  end
+
+  // One code per cycle, lowest source first
+  always_comb begin
+    code_grant = '0;
+    for (int s = NumCodes - 1; s >= 0; s--) begin
+      if (code_pend_q[s]) begin
+        code_grant    = '0;
+        code_grant[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_pend_q <= '0;
+      code_core_q <= '0;
+    end else begin
+      code_pend_q <= (code_pend_q & ~code_grant) | code_set;
+      for (int s = 0; s < NumCodes; s++) begin
+        if (code_set[s]) begin
+          code_core_q[s] <= code_core_set[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_fault_valid_o <= 1'b0;
+      seq_fault_code_o  <= '0;
+    end else begin
+      seq_fault_valid_o <= code_grant != '0;
+      for (int s = 0; s < NumCodes; s++) begin
+        if (code_grant[s]) begin
+          seq_fault_code_o <= seq_code(code_kind[s], code_core_q[s]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  logic [NumCores-1:0] readmit_q;
+  logic                rollback_done_q;
+
+  // Exclusion clears in the cycle the mask loads at the release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readmit_q       <= '0;
+      rollback_done_q <= 1'b0;
+    end else begin
+      readmit_q       <= '0;
+      rollback_done_q <= rollback_ok;
+      if (seq_rel_i && run_cmd_q.op inside {OPK_SEQ_RESYNC, OPK_SEQ_ROLLBACK, OPK_SEQ_REJOIN}) begin
+        readmit_q <= run_cmd_q.mask;
+      end
+    end
+  end
+
+  assign readmit_o         = readmit_q;
+  assign rollback_done_o   = rollback_done_q;
+  assign mode_o            = safe_i ? OPK_MODE_SAFE : (dual_q ? OPK_MODE_DUAL : OPK_MODE_TMR);
+  assign dual_mode_o       = dual_q;
+  assign run_mask_o        = run;
+  assign vote_mask_o       = mask_q & run & ~seq_out_mask_i & (dual_q ? all_cores : ~excluded_i);
+  assign offset_o          = offset_q;
+  assign core_clk_en_o     = run & ~gate_q;
+  assign deny_o            = deny_q;
+  assign resync_active_o   = job_q == JOB_RESYNC;
+  assign rollback_active_o = rollback_pend_q || rb_running;
+  assign rejoin_active_o   = rejoin_q != REJOIN_IDLE;
+  assign seq_safe_o        = safe_req_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  // The assertions sample the asynchronous reset as their disable condition
+
+  // A core outside its run state never votes
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (vote_mask_o & ~run_mask_o) == '0)
+  else $error("opk_mode_pwr: core in the vote mask without its Q-Channel in run");
+
+  // Mask and offsets load only at a release
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_rel_i |=> $stable(
+      mask_q
+  ) && $stable(
+      offset_q
+  ))
+  else $error("opk_mode_pwr: mask or offsets changed outside a release");
+
+  // Quiescence is requested only of the dropped core, outside the mask
+  for (genvar c = 0; c < NumCores; c++) begin : g_assert_qch
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+        core_qreqn_o[c]
+    ) |-> $past(
+        dual_q && dropped_q == CoreIdxW'(c) && !mask_q[c]
+    ))
+    else $error("opk_mode_pwr: quiescence requested of a core that is not dropped");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+        core_qreqn_o[c]
+    ) |-> $past(
+        qch_state[c]
+    ) == OPK_Q_RUN)
+    else $error("opk_mode_pwr: QREQn fell outside Q_RUN");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        core_qreqn_o[c]
+    ) |-> $past(
+        qch_state[c]
+    ) inside {OPK_Q_STOPPED, OPK_Q_DENIED})
+    else $error("opk_mode_pwr: QREQn rose outside Q_STOPPED or Q_DENIED");
+  end
+
+  // A presented command stays until the engine takes it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && !seq_ready_i && !safe_i && !safe_req_q |=> valid_q && $stable(
+      cmd_q
+  ))
+  else $error("opk_mode_pwr: command withdrawn before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rb_present && !seq_ready_i && !safe_i && !safe_req_q && !seq_rel_i |=> rb_present)
+  else $error("opk_mode_pwr: rollback withdrawn before it was taken");
+
+  // Only a rollback is taken while another command runs
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !run_q)
+  else $error("opk_mode_pwr: command taken while another runs");
+
+  // The mode changes only at a release, apart from the safe state
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_rel_i |=> $stable(dual_q))
+  else $error("opk_mode_pwr: mode changed outside a release");
+
+  // Dual mode runs a pair
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dual_q && !seq_rel_i |-> mask_q == pair)
+  else $error("opk_mode_pwr: dual mode without its pair in the mask");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,100 @@
+// ============================================================================
+// opk_qch_ctrl.sv  Q-Channel controller of one core power domain
+// ============================================================================
+
+module opk_qch_ctrl
+  import opk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic quiesce_i,
+
+    input  logic qacceptn_i,
+    input  logic qdeny_i,
+    output logic qreqn_o,
+
+    output opk_qch_state_e state_o,
+    output logic           run_o
+);
+
+  logic           qreqn_q;
+  opk_qch_state_e state;
+
+  // --------------------------------------------------------------------------
+  // Channel state
+  // --------------------------------------------------------------------------
+
+  // The state follows from QREQn and the synchronized inputs. Accept and deny
+  // together is not a legal device answer; it is read as a stopped domain, so
+  // the channel waits for both inputs to return to their run values. A
+  // QACCEPTn that falls without a request decodes as Q_EXIT, a domain that is
+  // not running.
+  always_comb begin
+    case ({
+      qreqn_q, qacceptn_i, qdeny_i
+    })
+      3'b110:  state = OPK_Q_RUN;
+      3'b010:  state = OPK_Q_REQUEST;
+      3'b000:  state = OPK_Q_STOPPED;
+      3'b001:  state = OPK_Q_STOPPED;
+      3'b100:  state = OPK_Q_EXIT;
+      3'b101:  state = OPK_Q_EXIT;
+      3'b011:  state = OPK_Q_DENIED;
+      default: state = OPK_Q_CONTINUE;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Quiescence request
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qreqn_q <= 1'b1;
+    end else if (state == OPK_Q_RUN && quiesce_i) begin
+      qreqn_q <= 1'b0;
+    end else if ((state == OPK_Q_STOPPED || state == OPK_Q_DENIED) && !quiesce_i) begin
+      qreqn_q <= 1'b1;
+    end
+  end
+
+  assign qreqn_o = qreqn_q;
+  assign state_o = state;
+  assign run_o   = (state == OPK_Q_RUN);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  // The assertions sample the asynchronous reset as their disable condition
+
+  // QREQn falls only in Q_RUN and rises only in Q_STOPPED or Q_DENIED
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      qreqn_q
+  ) |-> $past(
+      state
+  ) == OPK_Q_RUN)
+  else $error("opk_qch_ctrl: QREQn fell outside Q_RUN");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      qreqn_q
+  ) |-> $past(
+      state
+  ) inside {OPK_Q_STOPPED, OPK_Q_DENIED})
+  else $error("opk_qch_ctrl: QREQn rose outside Q_STOPPED or Q_DENIED");
+
+  // A pending request is held until the device answers
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state == OPK_Q_REQUEST |=> !qreqn_q)
+  else $error("opk_qch_ctrl: request withdrawn before an answer");
+
+  // An exit or a continue is held until the domain runs
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state inside {OPK_Q_EXIT, OPK_Q_CONTINUE} |=> qreqn_q)
+  else $error("opk_qch_ctrl: QREQn fell before the domain ran");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
