@@ -559,8 +559,10 @@ module opk_mode_pwr
             OPK_SEQ_ENTRY: begin
               job_d    = JOB_NONE;
               fault_d  = 1'b0;
-              drop_d   = DROP_SETTLE;
               settle_d = '0;
+              if (rejoin_q == REJOIN_IDLE) begin
+                drop_d = DROP_SETTLE;
+              end
               if (pair_fault_q) begin
                 rollback_pend_d = 1'b1;
               end
