@@ -23,4 +23,6 @@ rtl/opk_shadow_state.sv
 rtl/opk_fault_class.sv
 rtl/opk_cfg_regs.sv
 rtl/opk_err_sig.sv
+rtl/opk_qch_ctrl.sv
+rtl/opk_mode_pwr.sv
 rtl/opk_tmr_top.sv
