@@ -23,4 +23,8 @@ rtl/opk_shadow_state.sv
 rtl/opk_fault_class.sv
 rtl/opk_cfg_regs.sv
 rtl/opk_err_sig.sv
+rtl/opk_store_hold.sv
+rtl/opk_read_merge.sv
+rtl/opk_epoch.sv
+rtl/opk_rollback.sv
 rtl/opk_tmr_top.sv

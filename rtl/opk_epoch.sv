@@ -1,0 +1,284 @@
+// ============================================================================
+// opk_epoch.sv  Epoch-close triggers and device-read bracket
+// ============================================================================
+
+module opk_epoch
+  import opk_pkg::*;
+#(
+    parameter opk_cfg_t Cfg = OpkCfgLarge,
+    localparam int unsigned HeldW = $clog2(Cfg.hold_entries) + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                     dual_mode_i,
+    input logic [    EpochLenW-1:0] epoch_len_i,
+    input logic [Cfg.ret_lanes-1:0] lead_ret_i,
+
+    // Buffer events and state
+    input logic [HeldW-1:0] held_count_i,
+    input logic             device_write_i,
+    input logic             ack_enter_i,
+    input logic             released_done_i,
+
+    // Sequence engine and classifier
+    input logic hold_release_i,
+    input logic hold_discard_i,
+    input logic settled_i,
+    input logic mismatch_i,
+
+    // Device read at the head of the read channel
+    input  logic dev_request_i,
+    input  logic dev_take_i,
+    input  logic dev_done_i,
+    output logic dev_release_o,
+    output logic dev_issue_o,
+    output logic dev_drop_o,
+    output logic dev_busy_o,
+
+    output logic close_req_o,
+    output logic safe_req_o
+);
+
+  // ==========================================================================
+  // Dimensions
+  // ==========================================================================
+
+  // Retires that can still follow a close request: the 16 instructions a
+  // halt lets complete, plus every lane for the 8 cycles the request takes
+  // to reach the leading core as a halt
+  localparam int unsigned HaltRetires = 16;
+  localparam int unsigned RequestCycles = 8;
+  localparam int unsigned EpochMargin = HaltRetires + RequestCycles * Cfg.ret_lanes;
+  localparam int unsigned IdleLimit = 64;
+
+  localparam int unsigned RetCountW = EpochLenW + 1;
+  localparam int unsigned IdleW = $clog2(IdleLimit + 1);
+  localparam int unsigned LaneCountW = $clog2(Cfg.ret_lanes + 1);
+
+  localparam logic [HeldW-1:0] HighWater = HeldW'(Cfg.hold_high_water);
+  localparam logic [RetCountW-1:0] Margin = RetCountW'(EpochMargin);
+  localparam logic [IdleW-1:0] IdleLast = IdleW'(IdleLimit);
+
+  typedef enum logic [2:0] {
+    DevIdle  = 3'd0,
+    DevWait  = 3'd1,
+    DevDrain = 3'd2,
+    DevIssue = 3'd3,
+    DevOut   = 3'd4,
+    DevClose = 3'd5
+  } dev_state_e;
+
+  // ==========================================================================
+  // Epoch length
+  // ==========================================================================
+
+  logic [ RetCountW-1:0] ret_count_q;
+  logic [ RetCountW-1:0] ret_count_d;
+  logic [LaneCountW-1:0] ret_lanes;
+  logic                  epoch_end;
+
+  always_comb begin
+    ret_lanes = '0;
+    for (int l = 0; l < Cfg.ret_lanes; l++) begin
+      ret_lanes += LaneCountW'(lead_ret_i[l]);
+    end
+  end
+
+  assign epoch_end = hold_release_i || hold_discard_i || !dual_mode_i;
+
+  always_comb begin
+    ret_count_d = ret_count_q + RetCountW'(ret_lanes);
+    if (ret_count_d < ret_count_q) begin
+      ret_count_d = '1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_count_q <= '0;
+    end else if (epoch_end) begin
+      if (ret_count_q != '0) begin
+        ret_count_q <= '0;
+      end
+    end else if (ret_lanes != '0) begin
+      ret_count_q <= ret_count_d;
+    end
+  end
+
+  // ==========================================================================
+  // Idle retire cycles
+  // ==========================================================================
+
+  logic [IdleW-1:0] idle_q;
+  logic             idle_run;
+
+  assign idle_run = dual_mode_i && (ret_lanes == '0) && (held_count_i != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '0;
+    end else if (!idle_run || epoch_end) begin
+      if (idle_q != '0) begin
+        idle_q <= '0;
+      end
+    end else if (idle_q != IdleLast) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Device-read bracket
+  // ==========================================================================
+
+  // A slot decided in the cycle of a check may still turn into a mismatch,
+  // so the release needs settled and no mismatch over two cycles
+  dev_state_e dev_state_q;
+  dev_state_e dev_state_d;
+  logic       settled_q;
+  logic       mismatch_q;
+  logic       clear_ok;
+  logic       safe_window;
+  logic       safe_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q  <= 1'b0;
+      mismatch_q <= 1'b0;
+    end else begin
+      settled_q  <= settled_i;
+      mismatch_q <= mismatch_i;
+    end
+  end
+
+  assign clear_ok = settled_i && settled_q && !mismatch_i && !mismatch_q;
+
+  always_comb begin
+    dev_state_d = dev_state_q;
+    case (dev_state_q)
+      DevIdle: begin
+        if (dev_request_i) begin
+          dev_state_d = DevWait;
+        end
+      end
+      DevWait: begin
+        if (hold_discard_i) begin
+          dev_state_d = DevIdle;
+        end else if (clear_ok) begin
+          dev_state_d = DevDrain;
+        end
+      end
+      DevDrain: begin
+        if (hold_discard_i) begin
+          dev_state_d = DevIdle;
+        end else if (released_done_i) begin
+          dev_state_d = DevIssue;
+        end
+      end
+      DevIssue: begin
+        if (dev_take_i) begin
+          dev_state_d = DevOut;
+        end
+      end
+      DevOut: begin
+        if (dev_done_i) begin
+          dev_state_d = DevClose;
+        end
+      end
+      DevClose: begin
+        if (hold_release_i || hold_discard_i) begin
+          dev_state_d = DevIdle;
+        end
+      end
+      default: dev_state_d = DevIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dev_state_q <= DevIdle;
+    end else if (dev_state_d != dev_state_q) begin
+      dev_state_q <= dev_state_d;
+    end
+  end
+
+  // The read never went out, so a rollback drops it and the replay asks again
+  assign dev_drop_o = hold_discard_i && ((dev_state_q == DevWait) || (dev_state_q == DevDrain));
+  assign dev_release_o = (dev_state_q == DevWait) && !hold_discard_i && clear_ok;
+  assign dev_issue_o = dev_state_q == DevIssue;
+  assign dev_busy_o = (dev_state_q != DevIdle) && (dev_state_q != DevClose);
+
+  // From the release to the close the read cannot be replayed
+  assign safe_window = (dev_state_q == DevDrain) || (dev_state_q == DevIssue)
+                    || (dev_state_q == DevOut) || (dev_state_q == DevClose);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_sent_q <= 1'b0;
+      safe_req_o  <= 1'b0;
+    end else begin
+      safe_req_o <= safe_window && mismatch_i && !safe_sent_q;
+      if (safe_window && mismatch_i) begin
+        safe_sent_q <= 1'b1;
+      end else if (!safe_window && safe_sent_q) begin
+        safe_sent_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Close request
+  // ==========================================================================
+
+  logic trigger_length;
+  logic trigger_high_water;
+  logic trigger_event;
+  logic trigger_idle;
+  logic trigger;
+
+  assign trigger_length     = (ret_count_d != '0) && ((ret_count_d + Margin) >= RetCountW'(epoch_len_i));
+  assign trigger_high_water = held_count_i >= HighWater;
+  assign trigger_event = device_write_i || ack_enter_i || dev_done_i;
+  assign trigger_idle = idle_q == IdleLast;
+  assign trigger = trigger_length || trigger_high_water || trigger_event || trigger_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_req_o <= 1'b0;
+    end else if (epoch_end) begin
+      if (close_req_o) begin
+        close_req_o <= 1'b0;
+      end
+    end else if (trigger && !close_req_o) begin
+      close_req_o <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset synchronously, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+  a_release_discard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hold_release_i && hold_discard_i));
+
+  // A close never lands while the bracket holds the read back or has it out
+  a_close_outside_bracket :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_release_i |-> !dev_busy_o);
+
+  a_take_when_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dev_take_i |-> dev_issue_o);
+
+  a_done_when_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dev_done_i && dual_mode_i |-> dev_state_q == DevOut);
+
+  a_safe_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_req_o |=> !safe_req_o);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,506 @@
+// ============================================================================
+// opk_read_merge.sv  Read snapshots of held writes and data merge
+// ============================================================================
+
+module opk_read_merge
+  import opk_pkg::*;
+#(
+    parameter opk_cfg_t Cfg = OpkCfgLarge,
+    parameter type ax_t = logic,
+    parameter type r_t = logic,
+    localparam int unsigned Entries = Cfg.hold_entries,
+    localparam int unsigned IdxW = $clog2(Entries),
+    localparam int unsigned WordW = Cfg.xlen,
+    localparam int unsigned WordBytes = Cfg.xlen / 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic dual_mode_i,
+
+    // Read request on the voted master. Lock, protection and QoS play no
+    // part in the merge.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ax_t  ar_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic ar_hit_o,
+    output logic ar_merge_ready_o,
+    input  logic ar_take_i,
+
+    // Store-hold entries
+    input logic [Entries-1:0]                     entry_valid_i,
+    input logic [Entries-1:0][Cfg.axi_addr_w-1:0] entry_addr_i,
+    input logic [Entries-1:0][         WordW-1:0] entry_data_i,
+    input logic [Entries-1:0][     WordBytes-1:0] entry_strb_i,
+    input logic [   IdxW-1:0]                     tail_idx_i,
+
+    output logic [Entries-1:0] pin_o,
+
+    // Read data from the voted master, merged toward the cores
+    input  r_t   m_r_i,
+    output r_t   c_r_o,
+    input  logic r_fire_i,
+
+    // Device read completion
+    output logic dev_done_o,
+    output logic idle_o
+);
+
+  // ==========================================================================
+  // Dimensions
+  // ==========================================================================
+
+  // A merged read may cover one 64-byte line, the longest read of the cores
+  localparam int unsigned MergeBytes = 64;
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotW = $clog2(Slots);
+
+  localparam int unsigned IdW = Cfg.axi_id_w;
+  localparam int unsigned NumIds = 2 ** IdW;
+  localparam int unsigned AddrW = Cfg.axi_addr_w;
+  localparam int unsigned BusBytes = Cfg.axi_data_w / 8;
+  localparam int unsigned Lanes = Cfg.axi_data_w / Cfg.xlen;
+  localparam int unsigned MergeBeats = MergeBytes / BusBytes;
+  localparam int unsigned BeatW = $clog2(MergeBeats);
+  localparam int unsigned WordOffW = $clog2(WordBytes);
+  localparam int unsigned PageW = 12;
+  localparam int unsigned OffW = PageW - WordOffW;
+  localparam int unsigned SpanW = OffW + 1;
+  localparam int unsigned ReadCountW = $clog2(Cfg.outstanding + 1);
+
+  typedef logic [OffW-1:0] off_t;
+  typedef logic [SpanW-1:0] span_t;
+  typedef logic [ReadCountW-1:0] count_t;
+  typedef logic [Entries-1:0] mask_t;
+
+  // Bytes to overlay on one beat
+  typedef struct packed {
+    logic [BusBytes-1:0]       valid;
+    logic [Cfg.axi_data_w-1:0] data;
+  } overlay_t;
+
+  localparam logic [1:0] AxiBurstFixed = 2'b00;
+  localparam logic [1:0] AxiBurstWrap = 2'b10;
+
+  // Takes a whole address and keeps the word offset inside the page
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic off_t page_word(logic [AddrW-1:0] addr);
+    return addr[PageW-1:WordOffW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Highest set bit below the start index, else the highest set bit: the
+  // newest of a set of entries older than the start (the snapshot tail)
+  function automatic mask_t newest_before(mask_t request, logic [IdxW-1:0] start);
+    mask_t lower;
+    mask_t pick;
+    mask_t result;
+    lower  = request & ~('1 << start);
+    pick   = (lower != '0) ? lower : request;
+    result = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (pick[e] && (result == '0)) begin
+        result[e] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Snapshot at the read request
+  // ==========================================================================
+
+  // Bursts never cross a 4 KB page, so the page number is compared for
+  // equality and only the word offset inside the page is ranged
+  logic  ar_device;
+  logic  ar_wide;
+  off_t  ar_wrap_keep;
+  off_t  ar_first;
+  span_t ar_words;
+  off_t  ar_start;
+  mask_t ar_snap;
+
+  assign ar_device = !ar_i.cache[1];
+  assign ar_wide   = ar_i.len != '0;
+
+  always_comb begin
+    ar_words     = span_t'(Lanes);
+    ar_wrap_keep = '1;
+    if (ar_wide && (ar_i.burst != AxiBurstFixed)) begin
+      ar_words = span_t'((int'(ar_i.len) + 1) * Lanes);
+    end
+    if (ar_wide && (ar_i.burst == AxiBurstWrap)) begin
+      ar_wrap_keep = ~off_t'(ar_words - 1'b1);
+    end
+    ar_first = page_word(ar_i.addr) & ~off_t'(Lanes - 1);
+    ar_start = ar_first & ar_wrap_keep;
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : g_snap
+    logic  same_page;
+    span_t offset;
+
+    assign same_page = entry_addr_i[e][AddrW-1:PageW] == ar_i.addr[AddrW-1:PageW];
+    assign offset = {1'b0, page_word(entry_addr_i[e])} - {1'b0, ar_start};
+    assign ar_snap[e] = dual_mode_i && !ar_device && entry_valid_i[e] && same_page
+                     && (offset < ar_words);
+  end
+
+  assign ar_hit_o = ar_snap != '0;
+
+  // ==========================================================================
+  // Merge slots
+  // ==========================================================================
+
+  logic     [Slots-1:0]                 slot_active_q;
+  logic     [Slots-1:0][       IdW-1:0] slot_id_q;
+  count_t   [Slots-1:0]                 slot_skip_q;
+  mask_t    [Slots-1:0]                 slot_snap_q;
+  logic     [Slots-1:0][      IdxW-1:0] slot_tail_q;
+  logic     [Slots-1:0][     BeatW-1:0] slot_beat_q;
+  overlay_t [Slots-1:0][MergeBeats-1:0] slot_overlay_q;
+
+  logic     [Slots-1:0]                 slot_free_first;
+  logic     [SlotW-1:0]                 alloc_slot;
+  logic                                 alloc;
+
+  always_comb begin
+    slot_free_first = '0;
+    alloc_slot      = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (!slot_active_q[s]) begin
+        alloc_slot = SlotW'(s);
+      end
+    end
+    slot_free_first[alloc_slot] = !slot_active_q[alloc_slot];
+  end
+
+  // ==========================================================================
+  // Fill engine
+  // ==========================================================================
+
+  // One beat per cycle: beat 0 in the cycle the read is taken, beat j in the
+  // j-th cycle after. Beat j cannot return before the cycle after that.
+  logic               fill_busy_q;
+  logic [  SlotW-1:0] fill_slot_q;
+  logic [  BeatW-1:0] fill_beat_q;
+  logic [AxiLenW-1:0] fill_left_q;
+  off_t               fill_off_q;
+  off_t               fill_keep_q;
+  logic               fill_fixed_q;
+
+  assign ar_merge_ready_o = !fill_busy_q && (slot_active_q != '1);
+  assign alloc            = ar_take_i && ar_hit_o;
+
+  mask_t                src_snap;
+  logic     [ IdxW-1:0] src_tail;
+  off_t                 src_off;
+  logic     [SlotW-1:0] src_slot;
+  logic     [BeatW-1:0] src_beat;
+  logic                 src_valid;
+  overlay_t             src_overlay;
+
+  always_comb begin
+    if (fill_busy_q) begin
+      src_snap  = slot_snap_q[fill_slot_q];
+      src_tail  = slot_tail_q[fill_slot_q];
+      src_off   = fill_off_q;
+      src_slot  = fill_slot_q;
+      src_beat  = fill_beat_q;
+      src_valid = 1'b1;
+    end else begin
+      src_snap  = ar_snap;
+      src_tail  = tail_idx_i;
+      src_off   = ar_first;
+      src_slot  = alloc_slot;
+      src_beat  = '0;
+      src_valid = alloc;
+    end
+  end
+
+  // Newest snapshot entry per byte of the beat
+  for (genvar l = 0; l < Lanes; l++) begin : g_fill_lane
+    mask_t word_match;
+
+    for (genvar e = 0; e < Entries; e++) begin : g_match
+      assign word_match[e] = src_snap[e] && (page_word(entry_addr_i[e]) == (src_off | off_t'(l)));
+    end
+
+    for (genvar b = 0; b < WordBytes; b++) begin : g_byte
+      mask_t byte_match;
+      mask_t byte_pick;
+      logic [7:0] byte_data;
+
+      for (genvar e = 0; e < Entries; e++) begin : g_col
+        assign byte_match[e] = word_match[e] && entry_strb_i[e][b];
+      end
+
+      assign byte_pick = newest_before(byte_match, src_tail);
+
+      always_comb begin
+        byte_data = '0;
+        for (int e = 0; e < Entries; e++) begin
+          byte_data |= {8{byte_pick[e]}} & entry_data_i[e][b*8+:8];
+        end
+      end
+
+      assign src_overlay.valid[l*WordBytes+b]       = byte_match != '0;
+      assign src_overlay.data[(l*WordBytes+b)*8+:8] = byte_data;
+    end
+  end
+
+  off_t fill_next_off;
+
+  always_comb begin
+    if (fill_busy_q) begin
+      if (fill_fixed_q) begin
+        fill_next_off = fill_off_q;
+      end else begin
+        fill_next_off = (fill_off_q & fill_keep_q) | ((fill_off_q + off_t'(Lanes)) & ~fill_keep_q);
+      end
+    end else begin
+      if (ar_i.burst == AxiBurstFixed) begin
+        fill_next_off = ar_first;
+      end else if (ar_i.burst == AxiBurstWrap) begin
+        fill_next_off = (ar_first & ar_wrap_keep) | ((ar_first + off_t'(Lanes)) & ~ar_wrap_keep);
+      end else begin
+        fill_next_off = ar_first + off_t'(Lanes);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_busy_q <= 1'b0;
+    end else if (fill_busy_q) begin
+      fill_busy_q <= fill_left_q != AxiLenW'(1);
+    end else if (alloc && ar_wide) begin
+      fill_busy_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_busy_q) begin
+      fill_beat_q <= fill_beat_q + 1'b1;
+      fill_left_q <= fill_left_q - 1'b1;
+      fill_off_q  <= fill_next_off;
+    end else if (alloc) begin
+      fill_slot_q  <= alloc_slot;
+      fill_beat_q  <= BeatW'(1);
+      fill_left_q  <= ar_i.len;
+      fill_off_q   <= fill_next_off;
+      fill_keep_q  <= (ar_i.burst == AxiBurstWrap) ? ar_wrap_keep : '0;
+      fill_fixed_q <= ar_i.burst == AxiBurstFixed;
+    end
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_overlay
+    for (genvar j = 0; j < MergeBeats; j++) begin : g_beat
+      always_ff @(posedge clk_i) begin
+        if (src_valid && (src_slot == SlotW'(s)) && (src_beat == BeatW'(j))) begin
+          slot_overlay_q[s][j] <= src_overlay;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outstanding reads per ID
+  // ==========================================================================
+
+  // Reads of one ID return in order, so a slot waits for skip older reads of
+  // its ID to finish before its own beats arrive
+  count_t [NumIds-1:0] id_count_q;
+  logic                r_last_fire;
+  logic   [   IdW-1:0] r_id;
+
+  assign r_id        = m_r_i.id;
+  assign r_last_fire = r_fire_i && m_r_i.last;
+
+  for (genvar i = 0; i < NumIds; i++) begin : g_id_count
+    logic up;
+    logic down;
+
+    assign up   = ar_take_i && (ar_i.id == IdW'(i));
+    assign down = r_last_fire && (r_id == IdW'(i));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        id_count_q[i] <= '0;
+      end else if (up != down) begin
+        id_count_q[i] <= up ? id_count_q[i] + 1'b1 : id_count_q[i] - 1'b1;
+      end
+    end
+  end
+
+  count_t ar_skip;
+
+  assign ar_skip = id_count_q[ar_i.id] - count_t'(r_last_fire && (r_id == ar_i.id));
+
+  // ==========================================================================
+  // Merge on return
+  // ==========================================================================
+
+  logic     [Slots-1:0] slot_select;
+  overlay_t [Slots-1:0] slot_current;
+  overlay_t             overlay;
+
+  logic     [Slots-1:0] slot_beat_last;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_select
+    assign slot_beat_last[s] = slot_beat_q[s] == BeatW'(MergeBeats - 1);
+    assign slot_select[s] = slot_active_q[s] && (slot_id_q[s] == r_id) && (slot_skip_q[s] == '0);
+    assign slot_current[s] = slot_overlay_q[s][slot_beat_q[s]];
+  end
+
+  always_comb begin
+    overlay = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (slot_select[s]) begin
+        overlay = slot_current[s];
+      end
+    end
+  end
+
+  always_comb begin
+    c_r_o = m_r_i;
+    for (int b = 0; b < BusBytes; b++) begin
+      if (overlay.valid[b]) begin
+        c_r_o.data[b*8+:8] = overlay.data[b*8+:8];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    logic take;
+    logic ends;
+    logic older_ends;
+
+    assign take = alloc && slot_free_first[s];
+    assign ends = r_last_fire && slot_select[s];
+    assign older_ends = r_last_fire && slot_active_q[s] && (slot_id_q[s] == r_id)
+                     && (slot_skip_q[s] != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_active_q[s] <= 1'b0;
+      end else if (take || ends) begin
+        slot_active_q[s] <= take;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_beat_q[s] <= '0;
+        slot_skip_q[s] <= '0;
+      end else if (take) begin
+        slot_beat_q[s] <= '0;
+        slot_skip_q[s] <= ar_skip;
+      end else begin
+        if (r_fire_i && slot_select[s]) begin
+          slot_beat_q[s] <= slot_beat_q[s] + 1'b1;
+        end
+        if (older_ends) begin
+          slot_skip_q[s] <= slot_skip_q[s] - 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take) begin
+        slot_id_q[s]   <= ar_i.id;
+        slot_snap_q[s] <= ar_snap;
+        slot_tail_q[s] <= tail_idx_i;
+      end
+    end
+  end
+
+  always_comb begin
+    pin_o = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (slot_active_q[s]) begin
+        pin_o |= slot_snap_q[s];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Device read
+  // ==========================================================================
+
+  logic             dev_active_q;
+  logic   [IdW-1:0] dev_id_q;
+  count_t           dev_skip_q;
+  logic             dev_match;
+
+  assign dev_match  = dev_active_q && (dev_id_q == r_id) && r_last_fire;
+  assign dev_done_o = dev_match && (dev_skip_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dev_active_q <= 1'b0;
+      dev_skip_q   <= '0;
+    end else if (ar_take_i && ar_device && dual_mode_i) begin
+      dev_active_q <= 1'b1;
+      dev_skip_q   <= ar_skip;
+    end else if (dev_done_o) begin
+      dev_active_q <= 1'b0;
+    end else if (dev_match) begin
+      dev_skip_q <= dev_skip_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_take_i && ar_device && dual_mode_i) begin
+      dev_id_q <= ar_i.id;
+    end
+  end
+
+  assign idle_o = (slot_active_q == '0) && !fill_busy_q && !dev_active_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset synchronously, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (MergeBeats >= 1 && (MergeBeats & (MergeBeats - 1)) == 0)
+    else $fatal(1, "opk_read_merge: merge beats must be a power of two");
+  end
+
+  // A merged read fits one slot, is full width when it has several beats and
+  // finds the engine free
+  a_merge_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc |-> int'(ar_i.len) < MergeBeats
+      && (!ar_wide || int'(ar_i.size) == $clog2(
+      BusBytes
+  )) && ar_merge_ready_o);
+
+  // At most one slot answers a beat
+  a_one_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot_select));
+
+  // A beat is never merged before the engine wrote its overlay
+  a_overlay_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_fire_i && fill_busy_q && slot_select[fill_slot_q] |-> slot_beat_q[fill_slot_q] < fill_beat_q);
+
+  // Reads in flight never exceed the outstanding limit
+  a_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_last_fire |-> id_count_q[r_id] != '0);
+
+  // The last beat of a merged read is its own last overlay or earlier
+  a_last_in_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_fire_i && (slot_select != '0) && !m_r_i.last |-> (slot_select & slot_beat_last) == '0);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,473 @@
+// ============================================================================
+// opk_rollback.sv  Dual-mode store hold, read merge and epoch control
+// ============================================================================
+
+module opk_rollback
+  import opk_pkg::*;
+#(
+    parameter opk_cfg_t Cfg = OpkCfgLarge,
+    parameter type ax_t = logic,
+    parameter type w_t = logic,
+    parameter type r_t = logic,
+    parameter type b_t = logic,
+    parameter type iack_t = logic
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                     dual_mode_i,
+    input logic [    EpochLenW-1:0] epoch_len_i,
+    input logic [Cfg.ret_lanes-1:0] lead_ret_i,
+
+    // ------------------------------------------------------------------------
+    // Voted requests from the bus voter
+    // ------------------------------------------------------------------------
+    input  logic s_aw_valid_i,
+    input  ax_t  s_aw_i,
+    output logic s_aw_ready_o,
+
+    input  logic s_w_valid_i,
+    input  w_t   s_w_i,
+    output logic s_w_ready_o,
+
+    input  logic s_ar_valid_i,
+    input  ax_t  s_ar_i,
+    output logic s_ar_ready_o,
+
+    input logic  s_iack_valid_i,
+    input iack_t s_iack_i,
+
+    output logic s_b_done_o,
+    output logic s_r_done_o,
+
+    // ------------------------------------------------------------------------
+    // Voted master
+    // ------------------------------------------------------------------------
+    output logic m_aw_valid_o,
+    output ax_t  m_aw_o,
+    input  logic m_aw_ready_i,
+
+    output logic m_w_valid_o,
+    output w_t   m_w_o,
+    input  logic m_w_ready_i,
+
+    output logic m_ar_valid_o,
+    output ax_t  m_ar_o,
+    input  logic m_ar_ready_i,
+
+    input  logic m_r_valid_i,
+    input  r_t   m_r_i,
+    output logic m_r_ready_o,
+
+    input  logic m_b_valid_i,
+    input  b_t   m_b_i,
+    output logic m_b_ready_o,
+
+    output logic                 irq_ack_valid_o,
+    output logic [IrqCauseW-1:0] irq_ack_cause_o,
+
+    // ------------------------------------------------------------------------
+    // Responses toward the input distributor
+    // ------------------------------------------------------------------------
+    output logic c_r_valid_o,
+    output r_t   c_r_o,
+    input  logic c_r_ready_i,
+
+    output logic c_b_valid_o,
+    output b_t   c_b_o,
+    input  logic c_b_ready_i,
+
+    // ------------------------------------------------------------------------
+    // Sequences
+    // ------------------------------------------------------------------------
+    input logic hold_release_i,
+    input logic hold_discard_i,
+    input logic settled_i,
+    input logic mismatch_i,
+
+    output logic            close_req_o,
+    output logic            hold_empty_o,
+    output logic            drain_outstanding_o,
+    output logic            safe_req_o,
+    output logic            bus_err_valid_o,
+    output opk_fault_code_t bus_err_code_o
+);
+
+  // ==========================================================================
+  // Dimensions
+  // ==========================================================================
+
+  localparam int unsigned Entries = Cfg.hold_entries;
+  localparam int unsigned IdxW = $clog2(Entries);
+  localparam int unsigned HeldW = IdxW + 1;
+  localparam int unsigned WordW = Cfg.xlen;
+  localparam int unsigned WordBytes = Cfg.xlen / 8;
+  localparam int unsigned AckEntries = 4;
+  localparam int unsigned AckIdxW = $clog2(AckEntries);
+
+  // ==========================================================================
+  // Routing
+  // ==========================================================================
+
+  // Released entries keep the master until they are gone, also after dual
+  // mode ends, so a drained write is never cut off mid-handshake
+  logic hold_route;
+  logic drain_idle;
+  logic ack_idle;
+
+  assign hold_route = dual_mode_i || !drain_idle || !ack_idle;
+
+  // ==========================================================================
+  // Store-hold buffer
+  // ==========================================================================
+
+  logic                                        write_pending;
+  logic                                        write_take;
+  logic                                        hold_full;
+  logic                                        device_write;
+  logic                                        hold_release;
+  logic [     Entries-1:0]                     pin;
+  logic                                        okay_valid;
+  logic [Cfg.axi_id_w-1:0]                     okay_id;
+  logic                                        okay_owed;
+  logic                                        okay_owed_take;
+  logic                                        hold_aw_valid;
+  ax_t                                         hold_aw;
+  logic                                        hold_w_valid;
+  w_t                                          hold_w;
+  logic [     Entries-1:0]                     entry_valid;
+  logic [     Entries-1:0][Cfg.axi_addr_w-1:0] entry_addr;
+  logic [     Entries-1:0][         WordW-1:0] entry_data;
+  logic [     Entries-1:0][     WordBytes-1:0] entry_strb;
+  logic [        IdxW-1:0]                     tail_idx;
+  logic [       HeldW-1:0]                     held_count;
+  logic                                        hold_empty;
+  logic                                        released_done;
+  logic                                        ar_shown_q;
+  logic                                        dev_busy;
+  logic                                        dev_release;
+
+  // A read waiting on the master keeps younger writes out of its snapshot
+  assign write_pending = s_aw_valid_i || s_w_valid_i;
+  assign write_take    = dual_mode_i && s_aw_valid_i && s_w_valid_i && !hold_full && !ar_shown_q
+                      && !dev_busy && !hold_discard_i;
+  assign hold_release = hold_release_i || dev_release;
+
+  opk_store_hold #(
+      .Cfg (Cfg),
+      .ax_t(ax_t),
+      .w_t (w_t)
+  ) u_store_hold (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alloc_i            (write_take),
+      .alloc_aw_i         (s_aw_i),
+      .alloc_w_i          (s_w_i),
+      .full_o             (hold_full),
+      .alloc_device_o     (device_write),
+      .release_i          (hold_release),
+      .discard_i          (hold_discard_i),
+      .pin_i              (pin),
+      .okay_valid_o       (okay_valid),
+      .okay_id_o          (okay_id),
+      .okay_ready_i       (c_b_ready_i),
+      .okay_owed_o        (okay_owed),
+      .okay_owed_take_i   (okay_owed_take),
+      .m_aw_valid_o       (hold_aw_valid),
+      .m_aw_o             (hold_aw),
+      .m_aw_ready_i       (m_aw_ready_i),
+      .m_w_valid_o        (hold_w_valid),
+      .m_w_o              (hold_w),
+      .m_w_ready_i        (m_w_ready_i),
+      .m_b_valid_i        (m_b_valid_i && hold_route),
+      .m_b_id_i           (m_b_i.id),
+      .m_b_err_i          (m_b_i.resp[1]),
+      .entry_valid_o      (entry_valid),
+      .entry_addr_o       (entry_addr),
+      .entry_data_o       (entry_data),
+      .entry_strb_o       (entry_strb),
+      .tail_idx_o         (tail_idx),
+      .held_count_o       (held_count),
+      .empty_o            (hold_empty),
+      .drain_idle_o       (drain_idle),
+      .released_done_o    (released_done),
+      .drain_outstanding_o(drain_outstanding_o),
+      .bus_err_valid_o    (bus_err_valid_o),
+      .bus_err_code_o     (bus_err_code_o)
+  );
+
+  // ==========================================================================
+  // Write channels
+  // ==========================================================================
+
+  assign s_aw_ready_o = hold_route ? write_take : m_aw_ready_i;
+  assign s_w_ready_o  = hold_route ? write_take : m_w_ready_i;
+  assign m_aw_valid_o = hold_route ? hold_aw_valid : s_aw_valid_i;
+  assign m_aw_o       = hold_route ? hold_aw : s_aw_i;
+  assign m_w_valid_o  = hold_route ? hold_w_valid : s_w_valid_i;
+  assign m_w_o        = hold_route ? hold_w : s_w_i;
+
+  // Drain responses are absorbed, the cores had theirs at allocation
+  logic c_b_fire;
+
+  always_comb begin
+    c_b_o = m_b_i;
+    if (hold_route) begin
+      c_b_o      = '0;
+      c_b_o.id   = okay_id;
+      c_b_o.resp = AxiRespOkay;
+    end
+  end
+
+  assign c_b_valid_o    = hold_route ? okay_valid : m_b_valid_i;
+  assign m_b_ready_o    = hold_route ? 1'b1 : c_b_ready_i;
+  assign c_b_fire       = c_b_valid_o && c_b_ready_i;
+  assign okay_owed_take = okay_owed && !c_b_fire;
+  assign s_b_done_o     = c_b_fire || okay_owed_take;
+
+  // ==========================================================================
+  // Read channels
+  // ==========================================================================
+
+  logic ar_device;
+  logic ar_hit;
+  logic ar_merge_ready;
+  logic normal_valid;
+  logic dev_request;
+  logic dev_issue;
+  logic dev_drop;
+  logic dev_done;
+  logic ar_take;
+  logic merge_idle;
+
+  assign ar_device = !s_ar_i.cache[1];
+  assign normal_valid = dual_mode_i && s_ar_valid_i && !ar_device && !dev_busy
+                     && (ar_shown_q || (!write_pending && (!ar_hit || ar_merge_ready)));
+  assign dev_request = dual_mode_i && s_ar_valid_i && ar_device && !write_pending;
+
+  assign m_ar_valid_o = dual_mode_i ? (normal_valid || dev_issue) : s_ar_valid_i;
+  assign m_ar_o = s_ar_i;
+  assign ar_take = m_ar_valid_o && m_ar_ready_i;
+  assign s_ar_ready_o = dual_mode_i ? (ar_take || dev_drop) : m_ar_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_shown_q <= 1'b0;
+    end else if (ar_shown_q != (normal_valid && !m_ar_ready_i)) begin
+      ar_shown_q <= normal_valid && !m_ar_ready_i;
+    end
+  end
+
+  opk_read_merge #(
+      .Cfg (Cfg),
+      .ax_t(ax_t),
+      .r_t (r_t)
+  ) u_read_merge (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dual_mode_i     (dual_mode_i),
+      .ar_i            (s_ar_i),
+      .ar_hit_o        (ar_hit),
+      .ar_merge_ready_o(ar_merge_ready),
+      .ar_take_i       (ar_take),
+      .entry_valid_i   (entry_valid),
+      .entry_addr_i    (entry_addr),
+      .entry_data_i    (entry_data),
+      .entry_strb_i    (entry_strb),
+      .tail_idx_i      (tail_idx),
+      .pin_o           (pin),
+      .m_r_i           (m_r_i),
+      .c_r_o           (c_r_o),
+      .r_fire_i        (c_r_valid_o && c_r_ready_i),
+      .dev_done_o      (dev_done),
+      .idle_o          (merge_idle)
+  );
+
+  // The merge is a byte multiplexer, so read data passes in the same cycle
+  assign c_r_valid_o = m_r_valid_i;
+  assign m_r_ready_o = c_r_ready_i;
+
+  // A dropped device read never reaches the master, but the bus voter
+  // counted it, so its completion is reported once the R port is quiet
+  logic r_last_fire;
+  logic drop_owed_q;
+
+  assign r_last_fire = c_r_valid_o && c_r_ready_i && m_r_i.last;
+  assign s_r_done_o  = r_last_fire || drop_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_owed_q <= 1'b0;
+    end else if (dev_drop || (drop_owed_q && !r_last_fire)) begin
+      drop_owed_q <= dev_drop || (drop_owed_q && r_last_fire);
+    end
+  end
+
+  // ==========================================================================
+  // Epoch triggers and device-read bracket
+  // ==========================================================================
+
+  logic ack_enter;
+
+  opk_epoch #(
+      .Cfg(Cfg)
+  ) u_epoch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dual_mode_i    (dual_mode_i),
+      .epoch_len_i    (epoch_len_i),
+      .lead_ret_i     (lead_ret_i),
+      .held_count_i   (held_count),
+      .device_write_i (device_write),
+      .ack_enter_i    (ack_enter),
+      .released_done_i(released_done),
+      .hold_release_i (hold_release_i),
+      .hold_discard_i (hold_discard_i),
+      .settled_i      (settled_i),
+      .mismatch_i     (mismatch_i),
+      .dev_request_i  (dev_request),
+      .dev_take_i     (ar_take && dev_issue),
+      .dev_done_i     (dev_done),
+      .dev_release_o  (dev_release),
+      .dev_issue_o    (dev_issue),
+      .dev_drop_o     (dev_drop),
+      .dev_busy_o     (dev_busy),
+      .close_req_o    (close_req_o),
+      .safe_req_o     (safe_req_o)
+  );
+
+  // ==========================================================================
+  // Interrupt acknowledges
+  // ==========================================================================
+
+  // Acknowledges are held in their own queue with the same release and
+  // discard points as the writes. Each one starts a close, so a few entries
+  // cover every acknowledge that can still arrive before the halt.
+  typedef logic [AckIdxW:0] ack_ptr_t;
+
+  logic     [AckEntries-1:0][IrqCauseW-1:0] ack_q;
+  ack_ptr_t                                 ack_head_q;
+  ack_ptr_t                                 ack_rel_q;
+  ack_ptr_t                                 ack_tail_q;
+  logic                                     ack_out_valid_q;
+  logic     [ IrqCauseW-1:0]                ack_out_cause_q;
+  logic                                     ack_pop;
+  logic                                     ack_full;
+
+  assign ack_enter = dual_mode_i && s_iack_valid_i;
+  assign ack_pop   = ack_head_q != ack_rel_q;
+  assign ack_full  = (ack_tail_q - ack_head_q) == ack_ptr_t'(AckEntries);
+  assign ack_idle  = (ack_head_q == ack_tail_q) && !ack_out_valid_q;
+
+  for (genvar a = 0; a < AckEntries; a++) begin : g_ack
+    always_ff @(posedge clk_i) begin
+      if (ack_enter && (ack_tail_q[AckIdxW-1:0] == AckIdxW'(a))) begin
+        ack_q[a] <= s_iack_i.cause;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_head_q <= '0;
+      ack_rel_q  <= '0;
+      ack_tail_q <= '0;
+    end else begin
+      if (ack_pop) begin
+        ack_head_q <= ack_head_q + 1'b1;
+      end
+      if (hold_discard_i) begin
+        ack_tail_q <= ack_rel_q;
+      end else begin
+        if (ack_enter) begin
+          ack_tail_q <= ack_tail_q + 1'b1;
+        end
+        if (hold_release) begin
+          ack_rel_q <= ack_tail_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_out_valid_q <= 1'b0;
+    end else if (ack_out_valid_q || ack_pop) begin
+      ack_out_valid_q <= ack_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ack_pop) begin
+      ack_out_cause_q <= ack_q[ack_head_q[AckIdxW-1:0]];
+    end
+  end
+
+  assign irq_ack_valid_o = hold_route ? ack_out_valid_q : s_iack_valid_i;
+  assign irq_ack_cause_o = hold_route ? ack_out_cause_q : s_iack_i.cause;
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+
+  assign hold_empty_o = hold_empty && ack_idle;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset synchronously, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+  a_ack_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_enter |-> !ack_full);
+
+  a_ack_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_ptr_t'(ack_rel_q - ack_head_q) <= ack_ptr_t'(ack_tail_q - ack_head_q));
+
+  // Dual mode starts and ends only with nothing in flight in this unit
+  a_mode_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      dual_mode_i
+  ) |-> drain_idle && ack_idle && merge_idle && !ar_shown_q && !dev_busy);
+
+  // Voted master handshakes hold still until taken
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_ar_valid_o && !m_ar_ready_i && $stable(
+      dual_mode_i
+  ) |=> m_ar_valid_o && $stable(
+      m_ar_o
+  ));
+
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_aw_valid_o && !m_aw_ready_i && $stable(
+      hold_route
+  ) |=> m_aw_valid_o && $stable(
+      m_aw_o
+  ));
+
+  // An older write reaches this unit no later than a younger read, and no
+  // younger write arrives while a read waits for the master
+  a_write_behind_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_shown_q |-> !write_take);
+
+  // Nothing unreleased reaches the master: every drained write comes from
+  // the store-hold buffer while it routes the master
+  a_no_pass_in_dual :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dual_mode_i |-> (m_aw_valid_o == hold_aw_valid) && (m_w_valid_o == hold_w_valid));
+
+  // Early write responses toward the cores hold still until taken
+  a_b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c_b_valid_o && !c_b_ready_i && hold_route && !hold_discard_i |=> c_b_valid_o && $stable(
+      c_b_o
+  ));
+
+  a_drop_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dev_drop |-> !drop_owed_q);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
