@@ -277,6 +277,10 @@ module opk_tmr_top
   // --------------------------------------------------------------------------
 
   opk_ctrl_t                                     ctrl;
+  logic                                          mode_write;
+  logic      [NumLanes-1:0][CoreIdxW-1:0]        st_core;
+  logic      [NumLanes-1:0][FirstBitW-1:0]       st_bit;
+  logic      [NumLanes-1:0][CounterW-1:0]        st_passed;
   logic                                          counter_clear;
   logic                                          parity_error;
   logic      [NumCores-1:0]                      run_mask;
@@ -306,6 +310,7 @@ module opk_tmr_top
       .apb_pready_o     (apb_pready_o),
       .apb_pslverr_o    (apb_pslverr_o),
       .ctrl_o           (ctrl),
+      .mode_wr_o        (mode_write),
       .counter_clear_o  (counter_clear),
       .parity_error_o   (parity_error),
       .mode_i           (mode),
@@ -322,7 +327,10 @@ module opk_tmr_top
       .bucket_i         (bucket),
       .pair_bucket_i    ('0),
       .fault_set_i      (fault_set),
-      .fault_lost_i     (fault_lost)
+      .fault_lost_i     (fault_lost),
+      .st_core_i        (st_core),
+      .st_bit_i         (st_bit),
+      .st_passed_i      (st_passed)
   );
 
   // --------------------------------------------------------------------------
@@ -683,6 +691,7 @@ module opk_tmr_top
   logic          [CoreIdxW-1:0]  perm_core;
   logic                          rollback_req;
   logic                          class_safe;
+  logic                          class_idle;
   logic                          fault_valid;
   opk_fault_code_t               fault_code;
   logic          [CounterW-1:0]  fault_drop;
@@ -711,6 +720,10 @@ module opk_tmr_top
       .late_b_i          (late_b),
       .ecc_corr_i        (ecc_corr),
       .ecc_uncorr_i      (ecc_uncorr),
+      .seq_fault_valid_i (1'b0),
+      .seq_fault_code_i  ('0),
+      .bus_fault_valid_i (1'b0),
+      .bus_fault_code_i  ('0),
       .bucket_inc_i      (ctrl.bucket_inc),
       .leak_period_i     (ctrl.leak_period),
       .bucket_threshold_i(ctrl.bucket_threshold),
@@ -726,6 +739,7 @@ module opk_tmr_top
       .perm_core_o       (perm_core),
       .rollback_req_o    (rollback_req),
       .safe_req_o        (class_safe),
+      .idle_o            (class_idle),
       .fault_valid_o     (fault_valid),
       .fault_code_o      (fault_code),
       .fault_drop_o      (fault_drop),
@@ -749,7 +763,8 @@ module opk_tmr_top
       .self_test_rate_i(ctrl.self_test_rate),
       .fault_valid_i   (fault_valid),
       .fault_code_i    (fault_code),
-      .safe_req_i      (class_safe | parity_error),
+      .safe_req_i      (class_safe),
+      .parity_error_i  (parity_error),
       .err_p_o         (err_p_o),
       .err_n_o         (err_n_o),
       .fcu_valid_o     (fcu_valid_o),
@@ -760,7 +775,10 @@ module opk_tmr_top
       .fault_lost_o    (fault_lost),
       .st_req_o        (st_req),
       .st_rpt_i        (lane_rpt),
-      .st_fail_o       (self_test_fail)
+      .st_fail_o       (self_test_fail),
+      .st_core_o       (st_core),
+      .st_bit_o        (st_bit),
+      .st_passed_o     (st_passed)
   );
 
   assign fcu_code_o   = fcu_code;
@@ -775,7 +793,7 @@ module opk_tmr_top
                                      voter_busy, shadow_idle, restore_valid, restore_data,
                                      restore_priv, self_test_fail, ctrl.mode_req,
                                      ctrl.epoch_len, ctrl.rejoin_on_qactive,
-                                     ctrl.lock, st_req[OPK_LANE_RET1]};
+                                     ctrl.lock, st_req[OPK_LANE_RET1], mode_write, class_idle};
 
   assign core_sw_valid_o  = '0;
   assign core_sw_target_o = '0;
