@@ -47,6 +47,7 @@ module opk_mode_pwr
     input  logic                           seq_done_i,
     input  opk_seq_result_e                seq_result_i,
     input  logic                           seq_busy_i,
+    input  logic                           seq_copying_i,
     input  logic                           seq_rel_i,
     input  logic            [NumCores-1:0] seq_out_mask_i,
 
@@ -263,7 +264,8 @@ module opk_mode_pwr
   logic                         rb_running;
   logic                         rb_want;
   logic                         rb_present;
-  logic                         rb_take;
+  logic                         rb_held;
+  logic                         rejoin_copying;
   opk_seq_cmd_t                 rb_cmd;
   logic                         issue;
   opk_seq_cmd_t                 issue_cmd;
@@ -284,7 +286,7 @@ module opk_mode_pwr
   assign pair = all_cores & ~core_bit(dropped_q);
   assign active = started_q && !safe_i && !safe_req_q;
   assign engine_free = !run_q && !valid_q && !seq_busy_i;
-  assign take = valid_q && seq_ready_i;
+  assign take = seq_valid_o && seq_ready_i;
   assign done = seq_done_i && (seq_result_i != OPK_SEQ_ABORTED);
   assign done_op = run_cmd_q.op;
   assign close_busy  = (run_q && run_cmd_q.op == OPK_SEQ_CLOSE) ||
@@ -388,15 +390,21 @@ module opk_mode_pwr
 
   // The mismatch pulse itself raises the request, so the engine sees it in
   // the cycle the classifier reports it and cannot pass a close checkpoint
-  // over it. Mismatches during a rollback are ignored.
-  assign rb_running  = run_q && (run_cmd_q.op == OPK_SEQ_ROLLBACK);
-  assign rb_want     = active && dual_q && (rollback_req_i || rollback_pend_q) && !rb_running;
-  assign rb_present  = rb_want && !valid_q;
-  assign rb_take     = rb_present && seq_ready_i;
-  assign rb_cmd      = cmd_rollback(mask_q, offset_q);
+  // over it. A rollback not taken at once is held in the command register
+  // like any other. Mismatches during a rollback are ignored.
+  assign rb_running = run_q && (run_cmd_q.op == OPK_SEQ_ROLLBACK);
+  assign rb_held = valid_q && (cmd_q.op == OPK_SEQ_ROLLBACK);
+
+  // A rejoin past its checkpoint copies all three cores and ends in TMR mode,
+  // so a request raised then is not presented and is dropped at its release
+  assign rejoin_copying = run_q && (run_cmd_q.op == OPK_SEQ_REJOIN) && seq_copying_i;
+  assign rb_want = active && dual_q && (rollback_req_i || rollback_pend_q) && !rb_running
+                 && !rb_held && !rejoin_copying;
+  assign rb_present = rb_want && !valid_q;
+  assign rb_cmd = cmd_rollback(mask_q, offset_q);
 
   assign seq_valid_o = valid_q || rb_present;
-  assign seq_cmd_o   = valid_q ? cmd_q : rb_cmd;
+  assign seq_cmd_o = valid_q ? cmd_q : rb_cmd;
 
   // --------------------------------------------------------------------------
   // Other sequences, one at a time on a free engine
@@ -503,17 +511,20 @@ module opk_mode_pwr
     if (take) begin
       valid_d   = 1'b0;
       run_d     = 1'b1;
-      run_cmd_d = cmd_q;
+      run_cmd_d = seq_cmd_o;
+      if (seq_cmd_o.op == OPK_SEQ_ROLLBACK) begin
+        close_pend_d = 1'b0;
+        if (run_q && run_cmd_q.op == OPK_SEQ_REJOIN) begin
+          rejoin_d = REJOIN_WAIT;
+        end
+      end
+    end else if (rb_present) begin
+      valid_d = 1'b1;
+      cmd_d   = rb_cmd;
     end
 
-    if (rb_take) begin
-      run_d           = 1'b1;
-      run_cmd_d       = rb_cmd;
+    if (rb_present) begin
       rollback_pend_d = 1'b0;
-      close_pend_d    = 1'b0;
-      if (run_q && run_cmd_q.op == OPK_SEQ_REJOIN) begin
-        rejoin_d = REJOIN_WAIT;
-      end
     end
 
     if (issue) begin
@@ -563,7 +574,7 @@ module opk_mode_pwr
               if (rejoin_q == REJOIN_IDLE) begin
                 drop_d = DROP_SETTLE;
               end
-              if (pair_fault_q) begin
+              if (pair_fault_q && !rb_held && !rb_present) begin
                 rollback_pend_d = 1'b1;
               end
             end
@@ -583,7 +594,7 @@ module opk_mode_pwr
           // A close, or the close of a rejoin, rolls back to the previous
           // checkpoint. Elsewhere two voting cores disagree.
           if (done_op == OPK_SEQ_CLOSE || done_op == OPK_SEQ_REJOIN) begin
-            rollback_pend_d = !rb_take;
+            rollback_pend_d = !rb_present && !rb_held;
             if (done_op == OPK_SEQ_REJOIN) begin
               rejoin_d = REJOIN_WAIT;
             end
@@ -718,7 +729,7 @@ module opk_mode_pwr
     // Epoch close and rollback requests
     // ------------------------------------------------------------------------
     if (active && dual_q) begin
-      if (rollback_req_i && !rb_running && !rb_take) begin
+      if (rollback_req_i && !rb_running && !rb_held && !rb_present) begin
         rollback_pend_d = 1'b1;
       end
       if (close_req_i && !close_busy) begin
@@ -731,10 +742,10 @@ module opk_mode_pwr
     end
 
     // ------------------------------------------------------------------------
-    // Safe state: no further commands
+    // Safe state: no further commands. One already presented stays until
+    // the engine takes it, and the engine ends it at once.
     // ------------------------------------------------------------------------
     if (safe_i || safe_req_q) begin
-      valid_d         = 1'b0;
       rollback_pend_d = 1'b0;
       close_pend_d    = 1'b0;
     end
@@ -910,7 +921,7 @@ module opk_mode_pwr
   assign core_clk_en_o     = run & ~gate_q;
   assign deny_o            = deny_q;
   assign resync_active_o   = job_q == JOB_RESYNC;
-  assign rollback_active_o = rollback_pend_q || rb_running;
+  assign rollback_active_o = rollback_pend_q || rb_held || rb_running;
   assign rejoin_active_o   = rejoin_q != REJOIN_IDLE;
   assign seq_safe_o        = safe_req_q;
 
@@ -960,17 +971,17 @@ module opk_mode_pwr
 
   // A presented command stays until the engine takes it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q && !seq_ready_i && !safe_i && !safe_req_q |=> valid_q && $stable(
+      valid_q && !seq_ready_i |=> valid_q && $stable(
       cmd_q
   ))
   else $error("opk_mode_pwr: command withdrawn before it was taken");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rb_present && !seq_ready_i && !safe_i && !safe_req_q && !seq_rel_i |=> rb_present)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rb_present && !seq_ready_i |=> rb_held)
   else $error("opk_mode_pwr: rollback withdrawn before it was taken");
 
   // Only a rollback is taken while another command runs
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !run_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && seq_cmd_o.op != OPK_SEQ_ROLLBACK |-> !run_q)
   else $error("opk_mode_pwr: command taken while another runs");
 
   // The mode changes only at a release, apart from the safe state

@@ -51,6 +51,7 @@ module tb_mode_pwr
   logic                           seq_done;
   opk_seq_result_e                seq_result;
   logic                           seq_busy;
+  logic                           seq_copying;
   logic                           seq_rel;
   logic            [NumCores-1:0] seq_out_mask;
   opk_mode_e                      mode;
@@ -95,6 +96,7 @@ module tb_mode_pwr
       .seq_done_i         (seq_done),
       .seq_result_i       (seq_result),
       .seq_busy_i         (seq_busy),
+      .seq_copying_i      (seq_copying),
       .seq_rel_i          (seq_rel),
       .seq_out_mask_i     (seq_out_mask),
       .mode_o             (mode),
@@ -335,6 +337,7 @@ module tb_mode_pwr
 
   assign eng_run = (eng_phase != ENG_IDLE);
   assign seq_busy = eng_run;
+  assign seq_copying = eng_phase inside {ENG_COPY, ENG_RELEASED};
   assign seq_out_mask = (eng_phase inside {ENG_HALT, ENG_COPY}) ?
       (eng_cmd.halt_set | eng_cmd.restore_set | eng_cmd.reset_set) : '0;
 
@@ -356,11 +359,14 @@ module tb_mode_pwr
       seq_done  <= 1'b0;
       seq_rel   <= 1'b0;
 
+      // The safe state ends a running command, and one still presented is
+      // taken and ended at once
       if (safe) begin
-        if (eng_run) begin
+        if (eng_run || take) begin
           seq_done   <= 1'b1;
           seq_result <= OPK_SEQ_ABORTED;
         end
+        seq_ready <= seq_valid && !take;
         eng_phase = ENG_IDLE;
         eng_abort_due = -1;
       end else if (take) begin
@@ -570,7 +576,8 @@ module tb_mode_pwr
       cmd.offset = ranks('1, stagger);
       return 1;
     end
-    if (m.dual && m.rb_pend && !(m.running && m.run_cmd.op == OPK_SEQ_ROLLBACK)) begin
+    if (m.dual && m.rb_pend && !(m.running && m.run_cmd.op == OPK_SEQ_ROLLBACK) &&
+        !(m.running && m.run_cmd.op == OPK_SEQ_REJOIN && seq_copying)) begin
       cmd.op = OPK_SEQ_ROLLBACK;
       cmd.stop = 1;
       cmd.drop_resp = 1;
@@ -668,6 +675,7 @@ module tb_mode_pwr
     if (m.rejoin != M_REJOIN_IDLE) return;
     m.rejoin = M_REJOIN_QCH;
     m.rejoin_since = cycle;
+    if (m.quiesce_expected) quiesce_dropped_at = cycle;
     case (qstate(
         m.dropped
     ))
@@ -837,8 +845,10 @@ module tb_mode_pwr
   // ==========================================================================
 
   mask_t          run_prev;
-  opk_qch_state_e state_prev[NumCores];
-  int             qreqn_fell[NumCores];
+  int             drop_stopped_at;
+  int             quiesce_dropped_at;
+  opk_qch_state_e state_prev         [NumCores];
+  int             qreqn_fell         [NumCores];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -894,7 +904,10 @@ module tb_mode_pwr
                 c
             ) == OPK_Q_REQUEST && state_prev[c] == OPK_Q_RUN) begin
           qreqn_fell[c] = cycle;
-          if (!m.dual || c != m.dropped || m.mask[c] || !m.quiesce_expected)
+          // A rejoin that starts as the settle time ends can meet the
+          // request already on its way
+          if (!m.dual || c != m.dropped || m.mask[c] ||
+              !(m.quiesce_expected || cycle - quiesce_dropped_at <= 3))
             fail($sformatf("QREQn %0d", c), "only on the dropped core after entry", "fell");
           else if (cycle - m.drop_done < SettleCycles)
             fail($sformatf("QREQn %0d", c), $sformatf("%0d cycles after entry", SettleCycles),
@@ -910,10 +923,14 @@ module tb_mode_pwr
         end
         if (qstate(c) == OPK_Q_STOPPED && state_prev[c] == OPK_Q_REQUEST) hit("accept");
       end
+      if (!run[m.dropped]) drop_stopped_at = cycle;
       if (m.quiesce_expected && m.rejoin == M_REJOIN_IDLE && !safe && !m.safe_req &&
-          run[m.dropped] && cycle - m.drop_done > SettleCycles + 6)
+          cycle - m.drop_done > SettleCycles + 6 && cycle - drop_stopped_at > SettleCycles + 6)
         fail("quiescence", "requested after entry", "not requested");
-      if (m.quiesce_expected && m.rejoin != M_REJOIN_IDLE) m.quiesce_expected = 0;
+      if (m.quiesce_expected && m.rejoin != M_REJOIN_IDLE) begin
+        m.quiesce_expected = 0;
+        quiesce_dropped_at = cycle;
+      end
 
       // Fault codes
       if (seq_fault_valid) begin
@@ -1194,6 +1211,8 @@ module tb_mode_pwr
     readmit_expect = '0;
     rollback_done_expect = 0;
     run_prev = '0;
+    drop_stopped_at = 0;
+    quiesce_dropped_at = -100;
     last_event = -Gap;
     step(3);
     rst_n = 1'b1;
