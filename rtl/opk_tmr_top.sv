@@ -273,6 +273,61 @@ module opk_tmr_top
   end
 
   // --------------------------------------------------------------------------
+  // Mode, vote mask and sequence signals
+  // --------------------------------------------------------------------------
+
+  logic                               resync_req;
+  logic         [CoreIdxW-1:0]        resync_core;
+  logic                               perm_req;
+  logic         [CoreIdxW-1:0]        perm_core;
+  logic                               rollback_req;
+  logic                               dual_mode;
+  logic         [NumCores-1:0][OffsetW-1:0] offset;
+  logic         [NumCores-1:0]        readmit;
+  logic                               rollback_done;
+  logic         [NumCores-1:0]        deny;
+  logic                               resync_active;
+  logic                               rollback_active;
+  logic                               rejoin_active;
+  logic                               seq_safe;
+  logic                               seq_fault_valid;
+  opk_fault_code_t                    seq_fault_code;
+  logic                               seq_valid;
+  opk_seq_cmd_t                       seq_cmd;
+  logic                               seq_ready;
+  logic                               seq_done;
+  opk_seq_result_e                    seq_result;
+  logic                               seq_busy;
+  opk_seq_op_e                        seq_op;
+  logic                               seq_copying;
+  logic                               seq_rel;
+  logic         [NumCores-1:0]        seq_out_mask;
+  logic                               settled;
+  logic                               hold_release;
+  logic                               hold_discard;
+  logic                               hold_empty;
+  logic                               hold_draining;
+  logic                               hold_safe;
+  logic                               close_req;
+  logic                               bus_err_valid;
+  opk_fault_code_t                    bus_err_code;
+  logic                               stop_aw;
+  logic                               stop_ar;
+  logic         [NumCores-1:0]        seq_halt;
+  logic         [NumCores-1:0]        seq_resume;
+  logic         [NumCores-1:0]        seq_run;
+  logic                               count_cycle;
+  logic                               sh_capture;
+  logic         [Xlen-1:0]            sh_pc;
+  logic                               sh_priv;
+  logic                               sh_close;
+  logic                               sh_rollback;
+  logic                               rs_req;
+  opk_copy_e                          rs_copy;
+  opk_restore_kind_e                  rs_kind;
+  logic         [5:0]                 rs_index;
+
+  // --------------------------------------------------------------------------
   // Configuration registers
   // --------------------------------------------------------------------------
 
@@ -318,11 +373,11 @@ module opk_tmr_top
       .run_mask_i       (run_mask),
       .excluded_i       (excluded),
       .permanent_i      (permanent),
-      .deny_i           ('0),
+      .deny_i           (deny),
       .safe_i           (safe_state),
-      .resync_active_i  (1'b0),
-      .rollback_active_i(1'b0),
-      .rejoin_active_i  (1'b0),
+      .resync_active_i  (resync_active),
+      .rollback_active_i(rollback_active),
+      .rejoin_active_i  (rejoin_active),
       .counter_i        (counter),
       .bucket_i         (bucket),
       .pair_bucket_i    ('0),
@@ -334,15 +389,16 @@ module opk_tmr_top
   );
 
   // --------------------------------------------------------------------------
-  // Power domains and release
+  // Mode and power manager
   // --------------------------------------------------------------------------
 
-  // Q-Channel inputs are asynchronous. A domain counts as running only in the
-  // run state, with QACCEPTn high and no deny.
   logic [NumCores-1:0] qacceptn_sync;
   logic [NumCores-1:0] qdeny_sync;
   logic [NumCores-1:0] qactive_sync;
 
+  // The Q-Channel inputs are the only asynchronous inputs. Reset values are
+  // those of a running domain, so nothing is released before the inputs
+  // have been sampled twice.
   opk_sync #(
       .Width     (3 * NumCores),
       .ResetValue('0)
@@ -353,53 +409,53 @@ module opk_tmr_top
       .sync_o({qactive_sync, qdeny_sync, qacceptn_sync})
   );
 
-  assign run_mask = qacceptn_sync & ~qdeny_sync;
+  opk_mode_pwr u_mode_pwr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .mode_req_i         (ctrl.mode_req),
+      .mode_wr_i          (mode_write),
+      .stagger_i          (ctrl.stagger),
+      .rejoin_on_qactive_i(ctrl.rejoin_on_qactive),
+      .qacceptn_i         (qacceptn_sync),
+      .qdeny_i            (qdeny_sync),
+      .qactive_i          (qactive_sync),
+      .core_qreqn_o       (core_qreqn_o),
+      .core_clk_en_o      (core_clk_en_o),
+      .resync_req_i       (resync_req),
+      .resync_core_i      (resync_core),
+      .perm_req_i         (perm_req),
+      .perm_core_i        (perm_core),
+      .rollback_req_i     (rollback_req),
+      .excluded_i         (excluded),
+      .permanent_i        (permanent),
+      .close_req_i        (close_req),
+      .safe_i             (safe_state),
+      .seq_valid_o        (seq_valid),
+      .seq_cmd_o          (seq_cmd),
+      .seq_ready_i        (seq_ready),
+      .seq_done_i         (seq_done),
+      .seq_result_i       (seq_result),
+      .seq_busy_i         (seq_busy),
+      .seq_copying_i      (seq_copying),
+      .seq_rel_i          (seq_rel),
+      .seq_out_mask_i     (seq_out_mask),
+      .mode_o             (mode),
+      .dual_mode_o        (dual_mode),
+      .vote_mask_o        (vote_mask),
+      .run_mask_o         (run_mask),
+      .offset_o           (offset),
+      .readmit_o          (readmit),
+      .rollback_done_o    (rollback_done),
+      .deny_o             (deny),
+      .resync_active_o    (resync_active),
+      .rollback_active_o  (rollback_active),
+      .rejoin_active_o    (rejoin_active),
+      .seq_safe_o         (seq_safe),
+      .seq_fault_valid_o  (seq_fault_valid),
+      .seq_fault_code_o   (seq_fault_code)
+  );
 
-  // Cores leave reset once every domain runs, and the stagger is sampled at
-  // that release so offsets never move under traffic.
-  logic                               cores_run_q;
-  logic [StaggerW-1:0]                stagger_q;
-  logic [NumCores-1:0][OffsetW-1:0]   offset;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cores_run_q <= 1'b0;
-      stagger_q   <= '0;
-    end else if (!cores_run_q && (&run_mask)) begin
-      cores_run_q <= 1'b1;
-      stagger_q   <= ctrl.stagger;
-    end
-  end
-
-  always_comb begin
-    for (int core = 0; core < NumCores; core++) begin
-      offset[core] = OffsetW'(core) * OffsetW'(stagger_q);
-    end
-  end
-
-  assign vote_mask = run_mask & ~excluded & {NumCores{cores_run_q}};
-
-  assign core_qreqn_o  = '1;
-  assign core_clk_en_o = run_mask;
-
-  // --------------------------------------------------------------------------
-  // Safe state reaction
-  // --------------------------------------------------------------------------
-
-  logic safe_state_q;
-  logic safe_halt;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      safe_state_q <= 1'b0;
-    end else begin
-      safe_state_q <= safe_state;
-    end
-  end
-
-  assign safe_halt = safe_state & ~safe_state_q;
-  assign mode      = safe_state ? OPK_MODE_SAFE : OPK_MODE_TMR;
-  assign mode_o    = mode;
+  assign mode_o = mode;
 
   // --------------------------------------------------------------------------
   // Input distributor
@@ -411,6 +467,12 @@ module opk_tmr_top
   logic                lead_aw_ready;
   logic                lead_w_ready;
   logic                lead_ar_ready;
+  logic                hold_r_valid;
+  opk_r_t              hold_r;
+  logic                hold_r_ready;
+  logic                hold_b_valid;
+  opk_b_t              hold_b;
+  logic                hold_b_ready;
   logic [NumCores-1:0] late_r;
   logic [NumCores-1:0] late_b;
   logic                resp_idle;
@@ -425,12 +487,12 @@ module opk_tmr_top
       .offset_i       (offset),
       .vote_mask_i    (vote_mask),
       .run_mask_i     (run_mask),
-      .m_r_valid_i    (m_r_valid_i),
-      .m_r_i          ('{id: m_r_id_i, data: m_r_data_i, resp: m_r_resp_i, last: m_r_last_i}),
-      .m_r_ready_o    (m_r_ready_o),
-      .m_b_valid_i    (m_b_valid_i),
-      .m_b_i          ('{id: m_b_id_i, resp: m_b_resp_i}),
-      .m_b_ready_o    (m_b_ready_o),
+      .m_r_valid_i    (hold_r_valid),
+      .m_r_i          (hold_r),
+      .m_r_ready_o    (hold_r_ready),
+      .m_b_valid_i    (hold_b_valid),
+      .m_b_i          (hold_b),
+      .m_b_ready_o    (hold_b_ready),
       .core_r_valid_o (core_r_valid_o),
       .core_r_o       (core_r),
       .core_r_ready_i (core_r_ready_i),
@@ -445,11 +507,11 @@ module opk_tmr_top
       .core_ar_ready_o(core_ar_ready),
       .irq_i          (irq_i),
       .core_irq_o     (core_irq_o),
-      .halt_i         ({NumCores{safe_halt}}),
-      .resume_i       ('0),
+      .halt_i         (seq_halt),
+      .resume_i       (seq_resume),
       .core_halt_o    (core_halt_o),
       .core_resume_o  (core_resume_o),
-      .cores_run_i    ({NumCores{cores_run_q}}),
+      .cores_run_i    (seq_run),
       .core_rst_no    (core_rst_no),
       .late_r_o       (late_r),
       .late_b_o       (late_b),
@@ -495,7 +557,7 @@ module opk_tmr_top
       .core_ret_i       (core_ret),
       .vote_mask_i      (vote_mask),
       .hang_time_i      (ctrl.hang_time),
-      .dual_mode_i      (1'b0),
+      .dual_mode_i      (dual_mode),
       .dec_valid_o      (dec_valid),
       .dec_present_o    (dec_present),
       .dec_complete_o   (dec_complete),
@@ -561,13 +623,22 @@ module opk_tmr_top
   end
 
   // --------------------------------------------------------------------------
-  // Bus voter and voted master
+  // Bus voter
   // --------------------------------------------------------------------------
 
-  opk_ax_t                          m_aw;
-  opk_w_t                           m_w;
-  opk_ax_t                          m_ar;
-  opk_iack_t                        iack;
+  logic                             vote_aw_valid;
+  opk_ax_t                          vote_aw;
+  logic                             vote_aw_ready;
+  logic                             vote_w_valid;
+  opk_w_t                           vote_w;
+  logic                             vote_w_ready;
+  logic                             vote_ar_valid;
+  opk_ax_t                          vote_ar;
+  logic                             vote_ar_ready;
+  logic                             vote_iack_valid;
+  opk_iack_t                        vote_iack;
+  logic                             vote_b_done;
+  logic                             vote_r_done;
   logic          [OutstandingW-1:0] wr_outstanding;
   logic          [OutstandingW-1:0] rd_outstanding;
   logic                             bus_idle;
@@ -583,9 +654,9 @@ module opk_tmr_top
       .rst_ni           (rst_ni),
       .vote_mask_i      (vote_mask),
       .hang_time_i      (ctrl.hang_time),
-      .dual_mode_i      (1'b0),
-      .stop_aw_i        (safe_state),
-      .stop_ar_i        (safe_state),
+      .dual_mode_i      (dual_mode),
+      .stop_aw_i        (stop_aw),
+      .stop_ar_i        (stop_ar),
       .core_aw_valid_i  (core_aw_valid_i),
       .core_aw_i        (core_aw),
       .core_aw_ready_i  (core_aw_ready),
@@ -600,24 +671,104 @@ module opk_tmr_top
       .lead_aw_ready_o  (lead_aw_ready),
       .lead_w_ready_o   (lead_w_ready),
       .lead_ar_ready_o  (lead_ar_ready),
-      .m_aw_valid_o     (m_aw_valid_o),
-      .m_aw_o           (m_aw),
-      .m_aw_ready_i     (m_aw_ready_i),
-      .m_w_valid_o      (m_w_valid_o),
-      .m_w_o            (m_w),
-      .m_w_ready_i      (m_w_ready_i),
-      .m_ar_valid_o     (m_ar_valid_o),
-      .m_ar_o           (m_ar),
-      .m_ar_ready_i     (m_ar_ready_i),
-      .iack_valid_o     (irq_ack_valid_o),
-      .iack_o           (iack),
-      .m_b_done_i       (m_b_valid_i & m_b_ready_o),
-      .m_r_done_i       (m_r_valid_i & m_r_ready_o & m_r_last_i),
+      .m_aw_valid_o     (vote_aw_valid),
+      .m_aw_o           (vote_aw),
+      .m_aw_ready_i     (vote_aw_ready),
+      .m_w_valid_o      (vote_w_valid),
+      .m_w_o            (vote_w),
+      .m_w_ready_i      (vote_w_ready),
+      .m_ar_valid_o     (vote_ar_valid),
+      .m_ar_o           (vote_ar),
+      .m_ar_ready_i     (vote_ar_ready),
+      .iack_valid_o     (vote_iack_valid),
+      .iack_o           (vote_iack),
+      .m_b_done_i       (vote_b_done),
+      .m_r_done_i       (vote_r_done),
       .wr_outstanding_o (wr_outstanding),
       .rd_outstanding_o (rd_outstanding),
       .idle_o           (bus_idle),
       .st_req_i         (st_req[NumLanes-1:NumLanes-NumBusLanes]),
       .rpt_o            (bus_rpt)
+  );
+
+  // --------------------------------------------------------------------------
+  // Store hold, rollback and voted master
+  // --------------------------------------------------------------------------
+
+  opk_ax_t             m_aw;
+  opk_w_t              m_w;
+  opk_ax_t             m_ar;
+  logic    [Lanes-1:0] lead_ret;
+
+  // Retire lanes of the leading voting core
+  always_comb begin
+    lead_ret = '0;
+    for (int core = NumCores - 1; core >= 0; core--) begin
+      if (vote_mask[core]) begin
+        lead_ret = core_ret_valid_i[core];
+      end
+    end
+  end
+
+  opk_rollback #(
+      .Cfg   (Cfg),
+      .ax_t  (opk_ax_t),
+      .w_t   (opk_w_t),
+      .r_t   (opk_r_t),
+      .b_t   (opk_b_t),
+      .iack_t(opk_iack_t)
+  ) u_rollback (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .dual_mode_i        (dual_mode),
+      .epoch_len_i        (ctrl.epoch_len),
+      .lead_ret_i         (lead_ret),
+      .s_aw_valid_i       (vote_aw_valid),
+      .s_aw_i             (vote_aw),
+      .s_aw_ready_o       (vote_aw_ready),
+      .s_w_valid_i        (vote_w_valid),
+      .s_w_i              (vote_w),
+      .s_w_ready_o        (vote_w_ready),
+      .s_ar_valid_i       (vote_ar_valid),
+      .s_ar_i             (vote_ar),
+      .s_ar_ready_o       (vote_ar_ready),
+      .s_iack_valid_i     (vote_iack_valid),
+      .s_iack_i           (vote_iack),
+      .s_b_done_o         (vote_b_done),
+      .s_r_done_o         (vote_r_done),
+      .m_aw_valid_o       (m_aw_valid_o),
+      .m_aw_o             (m_aw),
+      .m_aw_ready_i       (m_aw_ready_i),
+      .m_w_valid_o        (m_w_valid_o),
+      .m_w_o              (m_w),
+      .m_w_ready_i        (m_w_ready_i),
+      .m_ar_valid_o       (m_ar_valid_o),
+      .m_ar_o             (m_ar),
+      .m_ar_ready_i       (m_ar_ready_i),
+      .m_r_valid_i        (m_r_valid_i),
+      .m_r_i              ('{id: m_r_id_i, data: m_r_data_i, resp: m_r_resp_i, last: m_r_last_i}),
+      .m_r_ready_o        (m_r_ready_o),
+      .m_b_valid_i        (m_b_valid_i),
+      .m_b_i              ('{id: m_b_id_i, resp: m_b_resp_i}),
+      .m_b_ready_o        (m_b_ready_o),
+      .irq_ack_valid_o    (irq_ack_valid_o),
+      .irq_ack_cause_o    (irq_ack_cause_o),
+      .c_r_valid_o        (hold_r_valid),
+      .c_r_o              (hold_r),
+      .c_r_ready_i        (hold_r_ready),
+      .c_b_valid_o        (hold_b_valid),
+      .c_b_o              (hold_b),
+      .c_b_ready_i        (hold_b_ready),
+      .hold_release_i     (hold_release),
+      .hold_discard_i     (hold_discard),
+      .settled_i          (settled),
+      .mismatch_i         (rollback_req),
+      .close_req_o        (close_req),
+      .hold_empty_o       (hold_empty),
+      .drain_outstanding_o(hold_draining),
+      .safe_req_o         (hold_safe),
+      .bus_err_valid_o    (bus_err_valid),
+      .bus_err_code_o     (bus_err_code)
   );
 
   assign m_aw_id_o       = m_aw.id;
@@ -641,7 +792,6 @@ module opk_tmr_top
   assign m_ar_cache_o    = m_ar.cache;
   assign m_ar_prot_o     = m_ar.prot;
   assign m_ar_qos_o      = m_ar.qos;
-  assign irq_ack_cause_o = iack.cause;
 
   // --------------------------------------------------------------------------
   // Shadow architectural state
@@ -661,17 +811,17 @@ module opk_tmr_top
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .voted_i       (voted),
-      .halt_capture_i(1'b0),
-      .resume_pc_i   ('0),
-      .resume_priv_i (1'b0),
-      .count_cycle_i (cores_run_q & ~safe_state),
-      .dual_mode_i   (1'b0),
-      .epoch_close_i (1'b0),
-      .rollback_i    (1'b0),
-      .rs_req_i      (1'b0),
-      .rs_copy_i     (OPK_COPY_LIVE),
-      .rs_kind_i     (OPK_RESTORE_INT),
-      .rs_index_i    ('0),
+      .halt_capture_i(sh_capture),
+      .resume_pc_i   (sh_pc),
+      .resume_priv_i (sh_priv),
+      .count_cycle_i (count_cycle),
+      .dual_mode_i   (dual_mode),
+      .epoch_close_i (sh_close),
+      .rollback_i    (sh_rollback),
+      .rs_req_i      (rs_req),
+      .rs_copy_i     (rs_copy),
+      .rs_kind_i     (rs_kind),
+      .rs_index_i    (rs_index),
       .rs_valid_o    (restore_valid),
       .rs_data_o     (restore_data),
       .rs_priv_o     (restore_priv),
@@ -681,15 +831,67 @@ module opk_tmr_top
   );
 
   // --------------------------------------------------------------------------
+  // Sequence engine
+  // --------------------------------------------------------------------------
+
+  opk_resync #(
+      .Cfg(Cfg)
+  ) u_resync (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .seq_valid_i       (seq_valid),
+      .seq_cmd_i         (seq_cmd),
+      .seq_ready_o       (seq_ready),
+      .seq_done_o        (seq_done),
+      .seq_result_o      (seq_result),
+      .seq_op_o          (seq_op),
+      .seq_busy_o        (seq_busy),
+      .seq_copying_o     (seq_copying),
+      .rel_o             (seq_rel),
+      .safe_i            (safe_state),
+      .settled_i         (settled),
+      .wr_outstanding_i  ((wr_outstanding != '0) || hold_draining),
+      .rd_outstanding_i  (rd_outstanding != '0),
+      .resp_idle_i       (resp_idle),
+      .hold_empty_i      (hold_empty),
+      .hold_release_o    (hold_release),
+      .hold_discard_o    (hold_discard),
+      .stop_aw_o         (stop_aw),
+      .stop_ar_o         (stop_ar),
+      .halt_o            (seq_halt),
+      .resume_o          (seq_resume),
+      .run_o             (seq_run),
+      .out_mask_o        (seq_out_mask),
+      .core_halted_i     (core_halted_i),
+      .core_resume_pc_i  (core_resume_pc_i),
+      .core_resume_priv_i(core_resume_priv_i),
+      .core_sw_valid_o   (core_sw_valid_o),
+      .core_sw_target_o  (core_sw_target_o),
+      .core_sw_index_o   (core_sw_index_o),
+      .core_sw_value_o   (core_sw_value_o),
+      .core_sw_priv_o    (core_sw_priv_o),
+      .core_inv_o        (core_inv_o),
+      .core_inv_done_i   (core_inv_done_i),
+      .sh_capture_o      (sh_capture),
+      .sh_pc_o           (sh_pc),
+      .sh_priv_o         (sh_priv),
+      .sh_close_o        (sh_close),
+      .sh_rollback_o     (sh_rollback),
+      .rs_req_o          (rs_req),
+      .rs_copy_o         (rs_copy),
+      .rs_kind_o         (rs_kind),
+      .rs_index_o        (rs_index),
+      .rs_valid_i        (restore_valid),
+      .rs_data_i         (restore_data),
+      .rs_priv_i         (restore_priv),
+      .count_cycle_o     (count_cycle)
+  );
+
+  // --------------------------------------------------------------------------
   // Fault classifier
   // --------------------------------------------------------------------------
 
   opk_vote_rpt_t [NumLanes-1:0]  lane_rpt;
-  logic                          resync_req;
-  logic          [CoreIdxW-1:0]  resync_core;
-  logic                          perm_req;
-  logic          [CoreIdxW-1:0]  perm_core;
-  logic                          rollback_req;
   logic                          class_safe;
   logic                          class_idle;
   logic                          fault_valid;
@@ -720,17 +922,17 @@ module opk_tmr_top
       .late_b_i          (late_b),
       .ecc_corr_i        (ecc_corr),
       .ecc_uncorr_i      (ecc_uncorr),
-      .seq_fault_valid_i (1'b0),
-      .seq_fault_code_i  ('0),
-      .bus_fault_valid_i (1'b0),
-      .bus_fault_code_i  ('0),
+      .seq_fault_valid_i (seq_fault_valid),
+      .seq_fault_code_i  (seq_fault_code),
+      .bus_fault_valid_i (bus_err_valid),
+      .bus_fault_code_i  (bus_err_code),
       .bucket_inc_i      (ctrl.bucket_inc),
       .leak_period_i     (ctrl.leak_period),
       .bucket_threshold_i(ctrl.bucket_threshold),
       .pair_threshold_i  (ctrl.pair_threshold),
       .cnt_clear_i       (counter_clear),
-      .readmit_i         ('0),
-      .rollback_done_i   (1'b0),
+      .readmit_i         (readmit),
+      .rollback_done_i   (rollback_done),
       .excluded_o        (excluded),
       .permanent_o       (permanent),
       .resync_req_o      (resync_req),
@@ -763,7 +965,7 @@ module opk_tmr_top
       .self_test_rate_i(ctrl.self_test_rate),
       .fault_valid_i   (fault_valid),
       .fault_code_i    (fault_code),
-      .safe_req_i      (class_safe),
+      .safe_req_i      (class_safe | seq_safe | hold_safe),
       .parity_error_i  (parity_error),
       .err_p_o         (err_p_o),
       .err_n_o         (err_n_o),
@@ -784,22 +986,12 @@ module opk_tmr_top
   assign fcu_code_o   = fcu_code;
   assign safe_state_o = safe_state;
 
-  // Signals kept for the sequencers that are not built yet
-  logic unused_sequencer_inputs;
-  assign unused_sequencer_inputs = ^{core_halted_i, core_resume_pc_i, core_resume_priv_i,
-                                     core_inv_done_i, qactive_sync, resync_req, resync_core,
-                                     perm_req, perm_core, rollback_req, fault_drop,
-                                     wr_outstanding, rd_outstanding, bus_idle, resp_idle,
-                                     voter_busy, shadow_idle, restore_valid, restore_data,
-                                     restore_priv, self_test_fail, ctrl.mode_req,
-                                     ctrl.epoch_len, ctrl.rejoin_on_qactive,
-                                     ctrl.lock, st_req[OPK_LANE_RET1], mode_write, class_idle};
+  // Every slot before a halt boundary decided and no decision in flight
+  assign settled = !align_busy && !voter_busy && bus_idle && class_idle;
 
-  assign core_sw_valid_o  = '0;
-  assign core_sw_target_o = '0;
-  assign core_sw_index_o  = '0;
-  assign core_sw_value_o  = '0;
-  assign core_sw_priv_o   = '0;
-  assign core_inv_o       = '0;
+  // Read only by the register file of the small build or by other units
+  logic unused_top;
+  assign unused_top = ^{fault_drop, shadow_idle, self_test_fail, ctrl.lock, seq_op,
+                        st_req[OPK_LANE_RET1]};
 
 endmodule
