@@ -1415,8 +1415,15 @@ excluded_i,             in    Classifier state
 permanent_i
 close_req_i             in    Epoch close request (``opk_rollback``)
 safe_i                  in    Safe state (sticky)
-seq_*                   out,  Engine command interface (16.3)
-                        in
+seq_valid_o,            out   Command to the engine (16.3)
+seq_cmd_o
+seq_ready_i,            in    Engine answers: command taken, end pulse and result,
+seq_done_i,                   a command running, halt-and-copy phase under way,
+seq_result_i,                 release pulse and the cores the engine keeps out of
+seq_busy_i,                   the vote (``out_mask_o`` of 16.3)
+seq_copying_i,
+seq_rel_i,
+seq_out_mask_i
 mode_o                  out   ``opk_mode_e``
 dual_mode_o             out   Dual mode (also during rejoin)
 vote_mask_o             out   Vote mask
