@@ -536,9 +536,10 @@ module opk_store_hold
       && (alloc_w_i.strb & ~((Cfg.axi_data_w / 8)'(alloc_word.strb) << (alloc_lane * WordBytes)))
       == '0);
 
-  // Release and discard never meet an allocation or each other
+  // A write allocated in the cycle of a release stays held for the next
+  // epoch, but a discard never meets a release or an allocation
   a_release_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> !alloc_i && !discard_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> !discard_i);
 
   a_discard_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) discard_i |-> !alloc_i);

@@ -1,0 +1,48 @@
+# ============================================================================
+# unit.mk  Rollback unit test and lint
+# ============================================================================
+
+BUILD ?= build
+
+ROLLBACK_DIR  := dv/unit/rollback
+ROLLBACK_OUT  := $(BUILD)/unit_rollback
+ROLLBACK_RTL  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_store_hold.sv $(RTL_DIR)/opk_read_merge.sv \
+                 $(RTL_DIR)/opk_epoch.sv $(RTL_DIR)/opk_rollback.sv
+ROLLBACK_SRC  := $(ROLLBACK_RTL) $(ROLLBACK_DIR)/tb_rollback.sv
+ROLLBACK_SEED ?= 1
+
+# Testbench only: the reference model mixes int and vector arithmetic
+ROLLBACK_VFLAGS := --binary --timing --assert -j 2 -I$(RTL_DIR) --top-module tb_rollback \
+                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                   -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
+
+.PHONY: unit_rollback lint_rollback
+unit_rollback: $(ROLLBACK_OUT)/large/Vtb_rollback $(ROLLBACK_OUT)/small/Vtb_rollback
+	$(ROLLBACK_OUT)/large/Vtb_rollback +seed=$(ROLLBACK_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(ROLLBACK_SEED) > $(ROLLBACK_OUT)/large.log 2>&1; \
+	  large=$$?; \
+	$(ROLLBACK_OUT)/small/Vtb_rollback +seed=$(ROLLBACK_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(ROLLBACK_SEED) > $(ROLLBACK_OUT)/small.log 2>&1; \
+	  small=$$?; \
+	grep -h -E "^(RESULT|MEASURE)" $(ROLLBACK_OUT)/large.log $(ROLLBACK_OUT)/small.log; \
+	test $$large -eq 0 -a $$small -eq 0
+
+$(ROLLBACK_OUT)/large/Vtb_rollback: $(ROLLBACK_SRC) $(RTL_DIR)/opk_typedef.svh
+	mkdir -p $(ROLLBACK_OUT)/large
+	verilator $(ROLLBACK_VFLAGS) -GSmall=0 --Mdir $(ROLLBACK_OUT)/large $(ROLLBACK_SRC)
+
+$(ROLLBACK_OUT)/small/Vtb_rollback: $(ROLLBACK_SRC) $(RTL_DIR)/opk_typedef.svh
+	mkdir -p $(ROLLBACK_OUT)/small
+	verilator $(ROLLBACK_VFLAGS) -GSmall=1 --Mdir $(ROLLBACK_OUT)/small $(ROLLBACK_SRC)
+
+# The unit is not yet part of the top, so it is linted alone with both builds
+lint_rollback:
+	@for b in 0 1; do \
+	  echo "lint rollback build $$b"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt +incdir+$(RTL_DIR) +define+OPK_BUILD=$$b \
+	    $(ROLLBACK_RTL) $(ROLLBACK_DIR)/lint_rollback.sv --top-module lint_rollback || exit 1; \
+	  $(SLANG) +incdir+$(RTL_DIR) +define+OPK_BUILD=$$b $(ROLLBACK_RTL) $(ROLLBACK_DIR)/lint_rollback.sv \
+	    --top lint_rollback -Wextra -Wno-useless-cast -Werror || exit 1; \
+	done
+
+UNIT_TESTS += unit_rollback
