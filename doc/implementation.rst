@@ -468,3 +468,132 @@ by ``make synth``, which therefore exits with an error.
    * - Place and route
      - Not run. No figure here includes wire delay, clock tree skew or
        placement.
+
+8. Store-hold buffer
+====================
+
+The rollback unit (``opk_rollback``) is not yet instantiated by
+``opk_tmr_top``, so ``make synth`` does not cover it and none of the tables
+above include it. This section gives its organisation, which follows from the
+RTL, and the figures of its unit test.
+
+8.1 Organisation
+----------------
+
+The buffer (``opk_store_hold``) is a circular queue of 32 entries, each holding
+one XLEN/8-byte word with its byte strobes. Five pointers with a lap bit
+divide it in program order: head, issue, release, tail and answer. Entries
+between head and issue are on the voted master or done, entries up to the
+release pointer are released, and the rest up to the tail are held. A close
+moves the release pointer to the tail, and a rollback moves the tail back to
+the release pointer, because held entries are always the youngest. The answer
+pointer walks the entries in order and gives each write its OKAY response
+toward the cores. An entry is freed from the head once its drain response has
+arrived, its OKAY has been given and no read slot refers to it.
+
+The drain loads the entry at the issue pointer into a one-entry output stage,
+which drives AW and W of a single-beat write with the entry's own ID. A
+normal write is loaded only when no older write to its word is still waiting
+for its response, and a device write only when no older write is. Responses
+are registered and then matched to the oldest open entry of their ID.
+
+The read merge (``opk_read_merge``) has four slots. A normal read whose words
+meet a held or released entry takes a slot when it is accepted on the voted
+master. The slot keeps the snapshot as an entry mask and the overlay of every
+beat: a byte mask and the bytes of the newest snapshot entry that covers each
+byte. One fill engine computes beat 0 in the cycle of the acceptance and one
+further beat per cycle, which is always before that beat can return. On
+return the beat's ID selects the slot, and a byte multiplexer replaces the
+covered bytes, so read data reaches the input distributor in the cycle it
+arrives. A read with a snapshot may be at most 64 bytes long. It waits while
+the fill engine is busy or all four slots are taken, and reads without a
+snapshot are never held.
+
+Interrupt acknowledges are held in a separate queue of four entries with the
+same release and discard points. The epoch unit (``opk_epoch``) counts
+retires, idle retire cycles and held entries, and runs the device-read
+bracket.
+
+8.2 Flops and clock gating
+--------------------------
+
+The table below gives the storage of each array. Payload flops have no reset
+and load only on their own write enable, which the ``clockgate`` step of the
+flow turns into one ICG per enable group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - Array
+     - Large
+     - Small
+     - Write enable (one ICG each)
+   * - Entry address, ID and attributes (``meta_q``)
+     - 1,856
+     - 1,600
+     - Entry allocation
+   * - Entry word and strobes (``word_q``)
+     - 2,304
+     - 1,152
+     - Entry allocation
+   * - Merge overlays (``slot_overlay_q``)
+     - 2,304
+     - 2,304
+     - One beat of one slot
+   * - Snapshot masks, slot tails and IDs
+     - 164
+     - 164
+     - Slot allocation
+   * - Acknowledge queue
+     - 20
+     - 20
+     - Queue write
+
+Each array stays below the limit of 4,096 bits of section 5. Control state
+(pointers, done bits, slot state, counters and the bracket state) is reset.
+
+8.3 Close triggers
+------------------
+
+A close is requested in the cycle after one of the rules below holds, and the
+request stays high until the close or a rollback.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Trigger
+     - Rule
+   * - Epoch length
+     - The retires of the leading core in this epoch, including this cycle,
+       plus a margin reach EPOCH_LEN. The margin is 16 retires (what a halt
+       lets complete) plus 8 cycles at every retire lane, 32 in the large
+       build and 24 in the small build.
+   * - High-water mark
+     - 24 or more held writes.
+   * - Device write, acknowledge
+     - A device write or an acknowledge enters the buffer.
+   * - Idle
+     - 64 cycles in a row without a retire while a write is held.
+   * - Device read
+     - The last beat of a device read is delivered.
+
+The device read is released when ``settled_i`` has been high and
+``mismatch_i`` low in this and the previous cycle, so that a slot decided in
+the cycle of the check counts as undecided.
+
+8.4 Unit test
+-------------
+
+``make unit_rollback`` runs both builds against a sequential reference memory
+with checkpoint and discard, a device register model, random closes and
+rollbacks, slave backpressure, out-of-order responses across IDs and error
+responses. Every check listed in its RESULT lines passed with seed 1 in both
+builds. Its MEASURE lines give an added R latency of 0 cycles in dual and in
+TMR mode, so the bound of t + 2 of section 3.2 is kept when the input
+distributor writes the beat in the cycle of the voted handshake.
+
+The R path from ``m_r_id_i`` through the slot select and the byte multiplexer
+into the response buffer is not timed by ``make synth``, because the unit is
+not in the synthesized top.

@@ -1368,10 +1368,11 @@ Port                    Dir   Description
 ======================  ====  =======================================================
 dual_mode_i             in    Dual mode; with it low every channel passes through
 epoch_len_i             in    EPOCH_LEN register value
-lead_ret_i              in    Lanes retired by the leading voting core this cycle
+lead_ret_i              in    Retire valid of each lane of the leading voting core
 s_aw_*, s_w_*, s_ar_*   in,   Voted AW, W, AR from the bus voter
                         out
-s_iack_valid_i, s_iack  in    Voted acknowledge from the bus voter
+s_iack_valid_i,         in    Voted acknowledge from the bus voter
+s_iack_i
 m_aw_*, m_w_*, m_ar_*   out,  Voted master (chip ports)
                         in
 m_r_*, m_b_*            in,   Voted master responses (chip ports)
@@ -1387,13 +1388,23 @@ hold_discard_i          in    Discard every unreleased entry (engine)
 settled_i               in    Every voter lane decided, no decision in flight
 mismatch_i              in    Dual-mode mismatch (classifier rollback request)
 close_req_o             out   Epoch close requested (length, high-water mark, device
-                              write, acknowledge, idle, after a device read)
+                              write, acknowledge, idle, after a device read), held
+                              until ``hold_release_i`` or ``hold_discard_i``
 hold_empty_o            out   Nothing held or draining
 drain_outstanding_o     out   Released writes in flight on the voted master
-safe_req_o              out   Mismatch between a device-read release and its close
+safe_req_o              out   One-cycle pulse on a mismatch between a device-read
+                              release and its close
 bus_err_valid_o,        out   BUS_ERROR code of a released write
 bus_err_code_o
 ======================  ====  =======================================================
+
+The request and response ports carry the structs of the build as type
+parameters (``opk_ax_t``, ``opk_w_t``, ``opk_r_t``, ``opk_b_t``,
+``opk_iack_t``). ``dual_mode_i`` must change only while nothing is held,
+draining or outstanding in the unit. ``hold_discard_i`` must come after the
+stop step of the rollback, when the bus voter holds no write of the discarded
+epoch, because a write that enters after the discard is held for the next
+epoch.
 
 16.6 Changes to existing units
 ------------------------------
