@@ -519,7 +519,8 @@ bracket.
 
 The table below gives the storage of each array. Payload flops have no reset
 and load only on their own write enable, which the ``clockgate`` step of the
-flow turns into one ICG per enable group.
+flow turns into one ICG per enable group. The two entry arrays share the
+enable of their entry, so each entry has one ICG.
 
 .. list-table::
    :header-rows: 1
@@ -528,7 +529,7 @@ flow turns into one ICG per enable group.
    * - Array
      - Large
      - Small
-     - Write enable (one ICG each)
+     - Write enable
    * - Entry address, ID and attributes (``meta_q``)
      - 1,856
      - 1,600
