@@ -157,6 +157,10 @@ package opk_tb_pkg;
     int unsigned fcu_ready_off;
     int unsigned rready_hold;
 
+    // Voted AW held off by the plant over a window of plant cycles
+    int unsigned aw_hold_from;
+    int unsigned aw_hold_until;
+
     function new(opk_build_e build_sel);
       opk_cfg_t cfg;
       cfg = opk_cfg_of(build_sel);
@@ -218,6 +222,8 @@ package opk_tb_pkg;
     int          rs1;
     int          rs2;
     int          skip_to;
+    bit          user;
+    logic [11:0] counter;
   } tb_op_t;
 
   function automatic tb_op_t op_blank();
@@ -237,6 +243,8 @@ package opk_tb_pkg;
     op.rs1 = -1;
     op.rs2 = -1;
     op.skip_to = -1;
+    op.user = 0;
+    op.counter = '0;
     return op;
   endfunction
 
@@ -785,6 +793,7 @@ package opk_tb_pkg;
         op = op_blank();
         op.rec.valid = 1'b1;
         op.rec.pc = value;
+        op.user = (words[2] == "0");
         field = 5;
         while (field < words.size()) begin
           string key;
@@ -1005,6 +1014,8 @@ package opk_tb_pkg;
     endcase
   endfunction
 
+  `include "opk_tb_state.svh"
+
   // ==========================================================================
   // Core engine
   // ==========================================================================
@@ -1021,6 +1032,14 @@ package opk_tb_pkg;
     bit           b_valid;
     logic [3:0]   b_id;
     bit           irq;
+    bit           halt;
+    bit           resume;
+    bit           sw_valid;
+    logic [1:0]   sw_target;
+    logic [11:0]  sw_index;
+    logic [63:0]  sw_value;
+    bit           sw_priv;
+    bit           inv;
   } tb_core_in_t;
 
   typedef struct {
@@ -1079,16 +1098,59 @@ package opk_tb_pkg;
     int                  b_hold_cycles;
     int                  b_hold_left;
 
-    // Per-record retire times on the core's port, for latency
+    // State port
+    tb_core_state_e      state;
+    tb_trace_map         map;
+    tb_arch              written;
+    bit                  halted;
+    logic        [ 63:0] resume_pc;
+    bit                  resume_priv;
+    bit                  inv_done;
+    int                  inv_left;
+    logic        [ 63:0] mcycle;
+    logic        [ 63:0] minstret;
+    bit                  ran;
+    int                  halt_k;
+    logic        [ 63:0] halt_mcycle;
+    int                  ack_wait;
+    string               port_errors     [ $];
+    string               mcycle_errors   [ $];
+
+    // Acknowledge behaviour set by a test: delay after the core is drained,
+    // no acknowledge at all, or a flipped bit in the resume PC
+    int                  ack_delay;
+    bit                  never_ack;
+    int                  resume_pc_flip;
+
+    // Seen by the harness
+    int unsigned         halts;
+    int unsigned         restores;
+    int                  restore_k;
+    bit                  store_waiting_at_halt;
+    int unsigned         invalidates;
+    int unsigned         refills;
 
     function new(tb_cfg cfg_in, int index_in, tb_program prog_in);
       cfg   = cfg_in;
       index = index_in;
       prog  = prog_in;
+      map   = new(cfg, prog);
+      written = new();
+      ack_delay = 0;
+      never_ack = 0;
+      resume_pc_flip = -1;
+      halts = 0;
+      restores = 0;
+      restore_k = -1;
+      store_waiting_at_halt = 0;
+      invalidates = 0;
+      refills = 0;
+      ran = 0;
       reset();
     endfunction
 
-    function void reset();
+    // Microarchitectural state: queues, reads, L1 lines, stalls
+    function void drop_micro();
       ret[0] = '0;
       ret[1] = '0;
       aw_valid = 0;
@@ -1101,15 +1163,10 @@ package opk_tb_pkg;
       b_ready = 0;
       iack_valid = 0;
       iack_cause = '0;
-      op_index = 0;
       stall = 0;
       hung = 0;
-      done = 0;
-      irq_armed = 1;
       load_issued = 0;
       load_done = 0;
-      fault_done.delete();
-      foreach (taint[i]) taint[i] = '0;
       aw_queue.delete();
       w_queue.delete();
       ar_queue.delete();
@@ -1118,15 +1175,40 @@ package opk_tb_pkg;
       reads.delete();
       fill_data.delete();
       fill_ready.delete();
+      r_hold_wait = 0;
+      r_hold_left = 0;
+      b_hold_wait = 0;
+      b_hold_left = 0;
+    endfunction
+
+    function void reset();
+      drop_micro();
+      op_index = 0;
+      done = 0;
+      irq_armed = 1;
+      fault_done.delete();
+      foreach (taint[i]) taint[i] = '0;
       own_cycle   = 0;
       ready_state = cfg.seed * 32'h2545_F491 + 1;
       stray_beats = 0;
-      r_hold_wait = 0;
       r_hold_cycles = 0;
-      r_hold_left = 0;
-      b_hold_wait = 0;
       b_hold_cycles = 0;
-      b_hold_left = 0;
+      state = CORE_HELD;
+      written.clear();
+      halted = 0;
+      resume_pc = '0;
+      resume_priv = 0;
+      inv_done = 0;
+      inv_left = 0;
+      mcycle = '0;
+      minstret = '0;
+      halt_k = -1;
+      halt_mcycle = '0;
+      ack_wait = 0;
+    endfunction
+
+    function void port_error(string text);
+      port_errors.push_back($sformatf("core %0d %s: %s", index, core_state_name(state), text));
     endfunction
 
     function bit fault_at(tb_fault_kind_e kind, int at, output tb_fault_t fault);
@@ -1162,6 +1244,14 @@ package opk_tb_pkg;
       int slot;
       rec = op.rec;
       if (has_value) rec.rd_value = value;
+
+      // Counter reads return the core's own counters
+      if (op.counter == CsrMinstret) rec.rd_value = minstret & cfg.xmask();
+      if (op.counter == CsrMcycle) begin
+        rec.rd_value = mcycle & cfg.xmask();
+        if (fault_done.size() == 0 && !map.counter_value.exists(op_index))
+          map.counter_value[op_index] = rec.rd_value;
+      end
       if (rec.rd_valid) begin
         slot = rec.rd_fp ? 32 + int'(rec.rd_idx) : int'(rec.rd_idx);
         if (op.mem == MEM_LOAD || op.kind == OP_USE) taint[slot] = '0;
@@ -1171,6 +1261,7 @@ package opk_tb_pkg;
       if (rec.csr_valid && !rec.trap_valid && op.rs1 >= 0) rec.csr_value ^= taint[op.rs1];
       if (fault_at(FLT_FLIP_WB, op_index, fault)) rec.rd_value[fault.bit_index] ^= 1'b1;
       if (fault_at(FLT_FLIP_PC, op_index, fault)) rec.pc[fault.bit_index] ^= 1'b1;
+      if (!rec.trap_valid) minstret++;
       return rec;
     endfunction
 
@@ -1203,6 +1294,11 @@ package opk_tb_pkg;
       pending.beats_left = int'(request.len) + 1;
       reads[int'(request.id)].push_back(pending);
       reads_open++;
+    endfunction
+
+    function bit fill_in_flight(int fill_op);
+      foreach (reads[id]) foreach (reads[id][k]) if (reads[id][k].fill_op == fill_op) return 1;
+      return 0;
     endfunction
 
     function bit word_pending(logic [63:0] addr);
@@ -1300,11 +1396,18 @@ package opk_tb_pkg;
           return 0;
         end
 
+        // The L1 keeps a line until an invalidate or reset; a use of a line
+        // that is gone fetches it again
         OP_USE: begin
-          if (!fill_ready.exists(op.fill)) return 0;
+          if (!fill_ready.exists(op.fill)) begin
+            if (lane == 0 && state == CORE_RUN && !fill_in_flight(op.fill) &&
+                reads_open < int'(cfg.outstanding)) begin
+              push_read(prog.ops[op.fill], op.fill);
+              refills++;
+            end
+            return 0;
+          end
           ret[lane] = finish_record(op, fold_line(cfg, fill_data[op.fill]), 1);
-          fill_data.delete(op.fill);
-          fill_ready.delete(op.fill);
           op_index++;
           return 1;
         end
@@ -1336,6 +1439,7 @@ package opk_tb_pkg;
           if (op.mem == MEM_LOAD) begin
             if (lane != 0) return 0;
             if (!load_issued) begin
+              if (state != CORE_RUN) return 0;
               if (reads_open >= int'(cfg.outstanding)) return 0;
               if (is_device(op.addr) && (aw_queue.size() != 0 || w_queue.size() != 0)) return 0;
               if (word_pending(op.addr)) return 0;
@@ -1359,7 +1463,245 @@ package opk_tb_pkg;
       endcase
     endfunction
 
+    // ------------------------------------------------------------------------
+    // State port
+    // ------------------------------------------------------------------------
+
+    // Halt: reads not yet accepted are abandoned, retired stores keep their
+    // writes presented until accepted
+    function void begin_halt();
+      state = CORE_HALTING;
+      halts++;
+      ack_wait = 0;
+      if (aw_queue.size() > 0) store_waiting_at_halt = 1;
+      while (ar_queue.size() > 0) begin
+        tb_ax_t request;
+        int id;
+        request = ar_queue.pop_back();
+        id = int'(request.id);
+        if (reads.exists(id) && reads[id].size() > 0) begin
+          void'(reads[id].pop_back());
+          reads_open--;
+        end
+      end
+      if (load_issued && !load_done) begin
+        bit pending;
+        pending = 0;
+        foreach (reads[id]) foreach (reads[id][k]) if (reads[id][k].fill_op < 0) pending = 1;
+        if (!pending) load_issued = 0;
+      end
+    endfunction
+
+    // An accepted request completes and its instruction retires
+    function bit halting_may_retire();
+      tb_op_t op;
+      if (hung || stall > 0 || op_index >= prog.ops.size()) return 0;
+      op = prog.ops[op_index];
+      if (op.kind == OP_REC && op.mem == MEM_LOAD) return load_issued;
+      if (op.kind == OP_USE) return !fill_ready.exists(op.fill) && fill_in_flight(op.fill);
+      return 0;
+    endfunction
+
+    function void check_acknowledge();
+      if (hung || never_ack || halting_may_retire()) return;
+      if (aw_queue.size() != 0 || w_queue.size() != 0 || write_words.size() != 0) return;
+      if (reads_open != 0) return;
+      if (ack_wait < ack_delay) begin
+        ack_wait++;
+        return;
+      end
+      state = CORE_HALTED;
+      halted = 1;
+      halt_k = map.next_record(op_index);
+      halt_mcycle = mcycle;
+      resume_pc = map.pc_at(halt_k);
+      if (resume_pc_flip >= 0) resume_pc[resume_pc_flip] ^= 1'b1;
+      resume_priv = map.priv_at(halt_k);
+      written.clear();
+    endfunction
+
+    function void take_write(tb_core_in_t in);
+      string error;
+      error = written.write(cfg, in.sw_target, in.sw_index, in.sw_value, in.sw_priv);
+      if (error != "") port_error(error);
+    endfunction
+
+    function void start_invalidate();
+      if (inv_left > 0) port_error("invalidate while the previous one runs");
+      invalidates++;
+      fill_data.delete();
+      fill_ready.delete();
+      inv_left = 1 + int'(next_inv_delay());
+    endfunction
+
+    // Completion delay of an invalidate, 1 to 128 cycles, alike in every core
+    function int unsigned next_inv_delay();
+      logic [31:0] hash;
+      hash = (cfg.seed + invalidates) * 32'h9E37_79B1;
+      hash = hash ^ (hash >> 13);
+      return hash % 128;
+    endfunction
+
+    function void step_invalidate();
+      inv_done = 0;
+      if (inv_left > 0) begin
+        inv_left--;
+        if (inv_left == 0) inv_done = 1;
+      end
+    endfunction
+
+    // Written state against the trace at the boundary it names. A core
+    // that halted without a fault must also have halted at that boundary.
+    function bit check_written(bit complete, output int k);
+      tb_arch expected;
+      logic [11:0] csrs[$];
+      logic [63:0] minstret_seen;
+      bit ok;
+      ok = 1;
+      minstret_seen = written.minstret_set ? written.minstret : minstret;
+      k = map.find(written.pc_set ? written.pc : resume_pc, minstret_seen);
+      if (complete) begin
+        string missing;
+        missing = "";
+        for (int r = 1; r < 32; r++) if (!written.x_set[r]) missing = {missing, $sformatf(" x%0d", r)};
+        if (cfg.has_fp) for (int r = 0; r < 32; r++) if (!written.f_set[r]) missing = {missing, $sformatf(" f%0d", r)};
+        restored_csrs(cfg, csrs);
+        foreach (csrs[i]) if (!written.csr.exists(csrs[i])) missing = {missing, $sformatf(" csr %h", csrs[i])};
+        if (!written.mcycle_set) missing = {missing, " mcycle"};
+        if (!written.minstret_set) missing = {missing, " minstret"};
+        if (!written.pc_set) missing = {missing, " PC"};
+        if (missing != "") begin
+          port_error({"released without", missing});
+          ok = 0;
+        end
+      end
+      if (k < 0) begin
+        port_error($sformatf("written PC %h with minstret %0d is no retire boundary of the trace",
+                             written.pc, minstret_seen));
+        return 0;
+      end
+      for (int j = 0; j < k; j++)
+        if (!map.value_known(map.rec_op[j])) begin
+          port_error($sformatf("mcycle read at op %0d before the boundary has no value", map.rec_op[j]));
+          return 0;
+        end
+      expected = map.state_at(k);
+      if (written.x_set[0] && written.x[0] != 0)
+        port_error($sformatf("x0 written with %h", written.x[0]));
+      for (int r = 1; r < 32; r++)
+        if (written.x_set[r] && written.x[r] != expected.x[r]) begin
+          port_error($sformatf("x%0d written %h, trace has %h at record %0d", r, written.x[r],
+                               expected.x[r], k));
+          ok = 0;
+        end
+      for (int r = 0; r < 32; r++)
+        if (written.f_set[r] && written.f[r] != expected.f[r]) begin
+          port_error($sformatf("f%0d written %h, trace has %h at record %0d", r, written.f[r],
+                               expected.f[r], k));
+          ok = 0;
+        end
+      restored_csrs(cfg, csrs);
+      foreach (csrs[i])
+        if (written.csr.exists(csrs[i]) && written.csr[csrs[i]] != expected.csr_value(csrs[i])) begin
+          port_error($sformatf("CSR %h written %h, trace has %h at record %0d", csrs[i],
+                               written.csr[csrs[i]], expected.csr_value(csrs[i]), k));
+          ok = 0;
+        end
+      if (written.pc_set && written.priv != expected.priv) begin
+        port_error($sformatf("privilege written %0d, trace has %0d at record %0d", written.priv,
+                             expected.priv, k));
+        ok = 0;
+      end
+      if (halt_k >= 0 && fault_done.size() == 0) begin
+        if (k != halt_k) begin
+          port_error($sformatf("restored at record %0d, the core halted at record %0d", k, halt_k));
+          ok = 0;
+        end
+        if (written.mcycle_set && written.mcycle != (halt_mcycle & cfg.xmask()))
+          mcycle_errors.push_back($sformatf("core %0d mcycle written %0d, the core halted at %0d",
+                                            index, written.mcycle, halt_mcycle));
+      end
+      return ok;
+    endfunction
+
+    // Continue the replay from boundary k with the written state
+    function void restart_at(int k);
+      drop_micro();
+      op_index = map.resume_op(k);
+      foreach (taint[i]) taint[i] = '0;
+      if (written.mcycle_set) mcycle = written.mcycle;
+      if (written.minstret_set) minstret = written.minstret;
+      done = 0;
+      irq_armed = 1;
+      ready_state = (cfg.seed + 32'(minstret)) * 32'h2545_F491 + 1;
+      restores++;
+      restore_k = k;
+    endfunction
+
+    function void release_from_reset();
+      int k;
+      if (state == CORE_HELD) begin
+        if (ran) port_error("released from reset with no state written");
+        state = CORE_RUN;
+        ran = 1;
+        return;
+      end
+      void'(check_written(1, k));
+      if (k < 0) k = 0;
+      restart_at(k);
+      state = CORE_RUN;
+      halt_k = -1;
+      ran = 1;
+    endfunction
+
+    // A resume restarts at the PC last written, or where the core halted
+    function void resume_from_halt();
+      int k;
+      halted = 0;
+      if (written.writes > 0) void'(check_written(0, k));
+      if (written.pc_set && k >= 0) restart_at(k);
+      state = CORE_RUN;
+      halt_k = -1;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Clocking
+    // ------------------------------------------------------------------------
+
+    // Held in reset: microarchitectural state is dropped and only the state
+    // port is served
+    function void held(tb_core_in_t in);
+      if (ran && state != CORE_HELD && state != CORE_HELD_STATE) begin
+        drop_micro();
+        written.clear();
+        state = CORE_HELD;
+        halt_k = (halted && fault_done.size() == 0) ? halt_k : -1;
+      end
+      halted = 0;
+      ret[0] = '0;
+      ret[1] = '0;
+      iack_valid = 0;
+      aw_valid = 0;
+      w_valid = 0;
+      ar_valid = 0;
+      r_ready = 0;
+      b_ready = 0;
+      if (in.halt) port_error("halt while held in reset");
+      if (in.resume) port_error("resume while held in reset");
+      step_invalidate();
+      if (in.inv) start_invalidate();
+      if (in.sw_valid) begin
+        take_write(in);
+        state = CORE_HELD_STATE;
+      end
+    endfunction
+
     function void tick(tb_core_in_t in);
+      if (state == CORE_HELD || state == CORE_HELD_STATE) release_from_reset();
+
+      // Counters stop while halted
+      if (!halted) mcycle++;
+
       // Handshakes of the previous cycle
       if (aw_valid && in.aw_ready) void'(aw_queue.pop_front());
       if (w_valid && in.w_ready) void'(w_queue.pop_front());
@@ -1369,12 +1711,31 @@ package opk_tb_pkg;
       cur_irq = in.irq;
       if (!in.irq) irq_armed = 1;
 
+      // State-port commands
+      step_invalidate();
+      if (in.halt) begin
+        if (state == CORE_RUN) begin_halt();
+        else port_error("halt not accepted");
+      end
+      if (in.resume) begin
+        if (state == CORE_HALTED) resume_from_halt();
+        else port_error("resume not accepted");
+      end
+      if (in.sw_valid) begin
+        if (state == CORE_HALTED) take_write(in);
+        else port_error("state write not accepted");
+      end
+      if (in.inv) begin
+        if (state == CORE_HALTED) start_invalidate();
+        else port_error("invalidate not accepted");
+      end
+
       ret[0] = '0;
       ret[1] = '0;
       iack_valid = 0;
 
       // Program
-      if (!hung && !done) begin
+      if (state == CORE_RUN && !hung && !done) begin
         if (stall > 0) begin
           stall--;
         end else begin
@@ -1384,7 +1745,11 @@ package opk_tb_pkg;
           count = step_op(0);
           if (count == 1 && first.pair && cfg.lanes > 1 && stall == 0) void'(step_op(1));
         end
+      end else if (state == CORE_HALTING && halting_may_retire()) begin
+        void'(step_op(0));
       end
+      if (state == CORE_HALTING) check_acknowledge();
+
       // Outputs
       aw_valid = !hung && aw_queue.size() > 0;
       if (aw_valid) aw = aw_queue[0];
@@ -1464,6 +1829,7 @@ package opk_tb_pkg;
     bit               counter_exact;
     int               exp_counter        [NumCores][NumLanes];
     bit               counter_lane_ok    [NumLanes];
+    bit               counter_from_codes [NumCores];
     logic      [31:0] status_must;
     logic      [31:0] status_may;
 
@@ -1627,7 +1993,8 @@ package opk_tb_pkg;
       status_may = '0;
       foreach (exp_counter[c, l]) exp_counter[c][l] = 0;
       foreach (counter_lane_ok[l]) counter_lane_ok[l] = 0;
-      if (faults.size() == 0 || !counters_known) return;
+      foreach (counter_from_codes[c]) counter_from_codes[c] = 0;
+      if (faults.size() == 0) return;
       status_must[OPK_FAULT_TRANSIENT] = 1'b1;
       status_may[OPK_FAULT_TRANSIENT] = 1'b1;
       foreach (code_kinds[i]) status_may[code_kinds[i]] = 1'b1;
@@ -1643,6 +2010,7 @@ package opk_tb_pkg;
         end
         default: begin
           counter_exact = 0;
+          counter_from_codes[code_core] = 1;
           foreach (code_lanes[i]) counter_lane_ok[code_lanes[i]] = 1;
         end
       endcase
@@ -1672,6 +2040,7 @@ package opk_tb_pkg;
       status_may = '0;
       foreach (exp_counter[c, l]) exp_counter[c][l] = 0;
       foreach (counter_lane_ok[l]) counter_lane_ok[l] = 0;
+      foreach (counter_from_codes[c]) counter_from_codes[c] = 0;
       foreach (faults[i]) begin
         bit seen;
         seen = 0;
@@ -1728,6 +2097,37 @@ package opk_tb_pkg;
           drop_count  = (record + 1 < exp_ret.size() && exp_lane[record+1] == 1) ? 2 : 1;
           min_records = record;
         end
+
+        // The slot without majority charges both voting cores on its lane,
+        // the first faulty core keeps its own charge
+        counters_known = 1;
+        for (int c = 0; c < int'(NumCores); c++)
+          if (c != faults[0].core) exp_counter[c][common_lanes[0]] = 1;
+        status_must[OPK_FAULT_NO_MAJORITY] = 1'b1;
+        status_must[OPK_FAULT_COMMON_CAUSE] = 1'b1;
+        status_may |= status_must;
+      end
+    endfunction
+
+    // Reads after a restore. The invalidate leaves the L1 cold, so the first
+    // use of a line filled before the resume point fetches it again, and
+    // fills after the last retired record are issued again.
+    function void resume_reads(tb_trace_map map, int k, int issued);
+      int start;
+      bit refilled[int];
+      tb_ax_t kept[$];
+      start = map.resume_op(k);
+      for (int i = 0; i < issued && i < exp_ar.size(); i++) kept.push_back(exp_ar[i]);
+      exp_ar = kept;
+      for (int i = start; i < prog.ops.size(); i++) begin
+        tb_op_t op;
+        op = prog.ops[i];
+        if (op.kind == OP_FILL) exp_ar.push_back(make_ax(cfg, op));
+        if (op.kind == OP_USE && op.fill < start && !refilled.exists(op.fill)) begin
+          exp_ar.push_back(make_ax(cfg, prog.ops[op.fill]));
+          refilled[op.fill] = 1;
+        end
+        if (op.kind == OP_REC && op.mem == MEM_LOAD) exp_ar.push_back(make_ax(cfg, op));
       end
     endfunction
   endclass
@@ -2088,6 +2488,7 @@ package opk_tb_pkg;
 
       // Next outputs
       aw_ready = draw() >= cfg.mem_ready_off;
+      if (now >= cfg.aw_hold_from && now < cfg.aw_hold_until) aw_ready = 0;
       w_ready  = draw() >= cfg.mem_ready_off;
       ar_ready = draw() >= cfg.mem_ready_off;
       if (!r_valid && draw() >= cfg.mem_resp_gap) begin

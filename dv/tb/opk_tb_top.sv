@@ -526,6 +526,8 @@ module opk_tb_top;
     code_fail_count++;
   endfunction
 
+`include "opk_tb_seq.svh"
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -690,6 +692,7 @@ module opk_tb_top;
     same_cycle_op = -1;
     window_core = -1;
     window_lag = 0;
+    seq_clear();
     check_first_cycle = (test == "reset_ready");
     present_stale = (test == "reset_stale");
     reset_at = -1;
@@ -838,17 +841,17 @@ module opk_tb_top;
       first_bit = int'($urandom % Xlen);
       add_fault(0, FLT_FLIP_WB, at, first_bit);
       add_fault(1, FLT_FLIP_WB, at, (first_bit + 1 + int'($urandom % (Xlen - 1))) % Xlen);
+    end else if (seq_setup(test, words)) begin
+      // Resynchronization tests
     end else begin
       fail("setup", "known test", test);
       prog = new();
     end
 
-    // Counters and buckets are read at the end where the model predicts them.
-    // A run with a fault raises the leak period so that no drain falls
-    // inside the run and the buckets can be predicted exactly.
-    check_counters = !present_stale && test != "reset_mid" && test != "reset_ready" &&
-        test != "fcu_overflow" && test != "safe_state" && test != "safe_reset" &&
-        (faults.size() <= 1 || test == "same_cycle");
+    // Counters and buckets are read at the end of every run. A run with a
+    // fault raises the leak period so that no drain falls inside the run and
+    // the buckets can be predicted exactly.
+    check_counters = 1;
     if (check_counters && faults.size() > 0) prologue(RegLeakPeriod, 32'hFFFF);
 
     // Backpressure on every channel, for this test or any test on request
@@ -900,9 +903,12 @@ module opk_tb_top;
       r_shown[c] = 0;
       b_shown[c] = 0;
     end
+    trace_map = new(cfg, prog);
+    seq_cores();
     model = new(cfg, prog);
     model.faults = faults;
     model.predict();
+    seq_predict();
     mon_count = 0;
     aw_count = 0;
     w_count = 0;
@@ -946,13 +952,11 @@ module opk_tb_top;
     m_r_valid <= 1'b0;
     m_b_valid <= 1'b0;
     irq <= '0;
+    core_halted <= '0;
+    core_resume_pc <= '0;
+    core_resume_priv <= '0;
+    core_inv_done <= '0;
   endtask
-
-  // State port and power controller of each core stay in run state
-  assign core_halted = '0;
-  assign core_resume_pc = '0;
-  assign core_resume_priv = '0;
-  assign core_inv_done = '0;
 
   opk_tb_qch qch[NumCores-1:0] (
       .clk_i     (clk),
@@ -994,6 +998,14 @@ module opk_tb_top;
     in.b_valid = core_b_valid[c];
     in.b_id = 4'(core_b_id[c]);
     in.irq = core_irq[c][0];
+    in.halt = core_halt[c];
+    in.resume = core_resume[c];
+    in.sw_valid = core_sw_valid[c];
+    in.sw_target = core_sw_target[c];
+    in.sw_index = core_sw_index[c];
+    in.sw_value = 64'(core_sw_value[c]);
+    in.sw_priv = core_sw_priv[c];
+    in.inv = core_inv[c];
     return in;
   endfunction
 
@@ -1003,11 +1015,12 @@ module opk_tb_top;
       for (int c = 0; c < int'(NumCores); c++) begin
         tb_core core;
         core = cores[c];
-        if (!core_rst_n[c]) begin
-          core.reset();
-        end else begin
-          core.tick(core_inputs(c));
-        end
+        if (!core_rst_n[c]) core.held(core_inputs(c));
+        else core.tick(core_inputs(c));
+        core_halted[c] <= core.halted;
+        core_resume_pc[c] <= Xlen'(core.resume_pc);
+        core_resume_priv[c] <= core.resume_priv;
+        core_inv_done[c] <= core.inv_done;
         for (int l = 0; l < int'(Lanes); l++) begin
           core_ret_valid[c][l] <= core.ret[l].valid;
           core_ret_pc[c][l] <= Xlen'(core.ret[l].pc);
@@ -1050,6 +1063,7 @@ module opk_tb_top;
         core_iack_valid[c] <= core.iack_valid;
         core_iack_cause[c] <= core.iack_cause;
       end
+      seq_after_cores();
 
       // Plant
       begin
@@ -1172,6 +1186,10 @@ module opk_tb_top;
           end else begin
             tb_ret_t expected;
             expected = model.exp_ret[index];
+            begin
+              logic [63:0] counted;
+              if (seq_record_value(index, counted)) expected.rd_value = counted;
+            end
             expected.pc = expected.pc & cfg.xmask();
             expected.rd_value = expected.rd_value & cfg.xmask();
             expected.csr_value = expected.csr_value & cfg.xmask();
@@ -1951,6 +1969,21 @@ module opk_tb_top;
   // End-of-test register checks
   // ==========================================================================
 
+  // Disagreement codes naming a core on a lane
+  function automatic int charge_codes(int core, int lane);
+    int count;
+    count = 0;
+    foreach (codes[i])
+      if (codes[i].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE} &&
+          int'(codes[i].core) == core && int'(codes[i].lane) == lane)
+        count++;
+    return count;
+  endfunction
+
+  // Every counter and bucket against the model. Where the first lane of a
+  // fault depends on timing, each counter of that core must equal the
+  // disagreement codes that name it on the lane, and the lane must be one
+  // the model allows.
   task automatic check_counter_registers();
     logic [31:0] rdata;
     logic [31:0] increment;
@@ -1967,16 +2000,23 @@ module opk_tb_top;
         if (!opk_lane_present(Cfg, l)) continue;
         reg_read(counter_addr(c, l), rdata);
         seen[c][l] = int'(rdata);
-        if (model.counter_exact) begin
+        if (model.counter_from_codes[c]) begin
+          if (seen[c][l] != charge_codes(c, l))
+            check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf(
+                       "%0d (disagreement codes on the lane)", charge_codes(c, l)), $sformatf(
+                       "%0d", seen[c][l]));
+          else if (seen[c][l] != 0 && !model.counter_lane_ok[l])
+            check_fail($sformatf("COUNTER[%0d][%0d]", c, l), "0 (lane not charged by the fault)",
+                       $sformatf("%0d", seen[c][l]));
+          total += seen[c][l];
+        end else begin
           if (seen[c][l] != model.exp_counter[c][l])
             check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf(
                        "%0d", model.exp_counter[c][l]), $sformatf("%0d", seen[c][l]));
-        end else if (seen[c][l] != 0 && (c != model.code_core || !model.counter_lane_ok[l])) begin
-          check_fail($sformatf("COUNTER[%0d][%0d]", c, l), "0", $sformatf("%0d", seen[c][l]));
+          total += model.exp_counter[c][l];
         end
-        total += model.counter_exact ? model.exp_counter[c][l] : seen[c][l];
       end
-      if (!model.counter_exact && c == model.code_core && total == 0)
+      if (model.counter_from_codes[c] && total == 0)
         check_fail($sformatf("counters of core %0d", c), "at least one charge", "none");
       reg_read(RegBucket0 + 12'(4 * c), rdata);
       if (rdata != 32'(total) * increment)
@@ -2105,6 +2145,8 @@ module opk_tb_top;
   endtask
 
   task automatic end_checks();
+    apb_result = "";
+    if (seq_test) seq_end_checks();
     apb_result = "counters";
     if (check_counters && model.counters_known) check_counter_registers();
     if (cfg.test == "counter_clear") check_counter_clear();
@@ -2287,6 +2329,10 @@ module opk_tb_top;
         register_prologue();
       join_none
     end
+    if (seq_expected > 0)
+      fork
+        seq_monitor();
+      join_none
 
     end_cycle = 0;
     while (fail_count == 0 || cycle < fail_cycle + 20) begin
@@ -2315,7 +2361,7 @@ module opk_tb_top;
         fcu_hold = 0;
       end
 
-      if (register_busy || prologue_busy) begin
+      if (register_busy || prologue_busy || seq_apb_busy) begin
         end_cycle = 0;
       end else if (model.safe_expected) begin
         if (safe_seen && int'(mon_count) >= model.min_records && cycle > safe_cycle + 300) break;
@@ -2427,7 +2473,8 @@ module opk_tb_top;
              release_cycle[1], release_cycle[2]);
     report_measures();
     if (measure_assert && fail_count == 0) check_measures();
-    check_codes();
+    if (!seq_own_codes) check_codes();
+    if (seq_test) check_seq_codes();
 
     // Window and hang expiry seen through the fault codes
     foreach (codes[i]) begin

@@ -8,6 +8,7 @@ TOP_RTL_LIST_large ?= rtl/opk_large.f
 TOP_RTL_LIST_small ?= rtl/opk_small.f
 TOP_RTL_WAIVERS    := $(wildcard rtl/lint/waivers.vlt)
 TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_qch.sv dv/tb/opk_tb_apb.sv dv/tb/opk_tb_top.sv
+TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh
 TOP_BUILDS   := large small
 TOP_JOBS     ?= 2
 
@@ -30,6 +31,9 @@ TOP_TESTS_FIXED := fault_free latency backpressure rready_hold reset_mid reset_r
 TOP_TESTS_ONE_SEED := stagger_s0 stagger_s1 stagger_s2 stagger_s3 regs counter_clear signal_mask \
   fcu_overflow self_test_r1 self_test_r4 self_test_r1_flip_wb_c1 self_test_r4_wrong_aw_c2 \
   safe_state safe_reset
+TOP_TESTS_RESYNC := $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,resync_$(kind)_c$(core))) \
+  seq_counter_read seq_second_fault seq_further_fault seq_pc_diff seq_no_ack seq_measure \
+  seq_measure_bp seq_pc1_s0 seq_pc1_s3 seq_pc3_s0 seq_pc3_s3 seq_pc6_s0 seq_pc6_s3
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
@@ -40,7 +44,7 @@ top_rtl_files = $(filter %.sv %.svh,$(shell cat $(TOP_RTL_LIST_$(1)) 2>/dev/null
 
 # One binary per build
 define top_build_rule
-$(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_RTL_LIST_$(1)) $(call top_rtl_files,$(1))
+$(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_RTL_LIST_$(1)) $(call top_rtl_files,$(1))
 	mkdir -p $(BUILD)/top_$(1)
 	verilator $(TOP_VERILATOR_FLAGS) $(if $(filter small,$(1)),-DOPK_TB_SMALL) $(TOP_RTL_WAIVERS) \
 	  -f $(TOP_RTL_LIST_$(1)) $(TOP_TB_FILES) --Mdir $(BUILD)/top_$(1)/obj -o ../opk_tb_top \
@@ -59,7 +63,7 @@ $(BUILD)/top_runs.txt: FORCE
 	    for seed in $(TOP_SEEDS); do echo "$$build +test=$$test +seed=$$seed" >> $@; done; \
 	  done; \
 	  for seed in $(TOP_RANDOM_SEEDS); do echo "$$build +test=random_fault +seed=$$seed" >> $@; done; \
-	  for test in $(TOP_TESTS_ONE_SEED); do echo "$$build +test=$$test +seed=1" >> $@; done; \
+	  for test in $(TOP_TESTS_ONE_SEED) $(TOP_TESTS_RESYNC); do echo "$$build +test=$$test +seed=1" >> $@; done; \
 	done
 	for trace in $(TOP_TRACES_large); do \
 	  echo "large +test=trace +trace=$$trace +seed=1" >> $@; \
