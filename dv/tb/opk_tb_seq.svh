@@ -28,6 +28,9 @@
   bit              seq_status_done;
   int              seq_pc6_op;
   int              seq_pc6_hold;
+  int              seq_restore_cycle [NumCores];
+  int              seq_ack_cycle     [NumCores];
+  bit              seq_halted_prev   [NumCores];
 
   function automatic void seq_clear();
     seq_test = 0;
@@ -48,6 +51,11 @@
     seq_status_done = 0;
     seq_pc6_op = -1;
     seq_pc6_hold = 0;
+    foreach (seq_restore_cycle[c]) begin
+      seq_restore_cycle[c] = -1;
+      seq_ack_cycle[c] = -1;
+      seq_halted_prev[c] = 0;
+    end
   endfunction
 
   // ==========================================================================
@@ -221,7 +229,7 @@
       int delay;
       delay = int'($urandom % 4);
       for (int c = 0; c < int'(NumCores); c++) cores[c].ack_delay = delay;
-      cores[seq_core].ack_delay = delay + 6 + 2 * int'(cfg.stagger) + int'($urandom % 24);
+      cores[seq_core].ack_delay = delay + 1 + int'($urandom % (2 * cfg.stagger + 3));
     end
     if (seq_pc_diff) cores[1].resume_pc_flip = 2;
     if (seq_no_ack_core >= 0) cores[seq_no_ack_core].never_ack = 1;
@@ -265,8 +273,11 @@
       while (cores[c].mcycle_errors.size() > 0)
         sub_fail("mcycle", "mcycle restored", "own count at the halt",
                  cores[c].mcycle_errors.pop_front());
+      if (cores[c].halted && !seq_halted_prev[c]) seq_ack_cycle[c] = cycle;
+      seq_halted_prev[c] = cores[c].halted;
       if (cores[c].restores > seq_seen[c]) begin
         seq_seen[c] = cores[c].restores;
+        seq_restore_cycle[c] = cycle;
         if (seq_seen[c] > seq_rounds) begin
           seq_rounds = seq_seen[c];
           model.resume_reads(trace_map, cores[c].restore_k, int'(ar_count));
@@ -285,6 +296,13 @@
       seq_rounds_logged = seq_rounds;
       $display("INFO cycle=%0d three cores released after resynchronization %0d", cycle,
                seq_rounds);
+
+      // Released with offsets 0, S and 2S by rank
+      for (int c = 1; c < int'(NumCores); c++)
+        if (seq_restore_cycle[c] - seq_restore_cycle[0] != c * int'(cfg.stagger))
+          fail($sformatf("core %0d release after the resynchronization", c), $sformatf(
+               "%0d cycles after core 0", c * cfg.stagger), $sformatf(
+               "%0d", seq_restore_cycle[c] - seq_restore_cycle[0]));
     end
 
     // PC-6: the plant holds the voted AW off from a few stores before the fault
@@ -386,9 +404,33 @@
         fail("watchdog safe state", $sformatf("%0d to %0d cycles after the charge", ResyncBound,
              ResyncBound + 24), $sformatf("%0d", value));
     end
+    // PC-3: where the acknowledge of core m falls against the other two
+    if (cfg.test == "seq_pc3_s0" || cfg.test == "seq_pc3_s3") begin
+      int latest;
+      latest = -1;
+      for (int c = 0; c < int'(NumCores); c++)
+        if (c != seq_core && seq_ack_cycle[c] > latest) latest = seq_ack_cycle[c];
+      if (seq_ack_cycle[seq_core] < 0)
+        $display("INFO PC-3 core %0d was reset before it acknowledged", seq_core);
+      else
+        $display("INFO PC-3 core %0d acknowledged %0d cycles after the voting cores", seq_core,
+                 seq_ack_cycle[seq_core] - latest);
+    end
+
+    // One halt and one invalidate of every core per resynchronization
+    if (seq_expected > 0 && seq_rounds == seq_expected)
+      for (int c = 0; c < int'(NumCores); c++) begin
+        if (cores[c].halts != seq_expected)
+          fail($sformatf("halt commands to core %0d", c), $sformatf("%0d", seq_expected),
+               $sformatf("%0d", cores[c].halts));
+        if (cores[c].invalidates != seq_expected)
+          fail($sformatf("invalidates of core %0d", c), $sformatf("%0d", seq_expected),
+               $sformatf("%0d", cores[c].invalidates));
+      end
     for (int c = 0; c < int'(NumCores); c++)
-      $display("INFO core %0d halts=%0d restores=%0d invalidates=%0d refills=%0d", c, cores[c].halts,
-               cores[c].restores, cores[c].invalidates, cores[c].refills);
+      $display("INFO core %0d halts=%0d acknowledged=%0d restores=%0d invalidates=%0d refills=%0d", c,
+               cores[c].halts, seq_ack_cycle[c], cores[c].restores, cores[c].invalidates,
+               cores[c].refills);
   endtask
 
   // Codes of the sequence: one TRANSIENT and one RESYNC_DONE per
@@ -442,6 +484,13 @@
       code_fail("no COMMON_CAUSE, NO_MAJORITY or WATCHDOG code", "one");
     if (seq_no_ack_core >= 0 && !watchdog) code_fail("WATCHDOG code", "none");
     if (seq_pc_diff && !common) code_fail("COMMON_CAUSE code for differing resume PCs", "none");
+    if (seq_expected > 0)
+      foreach (codes[i])
+        if (!(codes[i].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE,
+                                    OPK_FAULT_TRANSIENT, OPK_FAULT_RESYNC_DONE}) ||
+            int'(codes[i].core) != seq_core)
+          code_fail($sformatf("codes of the fault and resynchronization of core %0d only", seq_core),
+                    $sformatf("%s core %0d", codes[i].kind.name(), codes[i].core));
     if (!seq_own_codes) return;
 
     // Differing resume PCs and the watchdog come after one flip_wb on core m
