@@ -19,6 +19,14 @@ module opk_fault_class
     input logic                         ecc_uncorr_i,
 
     // ------------------------------------------------------------------------
+    // Codes of the sequences and of released held writes
+    // ------------------------------------------------------------------------
+    input logic            seq_fault_valid_i,
+    input opk_fault_code_t seq_fault_code_i,
+    input logic            bus_fault_valid_i,
+    input opk_fault_code_t bus_fault_code_i,
+
+    // ------------------------------------------------------------------------
     // Configuration and control
     // ------------------------------------------------------------------------
     input logic [    BucketW-1:0] bucket_inc_i,
@@ -40,6 +48,7 @@ module opk_fault_class
     output logic [CoreIdxW-1:0] perm_core_o,
     output logic                rollback_req_o,
     output logic                safe_req_o,
+    output logic                idle_o,
 
     // ------------------------------------------------------------------------
     // Fault codes and readout
@@ -55,9 +64,12 @@ module opk_fault_class
   localparam int unsigned ChargeW = 2;
   localparam int unsigned SrcSafe = 0;
   localparam int unsigned SrcDecision = 1;
-  localparam int unsigned SrcEcc = 2;
-  localparam int unsigned SrcLane = 3;
+  localparam int unsigned SrcSequence = 2;
+  localparam int unsigned SrcEcc = 3;
+  localparam int unsigned SrcBus = 4;
+  localparam int unsigned SrcLane = 5;
   localparam int unsigned NumSources = SrcLane + NumLanes;
+  localparam int unsigned DropCountW = $clog2(NumSources + 2);
   localparam logic [CounterW-1:0] CounterMax = '1;
   localparam logic [BucketW-1:0] BucketMax = '1;
 
@@ -156,13 +168,15 @@ module opk_fault_class
       logic                         no_majority;
       logic          [NumCores-1:0] dis;
       logic          [NumCores-1:0] late;
+      logic                         value_bit;
 
-      rpt         = rpt_i[l];
-      counted     = opk_lane_present(Cfg, l) && rpt.valid && !rpt.self_test;
+      rpt = rpt_i[l];
+      counted = opk_lane_present(Cfg, l) && rpt.valid && !rpt.self_test;
       no_majority = counted && !rpt.forward && (rpt.kind == OPK_FAULT_NO_MAJORITY)
                   && (tmr || eligible != '0);
-      dis         = counted ? (rpt.dis & eligible) : '0;
-      late        = '0;
+      dis = counted ? (rpt.dis & eligible) : '0;
+      value_bit = no_majority || (rpt.kind == OPK_FAULT_VALUE);
+      late = '0;
       if (l == int'(OPK_LANE_AR)) begin
         late = late_r_i & eligible;
       end else if (l == int'(OPK_LANE_AW)) begin
@@ -187,13 +201,14 @@ module opk_fault_class
       end
 
       // One code per lane and cycle; a late pulse that meets a report on
-      // the same lane is merged into it and counted as dropped
+      // the same lane is merged into it and counted as dropped. Only codes
+      // of a value difference carry a differing bit.
       if ((dis != '0) || no_majority) begin
         stage_d.event_valid[l]          = 1'b1;
         stage_d.event_code[l].kind      = no_majority ? OPK_FAULT_NO_MAJORITY : rpt.kind;
         stage_d.event_code[l].core      = no_majority ? OpkCoreNone : lowest_core(dis);
         stage_d.event_code[l].lane      = LaneIdxW'(l);
-        stage_d.event_code[l].first_bit = rpt.first_bit;
+        stage_d.event_code[l].first_bit = value_bit ? rpt.first_bit : '0;
         stage_d.merged                  = stage_d.merged | (late != '0);
       end else if (late != '0) begin
         stage_d.event_valid[l]          = 1'b1;
@@ -458,14 +473,14 @@ module opk_fault_class
       source_code[SrcSafe].lane = stage_q.mismatch_lane;
     end
 
+    // Decisions name the lowest lane charged and no bit
     if (decide) begin
       source_valid[SrcDecision]     = 1'b1;
       source_code[SrcDecision].kind = decide_permanent ? OPK_FAULT_PERMANENT : OPK_FAULT_TRANSIENT;
       source_code[SrcDecision].core = decide_core;
       for (int l = NumLanes - 1; l >= 0; l--) begin
         if (stage_q.event_valid[l] && stage_q.event_code[l].core == decide_core) begin
-          source_code[SrcDecision].lane      = LaneIdxW'(l);
-          source_code[SrcDecision].first_bit = stage_q.event_code[l].first_bit;
+          source_code[SrcDecision].lane = LaneIdxW'(l);
         end
       end
     end else if (rollback) begin
@@ -473,11 +488,6 @@ module opk_fault_class
       source_code[SrcDecision].kind = OPK_FAULT_ROLLBACK;
       source_code[SrcDecision].core = OpkCoreNone;
       source_code[SrcDecision].lane = stage_q.mismatch_lane;
-      for (int l = 0; l < NumLanes; l++) begin
-        if (LaneIdxW'(l) == stage_q.mismatch_lane) begin
-          source_code[SrcDecision].first_bit = stage_q.event_code[l].first_bit;
-        end
-      end
     end
 
     if (stage_q.any && (stage_q.ecc_uncorr || stage_q.ecc_corr)) begin
@@ -485,6 +495,11 @@ module opk_fault_class
       source_code[SrcEcc].kind = stage_q.ecc_uncorr ? OPK_FAULT_ECC_UNCORR : OPK_FAULT_ECC_CORR;
       source_code[SrcEcc].core = OpkCoreNone;
     end
+
+    source_valid[SrcSequence] = seq_fault_valid_i;
+    source_code[SrcSequence]  = seq_fault_code_i;
+    source_valid[SrcBus]      = bus_fault_valid_i;
+    source_code[SrcBus]       = bus_fault_code_i;
 
     for (int l = 0; l < NumLanes; l++) begin
       source_valid[SrcLane+l] = stage_q.any && stage_q.event_valid[l];
@@ -498,7 +513,7 @@ module opk_fault_class
   opk_fault_code_t [NumSources-1:0] pending_code_q;
   logic            [NumSources-1:0] grant;
   logic            [NumSources-1:0] dropped;
-  logic            [           2:0] drop_count;
+  logic            [DropCountW-1:0] drop_count;
 
   always_comb begin
     grant = '0;
@@ -534,9 +549,9 @@ module opk_fault_class
   end
 
   always_comb begin
-    drop_count = 3'(stage_q.any && stage_q.merged);
+    drop_count = DropCountW'(stage_q.any && stage_q.merged);
     for (int s = 0; s < NumSources; s++) begin
-      drop_count = drop_count + 3'(dropped[s]);
+      drop_count = drop_count + DropCountW'(dropped[s]);
     end
   end
 
@@ -570,6 +585,22 @@ module opk_fault_class
     end
   end
 
+  // ==========================================================================
+  // Idle
+  // ==========================================================================
+
+  // Reports and late pulses of this cycle count, so that a charge entering
+  // stage 1 is never missed by a sequence that waits for idle
+  logic incoming;
+
+  always_comb begin
+    incoming = (late_r_i != '0) || (late_b_i != '0);
+    for (int l = 0; l < NumLanes; l++) begin
+      incoming = incoming || (opk_lane_present(Cfg, l) && rpt_i[l].valid && !rpt_i[l].self_test);
+    end
+  end
+
+  assign idle_o = !incoming && !stage_q.any && !resync_req_o && !perm_req_o && !rollback_req_o;
 
   // ==========================================================================
   // Assertions
