@@ -434,25 +434,34 @@
   endtask
 
   // Codes of the sequence: one TRANSIENT and one RESYNC_DONE per
-  // resynchronization on core m, with lane and first bit 0
+  // resynchronization on core m. A decision carries the lowest lane on which
+  // its core was charged and no bit; RESYNC_DONE, WATCHDOG and a sequence
+  // COMMON_CAUSE carry neither.
   function automatic void check_seq_codes();
     int transient;
     int done;
     int first;
+    int lowest;
     bit common;
     bit watchdog;
     transient = 0;
     done = 0;
     first = -1;
+    lowest = -1;
     common = 0;
     watchdog = 0;
+    foreach (codes[i])
+      if (codes[i].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE} &&
+          int'(codes[i].core) == seq_core && (lowest < 0 || int'(codes[i].lane) < lowest))
+        lowest = int'(codes[i].lane);
     foreach (codes[i]) begin
       case (codes[i].kind)
         OPK_FAULT_TRANSIENT: begin
-          if (int'(codes[i].core) == seq_core && codes[i].lane == 0 && codes[i].first_bit == 0)
+          if (int'(codes[i].core) == seq_core && int'(codes[i].lane) == lowest &&
+              codes[i].first_bit == 0)
             transient++;
           else if (int'(codes[i].core) == seq_core)
-            code_fail($sformatf("TRANSIENT core %0d lane 0 bit 0", seq_core), $sformatf(
+            code_fail($sformatf("TRANSIENT core %0d lane %0d bit 0", seq_core, lowest), $sformatf(
                       "lane %0d bit %0d", codes[i].lane, codes[i].first_bit));
         end
         OPK_FAULT_RESYNC_DONE: begin
@@ -462,12 +471,19 @@
             code_fail($sformatf("RESYNC_DONE core %0d lane 0 bit 0", seq_core), $sformatf(
                       "core %0d lane %0d bit %0d", codes[i].core, codes[i].lane, codes[i].first_bit));
         end
-        OPK_FAULT_COMMON_CAUSE, OPK_FAULT_NO_MAJORITY: common = 1;
+        OPK_FAULT_COMMON_CAUSE, OPK_FAULT_NO_MAJORITY: begin
+          common = 1;
+          if (seq_pc_diff && (codes[i].core != OpkCoreNone || codes[i].lane != 0 ||
+                              codes[i].first_bit != 0))
+            code_fail("COMMON_CAUSE of the sequence with core 3, lane 0 and bit 0", $sformatf(
+                      "%s core %0d lane %0d bit %0d", codes[i].kind.name(), codes[i].core,
+                      codes[i].lane, codes[i].first_bit));
+        end
         OPK_FAULT_WATCHDOG: begin
           watchdog = 1;
-          if (int'(codes[i].core) != seq_core && codes[i].core != OpkCoreNone)
-            code_fail($sformatf("WATCHDOG core %0d or 3", seq_core), $sformatf("core %0d",
-                                                                              codes[i].core));
+          if (codes[i].core != OpkCoreNone || codes[i].lane != 0 || codes[i].first_bit != 0)
+            code_fail("WATCHDOG with core 3, lane 0 and bit 0", $sformatf(
+                      "core %0d lane %0d bit %0d", codes[i].core, codes[i].lane, codes[i].first_bit));
         end
         OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE:
         if (first < 0) first = i;
@@ -476,8 +492,8 @@
     end
     if (done != seq_expected)
       code_fail($sformatf("%0d RESYNC_DONE codes", seq_expected), $sformatf("%0d", done));
-    if (transient < 1)
-      code_fail($sformatf("TRANSIENT code on core %0d", seq_core), "none");
+    if (transient != 1)
+      code_fail($sformatf("one TRANSIENT code on core %0d", seq_core), $sformatf("%0d", transient));
     if (model.safe_expected && !common && !watchdog)
       code_fail("COMMON_CAUSE, NO_MAJORITY or WATCHDOG code", "none");
     if (!model.safe_expected && (common || watchdog))
