@@ -238,9 +238,11 @@
   // Model additions: the resynchronization and its codes
   function automatic void seq_predict();
     if (!seq_test) begin
-      // A transient fault may be repaired by a resynchronization
-      if (model.transient_expected && !model.safe_expected)
+      // A transient fault in TMR mode is repaired by a resynchronization
+      if (model.transient_expected && !model.safe_expected) begin
+        model.status_must[OPK_FAULT_RESYNC_DONE] = 1'b1;
         model.status_may[OPK_FAULT_RESYNC_DONE] = 1'b1;
+      end
       return;
     end
     if (seq_expected > 0) begin
@@ -428,9 +430,9 @@
                $sformatf("%0d", cores[c].invalidates));
       end
     for (int c = 0; c < int'(NumCores); c++)
-      $display("INFO core %0d halts=%0d acknowledged=%0d restores=%0d invalidates=%0d refills=%0d", c,
-               cores[c].halts, seq_ack_cycle[c], cores[c].restores, cores[c].invalidates,
-               cores[c].refills);
+      $display("INFO core %0d halts=%0d acknowledged=%0d ack_delay=%0d restores=%0d invalidates=%0d refills=%0d stray_beats=%0d",
+               c, cores[c].halts, seq_ack_cycle[c], cores[c].ack_delay, cores[c].restores,
+               cores[c].invalidates, cores[c].refills, cores[c].stray_beats);
   endtask
 
   // Codes of the sequence: one TRANSIENT and one RESYNC_DONE per

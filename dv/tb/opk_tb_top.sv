@@ -746,17 +746,22 @@ module opk_tb_top;
       add_fault(0, FLT_FLIP_WB, at, first_bit);
       add_fault(1, FLT_FLIP_WB, at, (first_bit + 1 + int'($urandom % (Xlen - 1))) % Xlen);
     end else if (test == "split_ret") begin
+      // The second fault falls inside the resynchronization of the first
+      // core, while the drain waits for line fills
       int first;
-      prog  = make_random(length, "", 0);
-      first = find_op(prog.ops.size() / 4, 6);
+      int from;
+      prog  = make_seq_program(2000, "fills_long", 0, from);
+      first = find_op(special_op, 6);
       add_fault(0, FLT_HANG, first, 0);
-      add_fault(1, FLT_FLIP_WB, find_op(first + 200, 6), int'($urandom % Xlen));
+      add_fault(1, FLT_FLIP_WB, find_op(first + 40, 6), int'($urandom % Xlen));
     end else if (test == "split_aw") begin
+      // Stores behind the first fault wait for AW until the halt
       int first;
-      prog  = make_random(length, "", 0);
-      first = find_op(prog.ops.size() / 4, 0);
+      int from;
+      prog  = make_seq_program(2000, "stores", 0, from);
+      first = find_op(special_op, 0);
       add_fault(2, FLT_FLIP_WB, first, int'($urandom % Xlen));
-      add_fault(0, FLT_WRONG_ADDR, find_op(first + 200, 1), 6);
+      add_fault(0, FLT_WRONG_ADDR, find_op(first + 10, 1), 6);
     end else if (test == "same_cycle") begin
       // One store: core 0 flips its W data, core 1 its retire record
       int at;
@@ -815,10 +820,11 @@ module opk_tb_top;
                                                 (32'd1 << OPK_FAULT_TRANSIENT)));
     end else if (test == "fcu_overflow") begin
       int first;
-      prog = make_random(length, "", 0);
-      first = find_op(prog.ops.size() / 4, 6);
+      int from;
+      prog = make_seq_program(2000, "fills_long", 0, from);
+      first = find_op(special_op, 6);
       add_fault(0, FLT_HANG, first, 0);
-      add_fault(1, FLT_FLIP_WB, find_op(first + 200, 6), int'($urandom % Xlen));
+      add_fault(1, FLT_FLIP_WB, find_op(first + 40, 6), int'($urandom % Xlen));
       fcu_hold = 1;
       fcu_release_after = 100;
     end else if (words[0] == "self" && words.size() >= 3 && words[1] == "test") begin
