@@ -15,7 +15,7 @@ TOP_JOBS     ?= 2
 # Testbench-only waivers, and low C++ optimization because the runs are short
 # and the compile dominates the regression time:
 #   WIDTHTRUNC/WIDTHEXPAND  records are carried at the widest build and cut at the ports
-#   UNUSEDSIGNAL            state-port and APB outputs are not checked until those units exist
+#   UNUSEDSIGNAL            clock-enable and some APB outputs of the DUT are not read
 #   BLKSEQ, SYNCASYNCNET    class-based engines are clocked from plain always blocks
 TOP_VERILATOR_FLAGS := --binary --timing --assert --coverage-user -j 2 --build-jobs 2 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
