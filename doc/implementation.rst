@@ -535,6 +535,7 @@ depositing the inverse of ``u_cfg_regs.parity_q[j]``, between two clock edges
 in which the register is not written. The paths are relative to the instance of
 ``opk_tmr_top``. After synthesis both vectors keep their names in the
 hierarchical netlist (``u_cfg_regs/ctrl_q[39]`` is bit 1 of HANG_TIME).
+
 9. Store-hold buffer
 ====================
 
