@@ -841,8 +841,12 @@ the outstanding counts stay at zero.
 ---------------------------------
 
 A core that is held in reset by ``core_rst_no`` or whose power domain is not in
-its run state has its inputs masked and is never in the vote mask. Outputs
-toward it stay idle. A reset of the power controller alone is seen by the block
+its run state has its inputs masked and is never in the vote mask, with one
+exception: at a release every released core enters the vote mask together
+with the leading core, although a lagging core leaves reset only its offset
+later. A core in reset issues no request and retires nothing, so its copies
+simply arrive that offset later, as they do in normal running. Outputs toward
+a core in reset stay idle. A reset of the power controller alone is seen by the block
 as Q-Channel inputs that change without a request, and the block treats a
 domain whose QACCEPTn falls without a request as not running.
 
@@ -1333,8 +1337,10 @@ set or flag is empty.
    tracked CSR, mcycle, minstret and the PC with privilege are written from
    the shadow copy ``copy``, one state write per cycle, to every core of the
    set in parallel. The engine waits for every ``core_inv_done_i`` of the set.
-   In a rollback the shadow flags flip back (``rollback``) and the unreleased
-   held entries are discarded (``hold_discard``) when the command is taken.
+   In a rollback the shadow flags flip back (``rollback``) when the command
+   is taken, and the unreleased held entries are discarded (``hold_discard``)
+   once the stop step has ended, when the bus voter holds no write of the
+   discarded epoch that could still enter the buffer.
 6. Reset (``reset_set``): the cores of the set are reset and stay held.
 7. Release (``release_set``): the engine pulses ``rel`` and in the next cycle
    raises the run bit (for cores that were reset) or sends resume (for halted
@@ -1381,7 +1387,8 @@ halt_o[3]            out   Halt, leading timeline, per core
 resume_o[3]          out   Resume, leading timeline, per core
 run_o[3]             out   Core out of reset, leading timeline, per core
 out_mask_o[3]        out   Cores that are halted at the boundary, reset or held
-                           by the engine; they are kept out of the vote mask
+                           by the engine, kept out of the vote mask; the whole
+                           release set leaves it at the leading core's release
 core_halted_i        in    Per core, from the ports
 core_resume_pc_i,    in    Per core, from the ports
 core_resume_priv_i
