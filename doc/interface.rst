@@ -643,12 +643,17 @@ therefore reads the written value from the device.
 9.4 Rollback
 ------------
 
-A mismatch in dual mode discards every unreleased entry and acknowledge and
-lowers the leading readies. Both cores are reset and invalidated, and their
-registers, tracked CSRs, counters and PC are written from the verified copy.
-Outstanding voted transactions drain with their responses dropped, the shadow
-flags are flipped back and both cores are released. Released entries keep
-draining, because they belong to verified epochs. ROLLBACK is reported. A
+A mismatch in dual mode lowers the AW and AR leading readies, and the
+outstanding voted transactions drain. Their responses still reach the cores,
+which are reset next, so nothing depends on them. The cores are not reset
+before the drain, because a core reset in the middle of a write burst would
+leave W beats unsent. Every unreleased entry and acknowledge is then
+discarded, both cores are reset and invalidated, and their registers, tracked
+CSRs, counters and PC are written from the verified copy. The shadow flags are
+flipped back when the rollback starts and again at the release, because
+retire records of the discarded epoch that arrive during the drain must not
+reach the next verified copy. Both cores are then released. Released entries
+keep draining, because they belong to verified epochs. ROLLBACK is reported. A
 watchdog started at the mismatch requests the safe state at 400 cycles.
 
 10. Modes and power
