@@ -1978,7 +1978,7 @@ package opk_tb_pkg;
       return mem_init_byte(addr);
     endfunction
 
-    function void accept_read(tb_ax_t ar);
+    virtual function void accept_read(tb_ax_t ar);
       logic [63:0] base;
       int unsigned step;
       step = 1 << ar.size;
@@ -2008,7 +2008,7 @@ package opk_tb_pkg;
       end
     endfunction
 
-    function void apply_write(tb_ax_t aw, tb_w_t w);
+    virtual function void apply_write(tb_ax_t aw, tb_w_t w);
       logic [63:0] line;
       logic [63:0] value;
       tb_beat_t item;
@@ -2057,7 +2057,7 @@ package opk_tb_pkg;
       return ready_ids[draw()%ready_ids.size()];
     endfunction
 
-    function void tick(bit aw_valid, tb_ax_t aw, bit w_valid, tb_w_t w, bit ar_valid, tb_ax_t ar,
+    virtual function void tick(bit aw_valid, tb_ax_t aw, bit w_valid, tb_w_t w, bit ar_valid, tb_ax_t ar,
                        bit r_ready, bit b_ready, bit iack_valid, logic [4:0] iack_cause);
       if (aw_valid && aw_ready) aw_queue.push_back(aw);
       if (w_valid && w_ready) w_queue.push_back(w);

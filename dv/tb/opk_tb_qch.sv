@@ -11,60 +11,269 @@ module opk_tb_qch (
     output logic qactive_o
 );
 
+  import opk_pkg::*;
+
+  // Answer to a quiescence request
   typedef enum int {
     QCH_RUN,
     QCH_ACCEPT,
     QCH_DENY,
-    QCH_SLOW
+    QCH_SLOW,
+    QCH_RANDOM
   } qch_policy_e;
 
-  // Policy and answer delay, set by a test through hierarchical access
+  // ==========================================================================
+  // Settings, written by a test through hierarchical access
+  // ==========================================================================
+
   qch_policy_e policy;
   int unsigned delay;
-  int unsigned count;
-  logic        accept_q;
-
-  // Boot hold: the domain comes out of reset stopped and answers the exit
-  // request (QREQn high) only after hold_cycles cycles of it
+  int unsigned exit_delay;
+  int unsigned random_max;
   bit          boot_hold;
   int unsigned hold_cycles;
+  bit          qactive_level;
+  bit          qactive_drop_at_run;
+
+  // Forbidden device changes, one-shot commands
+  bit          cmd_accept_drop;
+  int unsigned accept_drop_cycles;
+  bit          cmd_deny_raise;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  opk_qch_state_e state;
+  logic        accept_q;
+  logic        deny_q;
+  logic        qreqn_q;
+  int unsigned count;
   int unsigned hold_count;
+  int unsigned drop_left;
+  bit          answer_deny;
+  int unsigned answer_delay;
+  int unsigned answer_exit;
+  bit          powered;
+  bit          forbidden;
+  int unsigned since_change;
+  int unsigned random_state;
+
+  // Event counts and protocol errors of the controller
+  int unsigned requests;
+  int unsigned accepts;
+  int unsigned denies;
+  int unsigned exits;
+  int unsigned errors;
+  string       error_text;
+  int unsigned cycle_now;
 
   initial begin
     policy = QCH_RUN;
     delay = 50;
+    exit_delay = 10;
+    random_max = 200;
     boot_hold = 0;
     hold_cycles = 0;
+    qactive_level = 0;
+    qactive_drop_at_run = 1;
+    cmd_accept_drop = 0;
+    accept_drop_cycles = 100;
+    cmd_deny_raise = 0;
+    requests = 0;
+    accepts = 0;
+    denies = 0;
+    exits = 0;
+    errors = 0;
+    error_text = "";
+    cycle_now = 0;
+    random_state = 32'h1234_5677;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  function automatic int unsigned draw(int unsigned limit);
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 17);
+    random_state = random_state ^ (random_state << 5);
+    return (limit == 0) ? 0 : random_state % (limit + 1);
+  endfunction
+
+  function automatic void configure(int policy_code, int unsigned request_delay,
+                                    int unsigned exit_cycles, int unsigned seed_value);
+    policy = qch_policy_e'(policy_code);
+    delay = request_delay;
+    exit_delay = exit_cycles;
+    seed(seed_value);
+  endfunction
+
+  function automatic void seed(int unsigned value);
+    random_state = value * 32'h2C1B_3C6D + 32'h0000_0101;
+  endfunction
+
+  function automatic void protocol_error(string text);
+    errors++;
+    if (errors == 1) error_text = $sformatf("cycle %0d %s", cycle_now, text);
+    $display("ERROR qch %m cycle=%0d %s", cycle_now, text);
+  endfunction
+
+  // Channel in the run state: QREQn and QACCEPTn high, QDENY low
+  function automatic bit in_run();
+    return qreqn_i && accept_q && !deny_q && !(boot_hold && hold_count < hold_cycles);
+  endfunction
+
+  // Answer of the next request, drawn when the request arrives
+  function automatic void plan_answer();
+    case (policy)
+      QCH_ACCEPT: begin
+        answer_deny = 0;
+        answer_delay = delay;
+      end
+      QCH_SLOW: begin
+        answer_deny = 0;
+        answer_delay = delay;
+      end
+      QCH_DENY: begin
+        answer_deny = 1;
+        answer_delay = delay;
+      end
+      QCH_RANDOM: begin
+        answer_deny = draw(1) == 1;
+        answer_delay = draw(random_max);
+        answer_exit = draw(random_max);
+      end
+      default: begin
+        answer_deny = 0;
+        answer_delay = 32'hFFFF_FFFF;
+      end
+    endcase
+    if (policy != QCH_RANDOM) answer_exit = exit_delay;
+  endfunction
+
+  // ==========================================================================
+  // Device side of the channel
+  // ==========================================================================
+
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accept_q <= 1'b1;
-      qdeny_o <= 1'b0;
+      deny_q <= 1'b0;
+      qreqn_q <= 1'b1;
       count <= 0;
+      hold_count <= 0;
+      drop_left <= 0;
+      state <= OPK_Q_RUN;
+      powered <= 1'b1;
+      forbidden <= 1'b0;
+      since_change <= 0;
     end else begin
-      case (policy)
-        QCH_ACCEPT: accept_q <= qreqn_i;
-        QCH_DENY:   qdeny_o <= !qreqn_i;
-        QCH_SLOW: begin
-          if (!qreqn_i && count < delay) count <= count + 1;
-          if (qreqn_i) count <= 0;
-          accept_q <= !(count >= delay && !qreqn_i);
+      cycle_now <= cycle_now + 1;
+      qreqn_q <= qreqn_i;
+      since_change <= (qreqn_i != qreqn_q) ? 0 : since_change + 1;
+      if (qreqn_i && hold_count < hold_cycles) hold_count <= hold_count + 1;
+
+      // Controller rules: QREQn falls only in run, rises only when stopped or denied
+      if (qreqn_i != qreqn_q && !forbidden && !(boot_hold && hold_count < hold_cycles)) begin
+        if (!qreqn_i && !(accept_q && !deny_q))
+          protocol_error($sformatf("QREQn fell with QACCEPTn %b QDENY %b", accept_q, deny_q));
+        if (qreqn_i && accept_q && !deny_q)
+          protocol_error("QREQn rose before QACCEPTn fell or QDENY rose");
+      end
+
+      case (state)
+        OPK_Q_RUN: begin
+          count <= 0;
+          if (!qreqn_i) begin
+            state <= OPK_Q_REQUEST;
+            requests <= requests + 1;
+            plan_answer();
+          end else if (cmd_accept_drop) begin
+            cmd_accept_drop <= 1'b0;
+            forbidden <= 1'b1;
+            accept_q <= 1'b0;
+            powered <= 1'b0;
+            drop_left <= accept_drop_cycles;
+            state <= OPK_Q_EXIT;
+          end else if (cmd_deny_raise) begin
+            cmd_deny_raise <= 1'b0;
+            forbidden <= 1'b1;
+            deny_q <= 1'b1;
+            state <= OPK_Q_CONTINUE;
+          end
         end
-        default: begin
-          accept_q <= 1'b1;
-          qdeny_o <= 1'b0;
+        OPK_Q_REQUEST: begin
+          if (qreqn_i) begin
+            state <= OPK_Q_RUN;
+          end else if (count >= answer_delay) begin
+            count <= 0;
+            if (answer_deny) begin
+              deny_q <= 1'b1;
+              denies <= denies + 1;
+              state <= OPK_Q_DENIED;
+            end else begin
+              accept_q <= 1'b0;
+              powered <= 1'b0;
+              accepts <= accepts + 1;
+              state <= OPK_Q_STOPPED;
+            end
+          end else begin
+            count <= count + 1;
+          end
         end
+        OPK_Q_STOPPED: begin
+          count <= 0;
+          if (qreqn_i) state <= OPK_Q_EXIT;
+        end
+        OPK_Q_EXIT: begin
+          // A forbidden drop ends on its own timer and the domain powers up
+          if (forbidden) begin
+            if (drop_left > 0) drop_left <= drop_left - 1;
+            else begin
+              accept_q <= 1'b1;
+              powered <= 1'b1;
+              forbidden <= 1'b0;
+              state <= OPK_Q_RUN;
+            end
+          end else if (!qreqn_i) begin
+            state <= OPK_Q_STOPPED;
+          end else if (count >= answer_exit) begin
+            count <= 0;
+            accept_q <= 1'b1;
+            powered <= 1'b1;
+            exits <= exits + 1;
+            if (qactive_drop_at_run) qactive_level <= 1'b0;
+            state <= OPK_Q_RUN;
+          end else begin
+            count <= count + 1;
+          end
+        end
+        OPK_Q_DENIED: begin
+          count <= 0;
+          if (qreqn_i) state <= OPK_Q_CONTINUE;
+        end
+        OPK_Q_CONTINUE: begin
+          if (forbidden) begin
+            deny_q <= 1'b0;
+            forbidden <= 1'b0;
+            state <= OPK_Q_RUN;
+          end else if (!qreqn_i) begin
+            state <= OPK_Q_DENIED;
+          end else if (count >= answer_exit) begin
+            count <= 0;
+            deny_q <= 1'b0;
+            if (qactive_drop_at_run) qactive_level <= 1'b0;
+            state <= OPK_Q_RUN;
+          end else begin
+            count <= count + 1;
+          end
+        end
+        default: state <= OPK_Q_RUN;
       endcase
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hold_count <= 0;
-    else if (qreqn_i && hold_count < hold_cycles) hold_count <= hold_count + 1;
-  end
-
+  // Boot hold: the domain comes out of reset stopped and answers the exit
+  // request (QREQn high) only after hold_cycles cycles of it
   assign qacceptn_o = accept_q && !(boot_hold && hold_count < hold_cycles);
-  assign qactive_o  = 1'b1;
+  assign qdeny_o    = deny_q;
+  assign qactive_o  = qactive_level;
 
 endmodule

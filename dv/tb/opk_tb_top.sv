@@ -838,6 +838,7 @@ module opk_tb_top;
       first_bit = int'($urandom % Xlen);
       add_fault(0, FLT_FLIP_WB, at, first_bit);
       add_fault(1, FLT_FLIP_WB, at, (first_bit + 1 + int'($urandom % (Xlen - 1))) % Xlen);
+    end else if (dual_setup(test, words)) begin
     end else begin
       fail("setup", "known test", test);
       prog = new();
@@ -846,7 +847,7 @@ module opk_tb_top;
     // Counters and buckets are read at the end where the model predicts them.
     // A run with a fault raises the leak period so that no drain falls
     // inside the run and the buckets can be predicted exactly.
-    check_counters = !present_stale && test != "reset_mid" && test != "reset_ready" &&
+    check_counters = !dual_active() && !present_stale && test != "reset_mid" && test != "reset_ready" &&
         test != "fcu_overflow" && test != "safe_state" && test != "safe_reset" &&
         (faults.size() <= 1 || test == "same_cycle");
     if (check_counters && faults.size() > 0) prologue(RegLeakPeriod, 32'hFFFF);
@@ -915,6 +916,7 @@ module opk_tb_top;
     m_ar_shown = 0;
     irq_rise_time.delete();
     core0_irq_rise.delete();
+    dual_start_run();
   endfunction
 
   // ==========================================================================
@@ -1048,7 +1050,7 @@ module opk_tb_top;
         core_r_ready[c] <= core.r_ready;
         core_b_ready[c] <= core.b_ready;
         core_iack_valid[c] <= core.iack_valid;
-        core_iack_cause[c] <= core.iack_cause;
+        core_iack_cause[c] <= core.iack_cause ^ dual_iack_flip(c, core.iack_valid);
       end
 
       // Plant
@@ -1071,7 +1073,7 @@ module opk_tb_top;
         m_r_last <= plant.r_beat.last;
         m_b_valid <= plant.b_valid;
         m_b_id <= IdW'(plant.b_beat.id);
-        m_b_resp <= AxiRespOkay;
+        m_b_resp <= plant.b_beat.data[1:0];
         irq <= {1'b0, plant.irq};
       end
       fcu_ready <= !fcu_hold && ($urandom % 100) >= cfg.fcu_ready_off;
@@ -1165,6 +1167,7 @@ module opk_tb_top;
           tb_ret_t seen;
           int index;
           seen  = mon_record(l);
+          dual_ret_seen(seen);
           index = expected_record(int'(mon_count));
           hit($sformatf("retire.lane%0d", l));
           if (index >= model.exp_ret.size()) begin
@@ -1239,6 +1242,7 @@ module opk_tb_top;
         end
       end
       if (m_ar_valid && m_ar_ready) begin
+        dual_ar_seen(voted_ar());
         if (ar_count >= model.exp_ar.size())
           fail("voted AR", "no further read", hex_ax(voted_ar()));
         else if (voted_ar() != model.exp_ar[ar_count])
@@ -1529,12 +1533,14 @@ module opk_tb_top;
   endfunction
 
   function automatic bit pair_must_fall();
+    if (dual_active()) return dual_pair_must_fall();
     if (model.safe_expected) return 1;
     if (model.faults.size() == 0) return 0;
     return (model.status_must & signal_mask()) != 0;
   endfunction
 
   function automatic bit pair_may_fall();
+    if (dual_active()) return dual_pair_may_fall();
     if (model.safe_expected) return 1;
     if (model.faults.size() == 0) return 0;
     return ((model.status_may | model.status_must) & signal_mask()) != 0;
@@ -1604,7 +1610,7 @@ module opk_tb_top;
             sub_fail("safe", "voted AR after the safe state", "none new", hex_ax(voted_ar()));
         end
       end
-      if (!safe_state && mode != OPK_MODE_TMR)
+      if (!safe_state && mode != OPK_MODE_TMR && !dual_active())
         sub_fail("signal", "mode_o without safe state", "0", $sformatf("%0d", mode));
       aw_busy <= m_aw_valid && !m_aw_ready;
       ar_busy <= m_ar_valid && !m_ar_ready;
@@ -1804,6 +1810,8 @@ module opk_tb_top;
     register_busy = 0;
   endtask
 
+`include "opk_tb_dual_top.svh"
+
   // ==========================================================================
   // Run control
   // ==========================================================================
@@ -1831,6 +1839,10 @@ module opk_tb_top;
   function automatic void check_codes();
     bit found_core;
     bit common;
+    if (dual_active()) begin
+      dual_check_codes();
+      return;
+    end
     foreach (codes[i]) begin
       if (codes[i].kind inside {OPK_FAULT_COMMON_CAUSE, OPK_FAULT_OVERFLOW, OPK_FAULT_NO_MAJORITY} &&
           codes[i].core != OpkCoreNone)
@@ -2113,6 +2125,7 @@ module opk_tb_top;
     if (model.safe_expected) check_safe_registers();
     if (cfg.test == "safe_reset") check_safe_reset();
     if (cfg.test == "fcu_overflow") check_overflow();
+    if (dual_active()) dual_end_checks();
     apb_result = "";
   endtask
 
@@ -2287,6 +2300,11 @@ module opk_tb_top;
         register_prologue();
       join_none
     end
+    if (dual_active()) begin
+      fork
+        dual_sequence();
+      join_none
+    end
 
     end_cycle = 0;
     while (fail_count == 0 || cycle < fail_cycle + 20) begin
@@ -2315,7 +2333,7 @@ module opk_tb_top;
         fcu_hold = 0;
       end
 
-      if (register_busy || prologue_busy) begin
+      if (register_busy || prologue_busy || dual_busy()) begin
         end_cycle = 0;
       end else if (model.safe_expected) begin
         if (safe_seen && int'(mon_count) >= model.min_records && cycle > safe_cycle + 300) break;

@@ -7,7 +7,9 @@ BUILD ?= build
 TOP_RTL_LIST_large ?= rtl/opk_large.f
 TOP_RTL_LIST_small ?= rtl/opk_small.f
 TOP_RTL_WAIVERS    := $(wildcard rtl/lint/waivers.vlt)
-TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_qch.sv dv/tb/opk_tb_apb.sv dv/tb/opk_tb_top.sv
+TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/tb/opk_tb_apb.sv \
+  dv/tb/opk_tb_top.sv
+TOP_TB_HEADERS := dv/tb/opk_tb_dual_top.svh
 TOP_BUILDS   := large small
 TOP_JOBS     ?= 2
 
@@ -33,6 +35,19 @@ TOP_TESTS_ONE_SEED := stagger_s0 stagger_s1 stagger_s2 stagger_s3 regs counter_c
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
+# Dual mode, rejoin, rollback and the protocol cases, seed 1; the cases run
+# at stagger 0 and 3
+TOP_DUAL_LANES_large := ret0 ret1 aw w ar iack
+TOP_DUAL_LANES_small := ret0 aw w ar iack
+TOP_PROTOCOL_CASES   := pc2 pc4 pc5 pc7 pc7b pc8 pc8b pc9 pc10 pc11 pc12 pc12b pc13 pc14
+TOP_DUAL_TESTS := dual_entry dual_exit dual_rejoin_qactive dual_deny_entry dual_deny_edge \
+  dual_qch_random dual_two_writes dual_dev_load dual_bus_error perm_second \
+  mode_resync mode_rollback mode_rejoin rollback_watchdog \
+  reset_dual reset_entry reset_rollback reset_rejoin reset_resync \
+  $(foreach core,0 1 2,$(foreach stagger,0 1 2 3,perm_c$(core)_s$(stagger))) \
+  $(foreach case,$(TOP_PROTOCOL_CASES),$(case)_s0 $(case)_s3)
+TOP_ROLLBACK_SEEDS := 1 2
+
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
 TOP_TRACES_small := $(sort $(wildcard dv/tests/cases/traces/*_rv32.log))
 
@@ -40,7 +55,8 @@ top_rtl_files = $(filter %.sv %.svh,$(shell cat $(TOP_RTL_LIST_$(1)) 2>/dev/null
 
 # One binary per build
 define top_build_rule
-$(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_RTL_LIST_$(1)) $(call top_rtl_files,$(1))
+$(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_TB_HEADERS) $(TOP_RTL_LIST_$(1)) \
+  $(call top_rtl_files,$(1))
 	mkdir -p $(BUILD)/top_$(1)
 	verilator $(TOP_VERILATOR_FLAGS) $(if $(filter small,$(1)),-DOPK_TB_SMALL) $(TOP_RTL_WAIVERS) \
 	  -f $(TOP_RTL_LIST_$(1)) $(TOP_TB_FILES) --Mdir $(BUILD)/top_$(1)/obj -o ../opk_tb_top \
@@ -60,6 +76,19 @@ $(BUILD)/top_runs.txt: FORCE
 	  done; \
 	  for seed in $(TOP_RANDOM_SEEDS); do echo "$$build +test=random_fault +seed=$$seed" >> $@; done; \
 	  for test in $(TOP_TESTS_ONE_SEED); do echo "$$build +test=$$test +seed=1" >> $@; done; \
+	done
+	for build in $(TOP_BUILDS); do \
+	  for test in $(TOP_DUAL_TESTS); do echo "$$build +test=$$test +seed=1" >> $@; done; \
+	  for seed in $(TOP_ROLLBACK_SEEDS); do \
+	    echo "$$build +test=rollback_latency +seed=$$seed" >> $@; \
+	  done; \
+	done
+	for build in $(TOP_BUILDS); do \
+	  lanes="$(TOP_DUAL_LANES_large)"; \
+	  [ $$build = small ] && lanes="$(TOP_DUAL_LANES_small)"; \
+	  for core in 0 1; do \
+	    for lane in $$lanes; do echo "$$build +test=dual_mismatch_c$${core}_$$lane +seed=1" >> $@; done; \
+	  done; \
 	done
 	for trace in $(TOP_TRACES_large); do \
 	  echo "large +test=trace +trace=$$trace +seed=1" >> $@; \
