@@ -335,7 +335,7 @@ package opk_tb_dual_pkg;
   // ==========================================================================
 
   // Byte of RAM after every store before op index upto, in program order
-  function automatic logic [7:0] seq_byte(tb_program prog, logic [63:0] addr, int upto);
+  function automatic logic [7:0] ref_byte(tb_program prog, logic [63:0] addr, int upto);
     logic [7:0] value;
     value = prog.preload.exists(addr) ? prog.preload[addr] : mem_init_byte(addr);
     for (int i = 0; i < upto && i < prog.ops.size(); i++) begin
@@ -349,7 +349,7 @@ package opk_tb_dual_pkg;
   endfunction
 
   // Device register after every device write before op index upto
-  function automatic logic [63:0] seq_device(tb_cfg cfg, tb_program prog, logic [63:0] word,
+  function automatic logic [63:0] ref_device(tb_cfg cfg, tb_program prog, logic [63:0] word,
                                              int upto);
     logic [63:0] value;
     value = '0;
@@ -392,7 +392,7 @@ package opk_tb_dual_pkg;
   // ==========================================================================
 
   // Load whose value is that of sequential execution, from RAM or the gate
-  function automatic void seq_load(tb_gen gen, logic [63:0] addr, int size);
+  function automatic void ref_load(tb_gen gen, logic [63:0] addr, int size);
     tb_op_t op;
     logic [127:0] beat;
     logic [63:0] base;
@@ -407,11 +407,11 @@ package opk_tb_dual_pkg;
     if (is_device(addr)) begin
       logic [63:0] word;
       word = addr & ~64'h7;
-      beat = 128'(seq_device(gen.cfg, gen.prog, word, gen.prog.ops.size())) <<
+      beat = 128'(ref_device(gen.cfg, gen.prog, word, gen.prog.ops.size())) <<
           (8 * (word % gen.cfg.bus_bytes));
     end else begin
       for (int i = 0; i < int'(gen.cfg.bus_bytes); i++)
-        beat[8*i+:8] = seq_byte(gen.prog, base + 64'(i), gen.prog.ops.size());
+        beat[8*i+:8] = ref_byte(gen.prog, base + 64'(i), gen.prog.ops.size());
     end
     gen.write_x(op, gen.rand_range(1, 31), load_value(gen.cfg, op, beat));
     gen.prog.add(op);
@@ -432,7 +432,7 @@ package opk_tb_dual_pkg;
     full = int'(gen.cfg.xlen / 8);
     value_store(gen, word, full, mix(word, 64'h11, gen.prog.ops.size()));
     value_store(gen, word + 64'(full / 2), full / 4, mix(word, 64'h22, gen.prog.ops.size()));
-    seq_load(gen, word, full);
+    ref_load(gen, word, full);
   endfunction
 
   // Device writes of two values to the gate register, then a device load of it
@@ -440,7 +440,7 @@ package opk_tb_dual_pkg;
     gen.device_write(GateAddr, mix(64'(gen.prog.ops.size()), 64'h5A, 1));
     gen.alu_burst(2);
     gen.device_write(GateAddr, mix(64'(gen.prog.ops.size()), 64'hA5, 2));
-    seq_load(gen, GateAddr, int'(gen.cfg.xlen / 8));
+    ref_load(gen, GateAddr, int'(gen.cfg.xlen / 8));
   endfunction
 
   // Normal stores to two words, then a torque sensor read

@@ -341,7 +341,7 @@
         "store_load_close": begin
           value_store(gen, word, int'(Xlen / 8), mix(word, 64'h77, 6));
           gen.device_write(GateAddr, mix(word, 64'h99, 7));
-          seq_load(gen, word, int'(Xlen / 8));
+          ref_load(gen, word, int'(Xlen / 8));
         end
         "same_word_ids": begin
           value_store(gen, word, int'(Xlen / 8), mix(word, 64'hA1, 8));
@@ -349,7 +349,7 @@
           gen.alu_burst(20);
           gen.device_write(GateAddr, mix(word, 64'hC3, 10));
           gen.alu_burst(6);
-          seq_load(gen, word, int'(Xlen / 8));
+          ref_load(gen, word, int'(Xlen / 8));
         end
         "stores_device_load": stores_then_device_load(gen, word);
         "store_run": if (k == 0) store_run(gen, word, 120);
@@ -1341,6 +1341,9 @@
       "pc13", "dual_bus_error": begin
         set_policy(2, PolicyAccept, 30, 10);
         enter_by_register(150, ok);
+
+        // PC-4: core 0 acknowledges the close's halt after the mismatch
+        if (dual_test == "pc4") cores[0].ack_delay = 24 + 2 * dual_s;
         if (ok && int'(mon_count) > model.record_of_op(special_op))
           fail("setup", "dual mode before the directed part", $sformatf(
                "entered at record %0d", mon_count));
@@ -1662,8 +1665,8 @@
       if (text != "") fail("final memory", "that of the fault-free program", text);
       if (plant.device_regs.exists(GateAddr) &&
           (plant.device_regs[GateAddr] & cfg.xmask()) !=
-          (seq_device(cfg, prog, GateAddr, prog.ops.size()) & cfg.xmask()))
-        fail("gate register at the end", $sformatf("%h", seq_device(cfg, prog, GateAddr,
+          (ref_device(cfg, prog, GateAddr, prog.ops.size()) & cfg.xmask()))
+        fail("gate register at the end", $sformatf("%h", ref_device(cfg, prog, GateAddr,
              prog.ops.size())), $sformatf("%h", plant.device_regs[GateAddr]));
       check_status("at the end");
     end
