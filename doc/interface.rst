@@ -396,13 +396,18 @@ A core may hold its RREADY or BREADY low for any number of cycles.
 A voting core is declared late on a beat when it has not taken the beat 8
 cycles after the second voting core took it, both measured on the cores' own
 timelines. A take in the eighth cycle after is on time and a take in the ninth
-is late, as for retire copies. Lateness is judged only while three cores vote. With two voting
-cores a missing take is left to the hang time and the watchdogs. Until the second voting core takes a beat, the entry is kept and the
-voted port is backpressured if the buffer fills, so three healthy cores that
-hold RREADY low together for many cycles are never late. A late core is charged
-on the AR lane (read data) or the AW lane (write response) with OPK_FAULT_LATE
-and stops holding entries. A beat that arrives while the cores are held in
-reset is accepted and discarded.
+is late, as for retire copies. Lateness is judged on the timeline of the voting
+core with the largest offset, where the takes of every core line up. The charge
+therefore reaches the fault classifier in the tenth cycle after the second take
+on that timeline, in the same cycle whichever core is late. In TMR mode this is
+2S + 10 cycles after the second take counted in the leading core's time. Lateness is
+judged only while three cores vote. With two voting cores a missing take is
+left to the hang time and the watchdogs. Until the second voting core takes a
+beat, the entry is kept and the voted port is backpressured if the buffer
+fills, so three healthy cores that hold RREADY low together for many cycles are
+never late. A late core is charged on the AR lane (read data) or the AW lane
+(write response) with OPK_FAULT_LATE and stops holding entries. A beat that
+arrives while the cores are held in reset is accepted and discarded.
 
 5.4 Interrupts
 --------------
@@ -480,39 +485,60 @@ A fault code is 18 bits wide. Its fields, from the MSB, are listed below.
 Field        Bits   Meaning
 ===========  =====  =======================================================
 kind         17:13  Fault kind, next table
-core         12:11  Core number, 3 for COMMON_CAUSE, OVERFLOW and where no
-                    single core applies
+core         12:11  Core number, 3 where no single core applies
 lane         10:8   Voter lane (section 6.1), 0 where no lane applies
-first_bit    7:0    Lowest differing bit of the lane record, 0 otherwise
+first_bit    7:0    Bit of the lane record (section 5.1), 0 where no bit
+                    applies
 ===========  =====  =======================================================
 
-A disagreement code and the TRANSIENT or PERMANENT decision it causes may
-reach the fault collection unit in either order. The fault kinds are listed in
-the following table.
+The following table lists the fault kinds and what each kind carries in the
+other three fields. A charged core is the core named by the slot report or the
+late pulse, the lowest-numbered one where several are named.
 
-====  =================  ===================================================
-Kind  Name               Meaning
-====  =================  ===================================================
-0     VALUE              Copy differed from the majority
-1     LATE               Copy or response missing at window end
-2     AHEAD              Core ran ahead by the slot depth
-3     LONE               Lone copy outlasted the hang time
-4     NO_MAJORITY        Two voting copies differed with no third to decide
-5     COMMON_CAUSE       Safe state requested for common cause
-6     TRANSIENT          Transient decision on a core
-7     PERMANENT          Permanent decision on a core
-8     RESYNC_DONE        Resynchronization completed
-9     ROLLBACK           Rollback performed in dual mode
-10    WATCHDOG           Resynchronization or rollback watchdog expired
-11    ECC_CORR           Corrected error in the shadow state
-12    ECC_UNCORR         Uncorrectable error in the shadow state
-13    CFG_PARITY         Configuration parity error
-14    SELF_TEST          Self-test miss
-15    QCH_DENY           Q-Channel deny received
-16    BUS_ERROR          Error response on a released held write
-17    OVERFLOW           Fault codes were lost on overflow
-18    REJOIN_DONE        A core rejoined the vote
-====  =================  ===================================================
+====  =================  ==========================================  =========  ==============  ==============
+Kind  Name               Meaning                                     Core       Lane            first_bit
+====  =================  ==========================================  =========  ==============  ==============
+0     VALUE              Copy differed from the majority             Charged    Of the report   Lowest
+                                                                                                differing bit
+1     LATE               Copy or response missing at window end      Charged    Of the report   0
+                                                                                or pulse
+2     AHEAD              Core ran ahead by the slot depth            Charged    Of the report   0
+3     LONE               Lone copy outlasted the hang time           Charged    Of the report   0
+4     NO_MAJORITY        Two voting copies differed with no third    3          Of the report   Lowest
+                         to decide                                                              differing bit
+5     COMMON_CAUSE       Safe state requested for common cause       3          Cause, below    0
+6     TRANSIENT          Transient decision on a core                Decided    Cause, below    0
+7     PERMANENT          Permanent decision on a core                Decided    Cause, below    0
+8     RESYNC_DONE        Resynchronization completed                 Repaired   0               0
+9     ROLLBACK           Rollback performed in dual mode             3          Cause, below    0
+10    WATCHDOG           Resynchronization or rollback watchdog      3          0               0
+                         expired
+11    ECC_CORR           Corrected error in the shadow state         3          0               0
+12    ECC_UNCORR         Uncorrectable error in the shadow state     3          0               0
+13    CFG_PARITY         Configuration parity error                  3          0               0
+14    SELF_TEST          Self-test miss                              Walk       Tested          Walk bit
+15    QCH_DENY           Q-Channel deny received                     Denying    0               0
+16    BUS_ERROR          Error response on a released held write     3          AW              0
+17    OVERFLOW           Fault codes were lost on overflow           3          0               0
+18    REJOIN_DONE        A core rejoined the vote                    Rejoined   0               0
+====  =================  ==========================================  =========  ==============  ==============
+
+The lowest differing bit is the lowest bit in which a charged copy differs from
+the majority, or for NO_MAJORITY the lowest bit in which the two voting copies
+differ. The lane of a decision is the lane of the disagreement that caused it.
+For TRANSIENT and PERMANENT it is the lowest lane on which the decided core was
+charged in the cycle of the decision, and for ROLLBACK the lowest lane with a
+mismatch in that cycle. For a COMMON_CAUSE code of the classifier it is the
+lowest lane whose report charged two cores or had no majority, or else the
+lowest lane charged in that cycle. For the pair bucket it is the lane of the
+mismatch, and a COMMON_CAUSE code of a sequence carries lane 0. A decision code
+carries no bit, because its disagreement code carries it. A SELF_TEST code
+carries the walk position of its lane (section 11) as core and first_bit.
+
+A disagreement code and the TRANSIENT or PERMANENT decision it causes may
+reach the fault collection unit in either order. In one cycle the classifier
+queues at most one code per lane. A late pulse that meets a report charge on
+the same lane is charged as usual, but only the code of the report is queued.
 
 7. Shadow state
 ===============
@@ -659,39 +685,79 @@ The error pair toggles complementary every cycle while healthy (``err_p_o`` is
 the inverse of ``err_n_o`` and both change every cycle). In the cycle after a
 fault whose kind is set in SIGNAL_MASK, after a safe-state request or after a
 self-test miss, both lines are driven low, and they stay low until reset.
-``safe_state_o`` rises one cycle after the request that causes it. Fault
-codes enter a 16-entry FIFO toward the fault collection unit with a valid and
-ready handshake. Up to two codes can enter in one cycle, an internal code
-(OVERFLOW, then SELF_TEST) ahead of a classifier code. On overflow the oldest
-codes are kept, an OVERFLOW code is queued when space returns, FAULT_STATUS
-bit OVERFLOW is set and the number of lost codes is counted in FAULT_LOST.
+``safe_state_o`` rises one cycle after the request that causes it.
+
+Fault codes enter a 16-entry FIFO toward the fault collection unit with a
+valid and ready handshake. Up to two codes can enter in one cycle, an internal
+code (OVERFLOW, then CFG_PARITY, then SELF_TEST) ahead of a classifier code. On
+overflow the oldest codes are kept, an OVERFLOW code is queued when space
+returns, FAULT_STATUS bit OVERFLOW is set and the number of lost codes is
+counted in FAULT_LOST. A configuration parity error queues one CFG_PARITY code
+and sets FAULT_STATUS bit CFG_PARITY.
 
 The self test uses idle cycles of each voter lane at the rate set in
-SELF_TEST_RATE (0 disables it). It drives the lane's own comparison datapath
-with a pattern P on two core inputs and P with one flipped bit on the third,
-walking over every bit and core position, whatever the vote mask is. It checks
-that exactly that core and bit are flagged and that the majority equals P.
-Bit i of P is the XOR of bit 0 of i and bit 0 of the core number. A lane's
-request is raised SELF_TEST_RATE cycles after its previous test and held until
-the voter serves it in an idle cycle with a passing report for that bit. The
-voted output, counters and buckets are not loaded in a self-test cycle. A miss
-requests the safe state and is reported as SELF_TEST.
+SELF_TEST_RATE (0 disables it). A test of position (c, b) drives the lane's own
+comparison datapath with a pattern P on the inputs of the two cores other than
+c and with P with bit b flipped on the input of core c, whatever the vote mask
+is. It checks that exactly core c and bit b are flagged and that the majority
+equals P. Bit i of P is the XOR of bit 0 of i and bit 0 of c. The voted output,
+counters and buckets are not loaded in a self-test cycle.
+
+Each lane walks its positions in a fixed order. After reset it starts at
+(0, 0) and steps through bits 0 to W - 1 of core 0, then of core 1, then of core
+2, and then starts again at (0, 0). W is the width of the lane record, given in
+the following table.
+
+==========  =========  =========
+Lane        Large      Small
+==========  =========  =========
+RET0, RET1  220        124
+AW, AR      69         61
+W           145        73
+IACK        5          5
+==========  =========  =========
+
+A lane's request for its current position is raised SELF_TEST_RATE cycles
+after its previous test and held until the voter serves it in an idle cycle
+with a passing report for that position. The walk then moves to the next
+position and the lane's count of passed positions increases by one, so after n
+passed positions a lane stands at core floor(n / W) mod 3 and bit n mod W. Further
+reports of a position already passed are checked like any other report but do
+not move the walk. With SELF_TEST_RATE at zero or in the safe state the walk
+holds its position. The next position and the count are read in the SELF_TEST
+registers (section 12). A miss requests the safe state and is reported as
+SELF_TEST. The code names the lane and, as core and first_bit, the position
+that the lane's walk holds in the cycle the miss is reported.
 
 12. Registers
 =============
 
 The APB4 slave has a 12-bit byte address and 32-bit registers. Every access
-takes two cycles with no wait state, and a write takes effect at the end of its
-access cycle. Unmapped addresses, addresses with bits 1 to 0 non-zero, writes
-to read-only registers, MODE values 2 and 3 and EPOCH_LEN values of 0 or above
-256 return PSLVERR with no effect and read data zero. Byte strobes are
-ignored, and a write writes the whole register. Writing 0 to LOCK has no
-effect. A FAULT_STATUS bit set in the same cycle as its clear stays set. Every configuration flop is covered by a parity bit that is checked
-every cycle. Each register has one odd-parity bit. A parity error requests the
-safe state and stays flagged until reset. After the
-LOCK bit is set, writes to the registers marked L return PSLVERR and have no
-effect until reset. The stagger takes effect at the next release. The register
-map is listed below.
+takes two cycles with no wait state. A read returns the register contents of
+its setup cycle, and a write takes effect at the end of its access cycle, so an
+access that follows a write sees its effect. Byte strobes are ignored and a
+write writes the whole register. Bits outside the fields of a register read as
+zero and are ignored on write.
+
+The following accesses return PSLVERR with no effect and read data zero:
+
+* an unmapped address or an address with bits 1 to 0 non-zero,
+* a write to a read-only register,
+* a write to MODE of a word other than 0 or 1,
+* a write to EPOCH_LEN of a word that is 0 or above 256,
+* a write to a register marked L after the LOCK bit is set.
+
+MODE and EPOCH_LEN are judged on the whole written word, so a value that only
+fits once its upper bits are dropped is refused. LOCK is set by writing 1 and
+cleared only by reset, and writing 0 to it has no effect. A read of
+COUNTER_CLEAR returns zero. A FAULT_STATUS bit set in the same cycle as its
+clear stays set. The stagger takes effect at the next release.
+
+Each read-write register (MODE to LOCK) has one odd-parity bit over its field,
+written with the register and checked every cycle. A parity error requests the
+safe state, queues one CFG_PARITY code and stays flagged until reset.
+
+The register map is listed below.
 
 ======  ===================  ====  ==========  ==============================================
 Offset  Name                 Type  Reset       Fields
@@ -699,7 +765,7 @@ Offset  Name                 Type  Reset       Fields
 0x000   ID                   RO    0x4F4B0001  Block identifier, bit 16 set in the small
                                                build
 0x004   MODE                 RW    0x0         [1:0] requested mode: 0 TMR, 1 dual
-0x008   STATUS               RO    see text    [1:0] mode, [4:2] vote mask, [7:5] Q-Channel
+0x008   STATUS               RO    0x0         [1:0] mode, [4:2] vote mask, [7:5] Q-Channel
                                                run, [10:8] excluded, [13:11] permanent,
                                                [14] safe state, [15] resynchronization,
                                                [16] rollback, [17] rejoin, [20:18] deny,
@@ -716,16 +782,24 @@ Offset  Name                 Type  Reset       Fields
 0x02C   SIGNAL_MASK          RW L  0x7FFFF     [18:0] fault kinds that drive the error pair
 0x030   CONTROL              RW L  0x0         [0] rejoin on QACTIVE
 0x034   LOCK                 RW    0x0         [0] lock, write 1 to set, cleared by reset only
-0x038   COUNTER_CLEAR        WO    0x0         [0] write 1 to clear every counter
+0x038   COUNTER_CLEAR        WO    0x0         [0] write 1 to clear every disagreement counter
 0x03C   FAULT_STATUS         W1C   0x0         [18:0] one sticky bit per fault kind
 0x040   FAULT_LOST           RO    0x0         [15:0] fault codes lost on overflow
 0x044   BUCKET0              RO    0x0         [15:0] bucket of core 0
 0x048   BUCKET1              RO    0x0         [15:0] bucket of core 1
 0x04C   BUCKET2              RO    0x0         [15:0] bucket of core 2
 0x050   PAIR_BUCKET          RO    0x0         [15:0] dual-mode pair bucket
+0x080   SELF_TEST[l]         RO    0x0         [7:0] bit and [9:8] core of the next self-test
+                                               position of lane l, [31:16] positions passed
+                                               (wrapping), at 0x080 + 4 l
 0x100   COUNTER[c][l]        RO    0x0         [15:0] counter of core c and lane l at
                                                0x100 + 32 c + 4 l
 ======  ===================  ====  ==========  ==============================================
+
+STATUS is zero in reset and then follows the block state. The SELF_TEST and COUNTER registers of lane 1 read zero in the
+small build, and the addresses of lanes 6 and 7 and of core 3 are unmapped.
+COUNTER_CLEAR clears the disagreement counters only, not the buckets or the
+SELF_TEST counts.
 
 The register header ``sw/opk_tmr_regs.h`` gives every offset, field shift and
 mask of this table as C macros, together with the fault kinds and lane codes.

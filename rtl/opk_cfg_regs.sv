@@ -24,6 +24,7 @@ module opk_cfg_regs
 
     // Configuration
     output opk_ctrl_t ctrl_o,
+    output logic      mode_wr_o,
     output logic      counter_clear_o,
     output logic      parity_error_o,
 
@@ -44,7 +45,12 @@ module opk_cfg_regs
     input logic [     NumCores-1:0][ BucketW-1:0]               bucket_i,
     input logic [      BucketW-1:0]                             pair_bucket_i,
     input logic [NumFaultKinds-1:0]                             fault_set_i,
-    input logic [     CounterW-1:0]                             fault_lost_i
+    input logic [     CounterW-1:0]                             fault_lost_i,
+
+    // Self-test walk per lane
+    input logic [NumLanes-1:0][ CoreIdxW-1:0] st_core_i,
+    input logic [NumLanes-1:0][FirstBitW-1:0] st_bit_i,
+    input logic [NumLanes-1:0][ CounterW-1:0] st_passed_i
 );
 
   // ==========================================================================
@@ -75,6 +81,12 @@ module opk_cfg_regs
   localparam addr_t AddrBucket1 = 12'h048;
   localparam addr_t AddrBucket2 = 12'h04C;
   localparam addr_t AddrPairBucket = 12'h050;
+
+  // Self-test walk window, 0x080 + 4 l
+  localparam int unsigned SelfTestBase = 'h080;
+  localparam int unsigned SelfTestRegionW = 5;
+  localparam int unsigned SelfTestCoreLsb = 8;
+  localparam int unsigned SelfTestPassedLsb = 16;
 
   // Counter window, 0x100 + 32 c + 4 l
   localparam int unsigned CounterBase = 'h100;
@@ -194,9 +206,9 @@ module opk_cfg_regs
         read_only = 1'b1;
       end
       AddrMode: begin
-        read_word[1:0] = ctrl_q.mode_req;
+        read_word[1:0]        = ctrl_q.mode_req;
         write_target[RegMode] = 1'b1;
-        value_legal = apb_pwdata_i[1:0] == OPK_MODE_TMR || apb_pwdata_i[1:0] == OPK_MODE_DUAL;
+        value_legal           = apb_pwdata_i <= data_t'(OPK_MODE_DUAL);
       end
       AddrStatus: begin
         read_word = status_word;
@@ -233,11 +245,10 @@ module opk_cfg_regs
         lock_protected            = 1'b1;
       end
       AddrEpochLen: begin
-        read_word[EpochLenW-1:0] = ctrl_q.epoch_len;
+        read_word[EpochLenW-1:0]  = ctrl_q.epoch_len;
         write_target[RegEpochLen] = 1'b1;
-        lock_protected = 1'b1;
-        value_legal               = apb_pwdata_i[EpochLenW-1:0] != '0
-                                 && apb_pwdata_i[EpochLenW-1:0] <= EpochLenW'(EpochLenMax);
+        lock_protected            = 1'b1;
+        value_legal               = apb_pwdata_i != '0 && apb_pwdata_i <= data_t'(EpochLenMax);
       end
       AddrSelfTestRate: begin
         read_word[SelfTestRateW-1:0]  = ctrl_q.self_test_rate;
@@ -278,14 +289,24 @@ module opk_cfg_regs
         read_only              = 1'b1;
       end
       default: begin
-        // Counter window, lanes 6 and 7 and core 3 are holes
         read_only = 1'b1;
-        mapped    = apb_paddr_i[ApbAddrW-1:CounterRegionW] == (ApbAddrW - CounterRegionW)'(CounterBase >> CounterRegionW)
-                 && apb_paddr_i[1:0] == 2'b00
-                 && 32'(core) < NumCores
-                 && 32'(lane) < NumLanes;
-        if (mapped && opk_lane_present(Cfg, 32'(lane))) begin
-          read_word[CounterW-1:0] = counter_i[core][lane];
+        if (apb_paddr_i[ApbAddrW-1:SelfTestRegionW] == (ApbAddrW - SelfTestRegionW)'(SelfTestBase >> SelfTestRegionW)) begin
+          // Self-test walk window, lanes 6 and 7 are holes
+          mapped = apb_paddr_i[1:0] == 2'b00 && 32'(lane) < NumLanes;
+          if (mapped) begin
+            read_word[FirstBitW-1:0] = st_bit_i[lane];
+            read_word[SelfTestCoreLsb+:CoreIdxW] = st_core_i[lane];
+            read_word[SelfTestPassedLsb+:CounterW] = st_passed_i[lane];
+          end
+        end else begin
+          // Counter window, lanes 6 and 7 and core 3 are holes
+          mapped    = apb_paddr_i[ApbAddrW-1:CounterRegionW] == (ApbAddrW - CounterRegionW)'(CounterBase >> CounterRegionW)
+                   && apb_paddr_i[1:0] == 2'b00
+                   && 32'(core) < NumCores
+                   && 32'(lane) < NumLanes;
+          if (mapped && opk_lane_present(Cfg, 32'(lane))) begin
+            read_word[CounterW-1:0] = counter_i[core][lane];
+          end
         end
       end
     endcase
@@ -414,6 +435,19 @@ module opk_cfg_regs
 
   assign ctrl_o = ctrl_q;
 
+  // MODE write, in the first cycle that shows the new value
+  logic mode_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_wr_q <= 1'b0;
+    end else if (mode_wr_q || write_enable[RegMode]) begin
+      mode_wr_q <= write_enable[RegMode];
+    end
+  end
+
+  assign mode_wr_o = mode_wr_q;
+
   // Parity check, sticky until reset
   logic [NumParity-1:0] parity_mismatch;
   logic                 parity_error_q;
@@ -434,14 +468,18 @@ module opk_cfg_regs
   // Counter clear and fault status
   // ==========================================================================
 
+  // The clear is decoded in the setup phase and held through the access
+  // cycle, so the counters read zero from the next access on like any write,
+  // without a path from the APB inputs to every counter.
   logic                     counter_clear_q;
   logic [NumFaultKinds-1:0] fault_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counter_clear_q <= 1'b0;
-    end else begin
-      counter_clear_q <= write_enable[RegCounterClear] && apb_pwdata_i[0];
+    end else if (decode || counter_clear_q) begin
+      counter_clear_q <= decode && apb_pwrite_i && !slave_error
+                      && write_target[RegCounterClear] && apb_pwdata_i[0];
     end
   end
 
@@ -540,6 +578,16 @@ module opk_cfg_regs
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) counter_clear_o |=> !counter_clear_o)
   else $error("opk_cfg_regs: counter clear longer than one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      counter_clear_o |-> access && write_select_q[RegCounterClear])
+  else $error("opk_cfg_regs: counter clear outside its access cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_enable[RegMode] |=> mode_wr_o)
+  else $error("opk_cfg_regs: MODE write not signalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_wr_o |=> !mode_wr_o)
+  else $error("opk_cfg_regs: MODE write pulse longer than one cycle");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
