@@ -45,6 +45,8 @@
   int              obs_release_time   [NumCores];
   int              obs_verified;
   int              obs_bracket;
+  int              obs_candidate;
+  bit              port_trace;
   mode_sw_t        obs_sw             [NumCores] [$];
   int              port_time          [NumCores] [int];
   int              ar_ops             [$];
@@ -148,6 +150,19 @@
       latency = int'(cycle) - lat_ret_time[int'(mon_count)];
       if (latency > lat_ret_max) lat_ret_max = latency;
     end
+  endfunction
+
+  // Bytes outside the strobes carry no data, and the store-hold drain need
+  // not reproduce them
+  function automatic bit dual_w_equal(tb_w_t seen, tb_w_t expected);
+    if (!dual_on) return seen == expected;
+    for (int b = 0; b < 16; b++) begin
+      if (!expected.strb[b]) begin
+        seen.data[8*b+:8] = '0;
+        expected.data[8*b+:8] = '0;
+      end
+    end
+    return seen == expected;
   endfunction
 
   function automatic void dual_ar_seen(tb_ax_t ax);
@@ -549,6 +564,8 @@
     end
     obs_verified = 0;
     obs_bracket = -1;
+    obs_candidate = -1;
+    port_trace = $test$plusargs("port_trace");
     mismatch_pending = 0;
     mismatch_cycle = -1;
     rollback_resets = 0;
@@ -718,6 +735,7 @@
         int allowed;
         record = model.record_of_op(model.exp_aw_op[index]);
         allowed = (obs_bracket > obs_verified) ? obs_bracket : obs_verified;
+        if (obs_candidate > allowed) allowed = obs_candidate;
         if (record >= allowed)
           fail($sformatf("voted write %0d of record %0d", index, record), $sformatf(
                "from a closed epoch (below record %0d)", allowed), "unverified");
@@ -774,8 +792,14 @@
       obs_qreqn_prev[c] = core_qreqn[c];
 
       // Reset, state writes and release
+      if (port_trace && (obs_rst_prev[c] != core_rst_n[c] || core_halt[c] || core_resume[c] ||
+                         core_inv[c]))
+        $display("TRACE cycle=%0d core %0d rst_n=%b halt=%b resume=%b inv=%b writes=%0d pos=%0d",
+                 cycle, c, core_rst_n[c], core_halt[c], core_resume[c], core_inv[c],
+                 obs_sw[c].size(), obs_pos[c]);
       if (obs_rst_prev[c] && !core_rst_n[c]) begin
         obs_sw[c].delete();
+        obs_candidate = -1;
         obs_rollback_kind[c] = mismatch_pending && dm.mode == OPK_MODE_DUAL;
         if (obs_rollback_kind[c]) rollback_resets++;
       end
@@ -833,6 +857,9 @@
         for (int l = 0; l < int'(Lanes); l++) begin
           if (core_ret_valid[c][l]) begin
             port_time[c][obs_pos[c] + lanes] = cycle;
+            if (port_trace)
+              $display("TRACE cycle=%0d core %0d lane %0d record %0d pc %h", cycle, c, l,
+                       obs_pos[c] + lanes, core_ret_pc[c][l]);
             if (c == lead && in_dual()) begin
               epoch_record(obs_pos[c] + lanes);
               if (lat_on) lat_ret_time[obs_pos[c] + lanes] = cycle;
@@ -864,11 +891,19 @@
         end
       end
 
-      // Halt acknowledge at the boundary
+      // Halt acknowledge at the boundary. With both pair cores halted at one
+      // boundary the close may release the held writes before the resume.
       if (core_halted[c] && !obs_halted_prev[c] && c == lead && in_dual())
         epoch_boundary(obs_pos[c]);
+      if (port_trace && core_halted[c] != obs_halted_prev[c])
+        $display("TRACE cycle=%0d core %0d halted=%b at record %0d", cycle, c, core_halted[c],
+                 obs_pos[c]);
       obs_halted_prev[c] = core_halted[c];
     end
+
+    if (in_dual() && core_halted[dm.lead()] && core_halted[dm.partner()] &&
+        obs_pos[dm.lead()] == obs_pos[dm.partner()])
+      obs_candidate = obs_pos[dm.lead()];
 
     // Injected fault fired on its core: the mismatch is complete once both
     // pair copies of the record are at the ports

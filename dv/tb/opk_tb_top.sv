@@ -1243,7 +1243,7 @@ module opk_tb_top;
         // Beats after a dropped write address are not compared
         if (!model.w_check_limit || w_count < model.w_limit) begin
           if (w_count >= model.exp_w.size()) fail("voted W", "no further beat", hex_w(voted_w()));
-          else if (voted_w() != model.exp_w[w_count])
+          else if (!dual_w_equal(voted_w(), model.exp_w[w_count]))
             fail($sformatf("voted W %0d", w_count), hex_w(model.exp_w[w_count]), hex_w(voted_w()));
         end
         w_count++;
