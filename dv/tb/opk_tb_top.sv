@@ -849,15 +849,16 @@ module opk_tb_top;
       add_fault(1, FLT_FLIP_WB, at, (first_bit + 1 + int'($urandom % (Xlen - 1))) % Xlen);
     end else if (seq_setup(test, words)) begin
       // Resynchronization tests
+    end else if (dual_setup(test, words)) begin
     end else begin
       fail("setup", "known test", test);
       prog = new();
     end
 
-    // Counters and buckets are read at the end of every run. A run with a
-    // fault raises the leak period so that no drain falls inside the run and
-    // the buckets can be predicted exactly.
-    check_counters = 1;
+    // Counters and buckets are read at the end of every run but the dual-mode
+    // ones. A run with a fault raises the leak period so that no drain falls
+    // inside the run and the buckets can be predicted exactly.
+    check_counters = !dual_active();
     if (check_counters && faults.size() > 0) prologue(RegLeakPeriod, 32'hFFFF);
 
     // Backpressure on every channel, for this test or any test on request
@@ -927,6 +928,7 @@ module opk_tb_top;
     m_ar_shown = 0;
     irq_rise_time.delete();
     core0_irq_rise.delete();
+    dual_start_run();
   endfunction
 
   // ==========================================================================
@@ -1024,7 +1026,7 @@ module opk_tb_top;
         if (!core_rst_n[c]) core.held(core_inputs(c));
         else core.tick(core_inputs(c));
         core_halted[c] <= core.halted;
-        core_resume_pc[c] <= Xlen'(core.resume_pc);
+        core_resume_pc[c] <= Xlen'(core.resume_pc ^ dual_resume_pc_flip(c));
         core_resume_priv[c] <= core.resume_priv;
         core_inv_done[c] <= core.inv_done;
         for (int l = 0; l < int'(Lanes); l++) begin
@@ -1067,7 +1069,7 @@ module opk_tb_top;
         core_r_ready[c] <= core.r_ready;
         core_b_ready[c] <= core.b_ready;
         core_iack_valid[c] <= core.iack_valid;
-        core_iack_cause[c] <= core.iack_cause;
+        core_iack_cause[c] <= core.iack_cause ^ dual_iack_flip(c, core.iack_valid);
       end
       seq_after_cores();
 
@@ -1091,7 +1093,7 @@ module opk_tb_top;
         m_r_last <= plant.r_beat.last;
         m_b_valid <= plant.b_valid;
         m_b_id <= IdW'(plant.b_beat.id);
-        m_b_resp <= AxiRespOkay;
+        m_b_resp <= plant.b_beat.data[1:0];
         irq <= {1'b0, plant.irq};
       end
       fcu_ready <= !fcu_hold && ($urandom % 100) >= cfg.fcu_ready_off;
@@ -1185,6 +1187,7 @@ module opk_tb_top;
           tb_ret_t seen;
           int index;
           seen  = mon_record(l);
+          dual_ret_seen(seen);
           index = expected_record(int'(mon_count));
           hit($sformatf("retire.lane%0d", l));
           if (index >= model.exp_ret.size()) begin
@@ -1246,7 +1249,7 @@ module opk_tb_top;
         // Beats after a dropped write address are not compared
         if (!model.w_check_limit || w_count < model.w_limit) begin
           if (w_count >= model.exp_w.size()) fail("voted W", "no further beat", hex_w(voted_w()));
-          else if (voted_w() != model.exp_w[w_count])
+          else if (!dual_w_equal(voted_w(), model.exp_w[w_count]))
             fail($sformatf("voted W %0d", w_count), hex_w(model.exp_w[w_count]), hex_w(voted_w()));
         end
         w_count++;
@@ -1263,6 +1266,7 @@ module opk_tb_top;
         end
       end
       if (m_ar_valid && m_ar_ready) begin
+        dual_ar_seen(voted_ar());
         if (ar_count >= model.exp_ar.size())
           fail("voted AR", "no further read", hex_ax(voted_ar()));
         else if (voted_ar() != model.exp_ar[ar_count])
@@ -1553,12 +1557,14 @@ module opk_tb_top;
   endfunction
 
   function automatic bit pair_must_fall();
+    if (dual_active()) return dual_pair_must_fall();
     if (model.safe_expected) return 1;
     if (model.faults.size() == 0) return 0;
     return (model.status_must & signal_mask()) != 0;
   endfunction
 
   function automatic bit pair_may_fall();
+    if (dual_active()) return dual_pair_may_fall();
     if (model.safe_expected) return 1;
     if (model.faults.size() == 0) return 0;
     return ((model.status_may | model.status_must) & signal_mask()) != 0;
@@ -1628,7 +1634,7 @@ module opk_tb_top;
             sub_fail("safe", "voted AR after the safe state", "none new", hex_ax(voted_ar()));
         end
       end
-      if (!safe_state && mode != OPK_MODE_TMR)
+      if (!safe_state && mode != OPK_MODE_TMR && !dual_active())
         sub_fail("signal", "mode_o without safe state", "0", $sformatf("%0d", mode));
       aw_busy <= m_aw_valid && !m_aw_ready;
       ar_busy <= m_ar_valid && !m_ar_ready;
@@ -1828,6 +1834,8 @@ module opk_tb_top;
     register_busy = 0;
   endtask
 
+`include "opk_tb_dual_top.svh"
+
   // ==========================================================================
   // Run control
   // ==========================================================================
@@ -1855,6 +1863,10 @@ module opk_tb_top;
   function automatic void check_codes();
     bit found_core;
     bit common;
+    if (dual_active()) begin
+      dual_check_codes();
+      return;
+    end
     foreach (codes[i]) begin
       if (codes[i].kind inside {OPK_FAULT_COMMON_CAUSE, OPK_FAULT_OVERFLOW, OPK_FAULT_NO_MAJORITY} &&
           codes[i].core != OpkCoreNone)
@@ -2161,6 +2173,7 @@ module opk_tb_top;
     if (model.safe_expected) check_safe_registers();
     if (cfg.test == "safe_reset") check_safe_reset();
     if (cfg.test == "fcu_overflow") check_overflow();
+    if (dual_active()) dual_end_checks();
     apb_result = "";
   endtask
 
@@ -2339,6 +2352,11 @@ module opk_tb_top;
       fork
         seq_monitor();
       join_none
+    if (dual_active()) begin
+      fork
+        dual_sequence();
+      join_none
+    end
 
     end_cycle = 0;
     while (fail_count == 0 || cycle < fail_cycle + 20) begin
@@ -2367,7 +2385,7 @@ module opk_tb_top;
         fcu_hold = 0;
       end
 
-      if (register_busy || prologue_busy || seq_apb_busy) begin
+      if (register_busy || prologue_busy || seq_apb_busy || dual_busy()) begin
         end_cycle = 0;
       end else if (model.safe_expected) begin
         if (safe_seen && int'(mon_count) >= model.min_records && cycle > safe_cycle + 300) break;
