@@ -1458,6 +1458,9 @@ package opk_tb_pkg;
     // Two faults decided in one slot cycle, and the lanes a common cause may name
     bit               same_slot;
     opk_lane_e        common_lanes       [$];
+    int               decision_lane;
+    int               common_lane;
+    int               no_majority_bit;
 
     // Counter and bucket prediction
     bit               counters_known;
@@ -1582,21 +1585,24 @@ package opk_tb_pkg;
         end
         FLT_HANG, FLT_LATE: begin
           code_kinds.push_back(OPK_FAULT_LATE);
+          code_bit = 0;
           for (int l = 0; l < int'(NumLanes); l++)
           if (opk_lane_present(opk_cfg_of(cfg.build), l)) code_lanes.push_back(opk_lane_e'(l));
         end
         FLT_RUN_AHEAD: begin
           code_kinds.push_back(OPK_FAULT_AHEAD);
           code_lanes.push_back(OPK_LANE_RET0);
-          if (cfg.lanes > 1) code_lanes.push_back(OPK_LANE_RET1);
+          code_bit = 0;
         end
         FLT_SPURIOUS_AR: begin
           code_kinds.push_back(OPK_FAULT_LONE);
           code_lanes.push_back(OPK_LANE_AR);
+          code_bit = 0;
         end
         FLT_SPURIOUS_RET: begin
           code_kinds.push_back(OPK_FAULT_LONE);
           code_lanes.push_back(OPK_LANE_RET0);
+          code_bit = 0;
         end
         FLT_FLIP_PC: begin
           code_kinds.push_back(OPK_FAULT_VALUE);
@@ -1615,6 +1621,24 @@ package opk_tb_pkg;
         end
         default: ;
       endcase
+    endfunction
+
+    // Fields of decision and common-cause codes. A decision names the lane of
+    // its charge where the fault charges one lane. With two faults the
+    // common cause names the lane of the slot that charged both cores or had
+    // no majority, whose code carries the lowest bit in which the two voting
+    // copies differ. Two charges on different lanes are left open, because
+    // the cycle in which each reaches the classifier is not specified.
+    function void predict_code_fields();
+      decision_lane = -1;
+      common_lane = -1;
+      no_majority_bit = -1;
+      if (faults.size() == 0) return;
+      if (code_lanes.size() == 1) decision_lane = int'(code_lanes[0]);
+      if (faulty.size() < 2 || common_lanes.size() == 0) return;
+      if (common_lanes.size() == 1) common_lane = int'(common_lanes[0]);
+      if (!same_slot && faults[1].kind inside {FLT_FLIP_WB, FLT_WRONG_ADDR, FLT_FLIP_W, FLT_FLIP_PC})
+        no_majority_bit = value_bit(faults[1]);
     endfunction
 
     // Charges of one faulty core. A core leaves the vote at its first charge
@@ -1755,6 +1779,7 @@ package opk_tb_pkg;
   localparam logic [11:0] RegFaultLost = 12'h040;
   localparam logic [11:0] RegBucket0 = 12'h044;
   localparam logic [11:0] RegPairBucket = 12'h050;
+  localparam logic [11:0] RegSelfTest = 12'h080;
   localparam logic [11:0] RegCounter = 12'h100;
 
   localparam logic [31:0] IdValue = 32'h4F4B_0001;
@@ -1765,6 +1790,10 @@ package opk_tb_pkg;
 
   function automatic logic [11:0] counter_addr(int core, int lane);
     return RegCounter + 12'(32 * core + 4 * lane);
+  endfunction
+
+  function automatic logic [11:0] self_test_addr(int lane);
+    return RegSelfTest + 12'(4 * lane);
   endfunction
 
   typedef enum int {
@@ -1826,6 +1855,11 @@ package opk_tb_pkg;
         RegBucket0 + 8:     entry = '{"BUCKET2", REG_RO, 0, 32'h0, 32'hFFFF};
         RegPairBucket:      entry = '{"PAIR_BUCKET", REG_RO, 0, 32'h0, 32'hFFFF};
         default: begin
+          if (addr >= RegSelfTest && addr < RegSelfTest + 12'(4 * NumLanes)) begin
+            entry.name = $sformatf("SELF_TEST[%0d]", (addr - RegSelfTest) / 4);
+            entry.kind = REG_RO;
+            entry.mask = 32'hFFFF_03FF;
+          end
           if (addr >= RegCounter && addr < RegCounter + 12'd96 && (addr[4:0] >> 2) < NumLanes) begin
             entry.name = $sformatf("COUNTER[%0d][%0d]", (addr - RegCounter) / 32, addr[4:2]);
             entry.kind = REG_RO;

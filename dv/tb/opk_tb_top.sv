@@ -838,6 +838,8 @@ module opk_tb_top;
       first_bit = int'($urandom % Xlen);
       add_fault(0, FLT_FLIP_WB, at, first_bit);
       add_fault(1, FLT_FLIP_WB, at, (first_bit + 1 + int'($urandom % (Xlen - 1))) % Xlen);
+    end else if (regs_setup(test, words)) begin
+      // Register, parity, code and walk tests
     end else begin
       fail("setup", "known test", test);
       prog = new();
@@ -915,6 +917,7 @@ module opk_tb_top;
     m_ar_shown = 0;
     irq_rise_time.delete();
     core0_irq_rise.delete();
+    regs_start_run();
   endfunction
 
   // ==========================================================================
@@ -1355,6 +1358,7 @@ module opk_tb_top;
         codes.push_back(code);
         cover_code.sample(int'(code.kind), int'(code.lane), int'(code.core));
         hit($sformatf("code.%s.lane%0d", code.kind.name(), code.lane));
+        hit($sformatf("code_kind.%s", code.kind.name()));
         $display("INFO cycle=%0d fault code kind=%s core=%0d lane=%0d bit=%0d", cycle,
                  code.kind.name(), code.core, code.lane, code.first_bit);
       end
@@ -1831,6 +1835,11 @@ module opk_tb_top;
   function automatic void check_codes();
     bit found_core;
     bit common;
+    check_code_fields();
+    if (regs_own_codes()) begin
+      regs_check_codes();
+      return;
+    end
     foreach (codes[i]) begin
       if (codes[i].kind inside {OPK_FAULT_COMMON_CAUSE, OPK_FAULT_OVERFLOW, OPK_FAULT_NO_MAJORITY} &&
           codes[i].core != OpkCoreNone)
@@ -1888,6 +1897,7 @@ module opk_tb_top;
                   "bit %0d", codes[first].first_bit));
       if (model.transient_expected && !transient)
         code_fail($sformatf("TRANSIENT decision on core %0d", model.code_core), "none");
+      if (model.transient_expected && transient) check_decision(OPK_FAULT_TRANSIENT, model.code_core);
       foreach (codes[i]) begin
         if (codes[i].core != OpkCoreNone && int'(codes[i].core) != model.code_core)
           code_fail($sformatf("codes of core %0d only", model.code_core), $sformatf(
@@ -1912,15 +1922,25 @@ module opk_tb_top;
         if (!lane_ok)
           code_fail($sformatf("%s lane %s", codes[i].kind.name(), lanes), $sformatf(
                     "lane %0d", codes[i].lane));
+        else if (model.common_lane >= 0 && int'(codes[i].lane) != model.common_lane)
+          code_fail($sformatf("%s on the lowest lane charged, %0d", codes[i].kind.name(),
+                              model.common_lane), code_text(codes[i]));
+        if (codes[i].kind == OPK_FAULT_NO_MAJORITY && model.no_majority_bit >= 0 &&
+            int'(codes[i].first_bit) != model.no_majority_bit)
+          code_fail($sformatf("NO_MAJORITY with the lowest bit the voting copies differ in, %0d",
+                              model.no_majority_bit), code_text(codes[i]));
         if (codes[i].kind == OPK_FAULT_COMMON_CAUSE || !model.same_slot) common = 1;
       end
     end
     if (!common)
       code_fail(model.same_slot ? "COMMON_CAUSE code" : "COMMON_CAUSE or NO_MAJORITY code", "none");
-    if (!model.same_slot) return;
+    if (!model.same_slot) begin
+      check_first_charge(first_charge_code());
+      return;
+    end
 
-    // Both slots keep a majority, so a charge names one of the two faults
-    // with the lowest differing bit of its lane
+    // Both slots keep a majority, so a charge names the lowest-numbered
+    // faulty core of its lane with the lowest differing bit of that lane
     foreach (codes[i]) begin
       if (codes[i].kind == OPK_FAULT_NO_MAJORITY || codes[i].kind == OPK_FAULT_PERMANENT)
         code_fail("no NO_MAJORITY or PERMANENT code", codes[i].kind.name());
@@ -1929,12 +1949,18 @@ module opk_tb_top;
         charge_ok = 0;
         foreach (model.faults[k]) begin
           int lowest;
+          int lowest_core;
           lowest = model.value_bit(model.faults[k]);
           foreach (model.faults[j])
             if (model.value_lane(model.faults[j]) == model.value_lane(model.faults[k]) &&
                 model.value_bit(model.faults[j]) < lowest)
               lowest = model.value_bit(model.faults[j]);
-          if (codes[i].kind == OPK_FAULT_VALUE && int'(codes[i].core) == model.faults[k].core &&
+          lowest_core = model.faults[k].core;
+          foreach (model.faults[j])
+            if (model.value_lane(model.faults[j]) == model.value_lane(model.faults[k]) &&
+                model.faults[j].core < lowest_core)
+              lowest_core = model.faults[j].core;
+          if (codes[i].kind == OPK_FAULT_VALUE && int'(codes[i].core) == lowest_core &&
               codes[i].lane == model.value_lane(model.faults[k]) &&
               int'(codes[i].first_bit) == lowest)
             charge_ok = 1;
@@ -2113,6 +2139,7 @@ module opk_tb_top;
     if (model.safe_expected) check_safe_registers();
     if (cfg.test == "safe_reset") check_safe_reset();
     if (cfg.test == "fcu_overflow") check_overflow();
+    regs_end_checks();
     apb_result = "";
   endtask
 
@@ -2287,6 +2314,12 @@ module opk_tb_top;
         register_prologue();
       join_none
     end
+    if (regs_forks()) begin
+      register_busy = 1;
+      fork
+        regs_sequence();
+      join_none
+    end
 
     end_cycle = 0;
     while (fail_count == 0 || cycle < fail_cycle + 20) begin
@@ -2315,6 +2348,7 @@ module opk_tb_top;
         fcu_hold = 0;
       end
 
+      if (regs_finished()) break;
       if (register_busy || prologue_busy) begin
         end_cycle = 0;
       end else if (model.safe_expected) begin
@@ -2470,5 +2504,7 @@ module opk_tb_top;
       );
     $finish;
   end
+
+`include "opk_tb_regtests.svh"
 
 endmodule

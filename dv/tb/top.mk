@@ -8,6 +8,7 @@ TOP_RTL_LIST_large ?= rtl/opk_large.f
 TOP_RTL_LIST_small ?= rtl/opk_small.f
 TOP_RTL_WAIVERS    := $(wildcard rtl/lint/waivers.vlt)
 TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_qch.sv dv/tb/opk_tb_apb.sv dv/tb/opk_tb_top.sv
+TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_waivers.vlt
 TOP_BUILDS   := large small
 TOP_JOBS     ?= 2
 
@@ -30,6 +31,13 @@ TOP_TESTS_FIXED := fault_free latency backpressure rready_hold reset_mid reset_r
 TOP_TESTS_ONE_SEED := stagger_s0 stagger_s1 stagger_s2 stagger_s3 regs counter_clear signal_mask \
   fcu_overflow self_test_r1 self_test_r4 self_test_r1_flip_wb_c1 self_test_r4_wrong_aw_c2 \
   safe_state safe_reset
+
+# Register rules, same-cycle set and clear, parity upset of each configuration
+# register, self-test walk and permanent decision
+TOP_PARITY_REGS := mode stagger bucket_inc leak_period bucket_threshold pair_threshold \
+  hang_time epoch_len self_test_rate signal_mask control lock
+TOP_TESTS_ONE_SEED += regs_rules regs_same_w1c regs_same_clear walk_order walk_traffic \
+  perm_code $(foreach reg,$(TOP_PARITY_REGS),parity_$(reg))
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
@@ -40,9 +48,11 @@ top_rtl_files = $(filter %.sv %.svh,$(shell cat $(TOP_RTL_LIST_$(1)) 2>/dev/null
 
 # One binary per build
 define top_build_rule
-$(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_RTL_LIST_$(1)) $(call top_rtl_files,$(1))
+$(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_TB_REGS_HEADER) $(TOP_RTL_LIST_$(1)) \
+  $(call top_rtl_files,$(1))
 	mkdir -p $(BUILD)/top_$(1)
 	verilator $(TOP_VERILATOR_FLAGS) $(if $(filter small,$(1)),-DOPK_TB_SMALL) $(TOP_RTL_WAIVERS) \
+	  dv/tb/opk_tb_waivers.vlt \
 	  -f $(TOP_RTL_LIST_$(1)) $(TOP_TB_FILES) --Mdir $(BUILD)/top_$(1)/obj -o ../opk_tb_top \
 	  > $(BUILD)/top_$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top_$(1)/build.log; exit 1)
 endef

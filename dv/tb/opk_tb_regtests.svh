@@ -1,0 +1,900 @@
+// ============================================================================
+// opk_tb_regtests.svh  Register, parity, fault-code and self-test walk tests
+// ============================================================================
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+
+  typedef struct {
+    string       name;
+    logic [11:0] addr;
+    int          low;
+    int          width;
+    int          parity;
+  } tb_cfg_flop_t;
+
+  localparam int unsigned NumCfgRegs = 12;
+  localparam int unsigned WalkRate = 6;
+  localparam logic [31:0] LaneFields = 32'hFFFF_03FF;
+
+  string       regs_kind;
+  bit          regs_done;
+  bit          regs_codes_own;
+  int unsigned regs_edges;
+  int          regs_flop;
+  int          trial_codes;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) regs_edges <= 0;
+    else regs_edges <= regs_edges + 1;
+  end
+
+  // Configuration flops and parity bits, implementation description section 8
+  function automatic tb_cfg_flop_t cfg_flop(int index);
+    case (index)
+      0:       return '{"mode", RegMode, 116, 2, 0};
+      1:       return '{"stagger", RegStagger, 114, 2, 1};
+      2:       return '{"bucket_inc", RegBucketInc, 98, 16, 2};
+      3:       return '{"leak_period", RegLeakPeriod, 82, 16, 3};
+      4:       return '{"bucket_threshold", RegBucketThreshold, 66, 16, 4};
+      5:       return '{"pair_threshold", RegPairThreshold, 50, 16, 5};
+      6:       return '{"hang_time", RegHangTime, 38, 12, 6};
+      7:       return '{"epoch_len", RegEpochLen, 29, 9, 7};
+      8:       return '{"self_test_rate", RegSelfTestRate, 21, 8, 8};
+      9:       return '{"signal_mask", RegSignalMask, 2, 19, 9};
+      10:      return '{"control", RegControl, 1, 1, 10};
+      default: return '{"lock", RegLock, 0, 1, 11};
+    endcase
+  endfunction
+
+  // Width of each lane record, interface specification section 11
+  function automatic int walk_width(int lane);
+    case (lane)
+      0, 1:    return (Build == OPK_BUILD_SMALL) ? 124 : 220;
+      2, 4:    return (Build == OPK_BUILD_SMALL) ? 61 : 69;
+      3:       return (Build == OPK_BUILD_SMALL) ? 73 : 145;
+      default: return 5;
+    endcase
+  endfunction
+
+  function automatic opk_fault_code_t make_code(opk_fault_e kind, int core, int lane, int first_bit);
+    opk_fault_code_t code;
+    code.kind = kind;
+    code.core = CoreIdxW'(core);
+    code.lane = LaneIdxW'(lane);
+    code.first_bit = FirstBitW'(first_bit);
+    return code;
+  endfunction
+
+  function automatic string code_text(opk_fault_code_t code);
+    return $sformatf("%s core %0d lane %0d bit %0d", code.kind.name(), code.core, code.lane,
+                     code.first_bit);
+  endfunction
+
+  // ==========================================================================
+  // Hooks of the harness
+  // ==========================================================================
+
+  function automatic bit regs_setup(string test, string words[$]);
+    int length;
+    length = 1500;
+    regs_kind = "";
+    regs_done = 0;
+    regs_codes_own = 0;
+    regs_flop = -1;
+    if (words[0] == "parity" && words.size() >= 2) begin
+      string name;
+      name = words[1];
+      for (int i = 2; i < words.size(); i++) name = {name, "_", words[i]};
+      for (int r = 0; r < int'(NumCfgRegs); r++) if (cfg_flop(r).name == name) regs_flop = r;
+      if (regs_flop < 0) return 0;
+      prog = make_random(length, "", 0);
+      hold_domains(32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+      regs_kind = "parity";
+      regs_codes_own = 1;
+    end else if (test == "regs_rules") begin
+      prog = make_random(length, "", 0);
+      hold_domains(32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+      regs_kind = "rules";
+    end else if (test == "regs_same_w1c" || test == "regs_same_clear") begin
+      prog = make_random(length, "", 0);
+      single_fault("flip_wb", 1, 100);
+      regs_kind = "same";
+    end else if (test == "walk_order") begin
+      prog = make_random(length, "", 0);
+      hold_domains(32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+      regs_kind = "walk";
+      regs_codes_own = 1;
+    end else if (test == "walk_traffic") begin
+      prog = make_random(length, "", 0);
+      prologue(RegSelfTestRate, 32'd1);
+      hold_domains(30, 30, 30);
+      regs_kind = "walk_traffic";
+    end else if (test == "perm_code") begin
+      prog = make_random(length, "", 0);
+      single_fault("flip_wb", 1, prog.ops.size() / 3);
+      prologue(RegBucketThreshold, OpkCtrlReset.bucket_inc);
+      regs_kind = "perm";
+      regs_codes_own = 1;
+    end else begin
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Model settings of the tests, applied after each prediction
+  function automatic void regs_start_run();
+    model.predict_code_fields();
+    case (regs_kind)
+      "parity", "walk": begin
+        model.safe_expected = 1;
+        model.min_records = 0;
+        check_counters = 0;
+      end
+      "rules", "same", "walk_traffic": check_counters = 0;
+      "perm": begin
+        model.transient_expected = 0;
+        model.status_must[OPK_FAULT_TRANSIENT] = 1'b0;
+        model.status_may[OPK_FAULT_TRANSIENT] = 1'b0;
+        model.status_must[OPK_FAULT_PERMANENT] = 1'b1;
+        model.status_may[OPK_FAULT_PERMANENT] = 1'b1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit regs_forks();
+    return regs_kind inside {"parity", "rules", "same", "walk", "walk_traffic", "perm"};
+  endfunction
+
+  function automatic bit regs_finished();
+    return regs_done;
+  endfunction
+
+  function automatic bit regs_own_codes();
+    return regs_codes_own;
+  endfunction
+
+  // ==========================================================================
+  // Timed accesses and resets
+  // ==========================================================================
+
+  // Returns just after the edge that starts cycle k after reset
+  task automatic wait_cycle(int unsigned k);
+    while (regs_edges < k) begin
+      @(posedge clk);
+      #1;
+    end
+    if (regs_edges != k) fail("setup", $sformatf("access in cycle %0d", k), $sformatf(
+                              "cycle %0d", regs_edges));
+  endtask
+
+  // Access with its setup phase in cycle k
+  task automatic access_at(int unsigned k, bit write, logic [11:0] addr, logic [31:0] data,
+                           output logic [31:0] rdata, output bit error);
+    wait_cycle(k);
+    apb_access(write, addr, data, 1, rdata, error);
+    #1;
+  endtask
+
+  // Block reset with fresh cores, plant and model, the run starting over
+  task automatic regs_restart();
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    start_run();
+    codes.delete();
+    safe_seen = 0;
+    signaled_code_cycle = -1;
+    fault_inject_cycle = -1;
+    regs.reset();
+    rst_n = 1'b1;
+
+    // No leak inside a run, so the bucket reads BUCKET_INC after a charge
+    if (regs_kind == "same") begin
+      reg_write(RegLeakPeriod, 32'hFFFF, 1);
+      #1;
+    end
+  endtask
+
+  // Write with chosen byte strobes, which the block must ignore
+  task automatic strobe_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobes);
+    bit expected;
+    @(posedge clk);
+    #1;
+    expected = regs.write(addr, data);
+    apb.psel_o <= 1'b1;
+    apb.penable_o <= 1'b0;
+    apb.pwrite_o <= 1'b1;
+    apb.paddr_o <= addr;
+    apb.pwdata_o <= data;
+    apb.pstrb_o <= strobes;
+    @(posedge clk);
+    apb.penable_o <= 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    if (apb_pslverr != expected)
+      fail($sformatf("PSLVERR of write %h with strobes %b to %h", data, strobes, addr), $sformatf(
+           "%b", expected), $sformatf("%b", apb_pslverr));
+    apb.psel_o <= 1'b0;
+    apb.penable_o <= 1'b0;
+    apb.pstrb_o <= '1;
+  endtask
+
+  // ==========================================================================
+  // Register rules
+  // ==========================================================================
+
+  task automatic rules_sequence();
+    logic [31:0] rdata;
+    logic [11:0] bad[$];
+    logic [31:0] mode_words[$];
+    logic [31:0] epoch_words[$];
+    logic [31:0] status;
+    logic [31:0] lane_value[NumLanes];
+
+    // A write in the first cycle after reset, then read back
+    reg_write(RegStagger, 32'h1, 1);
+    reg_read(RegStagger, rdata);
+    reg_write(RegStagger, 32'h2);
+    #1;
+    check_read_timing();
+
+    // SELF_TEST and COUNTER at reset, lane 1 of the small build included
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      reg_expect(self_test_addr(l), 0);
+      for (int c = 0; c < int'(NumCores); c++) reg_expect(counter_addr(c, l), 0);
+    end
+
+    // Unmapped and misaligned addresses around the new registers
+    bad = '{12'h060, 12'h07C, 12'h098, 12'h09C, 12'h0A0, 12'h0FC, 12'h118, 12'h11C, 12'h138,
+            12'h13C, 12'h158, 12'h15C, 12'h160, 12'h17C, 12'h081, 12'h082, 12'h083, 12'h096,
+            12'h103, 12'h3FC, 12'hFFF};
+    foreach (bad[i]) begin
+      reg_read(bad[i], rdata);
+      reg_write(bad[i], 32'hFFFF_FFFF);
+    end
+
+    // Read-only SELF_TEST registers refuse writes
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      reg_write(self_test_addr(l), 32'hFFFF_FFFF);
+      reg_expect(self_test_addr(l), 0);
+    end
+
+    // MODE and EPOCH_LEN judged on the whole word
+    mode_words = '{32'h4, 32'h5, 32'h8, 32'h100, 32'h101, 32'h8000_0000, 32'hFFFF_FFFC,
+                   32'hFFFF_FFFD, 32'h2, 32'h3};
+    foreach (mode_words[i]) begin
+      reg_write(RegMode, mode_words[i]);
+      reg_read(RegMode, rdata);
+    end
+    reg_write(RegMode, 32'h0);
+    epoch_words = '{32'h300, 32'h201, 32'h200, 32'h101, 32'h1_0001, 32'h1_0100, 32'h8000_0040,
+                    32'hFFFF_FE01, 32'h0, 32'h1FF};
+    foreach (epoch_words[i]) begin
+      reg_write(RegEpochLen, epoch_words[i]);
+      reg_read(RegEpochLen, rdata);
+    end
+    reg_write(RegEpochLen, 32'd1);
+    reg_read(RegEpochLen, rdata);
+    reg_write(RegEpochLen, 32'd256);
+    reg_read(RegEpochLen, rdata);
+    reg_write(RegEpochLen, 32'd255);
+    reg_read(RegEpochLen, rdata);
+
+    // Byte strobes are ignored, a write writes the whole register
+    strobe_write(RegBucketInc, 32'h0000_1234, 4'b0000);
+    reg_read(RegBucketInc, rdata);
+    strobe_write(RegBucketInc, 32'h0000_ABCD, 4'b0010);
+    reg_read(RegBucketInc, rdata);
+    strobe_write(RegSignalMask, 32'h0005_A5A5, 4'b0100);
+    reg_read(RegSignalMask, rdata);
+    strobe_write(RegEpochLen, 32'h0000_0300, 4'b0001);
+    reg_read(RegEpochLen, rdata);
+    reg_write(RegBucketInc, regs.info(RegBucketInc).reset);
+    reg_write(RegSignalMask, regs.info(RegSignalMask).reset);
+    reg_write(RegEpochLen, regs.info(RegEpochLen).reset);
+
+    // Write-only and W1C registers with nothing to clear
+    reg_write(RegCounterClear, 32'hFFFF_FFFF);
+    reg_read(RegCounterClear, rdata);
+    reg_write(RegFaultStatus, 32'hFFFF_FFFF);
+    reg_expect(RegFaultStatus, 0);
+
+    // Domains come up one at a time: a run bit only for a domain whose
+    // QACCEPTn is high, and the vote mask inside the run bits
+    reg_expect(RegStatus, 0);
+    reg_write(RegSelfTestRate, 32'd2);
+    for (int c = 0; c < int'(NumCores); c++) begin
+      case (c)
+        0:       qch[0].hold_cycles = 0;
+        1:       qch[1].hold_cycles = 0;
+        default: qch[2].hold_cycles = 0;
+      endcase
+      for (int k = 0; k < 8; k++) begin
+        reg_read(RegStatus, status);
+        check_status_run(status);
+      end
+    end
+    do begin
+      reg_read(RegStatus, status);
+      check_status_run(status);
+    end while (status[7:5] != 3'b111 && mon_count == 0);
+    while (mon_count < 200) @(posedge clk);
+    reg_expect(RegStatus, StatusRunning);
+
+    // Locked registers during traffic, and the registers that stay writable
+    reg_write(RegLock, 32'h0);
+    reg_read(RegLock, rdata);
+    reg_write(RegLock, 32'h3);
+    reg_read(RegLock, rdata);
+    reg_expect(RegStatus, StatusRunning | StatusLock);
+    for (int a = 'hC; a <= 'h30; a += 4) begin
+      reg_write(12'(a), (12'(a) == RegEpochLen) ? 32'd9 : 32'h5A5A_5A5A);
+      reg_read(12'(a), rdata);
+    end
+    reg_write(RegMode, 32'h0);
+    reg_write(RegMode, 32'h4);
+    reg_write(RegLock, 32'h0);
+    reg_read(RegLock, rdata);
+    reg_write(RegCounterClear, 32'h1);
+    reg_write(RegFaultStatus, FaultKindMask);
+    reg_expect(RegFaultStatus, 0);
+
+    // Lane 1 of the small build reads zero while the other lanes walk
+    for (int l = 0; l < int'(NumLanes); l++) reg_read(self_test_addr(l), lane_value[l]);
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      if (!opk_lane_present(Cfg, l)) begin
+        if (lane_value[l] != 0)
+          fail($sformatf("SELF_TEST[%0d] of an absent lane", l), "0", $sformatf("%h", lane_value[l]));
+        for (int c = 0; c < int'(NumCores); c++) reg_expect(counter_addr(c, l), 0);
+      end else if (lane_value[l][31:16] == 0) begin
+        fail($sformatf("SELF_TEST[%0d] count at SELF_TEST_RATE 2", l), "above 0", "0");
+      end
+    end
+    reg_expect(RegStatus, StatusRunning | StatusLock);
+  endtask
+
+  // Run bits only for domains in run state at the ports, vote mask inside
+  function automatic void check_status_run(logic [31:0] status);
+    logic [2:0] accepted;
+    for (int c = 0; c < int'(NumCores); c++) accepted[c] = core_qacceptn[c] && core_qreqn[c];
+    if ((status[7:5] & ~accepted) != 0)
+      fail("STATUS run bits", $sformatf("within domains in run state %b", accepted), $sformatf(
+           "%b", status[7:5]));
+    if ((status[4:2] & ~status[7:5]) != 0)
+      fail("STATUS vote mask", $sformatf("within run bits %b", status[7:5]), $sformatf(
+           "%b", status[4:2]));
+    if (status[1:0] != 0 || status[21:8] != 0 || status[31:22] != 0)
+      fail("STATUS while domains come up", "mode 0, nothing excluded or active", $sformatf(
+           "%h", status));
+  endfunction
+
+  // ==========================================================================
+  // Same-cycle set and clear
+  // ==========================================================================
+
+  // A read set up in the cycle after a write's access cycle sees the write,
+  // and one set up with the write's setup sees the old value. The same-cycle
+  // tests rest on this timing.
+  task automatic check_read_timing();
+    logic [31:0] rdata;
+    bit error;
+    int unsigned k;
+    k = regs_edges + 4;
+    access_at(k, 1, RegPairThreshold, 32'h0000_1234, rdata, error);
+    access_at(k + 2, 0, RegPairThreshold, 0, rdata, error);
+    if (rdata != 32'h1234)
+      fail("read set up in the cycle after a write", "the written value 1234", $sformatf("%h", rdata));
+    access_at(k + 4, 1, RegPairThreshold, 32'h0000_0040, rdata, error);
+    access_at(k + 6, 0, RegPairThreshold, 0, rdata, error);
+    if (rdata != 32'h40)
+      fail("read set up in the cycle after a write", "the written value 40", $sformatf("%h", rdata));
+    regs.value[RegPairThreshold] = 32'h40;
+  endtask
+
+  // Cycle of the first read after reset that shows the event: polling in
+  // one run, then one read per run on each cycle in between
+  task automatic find_visible(logic [11:0] addr, logic [31:0] mask, output int visible);
+    logic [31:0] rdata;
+    bit error;
+    int last_clear;
+    int first_set;
+    visible = -1;
+    last_clear = -1;
+    first_set = -1;
+    regs_restart();
+    for (int k = 2; k < 4000 && first_set < 0; k += 2) begin
+      access_at(k, 0, addr, 0, rdata, error);
+      if ((rdata & mask) != 0) first_set = k;
+      else last_clear = k;
+    end
+    if (first_set < 0 || last_clear < 0) begin
+      fail($sformatf("event at %h", addr), "seen within 4000 cycles after reset", "none");
+      return;
+    end
+    visible = first_set;
+    for (int k = last_clear + 1; k < first_set; k++) begin
+      regs_restart();
+      access_at(k, 0, addr, 0, rdata, error);
+      if ((rdata & mask) != 0) begin
+        visible = k;
+        break;
+      end
+    end
+    $display("INFO cycle=%0d event at %h first read in cycle %0d after reset", cycle, addr, visible);
+  endtask
+
+  // Clear writes whose access cycle falls before, in and after the cycle
+  // that sets the bit. The cycle is taken from the runs, the outcome of each
+  // write from the specification.
+  task automatic same_cycle_sequence(bit counter);
+    logic [11:0] read_addr;
+    logic [11:0] clear_addr;
+    logic [31:0] mask;
+    logic [31:0] clear_data;
+    logic [31:0] rdata;
+    bit error;
+    int visible;
+    int lane;
+    lane = model.decision_lane;
+    if (lane < 0) begin
+      fail("setup", "fault with one known lane", "none");
+      return;
+    end
+    if (counter) begin
+      read_addr = counter_addr(1, lane);
+      mask = 32'hFFFF;
+      clear_addr = RegCounterClear;
+      clear_data = 32'h1;
+    end else begin
+      read_addr = RegFaultStatus;
+      mask = 32'd1 << OPK_FAULT_VALUE;
+      clear_addr = RegFaultStatus;
+      clear_data = mask;
+    end
+    regs_restart();
+    check_read_timing();
+    find_visible(read_addr, mask, visible);
+    if (visible < 2) return;
+
+    // The read in cycle v is the first to see the event, so the edge that
+    // ends cycle v - 1 sets it, which is also the edge at the end of the
+    // access cycle of a write set up in cycle v - 2
+    for (int offset = -1; offset <= 1; offset++) begin
+      int setup;
+      bit expected;
+      setup = visible - 2 + offset;
+      regs_restart();
+      access_at(setup, 1, clear_addr, clear_data, rdata, error);
+      if (error) fail($sformatf("PSLVERR of write to %h", clear_addr), "0", "1");
+      wait_cycle(visible + 20);
+      reg_read(read_addr, rdata);
+      if (counter) expected = (offset < 0);
+      else expected = (offset <= 0);
+      if (counter) hit($sformatf("same_cycle.counter_clear.%0d", offset + 1));
+      else hit($sformatf("same_cycle.w1c.%0d", offset + 1));
+      if (((rdata & mask) != 0) != expected)
+        fail($sformatf("%s after a clear with access cycle %0d, event set at the end of cycle %0d",
+                       counter ? "COUNTER[1]" : "FAULT_STATUS VALUE", setup + 1, visible - 1),
+             expected ? "set" : "clear", $sformatf("%h", rdata));
+      reg_expect(RegBucket0 + 12'd4, OpkCtrlReset.bucket_inc);
+      reg_read(RegFaultStatus, rdata);
+      if (counter && !rdata[OPK_FAULT_VALUE])
+        fail("FAULT_STATUS VALUE after COUNTER_CLEAR", "set", $sformatf("%h", rdata));
+      reg_read(RegStatus, rdata);
+      check_excluded_status(rdata, 1, 0);
+    end
+
+    // Finish the last run so that the streams are checked to the end
+    while (!stream_done()) @(posedge clk);
+  endtask
+
+  // A charged core leaves the vote mask and shows as excluded
+  function automatic void check_excluded_status(logic [31:0] status, int core, bit permanent);
+    logic [2:0] others;
+    others = 3'b111 & ~(3'b001 << core);
+    if (status[4:2] != others || status[10:8] != ~others || status[13:11] != (permanent ? ~others : 3'b000) ||
+        status[7:5] != 3'b111 || status[1:0] != 0 || status[14])
+      fail($sformatf("STATUS after a %s fault of core %0d", permanent ? "permanent" : "transient",
+                     core), $sformatf("vote mask %b, excluded %b, permanent %b, run 111, mode 0",
+                     others, ~others, permanent ? ~others : 3'b000), $sformatf("%h", status));
+  endfunction
+
+  // ==========================================================================
+  // Configuration parity
+  // ==========================================================================
+
+  task automatic parity_sequence();
+    tb_cfg_flop_t flop;
+    int field_bit;
+    flop = cfg_flop(regs_flop);
+    field_bit = int'($urandom % flop.width);
+
+    // A field bit after a write of a legal value
+    begin
+      logic [31:0] value;
+      case (flop.addr)
+        RegMode:     value = 32'h0;
+        RegEpochLen: value = 32'd1 + ($urandom % 256);
+        RegLock:     value = 32'h1;
+        default:     value = $urandom & regs.info(flop.addr).mask;
+      endcase
+      reg_write(flop.addr, value, 1);
+      reg_read(flop.addr, value);
+      parity_trial(flop, 0, flop.low + field_bit);
+    end
+
+    // The parity bit of the register at its reset value
+    regs_restart();
+    parity_trial(flop, 1, flop.parity);
+  endtask
+
+  task automatic parity_trial(tb_cfg_flop_t flop, bit parity_bit, int index);
+    int unsigned upset_cycle;
+    int parity_codes;
+    logic [31:0] rdata;
+    string what;
+    what = parity_bit ? $sformatf("%s parity_q[%0d]", flop.name, index) : $sformatf(
+        "%s ctrl_q[%0d]", flop.name, index);
+    upset_cycle = regs_edges + 6;
+    wait_cycle(upset_cycle);
+    if (safe_state || fcu_valid || dut.u_cfg_regs.parity_error_q || !err_p == !err_n)
+      fail($sformatf("before the upset of %s", what), "healthy block", $sformatf(
+           "safe %b fcu_valid %b parity error %b pair %b%b", safe_state, fcu_valid,
+           dut.u_cfg_regs.parity_error_q, err_p, err_n));
+    fault_inject_cycle = cycle;
+    if (parity_bit) dut.u_cfg_regs.parity_q[index] <= !dut.u_cfg_regs.parity_q[index];
+    else dut.u_cfg_regs.ctrl_q[index] <= !dut.u_cfg_regs.ctrl_q[index];
+    if (parity_bit) hit($sformatf("parity.%s.parity_bit", flop.name));
+    else hit($sformatf("parity.%s.field_bit", flop.name));
+
+    // Flag at the next edge, safe state and error pair one edge later, code
+    // on the collection port two edges after the flag
+    wait_cycle(upset_cycle + 1);
+    if (!dut.u_cfg_regs.parity_error_q || safe_state || fcu_valid)
+      fail($sformatf("one edge after the upset of %s", what),
+           "parity error flagged, safe state low, no code", $sformatf(
+           "parity error %b safe %b fcu_valid %b", dut.u_cfg_regs.parity_error_q, safe_state,
+           fcu_valid));
+    wait_cycle(upset_cycle + 2);
+    if (!safe_state || err_p || err_n || mode != OPK_MODE_SAFE)
+      fail($sformatf("two edges after the upset of %s", what), "safe state, pair low, mode 2",
+           $sformatf("safe %b pair %b%b mode %0d", safe_state, err_p, err_n, mode));
+    if (fcu_valid)
+      fail($sformatf("two edges after the upset of %s", what), "no code yet", code_text(fcu_code));
+    wait_cycle(upset_cycle + 3);
+    if (!fcu_valid || opk_fault_code_t'(fcu_code) != make_code(OPK_FAULT_CFG_PARITY, 3, 0, 0))
+      fail($sformatf("three edges after the upset of %s", what), "CFG_PARITY core 3 lane 0 bit 0",
+           fcu_valid ? code_text(fcu_code) : "no code");
+    wait_cycle(upset_cycle + 40);
+    parity_codes = check_parity_codes(what, 1);
+
+    // Status registers, then a rewrite that leaves the flag and one code
+    reg_read(RegFaultStatus, rdata);
+    if (!rdata[OPK_FAULT_CFG_PARITY] ||
+        (rdata & ~((32'd1 << OPK_FAULT_CFG_PARITY) | (32'd1 << OPK_FAULT_COMMON_CAUSE))) != 0)
+      fail($sformatf("FAULT_STATUS after the upset of %s", what), "CFG_PARITY, COMMON_CAUSE allowed",
+           $sformatf("%h", rdata));
+    reg_read(RegStatus, rdata);
+    if (rdata[1:0] != 2'd2 || !rdata[14])
+      fail($sformatf("STATUS after the upset of %s", what), "mode 2 and the safe bit", $sformatf(
+           "%h", rdata));
+    if (flop.addr != RegLock && !(regs.info(flop.addr).lockable && regs.locked))
+      reg_write(flop.addr, regs.read(flop.addr));
+    reg_write(RegFaultStatus, 32'd1 << OPK_FAULT_CFG_PARITY);
+    reg_read(RegFaultStatus, rdata);
+    $display("INFO cycle=%0d FAULT_STATUS %h after a W1C of CFG_PARITY with the parity error flagged",
+             cycle, rdata);
+    repeat (20) @(posedge clk);
+    #1;
+    if (!dut.u_cfg_regs.parity_error_q || !safe_state)
+      fail($sformatf("after a rewrite following the upset of %s", what), "flag and safe state kept",
+           $sformatf("parity error %b safe %b", dut.u_cfg_regs.parity_error_q, safe_state));
+    void'(check_parity_codes(what, 1));
+  endtask
+
+  // Exactly one CFG_PARITY code, and besides it a COMMON_CAUSE code at most
+  function automatic int check_parity_codes(string what, int expected);
+    int parity_codes;
+    int others;
+    parity_codes = 0;
+    others = 0;
+    foreach (codes[i]) begin
+      if (codes[i].kind == OPK_FAULT_CFG_PARITY) begin
+        parity_codes++;
+        if (codes[i] != make_code(OPK_FAULT_CFG_PARITY, 3, 0, 0))
+          fail($sformatf("CFG_PARITY code after the upset of %s", what), "core 3 lane 0 bit 0",
+               code_text(codes[i]));
+      end else if (codes[i].kind == OPK_FAULT_COMMON_CAUSE) begin
+        others++;
+        if (codes[i].core != OpkCoreNone || codes[i].first_bit != 0)
+          fail($sformatf("COMMON_CAUSE code after the upset of %s", what), "core 3 bit 0",
+               code_text(codes[i]));
+      end else begin
+        fail($sformatf("codes after the upset of %s", what), "CFG_PARITY, COMMON_CAUSE allowed",
+             code_text(codes[i]));
+      end
+    end
+    if (parity_codes != expected || others > 1)
+      fail($sformatf("codes after the upset of %s", what), $sformatf(
+           "%0d CFG_PARITY and at most one COMMON_CAUSE", expected), $sformatf(
+           "%0d CFG_PARITY and %0d COMMON_CAUSE", parity_codes, others));
+    return parity_codes;
+  endfunction
+
+  // ==========================================================================
+  // Self-test walk
+  // ==========================================================================
+
+  // Position held for a count of passed positions, interface specification
+  // section 11
+  function automatic logic [31:0] walk_expected(int lane, int unsigned count);
+    int width;
+    width = walk_width(lane);
+    return {16'(count), 6'd0, 2'((count / width) % 3), 8'(count % width)};
+  endfunction
+
+  function automatic bit walk_consistent(int lane, logic [31:0] value);
+    return (value & LaneFields) == walk_expected(lane, int'(value[31:16]));
+  endfunction
+
+  // Every position of one lane in order over a whole walk and a step past it
+  task automatic observe_lane(int lane);
+    logic [31:0] value;
+    int unsigned start;
+    int unsigned previous;
+    int unsigned span;
+    int unsigned reads;
+    span = 3 * walk_width(lane) + 1;
+    reg_read(self_test_addr(lane), value);
+    start = value[31:16];
+    previous = start;
+    reads = 0;
+    while (value[31:16] - start < span) begin
+      if (!walk_consistent(lane, value)) begin
+        fail($sformatf("SELF_TEST[%0d] position after %0d passed", lane, value[31:16]),
+             $sformatf("%h", walk_expected(lane, value[31:16])), $sformatf("%h", value));
+        return;
+      end
+      if (int'(value[31:16]) - int'(previous) > 1 || value[31:16] < previous) begin
+        fail($sformatf("SELF_TEST[%0d] count at SELF_TEST_RATE %0d", lane, WalkRate),
+             $sformatf("%0d or %0d", previous, previous + 1), $sformatf("%0d", value[31:16]));
+        return;
+      end
+      previous = value[31:16];
+      reads++;
+      if (reads > 40 * span) begin
+        fail($sformatf("SELF_TEST[%0d] walk", lane), $sformatf("%0d positions passed", span),
+             $sformatf("%0d in %0d reads", value[31:16] - start, reads));
+        return;
+      end
+      reg_read(self_test_addr(lane), value);
+    end
+    if (value[31:16] - previous > 1)
+      fail($sformatf("SELF_TEST[%0d] count", lane), $sformatf("%0d or %0d", previous, previous + 1),
+           $sformatf("%0d", value[31:16]));
+    hit($sformatf("walk.lane%0d", lane));
+    $display("INFO cycle=%0d SELF_TEST[%0d] walked %0d positions from count %0d in %0d reads",
+             cycle, lane, value[31:16] - start, start, reads);
+  endtask
+
+  // Every lane holds its position over an interval
+  task automatic check_walk_held(string reason);
+    logic [31:0] earlier[NumLanes];
+    logic [31:0] after;
+    for (int l = 0; l < int'(NumLanes); l++) reg_read(self_test_addr(l), earlier[l]);
+    repeat (100) @(posedge clk);
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      reg_read(self_test_addr(l), after);
+      if (after != earlier[l])
+        fail($sformatf("SELF_TEST[%0d] %s", l, reason), $sformatf("%h held", earlier[l]), $sformatf(
+             "%h", after));
+      if (opk_lane_present(Cfg, l) && !walk_consistent(l, after))
+        fail($sformatf("SELF_TEST[%0d] position", l), $sformatf(
+             "%h", walk_expected(l, after[31:16])), $sformatf("%h", after));
+    end
+  endtask
+
+  task automatic walk_sequence();
+    logic [31:0] rdata;
+    for (int l = 0; l < int'(NumLanes); l++) reg_expect(self_test_addr(l), 0, l == 0);
+    check_walk_held("at SELF_TEST_RATE 0 after reset");
+    reg_write(RegSelfTestRate, WalkRate);
+    for (int l = 0; l < int'(NumLanes); l++) if (opk_lane_present(Cfg, l)) observe_lane(l);
+    for (int l = 0; l < int'(NumLanes); l++)
+      if (!opk_lane_present(Cfg, l)) reg_expect(self_test_addr(l), 0);
+
+    // COUNTER_CLEAR leaves the counts, rate 0 holds the walk
+    reg_write(RegSelfTestRate, 32'd0);
+    repeat (4) @(posedge clk);
+    check_walk_held("at SELF_TEST_RATE 0");
+    reg_read(self_test_addr(0), rdata);
+    reg_write(RegCounterClear, 32'h1);
+    reg_expect(self_test_addr(0), rdata);
+
+    // The safe state holds the walk at any rate
+    reg_write(RegSelfTestRate, 32'd1);
+    parity_trial(cfg_flop(8), 1, cfg_flop(8).parity);
+    check_walk_held("in the safe state");
+  endtask
+
+  // Under traffic: every read consistent, counts never fall, every present
+  // lane passes positions, and rate 0 then holds the walk
+  task automatic walk_traffic_sequence();
+    logic [31:0] value;
+    logic [31:0] first[NumLanes];
+    logic [31:0] last[NumLanes];
+    bit seen[NumLanes];
+    while (prologue_busy) @(posedge clk);
+    foreach (seen[l]) seen[l] = 0;
+    while (!stream_done()) begin
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        if (!opk_lane_present(Cfg, l)) continue;
+        reg_read(self_test_addr(l), value);
+        if (!walk_consistent(l, value))
+          fail($sformatf("SELF_TEST[%0d] position after %0d passed", l, value[31:16]), $sformatf(
+               "%h", walk_expected(l, value[31:16])), $sformatf("%h", value));
+        if (seen[l] && value[31:16] < last[l][31:16])
+          fail($sformatf("SELF_TEST[%0d] count", l), $sformatf("at least %0d", last[l][31:16]),
+               $sformatf("%0d", value[31:16]));
+        if (!seen[l]) first[l] = value;
+        seen[l] = 1;
+        last[l] = value;
+      end
+    end
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      if (!opk_lane_present(Cfg, l)) continue;
+      if (last[l][31:16] == first[l][31:16])
+        fail($sformatf("SELF_TEST[%0d] under traffic", l), "positions passed", $sformatf(
+             "count held at %0d", first[l][31:16]));
+      $display("INFO SELF_TEST[%0d] passed %0d positions under traffic", l, last[l][31:16] -
+               first[l][31:16]);
+    end
+    reg_write(RegSelfTestRate, 32'd0);
+    repeat (4) @(posedge clk);
+    check_walk_held("at SELF_TEST_RATE 0 after traffic");
+  endtask
+
+  // ==========================================================================
+  // Sequence and end checks
+  // ==========================================================================
+
+  task automatic regs_sequence();
+    register_busy = 1;
+    while (prologue_busy) @(posedge clk);
+    case (regs_kind)
+      "rules":        rules_sequence();
+      "same":         same_cycle_sequence(cfg.test == "regs_same_clear");
+      "parity":       parity_sequence();
+      "walk":         walk_sequence();
+      "walk_traffic": walk_traffic_sequence();
+      "perm":         ;
+      default:        ;
+    endcase
+    register_busy = 0;
+    if (regs_kind inside {"parity", "walk"}) regs_done = 1;
+  endtask
+
+  task automatic regs_end_checks();
+    logic [31:0] status;
+    apb_result = "";
+    case (regs_kind)
+      "perm": begin
+        reg_read(RegStatus, status);
+        check_excluded_status(status, 1, 1);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Fault-code fields
+  // ==========================================================================
+
+  // What every code must carry by its kind, interface specification 6.4
+  function automatic void check_code_fields();
+    foreach (codes[i]) begin
+      opk_fault_code_t code;
+      bit no_core;
+      bit no_lane;
+      bit no_bit;
+      code = codes[i];
+      hit($sformatf("code_kind.%s", code.kind.name()));
+      no_core = code.kind inside {OPK_FAULT_NO_MAJORITY, OPK_FAULT_COMMON_CAUSE, OPK_FAULT_ROLLBACK,
+                                  OPK_FAULT_WATCHDOG, OPK_FAULT_ECC_CORR, OPK_FAULT_ECC_UNCORR,
+                                  OPK_FAULT_CFG_PARITY, OPK_FAULT_BUS_ERROR, OPK_FAULT_OVERFLOW};
+      no_lane = code.kind inside {OPK_FAULT_RESYNC_DONE, OPK_FAULT_WATCHDOG, OPK_FAULT_ECC_CORR,
+                                  OPK_FAULT_ECC_UNCORR, OPK_FAULT_CFG_PARITY, OPK_FAULT_QCH_DENY,
+                                  OPK_FAULT_OVERFLOW, OPK_FAULT_REJOIN_DONE};
+      no_bit = !(code.kind inside {OPK_FAULT_VALUE, OPK_FAULT_NO_MAJORITY, OPK_FAULT_SELF_TEST});
+      if (no_core != (code.core == OpkCoreNone))
+        code_fail($sformatf("%s code with core %s", code.kind.name(), no_core ? "3" : "0 to 2"),
+                  code_text(code));
+      if (no_lane && code.lane != 0)
+        code_fail($sformatf("%s code with lane 0", code.kind.name()), code_text(code));
+      if (code.kind == OPK_FAULT_BUS_ERROR && code.lane != OPK_LANE_AW)
+        code_fail("BUS_ERROR code with lane AW", code_text(code));
+      if (code.lane >= NumLanes || !opk_lane_present(Cfg, code.lane))
+        code_fail("code with a lane of the build", code_text(code));
+      if (no_bit && code.first_bit != 0)
+        code_fail($sformatf("%s code with bit 0", code.kind.name()), code_text(code));
+      if (code.kind == OPK_FAULT_SELF_TEST && int'(code.first_bit) >= walk_width(code.lane))
+        code_fail("SELF_TEST code with a bit of the lane record", code_text(code));
+    end
+  endfunction
+
+  function automatic int first_charge_code();
+    foreach (codes[i])
+      if (codes[i].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE})
+        return i;
+    return -1;
+  endfunction
+
+  // First disagreement code against the model's prediction for its fault
+  function automatic void check_first_charge(int first);
+    bit kind_ok;
+    bit lane_ok;
+    if (first < 0) begin
+      code_fail($sformatf("disagreement code naming core %0d", model.code_core), "none");
+      return;
+    end
+    kind_ok = 0;
+    lane_ok = 0;
+    foreach (model.code_kinds[i]) if (codes[first].kind == model.code_kinds[i]) kind_ok = 1;
+    foreach (model.code_lanes[i]) if (codes[first].lane == model.code_lanes[i]) lane_ok = 1;
+    if (int'(codes[first].core) != model.code_core || !kind_ok || !lane_ok ||
+        (model.code_bit >= 0 && int'(codes[first].first_bit) != model.code_bit))
+      code_fail($sformatf("first disagreement core %0d kind %s lane %s bit %0d", model.code_core,
+                          model.code_kinds[0].name(), model.code_lanes[0].name(), model.code_bit),
+                code_text(codes[first]));
+  endfunction
+
+  // A decision names the decided core and the lane of its charge
+  function automatic void check_decision(opk_fault_e kind, int core);
+    bit found;
+    found = 0;
+    foreach (codes[i]) begin
+      if (codes[i].kind != kind || int'(codes[i].core) != core) continue;
+      found = 1;
+      if (model.decision_lane >= 0 && int'(codes[i].lane) != model.decision_lane)
+        code_fail($sformatf("%s of core %0d on lane %0d", kind.name(), core, model.decision_lane),
+                  code_text(codes[i]));
+      if (model.decision_lane < 0) begin
+        bit charged;
+        charged = 0;
+        foreach (codes[j])
+          if (codes[j].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE}
+              && int'(codes[j].core) == core && codes[j].lane == codes[i].lane)
+            charged = 1;
+        if (!charged)
+          code_fail($sformatf("%s of core %0d on a lane it was charged on", kind.name(), core),
+                    code_text(codes[i]));
+      end
+    end
+    if (!found) code_fail($sformatf("%s code naming core %0d", kind.name(), core), "none");
+  endfunction
+
+  function automatic void regs_check_codes();
+    case (regs_kind)
+      "parity", "walk": begin
+        foreach (codes[i])
+          if (!(codes[i].kind inside {OPK_FAULT_CFG_PARITY, OPK_FAULT_COMMON_CAUSE}))
+            code_fail("CFG_PARITY and COMMON_CAUSE codes only", code_text(codes[i]));
+      end
+      "perm": begin
+        check_first_charge(first_charge_code());
+        check_decision(OPK_FAULT_PERMANENT, model.code_core);
+        foreach (codes[i]) begin
+          if (codes[i].kind inside {OPK_FAULT_TRANSIENT, OPK_FAULT_COMMON_CAUSE,
+                                    OPK_FAULT_NO_MAJORITY, OPK_FAULT_SELF_TEST})
+            code_fail("disagreement and PERMANENT codes only", code_text(codes[i]));
+          if (codes[i].core != OpkCoreNone && int'(codes[i].core) != model.code_core)
+            code_fail($sformatf("codes of core %0d only", model.code_core), code_text(codes[i]));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
