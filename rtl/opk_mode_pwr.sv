@@ -70,10 +70,6 @@ module opk_mode_pwr
     output opk_fault_code_t                             seq_fault_code_o
 );
 
-  // Reset of a dropped core reaches it through its delay line before the
-  // quiescence request
-  localparam int unsigned SettleCycles = 2 * MaxStagger + 2;
-  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
   localparam logic [CoreIdxW-1:0] DefaultDrop = CoreIdxW'(NumCores - 1);
 
   typedef logic [NumCores-1:0] core_mask_t;
@@ -84,20 +80,6 @@ module opk_mode_pwr
     JOB_RESYNC = 2'd1,
     JOB_ENTRY  = 2'd2
   } job_e;
-
-  typedef enum logic [1:0] {
-    DROP_IDLE   = 2'd0,
-    DROP_SETTLE = 2'd1,
-    DROP_WAIT   = 2'd2,
-    DROP_DONE   = 2'd3
-  } drop_phase_e;
-
-  typedef enum logic [1:0] {
-    REJOIN_IDLE = 2'd0,
-    REJOIN_QCH  = 2'd1,
-    REJOIN_WAIT = 2'd2,
-    REJOIN_HALT = 2'd3
-  } rejoin_phase_e;
 
   // Sequence fault code sources, highest priority first
   localparam int unsigned CodeCommon = 0;
@@ -119,28 +101,6 @@ module opk_mode_pwr
     return mask;
   endfunction
 
-  // Offsets by rank, the cores of the mask first in index order
-  function automatic offsets_t rank_offsets(core_mask_t lead, logic [StaggerW-1:0] stagger);
-    offsets_t                offsets;
-    logic     [CoreIdxW-1:0] rank;
-    logic     [ OffsetW-1:0] step;
-    rank = '0;
-    step = OffsetW'(stagger);
-    for (int c = 0; c < NumCores; c++) begin
-      if (lead[c]) begin
-        offsets[c] = OffsetW'(rank) * step;
-        rank       = rank + 1'b1;
-      end
-    end
-    for (int c = 0; c < NumCores; c++) begin
-      if (!lead[c]) begin
-        offsets[c] = OffsetW'(rank) * step;
-        rank       = rank + 1'b1;
-      end
-    end
-    return offsets;
-  endfunction
-
   function automatic logic [1:0] ones(core_mask_t mask);
     logic [1:0] count;
     count = '0;
@@ -159,128 +119,88 @@ module opk_mode_pwr
   endfunction
 
   // ==========================================================================
-  // Q-Channel controllers
-  // ==========================================================================
-
-  core_mask_t                    run;
-  core_mask_t                    quiesce_q;
-  opk_qch_state_e [NumCores-1:0] qch_state;
-  opk_qch_state_e [NumCores-1:0] qch_state_q;
-  core_mask_t                    deny_event;
-  core_mask_t                    stop_event;
-
-  for (genvar c = 0; c < NumCores; c++) begin : g_qch
-    opk_qch_ctrl u_qch_ctrl (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .quiesce_i (quiesce_q[c]),
-        .qacceptn_i(qacceptn_i[c]),
-        .qdeny_i   (qdeny_i[c]),
-        .qreqn_o   (core_qreqn_o[c]),
-        .state_o   (qch_state[c]),
-        .run_o     (run[c])
-    );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        qch_state_q[c] <= OPK_Q_RUN;
-      end else begin
-        qch_state_q[c] <= qch_state[c];
-      end
-    end
-
-    assign deny_event[c] = (qch_state[c] == OPK_Q_DENIED) && (qch_state_q[c] != OPK_Q_DENIED);
-    assign stop_event[c] = (qch_state[c] == OPK_Q_STOPPED) && (qch_state_q[c] == OPK_Q_REQUEST);
-  end
-
-  // ==========================================================================
   // State
   // ==========================================================================
 
-  logic                         started_q;
-  logic                         dual_q;
-  logic          [CoreIdxW-1:0] dropped_q;
-  core_mask_t                   mask_q;
-  offsets_t                     offset_q;
+  logic                        started_q;
+  logic                        dual_q;
+  logic         [CoreIdxW-1:0] dropped_q;
+  core_mask_t                  mask_q;
+  offsets_t                    offset_q;
 
-  logic                         valid_q;
-  opk_seq_cmd_t                 cmd_q;
-  logic                         run_q;
-  opk_seq_cmd_t                 run_cmd_q;
+  logic                        valid_q;
+  opk_seq_cmd_t                cmd_q;
+  logic                        run_q;
+  opk_seq_cmd_t                run_cmd_q;
 
-  job_e                         job_q;
-  logic          [CoreIdxW-1:0] job_core_q;
-  logic                         job_issued_q;
-  logic                         fault_q;
-  logic          [CoreIdxW-1:0] fault_core_q;
-  logic                         pair_fault_q;
+  job_e                        job_q;
+  logic         [CoreIdxW-1:0] job_core_q;
+  logic                        job_issued_q;
+  logic                        fault_q;
+  logic         [CoreIdxW-1:0] fault_core_q;
+  logic                        pair_fault_q;
 
-  logic                         mode_pend_q;
-  opk_mode_e                    mode_val_q;
-  logic                         rollback_pend_q;
-  logic                         close_pend_q;
+  logic                        mode_pend_q;
+  opk_mode_e                   mode_val_q;
+  logic                        rollback_pend_q;
+  logic                        close_pend_q;
 
-  rejoin_phase_e                rejoin_q;
-  drop_phase_e                  drop_q;
-  logic          [ SettleW-1:0] settle_q;
-  core_mask_t                   gate_q;
-  core_mask_t                   deny_q;
-
-  logic                         safe_req_q;
+  logic                        safe_req_q;
 
   // Next state
-  logic                         started_d;
-  logic                         dual_d;
-  logic          [CoreIdxW-1:0] dropped_d;
-  core_mask_t                   mask_d;
-  offsets_t                     offset_d;
-  logic                         valid_d;
-  opk_seq_cmd_t                 cmd_d;
-  logic                         run_d;
-  opk_seq_cmd_t                 run_cmd_d;
-  job_e                         job_d;
-  logic          [CoreIdxW-1:0] job_core_d;
-  logic                         job_issued_d;
-  logic                         fault_d;
-  logic          [CoreIdxW-1:0] fault_core_d;
-  logic                         pair_fault_d;
-  logic                         mode_pend_d;
-  opk_mode_e                    mode_val_d;
-  logic                         rollback_pend_d;
-  logic                         close_pend_d;
-  rejoin_phase_e                rejoin_d;
-  drop_phase_e                  drop_d;
-  logic          [ SettleW-1:0] settle_d;
-  core_mask_t                   gate_d;
-  core_mask_t                   quiesce_d;
-  core_mask_t                   deny_d;
+  logic                        started_d;
+  logic                        dual_d;
+  logic         [CoreIdxW-1:0] dropped_d;
+  core_mask_t                  mask_d;
+  offsets_t                    offset_d;
+  logic                        valid_d;
+  opk_seq_cmd_t                cmd_d;
+  logic                        run_d;
+  opk_seq_cmd_t                run_cmd_d;
+  job_e                        job_d;
+  logic         [CoreIdxW-1:0] job_core_d;
+  logic                        job_issued_d;
+  logic                        fault_d;
+  logic         [CoreIdxW-1:0] fault_core_d;
+  logic                        pair_fault_d;
+  logic                        mode_pend_d;
+  opk_mode_e                   mode_val_d;
+  logic                        rollback_pend_d;
+  logic                        close_pend_d;
 
   // Events of this cycle
-  logic                         active;
-  logic                         engine_free;
-  logic                         take;
-  logic                         done;
-  opk_seq_op_e                  done_op;
-  logic                         rb_running;
-  logic                         rb_want;
-  logic                         rb_present;
-  logic                         rb_held;
-  logic                         rejoin_copying;
-  opk_seq_cmd_t                 rb_cmd;
-  logic                         issue;
-  opk_seq_cmd_t                 issue_cmd;
-  logic                         new_fault;
-  logic          [CoreIdxW-1:0] new_fault_core;
-  logic                         new_fault_perm;
-  logic                         rejoin_go;
-  logic                         close_busy;
-  logic                         safe_set;
-  logic                         safe_watchdog;
-  logic                         rollback_ok;
-  logic                         resync_ok;
-  logic                         rejoin_ok;
-  core_mask_t                   pair;
-  core_mask_t                   all_cores;
+  logic                        active;
+  logic                        engine_free;
+  logic                        take;
+  logic                        done;
+  opk_seq_op_e                 done_op;
+  logic                        rb_running;
+  logic                        rb_want;
+  logic                        rb_present;
+  logic                        rb_held;
+  logic                        rejoin_copying;
+  opk_seq_cmd_t                rb_cmd;
+  logic                        issue;
+  opk_seq_cmd_t                issue_cmd;
+  logic                        new_fault;
+  logic         [CoreIdxW-1:0] new_fault_core;
+  logic                        new_fault_perm;
+  logic                        rejoin_go;
+  logic                        rejoin_retry;
+  logic                        rejoin_issue;
+  logic                        entry_ok;
+  logic                        close_busy;
+  logic                        safe_set;
+  logic                        safe_watchdog;
+  logic                        rollback_ok;
+  logic                        resync_ok;
+  logic                        rejoin_ok;
+  core_mask_t                  pair;
+  core_mask_t                  all_cores;
+  core_mask_t                  run;
+  core_mask_t                  deny_event;
+  logic                        rejoin_idle;
+  logic                        rejoin_wait;
 
   assign all_cores = '1;
   assign pair = all_cores & ~core_bit(dropped_q);
@@ -296,93 +216,35 @@ module opk_mode_pwr
   // Commands
   // ==========================================================================
 
-  function automatic opk_seq_cmd_t cmd_start(logic [StaggerW-1:0] stagger);
-    opk_seq_cmd_t cmd;
-    cmd             = '0;
-    cmd.op          = OPK_SEQ_START;
-    cmd.release_set = '1;
-    cmd.mask        = '1;
-    cmd.offset      = rank_offsets('1, stagger);
-    return cmd;
-  endfunction
+  // Sequences other than rollback, one at a time on a free engine
+  logic cmd_free;
+  logic resync_due;
+  logic entry_due;
+  logic close_due;
 
-  function automatic opk_seq_cmd_t cmd_resync(logic [CoreIdxW-1:0] core,
-                                              logic [StaggerW-1:0] stagger);
-    opk_seq_cmd_t cmd;
-    cmd             = '0;
-    cmd.op          = OPK_SEQ_RESYNC;
-    cmd.stop        = 1'b1;
-    cmd.halt_set    = '1;
-    cmd.wait_set    = ~core_bit(core);
-    cmd.restore_set = '1;
-    cmd.copy        = OPK_COPY_LIVE;
-    cmd.release_set = '1;
-    cmd.mask        = '1;
-    cmd.offset      = rank_offsets('1, stagger);
-    return cmd;
-  endfunction
+  assign cmd_free   = !safe_i && !safe_req_q && engine_free && !rb_want;
+  assign resync_due = (job_q == JOB_RESYNC) && !job_issued_q;
+  assign entry_due  = (job_q == JOB_ENTRY) && !job_issued_q;
+  assign close_due  = close_pend_q && !pair_fault_q;
 
-  function automatic opk_seq_cmd_t cmd_entry(logic [CoreIdxW-1:0] drop, core_mask_t powered,
-                                             logic [StaggerW-1:0] stagger);
-    opk_seq_cmd_t cmd;
-    core_mask_t   keep;
-    keep            = ~core_bit(drop);
-    cmd             = '0;
-    cmd.op          = OPK_SEQ_ENTRY;
-    cmd.stop        = 1'b1;
-    cmd.halt_set    = powered;
-    cmd.wait_set    = keep;
-    cmd.checkpoint  = 1'b1;
-    cmd.reset_set   = core_bit(drop) & powered;
-    cmd.release_set = keep;
-    cmd.mask        = keep;
-    cmd.offset      = rank_offsets(keep, stagger);
-    return cmd;
-  endfunction
-
-  function automatic opk_seq_cmd_t cmd_close(core_mask_t keep, offsets_t offsets);
-    opk_seq_cmd_t cmd;
-    cmd             = '0;
-    cmd.op          = OPK_SEQ_CLOSE;
-    cmd.halt_set    = keep;
-    cmd.wait_set    = keep;
-    cmd.checkpoint  = 1'b1;
-    cmd.release_set = keep;
-    cmd.mask        = keep;
-    cmd.offset      = offsets;
-    return cmd;
-  endfunction
-
-  function automatic opk_seq_cmd_t cmd_rollback(core_mask_t keep, offsets_t offsets);
-    opk_seq_cmd_t cmd;
-    cmd             = '0;
-    cmd.op          = OPK_SEQ_ROLLBACK;
-    cmd.stop        = 1'b1;
-    cmd.drop_resp   = 1'b1;
-    cmd.restore_set = keep;
-    cmd.copy        = OPK_COPY_VERIFIED;
-    cmd.release_set = keep;
-    cmd.mask        = keep;
-    cmd.offset      = offsets;
-    return cmd;
-  endfunction
-
-  function automatic opk_seq_cmd_t cmd_rejoin(core_mask_t keep, logic [StaggerW-1:0] stagger);
-    opk_seq_cmd_t cmd;
-    cmd             = '0;
-    cmd.op          = OPK_SEQ_REJOIN;
-    cmd.stop        = 1'b1;
-    cmd.halt_set    = keep;
-    cmd.wait_set    = keep;
-    cmd.checkpoint  = 1'b1;
-    cmd.drain_hold  = 1'b1;
-    cmd.restore_set = '1;
-    cmd.copy        = OPK_COPY_VERIFIED;
-    cmd.release_set = '1;
-    cmd.mask        = '1;
-    cmd.offset      = rank_offsets('1, stagger);
-    return cmd;
-  endfunction
+  opk_mode_cmd u_mode_cmd (
+      .stagger_i     (stagger_i),
+      .free_i        (cmd_free),
+      .started_i     (started_q),
+      .dual_i        (dual_q),
+      .resync_due_i  (resync_due),
+      .entry_due_i   (entry_due),
+      .job_core_i    (job_core_q),
+      .run_i         (run),
+      .rejoin_wait_i (rejoin_wait),
+      .dropped_i     (dropped_q),
+      .close_due_i   (close_due),
+      .mask_i        (mask_q),
+      .offset_i      (offset_q),
+      .issue_o       (issue),
+      .issue_cmd_o   (issue_cmd),
+      .rollback_cmd_o(rb_cmd)
+  );
 
   // --------------------------------------------------------------------------
   // Rollback, taken by the engine at once or after a halt-and-copy phase
@@ -401,38 +263,9 @@ module opk_mode_pwr
   assign rb_want = active && dual_q && (rollback_req_i || rollback_pend_q) && !rb_running
                  && !rb_held && !rejoin_copying;
   assign rb_present = rb_want && !valid_q;
-  assign rb_cmd = cmd_rollback(mask_q, offset_q);
 
   assign seq_valid_o = valid_q || rb_present;
   assign seq_cmd_o = valid_q ? cmd_q : rb_cmd;
-
-  // --------------------------------------------------------------------------
-  // Other sequences, one at a time on a free engine
-  // --------------------------------------------------------------------------
-
-  always_comb begin
-    issue     = 1'b0;
-    issue_cmd = cmd_start(stagger_i);
-    if (!safe_i && !safe_req_q && engine_free && !rb_want) begin
-      if (!started_q) begin
-        issue = (run == all_cores);
-      end else if (!dual_q) begin
-        if (job_q == JOB_RESYNC && !job_issued_q && run == all_cores) begin
-          issue     = 1'b1;
-          issue_cmd = cmd_resync(job_core_q, stagger_i);
-        end else if (job_q == JOB_ENTRY && !job_issued_q) begin
-          issue     = 1'b1;
-          issue_cmd = cmd_entry(job_core_q, run, stagger_i);
-        end
-      end else if (rejoin_q == REJOIN_WAIT && run[dropped_q]) begin
-        issue     = 1'b1;
-        issue_cmd = cmd_rejoin(pair, stagger_i);
-      end else if (close_pend_q && !pair_fault_q) begin
-        issue     = 1'b1;
-        issue_cmd = cmd_close(mask_q, offset_q);
-      end
-    end
-  end
 
   // ==========================================================================
   // Faults in TMR mode
@@ -488,18 +321,15 @@ module opk_mode_pwr
     mode_val_d      = mode_val_q;
     rollback_pend_d = rollback_pend_q;
     close_pend_d    = close_pend_q;
-    rejoin_d        = rejoin_q;
-    drop_d          = drop_q;
-    settle_d        = settle_q;
-    gate_d          = gate_q;
-    quiesce_d       = quiesce_q;
-    deny_d          = deny_q | deny_event;
     safe_set        = 1'b0;
     safe_watchdog   = 1'b0;
     rollback_ok     = 1'b0;
     resync_ok       = 1'b0;
     rejoin_ok       = 1'b0;
     rejoin_go       = 1'b0;
+    rejoin_retry    = 1'b0;
+    rejoin_issue    = 1'b0;
+    entry_ok        = 1'b0;
 
     // ------------------------------------------------------------------------
     // Engine handshake
@@ -515,7 +345,7 @@ module opk_mode_pwr
       if (seq_cmd_o.op == OPK_SEQ_ROLLBACK) begin
         close_pend_d = 1'b0;
         if (run_q && run_cmd_q.op == OPK_SEQ_REJOIN) begin
-          rejoin_d = REJOIN_WAIT;
+          rejoin_retry = 1'b1;
         end
       end
     end else if (rb_present) begin
@@ -532,7 +362,7 @@ module opk_mode_pwr
       cmd_d        = issue_cmd;
       job_issued_d = job_q != JOB_NONE;
       if (issue_cmd.op == OPK_SEQ_REJOIN) begin
-        rejoin_d = REJOIN_HALT;
+        rejoin_issue = 1'b1;
       end
       if (issue_cmd.op == OPK_SEQ_CLOSE || issue_cmd.op == OPK_SEQ_REJOIN) begin
         close_pend_d = 1'b0;
@@ -570,10 +400,7 @@ module opk_mode_pwr
             OPK_SEQ_ENTRY: begin
               job_d    = JOB_NONE;
               fault_d  = 1'b0;
-              settle_d = '0;
-              if (rejoin_q == REJOIN_IDLE) begin
-                drop_d = DROP_SETTLE;
-              end
+              entry_ok = 1'b1;
               if (pair_fault_q && !rb_held && !rb_present) begin
                 rollback_pend_d = 1'b1;
               end
@@ -584,8 +411,6 @@ module opk_mode_pwr
             end
             OPK_SEQ_REJOIN: begin
               rejoin_ok = 1'b1;
-              rejoin_d  = REJOIN_IDLE;
-              deny_d    = deny_event;
             end
             default:       ;
           endcase
@@ -596,7 +421,7 @@ module opk_mode_pwr
           if (done_op == OPK_SEQ_CLOSE || done_op == OPK_SEQ_REJOIN) begin
             rollback_pend_d = !rb_present && !rb_held;
             if (done_op == OPK_SEQ_REJOIN) begin
-              rejoin_d = REJOIN_WAIT;
+              rejoin_retry = 1'b1;
             end
           end else begin
             safe_set = 1'b1;
@@ -642,7 +467,7 @@ module opk_mode_pwr
       if ((mask_q & ~run) != '0) begin
         safe_set = 1'b1;
       end
-      if ((mask_q & permanent_i) != '0 && rejoin_q == REJOIN_IDLE && !permanent_i[dropped_q]) begin
+      if ((mask_q & permanent_i) != '0 && rejoin_idle && !permanent_i[dropped_q]) begin
         rejoin_go = 1'b1;
       end
     end
@@ -668,7 +493,7 @@ module opk_mode_pwr
             job_issued_d = 1'b0;
           end
         end
-      end else if (rejoin_q == REJOIN_IDLE && !rb_want && !run_q && !valid_q) begin
+      end else if (rejoin_idle && !rb_want && !run_q && !valid_q) begin
         mode_pend_d = 1'b0;
         if (mode_val_q == OPK_MODE_TMR && !permanent_i[dropped_q]) begin
           rejoin_go = 1'b1;
@@ -676,54 +501,10 @@ module opk_mode_pwr
       end
     end
 
-    if (active && dual_q && rejoin_q == REJOIN_IDLE && rejoin_on_qactive_i &&
+    if (active && dual_q && rejoin_idle && rejoin_on_qactive_i &&
         qactive_i[dropped_q] && !permanent_i[dropped_q]) begin
       rejoin_go = 1'b1;
     end
-
-    // ------------------------------------------------------------------------
-    // Dropped core: reset settles, then clock gate and quiescence
-    // ------------------------------------------------------------------------
-    case (drop_q)
-      DROP_SETTLE: begin
-        settle_d = settle_q + 1'b1;
-        if (settle_q == SettleW'(SettleCycles)) begin
-          drop_d               = DROP_WAIT;
-          gate_d[dropped_q]    = 1'b1;
-          quiesce_d[dropped_q] = 1'b1;
-        end
-      end
-      DROP_WAIT: begin
-        if (stop_event[dropped_q] || deny_event[dropped_q]) begin
-          drop_d = DROP_DONE;
-        end
-      end
-      default: ;
-    endcase
-
-    // ------------------------------------------------------------------------
-    // Rejoin: Q-Channel phase while the pair runs, then the halt phase
-    // ------------------------------------------------------------------------
-    if (rejoin_go && rejoin_q == REJOIN_IDLE) begin
-      rejoin_d             = REJOIN_QCH;
-      drop_d               = DROP_IDLE;
-      quiesce_d[dropped_q] = 1'b0;
-    end
-
-    case (rejoin_q)
-      REJOIN_QCH: begin
-        if (qch_state[dropped_q] == OPK_Q_RUN && !quiesce_q[dropped_q]) begin
-          rejoin_d          = REJOIN_WAIT;
-          gate_d[dropped_q] = 1'b0;
-        end
-      end
-      REJOIN_WAIT: begin
-        if (!run[dropped_q] && !issue) begin
-          rejoin_d = REJOIN_QCH;
-        end
-      end
-      default: ;
-    endcase
 
     // ------------------------------------------------------------------------
     // Epoch close and rollback requests
@@ -772,12 +553,6 @@ module opk_mode_pwr
       mode_val_q      <= OPK_MODE_TMR;
       rollback_pend_q <= 1'b0;
       close_pend_q    <= 1'b0;
-      rejoin_q        <= REJOIN_IDLE;
-      drop_q          <= DROP_IDLE;
-      settle_q        <= '0;
-      gate_q          <= '0;
-      quiesce_q       <= '0;
-      deny_q          <= '0;
     end else begin
       started_q       <= started_d;
       dual_q          <= dual_d;
@@ -798,14 +573,33 @@ module opk_mode_pwr
       mode_val_q      <= mode_val_d;
       rollback_pend_q <= rollback_pend_d;
       close_pend_q    <= close_pend_d;
-      rejoin_q        <= rejoin_d;
-      drop_q          <= drop_d;
-      settle_q        <= settle_d;
-      gate_q          <= gate_d;
-      quiesce_q       <= quiesce_d;
-      deny_q          <= deny_d;
     end
   end
+
+  // ==========================================================================
+  // Dropped core and rejoin Q-Channel phase
+  // ==========================================================================
+
+  opk_mode_qch u_mode_qch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .qacceptn_i    (qacceptn_i),
+      .qdeny_i       (qdeny_i),
+      .core_qreqn_o  (core_qreqn_o),
+      .dropped_i     (dropped_q),
+      .entry_done_i  (entry_ok),
+      .rejoin_go_i   (rejoin_go),
+      .rejoin_retry_i(rejoin_retry),
+      .rejoin_issue_i(rejoin_issue),
+      .rejoin_done_i (rejoin_ok),
+      .issue_i       (issue),
+      .run_o         (run),
+      .deny_event_o  (deny_event),
+      .deny_o        (deny_o),
+      .clk_en_o      (core_clk_en_o),
+      .rejoin_idle_o (rejoin_idle),
+      .rejoin_wait_o (rejoin_wait)
+  );
 
   // ==========================================================================
   // Safe-state request and sequence fault codes
@@ -918,11 +712,9 @@ module opk_mode_pwr
   assign run_mask_o        = run;
   assign vote_mask_o       = mask_q & run & ~seq_out_mask_i & (dual_q ? all_cores : ~excluded_i);
   assign offset_o          = offset_q;
-  assign core_clk_en_o     = run & ~gate_q;
-  assign deny_o            = deny_q;
   assign resync_active_o   = job_q == JOB_RESYNC;
   assign rollback_active_o = rollback_pend_q || rb_held || rb_running;
-  assign rejoin_active_o   = rejoin_q != REJOIN_IDLE;
+  assign rejoin_active_o   = !rejoin_idle;
   assign seq_safe_o        = safe_req_q;
 
   // ==========================================================================
@@ -953,20 +745,6 @@ module opk_mode_pwr
         dual_q && dropped_q == CoreIdxW'(c) && !mask_q[c]
     ))
     else $error("opk_mode_pwr: quiescence requested of a core that is not dropped");
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
-        core_qreqn_o[c]
-    ) |-> $past(
-        qch_state[c]
-    ) == OPK_Q_RUN)
-    else $error("opk_mode_pwr: QREQn fell outside Q_RUN");
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-        core_qreqn_o[c]
-    ) |-> $past(
-        qch_state[c]
-    ) inside {OPK_Q_STOPPED, OPK_Q_DENIED})
-    else $error("opk_mode_pwr: QREQn rose outside Q_STOPPED or Q_DENIED");
   end
 
   // A presented command stays until the engine takes it

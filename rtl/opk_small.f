@@ -31,4 +31,6 @@ rtl/opk_resync_copy.sv
 rtl/opk_resync.sv
 rtl/opk_qch_ctrl.sv
 rtl/opk_mode_pwr.sv
+rtl/opk_mode_cmd.sv
+rtl/opk_mode_qch.sv
 rtl/opk_tmr_top.sv
