@@ -629,7 +629,7 @@ module opk_mode_pwr
     code_set[CodeCommon]        = safe_new && !safe_watchdog;
     code_set[CodeWatchdog]      = safe_new && safe_watchdog;
     code_core_set[CodeCommon]   = OpkCoreNone;
-    code_core_set[CodeWatchdog] = (done_op == OPK_SEQ_RESYNC) ? job_core_q : OpkCoreNone;
+    code_core_set[CodeWatchdog] = OpkCoreNone;
     code_set[CodeResync]        = resync_ok;
     code_core_set[CodeResync]   = job_core_q;
     code_set[CodeRejoin]        = rejoin_ok;

@@ -836,7 +836,7 @@ module tb_mode_pwr
           model_safe(OPK_FAULT_COMMON_CAUSE, -1);
         end
       end
-      default: model_safe(OPK_FAULT_WATCHDOG, op == OPK_SEQ_RESYNC ? m.job_core : -1);
+      default: model_safe(OPK_FAULT_WATCHDOG, -1);
     endcase
   endfunction
 
