@@ -138,7 +138,6 @@ module opk_mode_pwr
   logic                        job_issued_q;
   logic                        fault_q;
   logic         [CoreIdxW-1:0] fault_core_q;
-  logic                        pair_fault_q;
 
   logic                        mode_pend_q;
   opk_mode_e                   mode_val_q;
@@ -162,7 +161,6 @@ module opk_mode_pwr
   logic                        job_issued_d;
   logic                        fault_d;
   logic         [CoreIdxW-1:0] fault_core_d;
-  logic                        pair_fault_d;
   logic                        mode_pend_d;
   opk_mode_e                   mode_val_d;
   logic                        rollback_pend_d;
@@ -225,7 +223,7 @@ module opk_mode_pwr
   assign cmd_free   = !safe_i && !safe_req_q && engine_free && !rb_want;
   assign resync_due = (job_q == JOB_RESYNC) && !job_issued_q;
   assign entry_due  = (job_q == JOB_ENTRY) && !job_issued_q;
-  assign close_due  = close_pend_q && !pair_fault_q;
+  assign close_due  = close_pend_q;
 
   opk_mode_cmd u_mode_cmd (
       .stagger_i     (stagger_i),
@@ -316,7 +314,6 @@ module opk_mode_pwr
     job_issued_d    = job_issued_q;
     fault_d         = fault_q;
     fault_core_d    = fault_core_q;
-    pair_fault_d    = pair_fault_q;
     mode_pend_d     = mode_pend_q;
     mode_val_d      = mode_val_q;
     rollback_pend_d = rollback_pend_q;
@@ -391,7 +388,7 @@ module opk_mode_pwr
       case (seq_result_i)
         OPK_SEQ_OK: begin
           case (done_op)
-            OPK_SEQ_START: started_d = 1'b1;
+            OPK_SEQ_START:    started_d = 1'b1;
             OPK_SEQ_RESYNC: begin
               resync_ok = 1'b1;
               job_d     = JOB_NONE;
@@ -401,18 +398,12 @@ module opk_mode_pwr
               job_d    = JOB_NONE;
               fault_d  = 1'b0;
               entry_ok = 1'b1;
-              if (pair_fault_q && !rb_held && !rb_present) begin
-                rollback_pend_d = 1'b1;
-              end
             end
-            OPK_SEQ_ROLLBACK: begin
-              rollback_ok  = 1'b1;
-              pair_fault_d = 1'b0;
-            end
+            OPK_SEQ_ROLLBACK: rollback_ok = 1'b1;
             OPK_SEQ_REJOIN: begin
               rejoin_ok = 1'b1;
             end
-            default:       ;
+            default:          ;
           endcase
         end
         OPK_SEQ_PC_DIFF: begin
@@ -452,9 +443,9 @@ module opk_mode_pwr
         end else if (!job_issued_q && !issue) begin
           job_core_d = new_fault_core;
         end else if (new_fault_core != job_core_q) begin
-          // Entry already under way drops core 2, so the faulty pair core is
-          // restored by a rollback as soon as the pair runs
-          pair_fault_d = 1'b1;
+          // The entry command already drops core 2, so a fault on a pair core
+          // leaves one good core
+          safe_set = 1'b1;
         end
       end
     end
@@ -548,7 +539,6 @@ module opk_mode_pwr
       job_issued_q    <= 1'b0;
       fault_q         <= 1'b0;
       fault_core_q    <= OpkCoreNone;
-      pair_fault_q    <= 1'b0;
       mode_pend_q     <= 1'b0;
       mode_val_q      <= OPK_MODE_TMR;
       rollback_pend_q <= 1'b0;
@@ -568,7 +558,6 @@ module opk_mode_pwr
       job_issued_q    <= job_issued_d;
       fault_q         <= fault_d;
       fault_core_q    <= fault_core_d;
-      pair_fault_q    <= pair_fault_d;
       mode_pend_q     <= mode_pend_d;
       mode_val_q      <= mode_val_d;
       rollback_pend_q <= rollback_pend_d;

@@ -476,7 +476,6 @@ module tb_mode_pwr
     bit           job_issued;
     bit           fault;
     int           fault_core;
-    bit           pair_fault;
     bit           mode_pend;
     opk_mode_e    mode_val;
     bit           rb_pend;
@@ -512,7 +511,6 @@ module tb_mode_pwr
     m.job_issued = 0;
     m.fault = 0;
     m.fault_core = -1;
-    m.pair_fault = 0;
     m.mode_pend = 0;
     m.mode_val = OPK_MODE_TMR;
     m.rb_pend = 0;
@@ -632,7 +630,7 @@ module tb_mode_pwr
       cmd.offset = ranks('1, stagger);
       return 1;
     end
-    if (m.close_pend && !m.pair_fault) begin
+    if (m.close_pend) begin
       cmd.op = OPK_SEQ_CLOSE;
       cmd.halt_set = m.mask;
       cmd.wait_set = m.mask;
@@ -662,8 +660,8 @@ module tb_mode_pwr
       m.job_core = c;
       hit("fault_before_mode_entry");
     end else if (c != m.job_core) begin
-      m.pair_fault = 1;
       hit("pair_fault_during_entry");
+      model_safe(OPK_FAULT_COMMON_CAUSE, -1);
     end
   endfunction
 
@@ -813,12 +811,8 @@ module tb_mode_pwr
             m.fault = 0;
             m.drop_done = cycle;
             m.quiesce_expected = (m.rejoin == M_REJOIN_IDLE);
-            if (m.pair_fault) set_rollback();
           end
-          OPK_SEQ_ROLLBACK: begin
-            rollback_done_expect = 1;
-            m.pair_fault = 0;
-          end
+          OPK_SEQ_ROLLBACK: rollback_done_expect = 1;
           OPK_SEQ_REJOIN: begin
             expect_code(OPK_FAULT_REJOIN_DONE, m.dropped);
             m.rejoin = M_REJOIN_IDLE;
@@ -1120,7 +1114,7 @@ module tb_mode_pwr
     flag_idle      = m.safe_req || safe ||
         (m.started && !m.running && m.job == M_JOB_NONE && !m.rb_pend && !m.close_pend &&
          !m.mode_pend && m.rejoin == M_REJOIN_IDLE && !m.quiesce_expected && !eng_run &&
-         !seq_valid && !m.pair_fault);
+         !seq_valid);
   end
 
   // --------------------------------------------------------------------------
@@ -1398,9 +1392,7 @@ module tb_mode_pwr
     mode_write(OPK_MODE_DUAL);
     step(Gap + 4);
     decision(0, 0);
-    wait_until("entry", 3000, flag_dual);
-    wait_until("dual idle", 3000, flag_dual_idle);
-    end_case('{"pair_fault_during_entry", "done_OPK_SEQ_ROLLBACK_OPK_SEQ_OK"});
+    end_case('{"pair_fault_during_entry", "safe_OPK_FAULT_COMMON_CAUSE"});
   endtask
 
   task automatic case_forbidden(int unsigned case_seed);
