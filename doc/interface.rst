@@ -476,7 +476,12 @@ define:
 
 In dual mode a mismatch requests a rollback and adds BUCKET_INC to a pair bucket
 that drains like the core buckets. When the pair bucket reaches PAIR_THRESHOLD,
-the safe state is requested.
+the safe state is requested. Resume PCs or privileges that differ at an epoch
+close or at the close of a rejoin (section 9.1) are a mismatch too. The mode
+and power manager reports them to the classifier in the cycle of the close
+result, and they are charged like a mismatch of a voter lane. Mismatches that
+arrive after the one that started a rollback are not charged until that
+rollback completes.
 
 6.4 Fault codes
 ---------------
@@ -533,7 +538,9 @@ charged in the cycle of the decision, and for ROLLBACK the lowest lane with a
 mismatch in that cycle. For a COMMON_CAUSE code of the classifier it is the
 lowest lane whose report charged two cores or had no majority, or else the
 lowest lane charged in that cycle. For the pair bucket it is the lane of the
-mismatch, and a COMMON_CAUSE code of a sequence carries lane 0. A decision code
+mismatch, and a COMMON_CAUSE code of a sequence carries lane 0. Differing
+resume PCs have no lane, so their ROLLBACK code and a COMMON_CAUSE code of the
+pair bucket that they cause carry lane 0. A decision code
 carries no bit, because its disagreement code carries it. A SELF_TEST code
 carries the walk position of its lane (section 11) as core and first_bit.
 
@@ -1448,6 +1455,8 @@ run_mask_o              out   Q-Channels in run state
 offset_o                out   Per-core offset
 readmit_o               out   Clear exclusion of the cores (classifier)
 rollback_done_o         out   Rollback completed (classifier)
+pc_mismatch_o           out   Resume PCs of a close or rejoin close differ, with the
+                              result pulse of the engine (classifier, not registered)
 deny_o                  out   Deny status per core
 resync_active_o,        out   Status bits of the STATUS register
 rollback_active_o,

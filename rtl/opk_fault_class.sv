@@ -25,6 +25,7 @@ module opk_fault_class
     input opk_fault_code_t seq_fault_code_i,
     input logic            bus_fault_valid_i,
     input opk_fault_code_t bus_fault_code_i,
+    input logic            pc_mismatch_i,
 
     // ------------------------------------------------------------------------
     // Configuration and control
@@ -147,15 +148,15 @@ module opk_fault_class
   // ==========================================================================
 
   stage_t                stage_d;
+  logic                  pair_open;
   logic   [NumCores-1:0] eligible;
   logic   [NumCores-1:0] out_of_vote;
 
   // Cores charged last cycle are not yet in excluded_q and must not be
-  // charged twice
+  // charged twice. In dual mode one mismatch is taken per rollback.
   assign out_of_vote = excluded_q | (stage_q.any ? stage_q.charged : '0);
-  assign eligible    = tmr ? (vote_mask_i & ~out_of_vote) :
-                       (dual && !rollback_pending_q && !(stage_q.any && stage_q.mismatch)) ?
-                       vote_mask_i : '0;
+  assign pair_open   = dual && !rollback_pending_q && !(stage_q.any && stage_q.mismatch);
+  assign eligible    = tmr ? (vote_mask_i & ~out_of_vote) : pair_open ? vote_mask_i : '0;
 
   always_comb begin
     stage_d = '0;
@@ -231,6 +232,12 @@ module opk_fault_class
           end
         end
       end
+    end
+
+    // Resume PCs that differ at a close are a mismatch with no lane
+    if (pc_mismatch_i && pair_open && !stage_d.mismatch) begin
+      stage_d.mismatch      = 1'b1;
+      stage_d.mismatch_lane = '0;
     end
 
     stage_d.ecc_corr = ecc_corr_i;
@@ -596,7 +603,7 @@ module opk_fault_class
   logic incoming;
 
   always_comb begin
-    incoming = (late_r_i != '0) || (late_b_i != '0);
+    incoming = (late_r_i != '0) || (late_b_i != '0) || pc_mismatch_i;
     for (int l = 0; l < NumLanes; l++) begin
       incoming = incoming || (opk_lane_present(Cfg, l) && rpt_i[l].valid && !rpt_i[l].self_test);
     end

@@ -61,6 +61,7 @@ module opk_mode_pwr
     output logic            [NumCores-1:0][OffsetW-1:0] offset_o,
     output logic            [NumCores-1:0]              readmit_o,
     output logic                                        rollback_done_o,
+    output logic                                        pc_mismatch_o,
     output logic            [NumCores-1:0]              deny_o,
     output logic                                        resync_active_o,
     output logic                                        rollback_active_o,
@@ -193,6 +194,7 @@ module opk_mode_pwr
   logic                        rollback_ok;
   logic                        resync_ok;
   logic                        rejoin_ok;
+  logic                        pc_mismatch;
   core_mask_t                  pair;
   core_mask_t                  all_cores;
   core_mask_t                  run;
@@ -323,6 +325,7 @@ module opk_mode_pwr
     rollback_ok     = 1'b0;
     resync_ok       = 1'b0;
     rejoin_ok       = 1'b0;
+    pc_mismatch     = 1'b0;
     rejoin_go       = 1'b0;
     rejoin_retry    = 1'b0;
     rejoin_issue    = 1'b0;
@@ -408,9 +411,11 @@ module opk_mode_pwr
         end
         OPK_SEQ_PC_DIFF: begin
           // A close, or the close of a rejoin, rolls back to the previous
-          // checkpoint. Elsewhere two voting cores disagree.
+          // checkpoint and the classifier charges the mismatch. Elsewhere two
+          // voting cores disagree.
           if (done_op == OPK_SEQ_CLOSE || done_op == OPK_SEQ_REJOIN) begin
             rollback_pend_d = !rb_present && !rb_held;
+            pc_mismatch     = 1'b1;
             if (done_op == OPK_SEQ_REJOIN) begin
               rejoin_retry = 1'b1;
             end
@@ -694,6 +699,10 @@ module opk_mode_pwr
     end
   end
 
+  // The PC difference is left unregistered, so the classifier's mismatch
+  // reaches the device-read bracket no later than the discard of the
+  // rollback that the difference starts
+  assign pc_mismatch_o     = pc_mismatch;
   assign readmit_o         = readmit_q;
   assign rollback_done_o   = rollback_done_q;
   assign mode_o            = safe_i ? OPK_MODE_SAFE : (dual_q ? OPK_MODE_DUAL : OPK_MODE_TMR);

@@ -285,6 +285,7 @@ module opk_tmr_top
   logic         [NumCores-1:0][OffsetW-1:0] offset;
   logic         [NumCores-1:0]        readmit;
   logic                               rollback_done;
+  logic                               pc_mismatch;
   logic         [NumCores-1:0]        deny;
   logic                               resync_active;
   logic                               rollback_active;
@@ -447,6 +448,7 @@ module opk_tmr_top
       .offset_o           (offset),
       .readmit_o          (readmit),
       .rollback_done_o    (rollback_done),
+      .pc_mismatch_o      (pc_mismatch),
       .deny_o             (deny),
       .resync_active_o    (resync_active),
       .rollback_active_o  (rollback_active),
@@ -927,6 +929,7 @@ module opk_tmr_top
       .seq_fault_code_i  (seq_fault_code),
       .bus_fault_valid_i (bus_err_valid),
       .bus_fault_code_i  (bus_err_code),
+      .pc_mismatch_i     (pc_mismatch),
       .bucket_inc_i      (ctrl.bucket_inc),
       .leak_period_i     (ctrl.leak_period),
       .bucket_threshold_i(ctrl.bucket_threshold),

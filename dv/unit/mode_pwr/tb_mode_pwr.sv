@@ -61,6 +61,7 @@ module tb_mode_pwr
   offsets_t                       offset;
   logic            [NumCores-1:0] readmit;
   logic                           rollback_done;
+  logic                           pc_mismatch;
   logic            [NumCores-1:0] deny;
   logic                           resync_active;
   logic                           rollback_active;
@@ -106,6 +107,7 @@ module tb_mode_pwr
       .offset_o           (offset),
       .readmit_o          (readmit),
       .rollback_done_o    (rollback_done),
+      .pc_mismatch_o      (pc_mismatch),
       .deny_o             (deny),
       .resync_active_o    (resync_active),
       .rollback_active_o  (rollback_active),
@@ -495,6 +497,7 @@ module tb_mode_pwr
   int              code_due             [$];
   mask_t           readmit_expect;
   bit              rollback_done_expect;
+  bit              pc_mismatch_expect;
   bit              stop_stimulus;
 
   function automatic void model_reset();
@@ -825,6 +828,8 @@ module tb_mode_pwr
       OPK_SEQ_PC_DIFF: begin
         if (op inside {OPK_SEQ_CLOSE, OPK_SEQ_REJOIN}) begin
           set_rollback();
+          pc_mismatch_expect = 1;
+          hit($sformatf("pc_mismatch_%s", op.name()));
           if (op == OPK_SEQ_REJOIN) m.rejoin = M_REJOIN_WAIT;
         end else begin
           model_safe(OPK_FAULT_COMMON_CAUSE, -1);
@@ -983,6 +988,10 @@ module tb_mode_pwr
       if (seq_valid && seq_ready) model_take(seq_cmd);
       if (seq_rel) model_rel();
       if (seq_done) model_done(seq_result);
+      // The differing PCs of a close reach the classifier with the result
+      if (pc_mismatch != pc_mismatch_expect && !m.safe_req && !safe)
+        fail("PC mismatch", $sformatf("%b", pc_mismatch_expect), $sformatf("%b", pc_mismatch));
+      pc_mismatch_expect = 0;
       if (trace && (resync_req || perm_req || rollback_req || close_req || mode_wr ||
                     (seq_valid && seq_ready) || seq_rel || seq_done || run != run_prev))
         $display(
@@ -1204,6 +1213,7 @@ module tb_mode_pwr
     code_due.delete();
     readmit_expect = '0;
     rollback_done_expect = 0;
+    pc_mismatch_expect = 0;
     run_prev = '0;
     drop_stopped_at = 0;
     quiesce_dropped_at = -100;
@@ -1395,6 +1405,26 @@ module tb_mode_pwr
     end_case('{"pair_fault_during_entry", "safe_OPK_FAULT_COMMON_CAUSE"});
   endtask
 
+  // Differing resume PCs at a close and at the close of a rejoin roll back
+  // and are reported to the classifier
+  task automatic case_pc_diff(int unsigned case_seed);
+    start_case("pc_diff_at_close", case_seed);
+    mode_write(OPK_MODE_DUAL);
+    wait_until("entry", 2000, flag_dual);
+    eng_pc_diff_pct = 100;
+    close_request();
+    for (int i = 0; i < 2000 && !hits.exists("pc_mismatch_OPK_SEQ_CLOSE"); i++) step(1);
+    eng_pc_diff_pct = 0;
+    wait_until("dual idle", 3000, flag_dual_idle);
+    mode_write(OPK_MODE_TMR);
+    eng_pc_diff_pct = 100;
+    for (int i = 0; i < 4000 && !hits.exists("pc_mismatch_OPK_SEQ_REJOIN"); i++) step(1);
+    eng_pc_diff_pct = 0;
+    wait_until("rejoin", 4000, flag_tmr_idle);
+    end_case('{"pc_mismatch_OPK_SEQ_CLOSE", "pc_mismatch_OPK_SEQ_REJOIN",
+               "done_OPK_SEQ_ROLLBACK_OPK_SEQ_OK", "done_OPK_SEQ_REJOIN_OPK_SEQ_OK"});
+  endtask
+
   task automatic case_forbidden(int unsigned case_seed);
     start_case("forbidden_inputs", case_seed);
     weight_fault = 2;
@@ -1458,6 +1488,7 @@ module tb_mode_pwr
     case_preempt(base + 72);
     case_entry_fault(base + 73);
     case_forbidden(base + 74);
+    case_pc_diff(base + 75);
     for (int i = 0; i < 12; i++) case_random(i, base + 100 + i);
 
     if (failures != 0) $fatal(1, "mode and power manager unit test failed");
