@@ -706,6 +706,15 @@ returns, FAULT_STATUS bit OVERFLOW is set and the number of lost codes is
 counted in FAULT_LOST. A configuration parity error queues one CFG_PARITY code
 and sets FAULT_STATUS bit CFG_PARITY.
 
+The classifier passes one code per cycle to the FIFO. It holds one pending code
+for each of its sources and sends them in the following order of priority: its
+COMMON_CAUSE code, the decisions (TRANSIENT, PERMANENT and ROLLBACK), the
+sequence codes, the ECC codes, the BUS_ERROR code and the voter lanes in lane
+order. A code whose source still holds a pending code is lost. Such a loss is
+handled like an overflow, so it is counted in FAULT_LOST, sets bit OVERFLOW and
+queues an OVERFLOW code. A late pulse merged into a report on the same lane
+(section 6.4) is not a lost code.
+
 The self test uses idle cycles of each voter lane at the rate set in
 SELF_TEST_RATE (0 disables it). A test of position (c, b) drives the lane's own
 comparison datapath with a pattern P on the inputs of the two cores other than

@@ -17,10 +17,11 @@ module opk_err_sig
     input logic [SelfTestRateW-1:0] self_test_rate_i,
 
     // Events from the fault classifier
-    input logic            fault_valid_i,
-    input opk_fault_code_t fault_code_i,
-    input logic            safe_req_i,
-    input logic            parity_error_i,
+    input logic                           fault_valid_i,
+    input opk_fault_code_t                fault_code_i,
+    input logic            [CounterW-1:0] class_lost_i,
+    input logic                           safe_req_i,
+    input logic                           parity_error_i,
 
     // Chip side
     output logic            err_p_o,
@@ -290,6 +291,8 @@ module opk_err_sig
   logic                         event_push;
   logic                         event_lost;
   logic                         test_lost;
+  logic                         class_lost;
+  logic                         any_lost;
   logic                         test_push;
   logic            [       1:0] push_count;
   opk_fault_code_t              first_code;
@@ -307,6 +310,8 @@ module opk_err_sig
   assign parity_push    = internal_push && !overflow_pending_q && parity_pending_q;
   assign test_push      = internal_push && !overflow_pending_q && !parity_pending_q;
   assign test_lost      = test_fail && test_pending_q && !test_push;
+  assign class_lost     = class_lost_i != '0;
+  assign any_lost       = event_lost || test_lost || class_lost;
   assign push_count     = 2'(internal_push) + 2'(event_push);
   assign first_code     = internal_push ? internal_code : fault_code_i;
 
@@ -358,8 +363,8 @@ module opk_err_sig
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overflow_pending_q <= 1'b0;
-    end else if (overflow_pending_q || event_lost || test_lost) begin
-      overflow_pending_q <= (overflow_pending_q && !internal_push) || event_lost || test_lost;
+    end else if (overflow_pending_q || any_lost) begin
+      overflow_pending_q <= (overflow_pending_q && !internal_push) || any_lost;
     end
   end
 
@@ -396,17 +401,18 @@ module opk_err_sig
     end
   end
 
-  // Lost codes, saturating
+  // Lost codes here and in the classifier's queue, saturating
   logic [CounterW-1:0] lost_q;
-  logic [  CounterW:0] lost_sum;
+  logic [CounterW+1:0] lost_sum;
 
-  assign lost_sum = {1'b0, lost_q} + (CounterW + 1)'(event_lost) + (CounterW + 1)'(test_lost);
+  assign lost_sum = (CounterW + 2)'(lost_q) + (CounterW + 2)'(class_lost_i)
+                  + (CounterW + 2)'(event_lost) + (CounterW + 2)'(test_lost);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_q <= '0;
-    end else if (event_lost || test_lost) begin
-      lost_q <= lost_sum[CounterW] ? '1 : lost_sum[CounterW-1:0];
+    end else if (any_lost) begin
+      lost_q <= (lost_sum[CounterW+1:CounterW] != '0) ? '1 : lost_sum[CounterW-1:0];
     end
   end
 
@@ -431,7 +437,7 @@ module opk_err_sig
     fault_set_d                       = event_onehot;
     fault_set_d[OPK_FAULT_CFG_PARITY] = event_onehot[OPK_FAULT_CFG_PARITY] || parity_rise;
     fault_set_d[OPK_FAULT_SELF_TEST]  = event_onehot[OPK_FAULT_SELF_TEST] || test_fail;
-    fault_set_d[OPK_FAULT_OVERFLOW]   = event_onehot[OPK_FAULT_OVERFLOW] || event_lost || test_lost;
+    fault_set_d[OPK_FAULT_OVERFLOW]   = event_onehot[OPK_FAULT_OVERFLOW] || any_lost;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -573,8 +579,23 @@ module opk_err_sig
   else $error("opk_err_sig: self-test miss not flagged");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_lost || test_lost |=> overflow_pending_q && fault_lost_o != '0)
+      any_lost |=> overflow_pending_q && fault_lost_o != '0 && fault_set_o[OPK_FAULT_OVERFLOW])
   else $error("opk_err_sig: lost code not counted");
+
+  // Loss count against a wide total of every lost code
+  logic [31:0] lost_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_total_q <= '0;
+    end else begin
+      lost_total_q <= lost_total_q + 32'(class_lost_i) + 32'(event_lost) + 32'(test_lost);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lost_total_q < 32'(2 ** CounterW - 1) ? 32'(fault_lost_o) == lost_total_q : fault_lost_o == '1)
+  else $error("opk_err_sig: loss count differs from the lost codes");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) fault_lost_o >= $past(fault_lost_o))
   else $error("opk_err_sig: loss count decreased");

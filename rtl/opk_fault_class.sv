@@ -56,7 +56,7 @@ module opk_fault_class
     // ------------------------------------------------------------------------
     output logic                                                       fault_valid_o,
     output opk_fault_code_t                                            fault_code_o,
-    output logic            [CounterW-1:0]                             fault_drop_o,
+    output logic            [CounterW-1:0]                             drop_count_o,
     output logic            [NumCores-1:0][NumLanes-1:0][CounterW-1:0] counter_o,
     output logic            [NumCores-1:0][ BucketW-1:0]               bucket_o,
     output logic            [ BucketW-1:0]                             pair_bucket_o
@@ -71,7 +71,7 @@ module opk_fault_class
   localparam int unsigned SrcBus = 4;
   localparam int unsigned SrcLane = 5;
   localparam int unsigned NumSources = SrcLane + NumLanes;
-  localparam int unsigned DropCountW = $clog2(NumSources + 2);
+  localparam int unsigned DropCountW = $clog2(NumSources + 1);
   localparam logic [CounterW-1:0] CounterMax = '1;
   localparam logic [BucketW-1:0] BucketMax = '1;
 
@@ -89,7 +89,6 @@ module opk_fault_class
     logic [LaneIdxW-1:0]                            mismatch_lane;
     logic [NumLanes-1:0]                            event_valid;
     opk_fault_code_t [NumLanes-1:0]                 event_code;
-    logic                                           merged;
     logic                                           ecc_corr;
     logic                                           ecc_uncorr;
   } stage_t;
@@ -202,16 +201,15 @@ module opk_fault_class
         stage_d.mismatch_lane = LaneIdxW'(l);
       end
 
-      // One code per lane and cycle; a late pulse that meets a report on
-      // the same lane is merged into it and counted as dropped. Only codes
-      // of a value difference carry a differing bit.
+      // One code per lane and cycle, so a late pulse that meets a report on
+      // the same lane is merged into it. Only codes of a value difference
+      // carry a differing bit.
       if ((dis != '0) || no_majority) begin
         stage_d.event_valid[l]          = 1'b1;
         stage_d.event_code[l].kind      = no_majority ? OPK_FAULT_NO_MAJORITY : rpt.kind;
         stage_d.event_code[l].core      = no_majority ? OpkCoreNone : lowest_core(dis);
         stage_d.event_code[l].lane      = LaneIdxW'(l);
         stage_d.event_code[l].first_bit = value_bit ? rpt.first_bit : '0;
-        stage_d.merged                  = stage_d.merged | (late != '0);
       end else if (late != '0) begin
         stage_d.event_valid[l]          = 1'b1;
         stage_d.event_code[l].kind      = OPK_FAULT_LATE;
@@ -517,7 +515,8 @@ module opk_fault_class
   end
 
   // One pending code per source, sent in fixed priority. A code that finds
-  // its source still pending is dropped, so the oldest codes are kept.
+  // its source still pending is dropped, so the oldest codes are kept, and
+  // the drops of each cycle are counted as lost codes.
   logic            [NumSources-1:0] pending_q;
   opk_fault_code_t [NumSources-1:0] pending_code_q;
   logic            [NumSources-1:0] grant;
@@ -558,7 +557,7 @@ module opk_fault_class
   end
 
   always_comb begin
-    drop_count = DropCountW'(stage_q.any && stage_q.merged);
+    drop_count = '0;
     for (int s = 0; s < NumSources; s++) begin
       drop_count = drop_count + DropCountW'(dropped[s]);
     end
@@ -566,17 +565,9 @@ module opk_fault_class
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_drop_o <= '0;
-    end else if (cnt_clear_i) begin
-      if (fault_drop_o != '0) begin
-        fault_drop_o <= '0;
-      end
-    end else if (drop_count != '0) begin
-      if (fault_drop_o > (CounterMax - CounterW'(drop_count))) begin
-        fault_drop_o <= CounterMax;
-      end else begin
-        fault_drop_o <= fault_drop_o + CounterW'(drop_count);
-      end
+      drop_count_o <= '0;
+    end else if ((drop_count != '0) || (drop_count_o != '0)) begin
+      drop_count_o <= CounterW'(drop_count);
     end
   end
 

@@ -899,7 +899,7 @@ module opk_tmr_top
   logic                          class_idle;
   logic                          fault_valid;
   opk_fault_code_t               fault_code;
-  logic          [CounterW-1:0]  fault_drop;
+  logic          [CounterW-1:0]  class_lost;
 
   always_comb begin
     lane_rpt                = '0;
@@ -948,7 +948,7 @@ module opk_tmr_top
       .idle_o            (class_idle),
       .fault_valid_o     (fault_valid),
       .fault_code_o      (fault_code),
-      .fault_drop_o      (fault_drop),
+      .drop_count_o      (class_lost),
       .counter_o         (counter),
       .bucket_o          (bucket),
       .pair_bucket_o     (pair_bucket)
@@ -970,6 +970,7 @@ module opk_tmr_top
       .self_test_rate_i(ctrl.self_test_rate),
       .fault_valid_i   (fault_valid),
       .fault_code_i    (fault_code),
+      .class_lost_i    (class_lost),
       .safe_req_i      (class_safe | seq_safe | hold_safe),
       .parity_error_i  (parity_error),
       .err_p_o         (err_p_o),
@@ -996,7 +997,7 @@ module opk_tmr_top
 
   // Read only by the register file of the small build or by other units
   logic unused_top;
-  assign unused_top = ^{fault_drop, shadow_idle, self_test_fail, ctrl.lock, seq_op,
+  assign unused_top = ^{shadow_idle, self_test_fail, ctrl.lock, seq_op,
                         st_req[OPK_LANE_RET1]};
 
 endmodule
