@@ -673,7 +673,15 @@ fault. All three cores are halted at one boundary, a checkpoint is taken, the
 dropped core (core 2, or the permanently faulty core) leaves the mask, the other
 two are released with offsets 0 and S, and quiescence is requested on the
 dropped core. A deny leaves it powered, held in reset and clock-gated, sets its
-deny status bit and is reported as QCH_DENY.
+deny status bit and is reported as QCH_DENY. QREQn then stays low, so the
+channel stays in its denied state until a rejoin raises QREQn.
+
+The dropped core is fixed when the entry command is issued to the sequence
+engine. In an entry requested by a MODE write, a TMR decision that arrives
+before then makes its core the dropped core instead of core 2. Once the command
+is issued, a fault on either core of the pair leaves one good core and requests
+the safe state with a COMMON_CAUSE code of the manager, and a further fault on
+the dropped core is ignored.
 
 Rejoin starts on a write of TMR to the MODE register or, when enabled, on
 QACTIVE of the dropped core. Its Q-Channel phase runs while the pair keeps
@@ -684,6 +692,16 @@ halted, its epoch closed and the held writes drained. All three cores are reset,
 invalidated and written from the shadow state, released with offsets 0, S and
 2S, and REJOIN_DONE is reported. A permanently faulty core does not rejoin
 before the next reset. With one good core left the safe state is requested.
+
+A power domain can leave its run state without a request from the block, for
+example when QACCEPTn falls or QDENY rises while QREQn is high. In TMR mode the
+core leaves the vote mask at once and is handled as a transient fault of that
+core, with no TRANSIENT code and no counter charge. It is resynchronized when
+its domain is in its run state again, and RESYNC_DONE is reported. The
+resynchronization watchdog starts only with that sequence. A fault on another
+core in the meantime is a second fault and requests the safe state. In dual
+mode the loss of the run state of either pair core requests the safe state
+with a COMMON_CAUSE code of the manager.
 
 The safe state is sticky until reset. It asserts ``safe_state_o``, drives the
 error pair equal, pushes a fault code, halts the cores and stops new voted
@@ -862,9 +880,12 @@ exception: at a release every released core enters the vote mask together
 with the leading core, although a lagging core leaves reset only its offset
 later. A core in reset issues no request and retires nothing, so its copies
 simply arrive that offset later, as they do in normal running. Outputs toward
-a core in reset stay idle. A reset of the power controller alone is seen by the block
-as Q-Channel inputs that change without a request, and the block treats a
-domain whose QACCEPTn falls without a request as not running.
+a core in reset stay idle. A reset of the power controller alone is seen by the
+block as Q-Channel inputs that change without a request, and the block treats a
+domain whose QACCEPTn falls or whose QDENY rises without a request as not
+running. Section 10 gives how the block then resynchronizes the core in TMR
+mode and requests the safe state in dual mode. A dropped core whose request was
+denied stays in reset with QREQn low until a rejoin.
 
 14. Requests meeting on one resource
 ====================================
