@@ -476,7 +476,12 @@ define:
 
 In dual mode a mismatch requests a rollback and adds BUCKET_INC to a pair bucket
 that drains like the core buckets. When the pair bucket reaches PAIR_THRESHOLD,
-the safe state is requested.
+the safe state is requested. Resume PCs or privileges that differ at an epoch
+close or at the close of a rejoin (section 9.1) are a mismatch too. The mode
+and power manager reports them to the classifier in the cycle of the close
+result, and they are charged like a mismatch of a voter lane. Mismatches that
+arrive after the one that started a rollback are not charged until that
+rollback completes.
 
 6.4 Fault codes
 ---------------
@@ -533,7 +538,9 @@ charged in the cycle of the decision, and for ROLLBACK the lowest lane with a
 mismatch in that cycle. For a COMMON_CAUSE code of the classifier it is the
 lowest lane whose report charged two cores or had no majority, or else the
 lowest lane charged in that cycle. For the pair bucket it is the lane of the
-mismatch, and a COMMON_CAUSE code of a sequence carries lane 0. A decision code
+mismatch, and a COMMON_CAUSE code of a sequence carries lane 0. Differing
+resume PCs have no lane, so their ROLLBACK code and a COMMON_CAUSE code of the
+pair bucket that they cause carry lane 0. A decision code
 carries no bit, because its disagreement code carries it. A SELF_TEST code
 carries the walk position of its lane (section 11) as core and first_bit.
 
@@ -671,7 +678,15 @@ fault. All three cores are halted at one boundary, a checkpoint is taken, the
 dropped core (core 2, or the permanently faulty core) leaves the mask, the other
 two are released with offsets 0 and S, and quiescence is requested on the
 dropped core. A deny leaves it powered, held in reset and clock-gated, sets its
-deny status bit and is reported as QCH_DENY.
+deny status bit and is reported as QCH_DENY. QREQn then stays low, so the
+channel stays in its denied state until a rejoin raises QREQn.
+
+The dropped core is fixed when the entry command is issued to the sequence
+engine. In an entry requested by a MODE write, a TMR decision that arrives
+before then makes its core the dropped core instead of core 2. Once the command
+is issued, a fault on either core of the pair leaves one good core and requests
+the safe state with a COMMON_CAUSE code of the manager, and a further fault on
+the dropped core is ignored.
 
 Rejoin starts on a write of TMR to the MODE register or, when enabled, on
 QACTIVE of the dropped core. Its Q-Channel phase runs while the pair keeps
@@ -682,6 +697,16 @@ halted, its epoch closed and the held writes drained. All three cores are reset,
 invalidated and written from the shadow state, released with offsets 0, S and
 2S, and REJOIN_DONE is reported. A permanently faulty core does not rejoin
 before the next reset. With one good core left the safe state is requested.
+
+A power domain can leave its run state without a request from the block, for
+example when QACCEPTn falls or QDENY rises while QREQn is high. In TMR mode the
+core leaves the vote mask at once and is handled as a transient fault of that
+core, with no TRANSIENT code and no counter charge. It is resynchronized when
+its domain is in its run state again, and RESYNC_DONE is reported. The
+resynchronization watchdog starts only with that sequence. A fault on another
+core in the meantime is a second fault and requests the safe state. In dual
+mode the loss of the run state of either pair core requests the safe state
+with a COMMON_CAUSE code of the manager.
 
 The safe state is sticky until reset. It asserts ``safe_state_o``, drives the
 error pair equal, pushes a fault code, halts the cores and stops new voted
@@ -703,6 +728,15 @@ overflow the oldest codes are kept, an OVERFLOW code is queued when space
 returns, FAULT_STATUS bit OVERFLOW is set and the number of lost codes is
 counted in FAULT_LOST. A configuration parity error queues one CFG_PARITY code
 and sets FAULT_STATUS bit CFG_PARITY.
+
+The classifier passes one code per cycle to the FIFO. It holds one pending code
+for each of its sources and sends them in the following order of priority: its
+COMMON_CAUSE code, the decisions (TRANSIENT, PERMANENT and ROLLBACK), the
+sequence codes, the ECC codes, the BUS_ERROR code and the voter lanes in lane
+order. A code whose source still holds a pending code is lost. Such a loss is
+handled like an overflow, so it is counted in FAULT_LOST, sets bit OVERFLOW and
+queues an OVERFLOW code. A late pulse merged into a report on the same lane
+(section 6.4) is not a lost code.
 
 The self test uses idle cycles of each voter lane at the rate set in
 SELF_TEST_RATE (0 disables it). A test of position (c, b) drives the lane's own
@@ -851,9 +885,12 @@ exception: at a release every released core enters the vote mask together
 with the leading core, although a lagging core leaves reset only its offset
 later. A core in reset issues no request and retires nothing, so its copies
 simply arrive that offset later, as they do in normal running. Outputs toward
-a core in reset stay idle. A reset of the power controller alone is seen by the block
-as Q-Channel inputs that change without a request, and the block treats a
-domain whose QACCEPTn falls without a request as not running.
+a core in reset stay idle. A reset of the power controller alone is seen by the
+block as Q-Channel inputs that change without a request, and the block treats a
+domain whose QACCEPTn falls or whose QDENY rises without a request as not
+running. Section 10 gives how the block then resynchronizes the core in TMR
+mode and requests the safe state in dual mode. A dropped core whose request was
+denied stays in reset with QREQn low until a rejoin.
 
 14. Requests meeting on one resource
 ====================================
@@ -1453,6 +1490,8 @@ run_mask_o              out   Q-Channels in run state
 offset_o                out   Per-core offset
 readmit_o               out   Clear exclusion of the cores (classifier)
 rollback_done_o         out   Rollback completed (classifier)
+pc_mismatch_o           out   Resume PCs of a close or rejoin close differ, with the
+                              result pulse of the engine (classifier, not registered)
 deny_o                  out   Deny status per core
 resync_active_o,        out   Status bits of the STATUS register
 rollback_active_o,
