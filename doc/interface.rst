@@ -1558,8 +1558,11 @@ epoch.
 * ``opk_fault_class``: inputs ``seq_fault_valid_i``, ``seq_fault_code_i``,
   ``bus_fault_valid_i``, ``bus_fault_code_i`` enter the code queue as sources
   of their own, and ``idle_o`` is high when no report is in its pipeline and
-  no decision is pending.
-* ``opk_tmr_top``: instantiates the three units. The Q-Channel synchronizer,
-  release, mode and safe-halt glue of the top move into ``opk_mode_pwr`` and
-  ``opk_resync``. ``settled_i`` is the AND of the aligner, writeback voter and
+  no decision is pending. Input ``pc_mismatch_i`` (from the manager) charges
+  the pair bucket for a resume-PC difference at a close, and output
+  ``drop_count_o`` gives the codes lost in its queue each cycle, which
+  ``opk_err_sig`` adds to FAULT_LOST.
+* ``opk_tmr_top``: instantiates the three units. The release, mode and
+  safe-halt glue of the top move into ``opk_mode_pwr`` and ``opk_resync``,
+  and the Q-Channel synchronizer stays in the top. ``settled_i`` is the AND of the aligner, writeback voter and
   bus voter being idle and the classifier's ``idle_o``.
