@@ -273,10 +273,12 @@ and the core models of the testbench follow them.
    read request that was not accepted is abandoned and re-executed after
    resume. A write request of a retired store is never abandoned, because its
    instruction has retired, so the core keeps presenting it until it is
-   accepted. The halt acknowledge (``core_halted_i`` high) carries the resume PC
-   and privilege and is given only once every write of the core has been
-   accepted and its write response received. The cycle and retire counters do
-   not advance while halted.
+   accepted. At most two retired stores of a core wait for their writes to be
+   accepted, and a further store does not retire until one of them is. The
+   halt acknowledge (``core_halted_i`` high) carries the resume PC and
+   privilege and is given only once every write of the core has been accepted
+   and its write response received. The cycle and retire counters do not
+   advance while halted.
 6. State-port writes are accepted one per cycle while the core is halted or
    held in reset. The L1 invalidate completes within 128 cycles and may overlap
    register writes. A resume command restarts the core at the PC last written,
@@ -598,15 +600,24 @@ state.
 ----------
 
 In dual mode an epoch runs from one checkpoint to the next. It closes before the
-cores' ports count EPOCH_LEN retires, at the store-hold high-water mark (24 of
-32 entries), on a device write or interrupt acknowledge, after 64 idle retire
-cycles with anything held, and after every device read. A close halts both cores
-at one retire boundary. It proceeds only when every slot of every voter lane
-before that boundary is decided without mismatch, no mismatch is still in
+cores' ports count EPOCH_LEN retires, at the store-hold high-water mark (4 held
+entries of 32), on a device write or interrupt acknowledge, after 64 idle retire
+cycles with anything held, and after every device read. A close halts both
+cores at one retire boundary. It proceeds only when every slot of every voter
+lane before that boundary is decided without mismatch, no mismatch is still in
 flight and the resume PCs and privileges of both cores are equal. A difference
 in resume PC is a mismatch and rolls back to the previous checkpoint. The close
 then flips the shadow flags, takes the checkpoint PC, marks the held writes and
 acknowledges released and resumes both cores.
+
+The high-water mark leaves room for every store that can still need an entry
+after the mark is reached in cycle t. The close request follows at t + 1, the
+close command is taken at t + 3 and the halt reaches the leading core at t + 4,
+and a store handed over by the leading core in cycle t - S - 2 or later enters
+the buffer at t or later. At one store per cycle and S = 3 this gives 10
+stores up to the halt, to which the 2 retired stores a core may still hold and
+the 16 instructions a halt lets complete (section 4, rule 5) add 18. The
+resulting 28 stores and the mark of 4 fill the 32 entries exactly.
 
 9.2 Store hold and forwarding
 -----------------------------
@@ -1083,6 +1094,8 @@ The high-water mark must leave room for every store that can retire
 between the close trigger and the halt taking effect. Otherwise the
 buffer fills with unreleased entries, a retired store cannot be
 accepted, the halt is never acknowledged and the close never completes.
+Up to 28 stores can need an entry after the mark is reached (section
+9.1), so the mark is 4 of the 32 entries.
 
 15.3.2 Reads
 ~~~~~~~~~~~~
@@ -1142,8 +1155,9 @@ D10   Read snapshots include released and issued entries, and an entry
       under a snapshot is not freed.
 D11   A device read is issued only after every older write has its
       response, and is never merged from held entries.
-D12   The high-water mark plus the stores that can retire before the halt
-      takes effect must not exceed the entry count.
+D12   The high-water mark plus the stores that can need an entry before
+      the halt is acknowledged must not exceed the entry count. With 28
+      such stores (section 9.1) the mark is 4 of 32.
 D13   Close and device-read release count a slot decided in the same
       cycle as a mismatch in flight.
 D14   A normal read is accepted only once every older write is accepted

@@ -44,13 +44,25 @@ module opk_epoch
   // Dimensions
   // ==========================================================================
 
-  // Retires that can still follow a close request: the 16 instructions a
-  // halt lets complete, plus every lane for the 8 cycles the request takes
-  // to reach the leading core as a halt
+  // A trigger reaches the leading core as a halt 4 cycles later (close
+  // request, manager, engine), and the halt lets 16 instructions complete
+  localparam int unsigned MarkToHalt = 4;
   localparam int unsigned HaltRetires = 16;
+
+  // Retires that can still follow a close request: the 16 instructions plus
+  // every lane for 8 cycles, twice the halt latency
   localparam int unsigned RequestCycles = 8;
   localparam int unsigned EpochMargin = HaltRetires + RequestCycles * Cfg.ret_lanes;
   localparam int unsigned IdleLimit = 64;
+
+  // Stores that can still need an entry once the mark is reached, one per
+  // cycle: those handed over by the leading core from S + 2 cycles before the
+  // mark until the halt reaches it, the two retired stores a core may hold
+  // back and the 16 instructions
+  localparam int unsigned VoterCycles = 2;
+  localparam int unsigned CoreHeldStores = 2;
+  localparam int unsigned StoresAfterMark = MaxStagger + VoterCycles + MarkToHalt + 1
+                                          + CoreHeldStores + HaltRetires;
 
   localparam int unsigned RetCountW = EpochLenW + 1;
   localparam int unsigned IdleW = $clog2(IdleLimit + 1);
@@ -261,6 +273,11 @@ module opk_epoch
 `ifndef SYNTHESIS
   // Assertions sample the reset synchronously, which is intended here
   /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (Cfg.hold_high_water + StoresAfterMark <= Cfg.hold_entries)
+    else $fatal(1, "opk_epoch: high-water mark leaves no room for the stores before the halt");
+  end
+
   a_release_discard :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(hold_release_i && hold_discard_i));
 

@@ -65,7 +65,7 @@ package opk_pkg;
       bus_slot_depth:    16,
       resp_entries:      12,
       hold_entries:      32,
-      hold_high_water:   24,
+      hold_high_water:   4,
       epoch_len:         256,
       window:            8,
       ram_max_flop_bits: 4096
@@ -83,7 +83,7 @@ package opk_pkg;
       bus_slot_depth:    16,
       resp_entries:      12,
       hold_entries:      32,
-      hold_high_water:   24,
+      hold_high_water:   4,
       epoch_len:         256,
       window:            8,
       ram_max_flop_bits: 4096

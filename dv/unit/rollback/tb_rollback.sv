@@ -35,6 +35,18 @@ module tb_rollback
   localparam int unsigned EpochMargin = 16 + 8 * Cfg.ret_lanes;
   localparam int unsigned IdleLimit = 64;
 
+  // Entries that stores can still need once the high-water mark is reached,
+  // on the leading core's timeline at the largest stagger: the handshakes
+  // from S + 2 cycles before the mark to the halt 4 cycles after it, the two
+  // retired stores a core may hold and the 16 instructions a halt lets finish
+  localparam int unsigned MaxStagger = 3;
+  localparam int unsigned VoterCycles = 2;
+  localparam int unsigned HaltCycles = 4;
+  localparam int unsigned CoreHeldStores = 2;
+  localparam int unsigned HaltRetires = 16;
+  localparam int unsigned StoresAfterMark = MaxStagger + VoterCycles + HaltCycles + 1
+                                          + CoreHeldStores + HaltRetires;
+
   localparam longint NormalBase = 64'h8000_0000;
   localparam longint OtherPage = 64'h8001_0000;
   localparam longint DeviceBase = 64'h4000_0000;
@@ -197,6 +209,7 @@ module tb_rollback
     ChkSafe,
     ChkEpochLength,
     ChkWatchdog,
+    ChkCloseFill,
     NumChecks
   } check_e;
 
@@ -216,7 +229,8 @@ module tb_rollback
       "device_read_drop",
       "safe_request",
       "epoch_length",
-      "watchdog"
+      "watchdog",
+      "close_fill"
   };
 
   int checks[NumChecks];
@@ -1190,6 +1204,67 @@ module tb_rollback
     engine = EngRun;
   endtask
 
+  task automatic directed_close_fill();
+    // One store per cycle from an empty buffer across a close started by the
+    // high-water mark. Every store must be taken in the cycle it is shown.
+    int after_mark;
+    int stalls;
+    int mark_held;
+    int waited;
+    bit marked;
+    wait_quiet(5000);
+    engine = EngDirected;
+    after_mark = 0;
+    stalls = 0;
+    mark_held = -1;
+    marked = 1'b0;
+    while (after_mark < int'(StoresAfterMark)) begin
+      int accepted_before;
+      if (!aw_present) begin
+        cur_write = make_write(1'b0);
+        aw_present = 1'b1;
+        aw_taken = 1'b0;
+        w_taken = 1'b0;
+      end
+      if (!marked && held_count >= int'(HighWater)) begin
+        marked = 1'b1;
+        mark_held = held_count;
+      end
+      accepted_before = writes_accepted;
+      step();
+      if (writes_accepted == accepted_before) stalls++;
+      else if (marked) after_mark++;
+      if (stalls > 64) break;
+    end
+    expect_that(ChkCloseFill, marked && mark_held == int'(HighWater) && close_req_o, $sformatf(
+                "mark reached with %0d held, close request %0d", mark_held, close_req_o));
+    expect_that(ChkCloseFill, stalls == 0 && after_mark == int'(StoresAfterMark), $sformatf(
+                "%0d of %0d stores after the mark taken, %0d stalled cycles",
+                after_mark,
+                StoresAfterMark,
+                stalls
+                ));
+
+    // The halt acknowledge follows the early responses, then the close
+    waited = 0;
+    while (okay_expect.size() != 0 && waited < 1000) begin
+      step();
+      waited++;
+    end
+    expect_that(ChkCloseFill, okay_expect.size() == 0, "early responses missing at the halt");
+    engine = EngHalt;
+    engine_rollback = 1'b0;
+    engine_wait = 0;
+    halt_retire_cycles = 0;
+    waited = 0;
+    while (held_count != 0 && waited < 1000) begin
+      step();
+      waited++;
+    end
+    expect_that(ChkCloseFill, held_count == 0, "close did not release the held stores");
+    wait_quiet(20000);
+  endtask
+
   task automatic directed_safe();
     // A mismatch after the bracket released the older writes asks for the
     // safe state
@@ -1260,6 +1335,8 @@ module tb_rollback
       wait_quiet(20000);
       if (phase == 2) directed_device_drop();
     end
+
+    directed_close_fill();
 
     // Every completion reported to the bus voter
     wait_quiet(20000);
