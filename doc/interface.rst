@@ -265,7 +265,9 @@ and the core models of the testbench follow them.
 3. The L1 data cache is write-through. Each store produces one single-beat AXI
    write of at most XLEN/8 bytes within one aligned XLEN/8-byte word, and
    misaligned stores are split. Writes are issued in program order and never
-   speculatively.
+   speculatively, so the write of a store is issued only after every older
+   load has returned its last beat. A normal read is issued only once the
+   address and data of every older write have been accepted.
 4. A device-region read (ARCACHE[1] low) is issued only when every older
    instruction has retired and every older write has been accepted.
 5. A halt takes effect at the next retire boundary. Requests that were accepted
@@ -1109,6 +1111,16 @@ issued entries, not only held ones. A normal read is accepted only once
 every older write of the core is accepted, because a write still inside
 the core is in no snapshot.
 
+The rollback unit relies on two ordering rules. The bus voter presents
+the address and data of an older write to the unit no later than a
+younger read, because the unit holds a read only while a write waits at
+its own input. A core issues a store only after every older load has
+returned (section 4, rule 3), so no write arrives while an older read
+waits for the voted master or in the device-read bracket. A write that
+did arrive there would be kept out of the buffer behind the read, and
+behind a device read its undecided slot would keep the bracket from
+releasing.
+
 Device reads are never merged from held entries, because device
 registers do not behave as memory.
 
@@ -1161,7 +1173,8 @@ D12   The high-water mark plus the stores that can need an entry before
 D13   Close and device-read release count a slot decided in the same
       cycle as a mismatch in flight.
 D14   A normal read is accepted only once every older write is accepted
-      (core contract).
+      (core contract), and the bus voter presents an older write to the
+      rollback unit no later than a younger read.
 D15   Dual mode detects one faulty core of the pair. Two cores corrupted
       identically are outside the fault model.
 ====  =====================================================================
