@@ -312,17 +312,25 @@ module opk_read_merge
   // its ID to finish before its own beats arrive
   count_t [NumIds-1:0] id_count_q;
   logic                r_last_fire;
+  logic                r_stale;
+  logic                r_last_counted;
   logic   [   IdW-1:0] r_id;
 
-  assign r_id        = m_r_i.id;
-  assign r_last_fire = r_fire_i && m_r_i.last;
+  assign r_id           = m_r_i.id;
+  assign r_last_fire    = r_fire_i && m_r_i.last;
+
+  // A read abandoned by a block reset can still return while the cores are
+  // held in reset. Its ID has no read in flight, so the beat passes unmerged
+  // and leaves the counts at zero.
+  assign r_stale        = id_count_q[r_id] == '0;
+  assign r_last_counted = r_last_fire && !r_stale;
 
   for (genvar i = 0; i < NumIds; i++) begin : g_id_count
     logic up;
     logic down;
 
     assign up   = ar_take_i && (ar_i.id == IdW'(i));
-    assign down = r_last_fire && (r_id == IdW'(i));
+    assign down = r_last_counted && (r_id == IdW'(i));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -335,7 +343,7 @@ module opk_read_merge
 
   count_t ar_skip;
 
-  assign ar_skip = id_count_q[ar_i.id] - count_t'(r_last_fire && (r_id == ar_i.id));
+  assign ar_skip = id_count_q[ar_i.id] - count_t'(r_last_counted && (r_id == ar_i.id));
 
   // ==========================================================================
   // Merge on return
@@ -493,8 +501,19 @@ module opk_read_merge
       r_fire_i && fill_busy_q && slot_select[fill_slot_q] |-> slot_beat_q[fill_slot_q] < fill_beat_q);
 
   // Reads in flight never exceed the outstanding limit
-  a_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_last_fire |-> id_count_q[r_id] != '0);
+  for (genvar i = 0; i < NumIds; i++) begin : g_count_range
+    a_count_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) id_count_q[i] <= count_t'(Cfg.outstanding));
+  end
+
+  // Only a stale beat after a block reset finds its ID with nothing in
+  // flight, and it never meets a slot or the device read
+  a_stale_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_fire_i && r_stale |-> slot_select == '0 && !dev_match);
+
+  c_stale_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) r_last_fire && r_stale);
 
   // The last beat of a merged read is its own last overlay or earlier
   a_last_in_slot :
