@@ -539,12 +539,13 @@ hierarchical netlist (``u_cfg_regs/ctrl_q[39]`` is bit 1 of HANG_TIME).
 9. Store-hold buffer
 ====================
 
-The rollback unit (``opk_rollback``) is not yet instantiated by
-``opk_tmr_top``, so ``make synth`` does not cover it and none of the tables
-above include it. This section gives its organisation, which follows from the
-RTL, and the figures of its unit test.
+The rollback unit (``opk_rollback``) is instantiated by ``opk_tmr_top``
+between the bus voter and the voted master. The tables of sections 3 to 8 were
+measured before that and have not been repeated. This section gives the
+organisation of the unit, which follows from the RTL, the figures of its unit
+test and the timing of its paths in the small build.
 
-8.1 Organisation
+9.1 Organisation
 ----------------
 
 The buffer (``opk_store_hold``) is a circular queue of 32 entries, each holding
@@ -574,14 +575,16 @@ return the beat's ID selects the slot, and a byte multiplexer replaces the
 covered bytes, so read data reaches the input distributor in the cycle it
 arrives. A read with a snapshot may be at most 64 bytes long. It waits while
 the fill engine is busy or all four slots are taken, and reads without a
-snapshot are never held.
+snapshot are never held. Reads in flight are counted per ID in both modes. A
+beat whose ID has no read in flight can only be the response of a read
+abandoned by a block reset, so it passes unmerged and the counts stay at zero.
 
 Interrupt acknowledges are held in a separate queue of four entries with the
 same release and discard points. The epoch unit (``opk_epoch``) counts
 retires, idle retire cycles and held entries, and runs the device-read
 bracket.
 
-8.2 Flops and clock gating
+9.2 Flops and clock gating
 --------------------------
 
 The table below gives the storage of each array. Payload flops have no reset
@@ -621,7 +624,7 @@ enable of their entry, so each entry has one ICG.
 Each array stays below the limit of 4,096 bits of section 5. Control state
 (pointers, done bits, slot state, counters and the bracket state) is reset.
 
-8.3 Close triggers
+9.3 Close triggers
 ------------------
 
 A close is requested in the cycle after one of the rules below holds, and the
@@ -639,7 +642,10 @@ request stays high until the close or a rollback.
        lets complete) plus 8 cycles at every retire lane, 32 in the large
        build and 24 in the small build.
    * - High-water mark
-     - 24 or more held writes.
+     - 4 or more held writes. Up to 28 further stores can arrive before the
+       halt is acknowledged (interface specification, section 9.1), which
+       fills the 32 entries at most. A static check in ``opk_epoch`` stops
+       elaboration when the mark leaves less room.
    * - Device write, acknowledge
      - A device write or an acknowledge enters the buffer.
    * - Idle
@@ -651,17 +657,61 @@ The device read is released when ``settled_i`` has been high and
 ``mismatch_i`` low in this and the previous cycle, so that a slot decided in
 the cycle of the check counts as undecided.
 
-8.4 Unit test
+9.4 Unit test
 -------------
 
 ``make unit_rollback`` runs both builds against a sequential reference memory
 with checkpoint and discard, a device register model, random closes and
 rollbacks, slave backpressure, out-of-order responses across IDs and error
-responses. Every check listed in its RESULT lines passed with seed 1 in both
-builds. Its MEASURE lines give an added R latency of 0 cycles in dual and in
-TMR mode, so the bound of t + 2 of section 3.2 is kept when the input
+responses. A directed case (``close_fill``) starts from an empty buffer and
+offers one store per cycle across a close started by the high-water mark. It
+requires that all 28 stores after the mark are taken in the cycle they are
+offered and that the close then releases them. Every check listed in the
+RESULT lines passed with seed 1 in both builds. With the earlier mark of 24
+the same case took 8 of the 28 stores, stalled and never closed. The MEASURE
+lines give an added R latency of 0 cycles in dual and in TMR mode, so the bound
+of t + 2 of the interface specification (section 3.2) is kept when the input
 distributor writes the beat in the cycle of the voted handshake.
 
-The R path from ``m_r_id_i`` through the slot select and the byte multiplexer
-into the response buffer is not timed by ``make synth``, because the unit is
-not in the synthesized top.
+The unit test does not apply a block reset with reads in flight. That case is
+run by the top-level test ``reset_stale``.
+
+9.5 Timing
+----------
+
+The paths of the unit were timed on the small-build netlist of ``make synth``
+with the constraints of section 2. ``make synth`` prints only the worst paths
+of the whole block, so the figures below were read from that netlist with
+OpenSTA ``report_checks`` restricted to each group. The large build was not
+synthesized. The AR request comes from the output flops of the bus voter's AR
+lane, so the snapshot compare starts at a flop and no pipeline stage is needed.
+The table below gives the worst path of each group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Path
+     - Slack
+     - End
+   * - AR lane output flop to ``m_ar_valid_o``, through the snapshot compare
+     - +583.1 ps
+     - Output port
+   * - AR lane output flop through ``s_ar_ready_o`` back into the AR lane
+     - +989.0 ps
+     - ``u_ar_lane.forward_q``
+   * - ``m_ar_ready_i`` through ``s_ar_ready_o`` into the AR lane
+     - +1,335.0 ps
+     - ``u_ar_lane.forward_q``
+   * - ``m_r_id_i`` through the slot select and byte multiplexer
+     - +1,095.2 ps
+     - Response buffer entry
+   * - Store-hold head pointer to ``m_aw_addr_o``
+     - +1,091.3 ps
+     - Output port
+   * - ``m_b_valid_i`` into the store-hold buffer
+     - +1,057.8 ps
+     - ``owed_q``
+
+The worst setup slack of the small build as a whole is +347.6 ps, on a path
+outside the unit.

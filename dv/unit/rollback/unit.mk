@@ -35,7 +35,7 @@ $(ROLLBACK_OUT)/small/Vtb_rollback: $(ROLLBACK_SRC) $(RTL_DIR)/opk_typedef.svh
 	mkdir -p $(ROLLBACK_OUT)/small
 	verilator $(ROLLBACK_VFLAGS) -GSmall=1 --Mdir $(ROLLBACK_OUT)/small $(ROLLBACK_SRC)
 
-# The unit is not yet part of the top, so it is linted alone with both builds
+# The unit is also linted alone with both builds, apart from the top
 lint_rollback:
 	@for b in 0 1; do \
 	  echo "lint rollback build $$b"; \
