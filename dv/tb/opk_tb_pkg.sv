@@ -1113,6 +1113,7 @@ package opk_tb_pkg;
     int                  halt_k;
     logic        [ 63:0] halt_mcycle;
     int                  ack_wait;
+    bit                  hang_pending;
     string               port_errors     [ $];
     string               mcycle_errors   [ $];
 
@@ -1140,6 +1141,7 @@ package opk_tb_pkg;
       never_ack = 0;
       resume_pc_flip = -1;
       halts = 0;
+      hang_pending = 0;
       restores = 0;
       restore_k = -1;
       store_waiting_at_halt = 0;
@@ -1340,6 +1342,7 @@ package opk_tb_pkg;
 
       if (fault_at(FLT_HANG, op_index, fault)) begin
         hung = 1;
+        hang_pending = aw_queue.size() > 0 || w_queue.size() > 0 || ar_queue.size() > 0;
         return 0;
       end
       if (fault_at(FLT_CORRUPT_REG, op_index, fault))
@@ -1832,6 +1835,14 @@ package opk_tb_pkg;
     bit               counter_from_codes [NumCores];
     logic      [31:0] status_must;
     logic      [31:0] status_may;
+    int unsigned      exp_lost;
+
+    // Deciding slot of the first fault: every lane that disagrees there and
+    // the lowest differing bit of each (-1 where the kind carries none)
+    bit               charge_known;
+    opk_fault_e       charge_kind;
+    opk_lane_e        charge_lanes       [$];
+    int               charge_bits        [$];
 
     function new(tb_cfg cfg_in, tb_program prog_in);
       cfg  = cfg_in;
@@ -1917,6 +1928,173 @@ package opk_tb_pkg;
       endcase
     endfunction
 
+    // Lane record in the field order of the vote, trap_cause at bit 0
+    function logic [219:0] pack_ret(tb_ret_t rec);
+      logic [219:0] bits;
+      int at;
+      bits = '0;
+      at = 0;
+      bits |= 220'(rec.trap_cause) << at;
+      at += int'(TrapCauseW);
+      bits |= 220'(rec.trap_valid) << at;
+      at += 1;
+      bits |= 220'(rec.csr_value & cfg.xmask()) << at;
+      at += int'(cfg.xlen);
+      bits |= 220'(rec.csr_addr) << at;
+      at += int'(CsrAddrW);
+      bits |= 220'(rec.csr_valid) << at;
+      at += 1;
+      bits |= 220'(rec.rd_value & cfg.xmask()) << at;
+      at += int'(cfg.xlen);
+      bits |= 220'(rec.rd_idx) << at;
+      at += int'(RegIdxW);
+      bits |= 220'(rec.rd_fp) << at;
+      at += 1;
+      bits |= 220'(rec.rd_valid) << at;
+      at += 1;
+      bits |= 220'(rec.pc & cfg.xmask()) << at;
+      at += int'(cfg.xlen);
+      bits |= 220'(rec.valid) << at;
+      return bits;
+    endfunction
+
+    function int lowest_difference(tb_ret_t a, tb_ret_t b);
+      logic [219:0] diff;
+      diff = pack_ret(a) ^ pack_ret(b);
+      for (int i = 0; i < 220; i++) if (diff[i]) return i;
+      return -1;
+    endfunction
+
+    function void add_charge(opk_lane_e lane, int first_bit);
+      charge_lanes.push_back(lane);
+      charge_bits.push_back(first_bit);
+    endfunction
+
+    // Skipped interrupt: the skipping core retires the first record after
+    // the handler one cycle late in its own time, well inside the window,
+    // where the others retire the trap record alone in lane 0. Its
+    // acknowledge copy is missing too, but that window ends after the
+    // retire slot has removed it from the vote.
+    function void skip_charges(tb_fault_t fault);
+      int next;
+      tb_ret_t trap;
+      next = (prog.ops[fault.at_op].skip_to > 0) ? prog.ops[fault.at_op].skip_to : fault.at_op + 1;
+      trap = prog.ops[fault.at_op].rec;
+      charge_known = 1;
+      charge_kind = OPK_FAULT_VALUE;
+      add_charge(OPK_LANE_RET0, lowest_difference(trap, prog.ops[next].rec));
+      if (cfg.lanes > 1 && prog.ops[next].pair)
+        add_charge(OPK_LANE_RET1, lowest_difference('0, prog.ops[next + 1].rec));
+    endfunction
+
+    // Retire record of an operation under register taint, as the core
+    // engine forms it; updates the taint of the destination
+    function tb_ret_t taint_record(tb_op_t op, ref logic [63:0] taint[64]);
+      tb_ret_t rec;
+      logic [63:0] source;
+      int slot;
+      rec = op.rec;
+      source = '0;
+      if (op.rs1 >= 0) source |= taint[op.rs1];
+      if (op.rs2 >= 0) source |= taint[op.rs2];
+      if (rec.rd_valid) begin
+        slot = rec.rd_fp ? 32 + int'(rec.rd_idx) : int'(rec.rd_idx);
+        if (op.mem == MEM_LOAD || op.kind == OP_USE) taint[slot] = '0;
+        else taint[slot] = source & cfg.xmask();
+        rec.rd_value = rec.rd_value ^ taint[slot];
+      end
+      if (rec.csr_valid && !rec.trap_valid && op.rs1 >= 0) rec.csr_value ^= taint[op.rs1];
+      return rec;
+    endfunction
+
+    // Corrupted register. When the first difference in program order is a
+    // retire record, its slot decides, because every bus copy of a later
+    // operation leaves the core after that record. A load or store that
+    // differs first is left open: its bus copy and the next differing record
+    // race on different lanes.
+    function void corrupt_charges(tb_fault_t fault);
+      logic [63:0] taint[64];
+      foreach (taint[i]) taint[i] = '0;
+      taint[fault.reg_index][fault.bit_index] ^= 1'b1;
+      for (int i = fault.at_op; i < prog.ops.size(); i++) begin
+        tb_op_t op;
+        tb_ret_t rec;
+        op = prog.ops[i];
+        if (!(op.kind inside {OP_REC, OP_USE, OP_IRQ})) continue;
+        if (op.mem != MEM_NONE) begin
+          tb_op_t shaped;
+          shaped = op;
+          if (op.rs2 >= 0) shaped.data = op.data ^ taint[op.rs2];
+          if (op.rs1 >= 0 && (taint[op.rs1] & 64'hFF8) != 0) return;
+          if (op.mem == MEM_STORE && make_w(cfg, shaped) != make_w(cfg, op)) return;
+        end
+        rec = taint_record(op, taint);
+        if (lowest_difference(rec, op.rec) < 0) continue;
+
+        // First differing record, and its partner in lane 1
+        charge_known = 1;
+        add_charge(record_lane(record_of_op(i)), lowest_difference(rec, op.rec));
+        if (record_lane(record_of_op(i)) == OPK_LANE_RET0 && op.pair && cfg.lanes > 1 &&
+            i + 1 < prog.ops.size()) begin
+          rec = taint_record(prog.ops[i + 1], taint);
+          if (lowest_difference(rec, prog.ops[i + 1].rec) >= 0)
+            add_charge(OPK_LANE_RET1, lowest_difference(rec, prog.ops[i + 1].rec));
+        end
+        return;
+      end
+    endfunction
+
+    // Lanes of the deciding slot of one fault. A hang is settled at the end
+    // of the run (hang_settle), because it depends on what the hung core
+    // still had to transfer.
+    function void predict_charges(tb_fault_t fault);
+      charge_known = 0;
+      charge_kind = OPK_FAULT_VALUE;
+      charge_lanes.delete();
+      charge_bits.delete();
+      case (fault.kind)
+        FLT_FLIP_WB, FLT_WRONG_ADDR, FLT_FLIP_W, FLT_FLIP_PC: begin
+          charge_known = 1;
+          add_charge(value_lane(fault), value_bit(fault));
+        end
+        FLT_RUN_AHEAD, FLT_SPURIOUS_RET, FLT_LATE: begin
+          charge_known = 1;
+          charge_kind = (fault.kind == FLT_RUN_AHEAD) ? OPK_FAULT_AHEAD :
+                        (fault.kind == FLT_LATE) ? OPK_FAULT_LATE : OPK_FAULT_LONE;
+          add_charge(OPK_LANE_RET0, -1);
+        end
+        FLT_SPURIOUS_AR, FLT_SLOW_RREADY, FLT_SLOW_BREADY: begin
+          charge_known = 1;
+          charge_kind = (fault.kind == FLT_SPURIOUS_AR) ? OPK_FAULT_LONE : OPK_FAULT_LATE;
+          add_charge((fault.kind == FLT_SLOW_BREADY) ? OPK_LANE_AW : OPK_LANE_AR, -1);
+        end
+        FLT_SKIP_IRQ: skip_charges(fault);
+        FLT_CORRUPT_REG: corrupt_charges(fault);
+        default: ;
+      endcase
+    endfunction
+
+    // A hang that leaves nothing untransferred is charged LATE on RET0 only:
+    // the bus copies of later operations leave the other cores after the
+    // record it never retires. Otherwise the first expiry among RET0 and
+    // the lanes it left a request on depends on the plant's readies.
+    function void hang_settle(bit pending);
+      if (faults.size() == 0 || faults[0].kind != FLT_HANG || faulty.size() != 1) return;
+      if (pending) return;
+      charge_known = 1;
+      charge_kind = OPK_FAULT_LATE;
+      charge_lanes.delete();
+      charge_bits.delete();
+      add_charge(OPK_LANE_RET0, -1);
+      code_kinds = '{OPK_FAULT_LATE};
+      code_lanes = '{OPK_LANE_RET0};
+      code_bit = 0;
+      counter_exact = 1;
+      counter_from_codes[code_core] = 0;
+      exp_counter[code_core][OPK_LANE_RET0] = 1;
+      status_must[OPK_FAULT_LATE] = 1'b1;
+    endfunction
+
     function void expect_codes(tb_fault_t fault);
       code_core = fault.core;
       code_bit  = -1;
@@ -1984,8 +2162,9 @@ package opk_tb_pkg;
     endfunction
 
     // Charges of one faulty core. A core leaves the vote at its first charge
-    // and is not charged again, so a fault with one known lane charges once.
-    // Faults whose first lane depends on timing give the lane set only.
+    // and is not charged again, so the lanes of the deciding slot are its
+    // whole count. Where that slot is left open the lane set is all that is
+    // known, and the counters are held against the codes.
     function void predict_counters();
       counters_known = (faulty.size() <= 1);
       counter_exact = 1;
@@ -1998,22 +2177,15 @@ package opk_tb_pkg;
       status_must[OPK_FAULT_TRANSIENT] = 1'b1;
       status_may[OPK_FAULT_TRANSIENT] = 1'b1;
       foreach (code_kinds[i]) status_may[code_kinds[i]] = 1'b1;
-      case (faults[0].kind)
-        FLT_RUN_AHEAD, FLT_SPURIOUS_RET: begin
-          exp_counter[code_core][OPK_LANE_RET0] = 1;
-          status_must[code_kinds[0]] = 1'b1;
-        end
-        FLT_FLIP_WB, FLT_WRONG_ADDR, FLT_FLIP_W, FLT_SPURIOUS_AR, FLT_FLIP_PC, FLT_SLOW_RREADY,
-        FLT_SLOW_BREADY: begin
-          exp_counter[code_core][code_lanes[0]] = 1;
-          status_must[code_kinds[0]] = 1'b1;
-        end
-        default: begin
-          counter_exact = 0;
-          counter_from_codes[code_core] = 1;
-          foreach (code_lanes[i]) counter_lane_ok[code_lanes[i]] = 1;
-        end
-      endcase
+      if (charge_known) begin
+        foreach (charge_lanes[i]) exp_counter[code_core][charge_lanes[i]] = 1;
+        status_must[charge_kind] = 1'b1;
+        status_may[charge_kind] = 1'b1;
+      end else begin
+        counter_exact = 0;
+        counter_from_codes[code_core] = 1;
+        foreach (code_lanes[i]) counter_lane_ok[code_lanes[i]] = 1;
+      end
     endfunction
 
     // Decisions of the classifier for the injected faults
@@ -2031,6 +2203,10 @@ package opk_tb_pkg;
       w_check_limit = 0;
       w_limit = exp_w.size();
       code_core = -1;
+      exp_lost = 0;
+      charge_known = 0;
+      charge_lanes.delete();
+      charge_bits.delete();
       transient_expected = 0;
       same_slot = 0;
       common_lanes.delete();
@@ -2051,6 +2227,14 @@ package opk_tb_pkg;
 
       // One faulty core is masked and leaves the vote
       expect_codes(faults[0]);
+      predict_charges(faults[0]);
+      if (charge_known && faults[0].kind inside {FLT_SKIP_IRQ, FLT_CORRUPT_REG, FLT_LATE}) begin
+        code_kinds = '{charge_kind};
+        code_lanes.delete();
+        foreach (charge_lanes[i]) code_lanes.push_back(charge_lanes[i]);
+        code_bit = (charge_lanes.size() == 1) ? charge_bits[0] : -1;
+      end
+      if (charge_known && charge_kind != OPK_FAULT_VALUE) code_bit = 0;
       excluded.push_back(faults[0].core);
       transient_expected = 1;
       predict_counters();

@@ -8,6 +8,8 @@
 
   localparam int unsigned ResyncBound = 3000;
   localparam int unsigned VotingAfter = 10000;
+  localparam int unsigned OverflowFaults = 7;
+  localparam int unsigned FifoDepth = 16;
 
   tb_trace_map     trace_map;
   bit              seq_test;
@@ -24,6 +26,11 @@
   bit              seq_need_store;
   bit              seq_pc_diff;
   int              seq_no_ack_core;
+  bit              seq_pc1b;
+  int              seq_overflow;
+  int              seq_fault_ops     [$];
+  bit              seq_reset_armed;
+  int              seq_reset_delay;
   bit              seq_apb_busy;
   bit              seq_status_done;
   int              seq_pc6_op;
@@ -47,6 +54,11 @@
     seq_need_store = 0;
     seq_pc_diff = 0;
     seq_no_ack_core = -1;
+    seq_pc1b = 0;
+    seq_overflow = 0;
+    seq_fault_ops.delete();
+    seq_reset_armed = 0;
+    seq_reset_delay = 0;
     seq_apb_busy = 0;
     seq_status_done = 0;
     seq_pc6_op = -1;
@@ -188,8 +200,33 @@
         bursty = 1;
         seq_load = {seq_load, "_backpressure"};
       end
+    end else if (test == "fcu_overflow") begin
+      // Transient faults in turn on the three cores, each after the previous
+      // resynchronization, while the collection unit is held off
+      length = 14000;
+      prog = make_seq_program(length, "", 0, from);
+      seq_overflow = int'(OverflowFaults);
+      for (int i = 0; i < seq_overflow; i++) begin
+        at = find_op(from + 500 * i, 0);
+        seq_fault_ops.push_back(at);
+        add_fault(i % 3, FLT_FLIP_WB, at, int'($urandom % Xlen));
+      end
+      seq_core = 0;
+      seq_expected = seq_overflow;
+      seq_own_codes = 1;
+      fcu_hold = 1;
+    end else if (test == "seq_reset_copy") begin
+      // Block reset while the state is copied, then the run starts over
+      prog = make_seq_program(length, "", 0, from);
+      seq_core = 2;
+      single_fault("flip_wb", seq_core, from);
+      seq_expected = 1;
+      seq_reset_armed = 1;
+      seq_reset_delay = 2 + int'($urandom % 30);
+      check_first_cycle = 1;
     end else if (words[0] == "seq" && words.size() == 3 && words[2][0] == "s" &&
-                 (words[1] == "pc1" || words[1] == "pc3" || words[1] == "pc6")) begin
+                 (words[1] == "pc1" || words[1] == "pc1b" || words[1] == "pc3" ||
+                  words[1] == "pc6")) begin
       cfg.stagger = words[2].substr(1, 1).atoi();
       prologue(RegStagger, cfg.stagger);
       hold_domains(40, 55, 47);
@@ -198,6 +235,16 @@
         prog = make_seq_program(length, "lone", 0, from);
         seq_core = 1;
         single_fault("lone_ar", seq_core, from);
+      end else if (words[1] == "pc1b") begin
+        // Cores 0 and 2 hang at the stall where core 1 issues its lone AR
+        prog = make_seq_program(length, "lone", 0, from);
+        seq_core = 1;
+        single_fault("lone_ar", seq_core, from);
+        add_fault(0, FLT_HANG, special_op, 0);
+        add_fault(2, FLT_HANG, special_op, 0);
+        seq_expected = 0;
+        seq_pc1b = 1;
+        seq_own_codes = 1;
       end else if (words[1] == "pc3") begin
         prog = make_seq_program(length, "", 0, from);
         seq_core = 2;
@@ -249,6 +296,8 @@
       model.status_must[OPK_FAULT_RESYNC_DONE] = 1'b1;
       model.status_may[OPK_FAULT_RESYNC_DONE] = 1'b1;
     end
+    if (seq_overflow > 0) seq_predict_overflow();
+    if (seq_pc1b) seq_predict_pc1b();
     if (seq_pc_diff || seq_no_ack_core >= 0) begin
       model.safe_expected = 1;
       model.min_records = model.record_of_op(faults[0].at_op) + 1;
@@ -259,6 +308,64 @@
       end
       model.status_may |= model.status_must;
     end
+  endfunction
+
+  // Faults repaired one after another: each charges its own lane once, and
+  // every one raises a disagreement, a TRANSIENT and a RESYNC_DONE code. The
+  // FIFO keeps the oldest codes, so the rest are lost.
+  function automatic void seq_predict_overflow();
+    model.safe_expected = 0;
+    model.min_records = model.exp_ret.size();
+    model.drop_record = -1;
+    model.drop_count = 0;
+    model.drop_aw = -1;
+    model.w_check_limit = 0;
+    model.same_slot = 0;
+    model.common_lanes.delete();
+    model.counters_known = 1;
+    model.counter_exact = 1;
+    foreach (model.exp_counter[c, l]) model.exp_counter[c][l] = 0;
+    foreach (model.counter_from_codes[c]) model.counter_from_codes[c] = 0;
+    foreach (faults[i]) begin
+      int lane;
+      lane = int'(model.value_lane(faults[i]));
+      model.exp_counter[faults[i].core][lane] += 1;
+    end
+    model.status_must = '0;
+    model.status_must[OPK_FAULT_VALUE] = 1'b1;
+    model.status_must[OPK_FAULT_TRANSIENT] = 1'b1;
+    model.status_must[OPK_FAULT_RESYNC_DONE] = 1'b1;
+    model.status_must[OPK_FAULT_OVERFLOW] = 1'b1;
+    model.status_may = model.status_must;
+    model.exp_lost = 3 * faults.size() - FifoDepth;
+  endfunction
+
+  // PC-1b: only the lone AR of core 1 is charged. Its resynchronization waits
+  // for two halt acknowledges that never come, and nothing after the stall
+  // is forwarded.
+  function automatic void seq_predict_pc1b();
+    model.safe_expected = 1;
+    model.min_records = model.record_of_op(special_op);
+    model.drop_record = -1;
+    model.drop_count = 0;
+    model.drop_aw = -1;
+    model.w_check_limit = 0;
+    model.same_slot = 0;
+    model.code_core = seq_core;
+    model.code_kinds = '{OPK_FAULT_LONE};
+    model.code_lanes = '{OPK_LANE_AR};
+    model.code_bit = 0;
+    model.counters_known = 1;
+    model.counter_exact = 1;
+    foreach (model.exp_counter[c, l]) model.exp_counter[c][l] = 0;
+    foreach (model.counter_from_codes[c]) model.counter_from_codes[c] = 0;
+    model.exp_counter[seq_core][OPK_LANE_AR] = 1;
+    model.status_must = '0;
+    model.status_must[OPK_FAULT_LONE] = 1'b1;
+    model.status_must[OPK_FAULT_TRANSIENT] = 1'b1;
+    model.status_must[OPK_FAULT_WATCHDOG] = 1'b1;
+    model.status_may = model.status_must;
+    model.status_may[OPK_FAULT_COMMON_CAUSE] = 1'b1;
   endfunction
 
   // ==========================================================================
@@ -307,6 +414,17 @@
                "%0d", seq_restore_cycle[c] - seq_restore_cycle[0]));
     end
 
+    // Block reset a few cycles into the first state copy
+    if (seq_reset_armed && core_sw_valid != '0 && reset_at < 0) begin
+      reset_at = int'(cycle) + seq_reset_delay;
+      $display("INFO cycle=%0d state copy under way, block reset at cycle %0d", cycle, reset_at);
+    end
+
+    // Collection unit ready again once the last resynchronization is done
+    if (seq_overflow > 0 && fcu_hold && seq_rounds_logged == seq_overflow &&
+        int'(cycle) >= seq_release_cycle + 100)
+      fcu_hold = 0;
+
     // PC-6: the plant holds the voted AW off from a few stores before the fault
     if (seq_pc6_op >= 0 && cfg.aw_hold_until == 0 && cores[0].op_index >= seq_pc6_op) begin
       cfg.aw_hold_from  = plant.now;
@@ -334,6 +452,34 @@
            $sformatf("%h", rdata));
   endtask
 
+  // After a block reset the block starts over: rounds, codes and the fault
+  // point are counted afresh, the register file is back at its reset values,
+  // and a register is read in the first cycle
+  task automatic seq_after_reset();
+    logic [31:0] rdata;
+    seq_rounds = 0;
+    seq_rounds_logged = 0;
+    seq_release_cycle = -1;
+    foreach (seq_seen[c]) begin
+      seq_seen[c] = 0;
+      seq_restore_cycle[c] = -1;
+      seq_ack_cycle[c] = -1;
+      seq_halted_prev[c] = 0;
+    end
+    codes.delete();
+    fault_inject_cycle = -1;
+    signaled_code_cycle = -1;
+    regs.reset();
+    fork
+      begin
+        seq_apb_busy = 1;
+        reg_read(RegLeakPeriod, rdata, 1);
+        register_prologue();
+        seq_apb_busy = 0;
+      end
+    join_none
+  endtask
+
   task automatic seq_monitor();
     while (seq_release_cycle < 0 || int'(cycle) < seq_release_cycle + 200) @(posedge clk);
     seq_status_check("after the resynchronization");
@@ -344,10 +490,24 @@
   // End checks
   // ==========================================================================
 
+  // Lanes of a hang, once the hung core's state at the hang is known
+  function automatic void seq_settle();
+    if (faults.size() > 0 && faults[0].kind == FLT_HANG && !seq_pc1b)
+      model.hang_settle(cores[faults[0].core].hang_pending);
+  endfunction
+
   function automatic int seq_charge_cycle();
     int record;
     int latest;
-    if (faults.size() == 0) return -1;
+    if (faults.size() == 0 || seq_overflow > 0) return -1;
+
+    // PC-1b: the first AR that core 1 transferred alone, plus the hang time
+    if (seq_pc1b) begin
+      int first;
+      first = (ar_time[0].size() < ar_time[2].size()) ? ar_time[0].size() : ar_time[2].size();
+      if (first >= ar_time[seq_core].size()) return -1;
+      return int'(ar_time[seq_core][first]) + int'(cfg.hang_time);
+    end
     if (faults[0].kind != FLT_FLIP_WB) return fault_inject_cycle;
     record = model.record_of_op(faults[0].at_op);
     latest = -1;
@@ -397,7 +557,11 @@
       if (!waiting)
         fail("PC-6 setup", "a retired store waiting for AW when halt arrives", "none");
     end
-    if (seq_no_ack_core >= 0 && safe_seen && charge >= 0) begin
+    if ((seq_no_ack_core >= 0 || seq_pc1b) && !safe_seen)
+      fail("watchdog safe state", "requested", "none");
+    if ((seq_no_ack_core >= 0 || seq_pc1b) && safe_seen && charge < 0)
+      fail("watchdog safe state", "charge cycle of the fault", "none");
+    if ((seq_no_ack_core >= 0 || seq_pc1b) && safe_seen && charge >= 0) begin
       int value;
       value = int'(safe_cycle) - charge;
       $display("MEASURE watchdog_cycles build=%s value=%0d target=%0d", cfg.build_name, value,
@@ -435,10 +599,133 @@
                cores[c].invalidates, cores[c].refills, cores[c].stray_beats);
   endtask
 
+  // Lane of a TRANSIENT or PERMANENT code: the lowest lane charged in the
+  // cycle of the decision. Where the model leaves the deciding slot open,
+  // the lowest lane of the disagreement codes naming the core stands in.
+  function automatic int decision_lane(int core);
+    int lowest;
+    lowest = -1;
+    if (model.charge_known && core == model.code_core) begin
+      foreach (model.charge_lanes[i])
+        if (lowest < 0 || int'(model.charge_lanes[i]) < lowest) lowest = int'(model.charge_lanes[i]);
+      return lowest;
+    end
+    foreach (codes[i])
+      if (codes[i].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE} &&
+          int'(codes[i].core) == core && (lowest < 0 || int'(codes[i].lane) < lowest))
+        lowest = int'(codes[i].lane);
+    return lowest;
+  endfunction
+
+  // Disagreement codes of a core against the deciding slot of the model:
+  // one code on every lane that disagrees there and none elsewhere
+  function automatic void check_charge_codes(int core);
+    if (!model.charge_known || core != model.code_core) return;
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      int wanted;
+      wanted = 0;
+      foreach (model.charge_lanes[i]) if (int'(model.charge_lanes[i]) == l) wanted = 1;
+      if (charge_codes(core, l) != wanted)
+        code_fail($sformatf("%0d disagreement codes of core %0d on lane %0d", wanted, core, l),
+                  $sformatf("%0d", charge_codes(core, l)));
+    end
+    foreach (codes[i]) begin
+      int first_bit;
+      if (!(codes[i].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE}) ||
+          int'(codes[i].core) != core)
+        continue;
+      first_bit = 0;
+      foreach (model.charge_lanes[k])
+        if (codes[i].lane == model.charge_lanes[k] && model.charge_bits[k] >= 0)
+          first_bit = model.charge_bits[k];
+      if (codes[i].kind != model.charge_kind || int'(codes[i].first_bit) != first_bit)
+        code_fail($sformatf("%s core %0d lane %0d bit %0d", model.charge_kind.name(), core,
+                            codes[i].lane, first_bit), $sformatf("%s bit %0d",
+                            codes[i].kind.name(), codes[i].first_bit));
+    end
+  endfunction
+
+  // A single transient fault outside the sequence tests: one TRANSIENT on
+  // the lane of its decision and one RESYNC_DONE, neither with a bit
+  function automatic void check_decision_codes();
+    int transient;
+    int done;
+    int lane;
+    if (seq_test || seq_own_codes || model.faults.size() == 0 || model.faulty.size() != 1 ||
+        model.safe_expected || !model.transient_expected)
+      return;
+    lane = decision_lane(model.code_core);
+    transient = 0;
+    done = 0;
+    foreach (codes[i]) begin
+      if (codes[i].kind == OPK_FAULT_TRANSIENT && int'(codes[i].core) == model.code_core) begin
+        transient++;
+        if (int'(codes[i].lane) != lane || codes[i].first_bit != 0)
+          code_fail($sformatf("TRANSIENT core %0d lane %0d bit 0", model.code_core, lane), $sformatf(
+                    "lane %0d bit %0d", codes[i].lane, codes[i].first_bit));
+      end
+      if (codes[i].kind == OPK_FAULT_RESYNC_DONE) begin
+        done++;
+        if (int'(codes[i].core) != model.code_core || codes[i].lane != 0 || codes[i].first_bit != 0)
+          code_fail($sformatf("RESYNC_DONE core %0d lane 0 bit 0", model.code_core), $sformatf(
+                    "core %0d lane %0d bit %0d", codes[i].core, codes[i].lane, codes[i].first_bit));
+      end
+    end
+    if (transient != 1)
+      code_fail($sformatf("one TRANSIENT code on core %0d", model.code_core), $sformatf("%0d", transient));
+    if (done != 1) code_fail("one RESYNC_DONE code", $sformatf("%0d", done));
+    check_charge_codes(model.code_core);
+  endfunction
+
+  // The FIFO keeps the 16 oldest codes, counts the rest in FAULT_LOST and
+  // queues OVERFLOW once the collection unit takes codes again. A fault's
+  // disagreement and decision may come in either order, its RESYNC_DONE last.
+  task automatic check_overflow();
+    logic [31:0] lost;
+    logic [31:0] status;
+    apb_result = "";
+    reg_read(RegFaultLost, lost);
+    reg_read(RegFaultStatus, status);
+    if (lost != model.exp_lost)
+      fail("FAULT_LOST", $sformatf("%0d", model.exp_lost), $sformatf("%0d", lost));
+    if (!status[OPK_FAULT_OVERFLOW]) fail("FAULT_STATUS OVERFLOW", "1", "0");
+    if (codes.size() != FifoDepth + 1)
+      fail("fault codes after the hold", $sformatf("%0d oldest and OVERFLOW", FifoDepth), $sformatf(
+           "%0d codes", codes.size()));
+    for (int i = 0; i < codes.size() && i < int'(FifoDepth); i++) begin
+      tb_fault_t fault;
+      int lane;
+      bit ok;
+      string wanted;
+      fault = faults[i / 3];
+      lane = int'(model.value_lane(fault));
+      if (i % 3 == 2) begin
+        ok = codes[i].kind == OPK_FAULT_RESYNC_DONE && codes[i].lane == 0;
+        wanted = $sformatf("RESYNC_DONE core %0d lane 0 bit 0", fault.core);
+      end else begin
+        if (codes[i].kind == OPK_FAULT_VALUE)
+          ok = int'(codes[i].first_bit) == model.value_bit(fault);
+        else ok = codes[i].kind == OPK_FAULT_TRANSIENT && codes[i].first_bit == 0;
+        ok = ok && int'(codes[i].lane) == lane && !(i % 3 == 1 && codes[i].kind == codes[i-1].kind);
+        wanted = $sformatf("VALUE core %0d lane %0d bit %0d and TRANSIENT core %0d lane %0d bit 0",
+                           fault.core, lane, model.value_bit(fault), fault.core, lane);
+      end
+      if (!ok || int'(codes[i].core) != fault.core)
+        fail($sformatf("fault code %0d", i), wanted, $sformatf("%s core %0d lane %0d bit %0d",
+             codes[i].kind.name(), codes[i].core, codes[i].lane, codes[i].first_bit));
+    end
+    if (codes.size() > FifoDepth &&
+        (codes[FifoDepth].kind != OPK_FAULT_OVERFLOW || codes[FifoDepth].core != OpkCoreNone ||
+         codes[FifoDepth].lane != 0 || codes[FifoDepth].first_bit != 0))
+      fail($sformatf("fault code %0d", FifoDepth), "OVERFLOW core 3 lane 0 bit 0", $sformatf(
+           "%s core %0d lane %0d bit %0d", codes[FifoDepth].kind.name(), codes[FifoDepth].core,
+           codes[FifoDepth].lane, codes[FifoDepth].first_bit));
+  endtask
+
   // Codes of the sequence: one TRANSIENT and one RESYNC_DONE per
-  // resynchronization on core m. A decision carries the lowest lane on which
-  // its core was charged and no bit; RESYNC_DONE, WATCHDOG and a sequence
-  // COMMON_CAUSE carry neither.
+  // resynchronization on core m. A decision carries the lane of its
+  // decision and no bit; RESYNC_DONE, WATCHDOG and a sequence COMMON_CAUSE
+  // carry neither.
   function automatic void check_seq_codes();
     int transient;
     int done;
@@ -446,16 +733,14 @@
     int lowest;
     bit common;
     bit watchdog;
+    if (seq_overflow > 0) return;
     transient = 0;
     done = 0;
     first = -1;
-    lowest = -1;
+    lowest = decision_lane(seq_core);
     common = 0;
     watchdog = 0;
-    foreach (codes[i])
-      if (codes[i].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE} &&
-          int'(codes[i].core) == seq_core && (lowest < 0 || int'(codes[i].lane) < lowest))
-        lowest = int'(codes[i].lane);
+    check_charge_codes(seq_core);
     foreach (codes[i]) begin
       case (codes[i].kind)
         OPK_FAULT_TRANSIENT: begin
@@ -500,7 +785,7 @@
       code_fail("COMMON_CAUSE, NO_MAJORITY or WATCHDOG code", "none");
     if (!model.safe_expected && (common || watchdog))
       code_fail("no COMMON_CAUSE, NO_MAJORITY or WATCHDOG code", "one");
-    if (seq_no_ack_core >= 0 && !watchdog) code_fail("WATCHDOG code", "none");
+    if ((seq_no_ack_core >= 0 || seq_pc1b) && !watchdog) code_fail("WATCHDOG code", "none");
     if (seq_pc_diff && !common) code_fail("COMMON_CAUSE code for differing resume PCs", "none");
     if (seq_expected > 0)
       foreach (codes[i])
@@ -511,15 +796,15 @@
                     $sformatf("%s core %0d", codes[i].kind.name(), codes[i].core));
     if (!seq_own_codes) return;
 
-    // Differing resume PCs and the watchdog come after one flip_wb on core m
+    // Differing resume PCs and the watchdogs follow one disagreement of core m
     if (first < 0) begin
-      code_fail($sformatf("VALUE code of core %0d", seq_core), "none");
+      code_fail($sformatf("%s code of core %0d", model.code_kinds[0].name(), seq_core), "none");
       return;
     end
-    if (codes[first].kind != OPK_FAULT_VALUE || int'(codes[first].core) != seq_core ||
+    if (codes[first].kind != model.code_kinds[0] || int'(codes[first].core) != seq_core ||
         codes[first].lane != model.code_lanes[0] || int'(codes[first].first_bit) != model.code_bit)
-      code_fail($sformatf("VALUE core %0d lane %0d bit %0d", seq_core, model.code_lanes[0],
-                          model.code_bit), $sformatf("%s core %0d lane %0d bit %0d",
+      code_fail($sformatf("%s core %0d lane %0d bit %0d", model.code_kinds[0].name(), seq_core,
+                          model.code_lanes[0], model.code_bit), $sformatf("%s core %0d lane %0d bit %0d",
                           codes[first].kind.name(), codes[first].core, codes[first].lane,
                           codes[first].first_bit));
     foreach (codes[i]) begin

@@ -817,16 +817,8 @@ module opk_tb_top;
       prog = make_random(length, "", 0);
       single_fault("flip_wb", 0, prog.ops.size() / 3);
       prologue(RegSignalMask, FaultKindMask & ~((32'd1 << OPK_FAULT_VALUE) |
-                                                (32'd1 << OPK_FAULT_TRANSIENT)));
-    end else if (test == "fcu_overflow") begin
-      int first;
-      int from;
-      prog = make_seq_program(2000, "fills_long", 0, from);
-      first = find_op(special_op, 6);
-      add_fault(0, FLT_HANG, first, 0);
-      add_fault(1, FLT_FLIP_WB, find_op(first + 40, 6), int'($urandom % Xlen));
-      fcu_hold = 1;
-      fcu_release_after = 100;
+                                                (32'd1 << OPK_FAULT_TRANSIENT) |
+                                                (32'd1 << OPK_FAULT_RESYNC_DONE)));
     end else if (words[0] == "self" && words.size() >= 3 && words[1] == "test") begin
       // self_test_rN, or self_test_rN_KIND_cC with one fault
       prog = make_random(length, "", 0);
@@ -2035,7 +2027,7 @@ module opk_tb_top;
         (!model.counter_exact && (rdata & model.status_may & ~model.status_must) == 0))
       check_fail("FAULT_STATUS", $sformatf("%h with any of %h", model.status_must, model.status_may),
                  $sformatf("%h", rdata));
-    reg_expect(RegFaultLost, 0);
+    reg_expect(RegFaultLost, model.exp_lost);
     reg_expect(RegPairBucket, 0);
   endtask
 
@@ -2127,31 +2119,9 @@ module opk_tb_top;
     reg_expect(RegFaultStatus, 0);
   endtask
 
-  // Codes raised while the collection unit was held off
-  task automatic check_overflow();
-    logic [31:0] lost;
-    logic [31:0] status;
-    int overflow_at;
-    apb_result = "";
-    reg_read(RegFaultLost, lost);
-    reg_read(RegFaultStatus, status);
-    overflow_at = -1;
-    foreach (codes[i]) if (overflow_at < 0 && codes[i].kind == OPK_FAULT_OVERFLOW) overflow_at = i;
-    if (lost == 0 && overflow_at < 0) begin
-      if (status[OPK_FAULT_OVERFLOW])
-        fail("FAULT_STATUS OVERFLOW without a lost code", "0", "1");
-      fail("FIFO overflow", "at least 17 codes raised while FCU ready was low", $sformatf(
-           "%0d codes, FAULT_LOST 0", codes.size()));
-      return;
-    end
-    if (overflow_at != 16)
-      fail("OVERFLOW code position", "after the 16 oldest codes", $sformatf("code %0d", overflow_at));
-    if (lost == 0) fail("FAULT_LOST", "at least 1", "0");
-    if (!status[OPK_FAULT_OVERFLOW]) fail("FAULT_STATUS OVERFLOW", "1", "0");
-  endtask
-
   task automatic end_checks();
     apb_result = "";
+    seq_settle();
     if (seq_test) seq_end_checks();
     apb_result = "counters";
     if (check_counters && model.counters_known) check_counter_registers();
@@ -2360,6 +2330,7 @@ module opk_tb_top;
         start_run();
         if (present_stale) plant.present_stale_beat();
         rst_n = 1'b1;
+        if (seq_test) seq_after_reset();
       end
 
       if (fcu_hold && safe_seen && int'(cycle) >= int'(safe_cycle) + fcu_release_after) begin
@@ -2471,7 +2442,7 @@ module opk_tb_top;
       disable fork;
       if (!finished) fail("register readout", "complete within 5000 cycles", "stuck");
     end
-    if (fcu_hold) fail("fault code hold", "released after the safe state", "never released");
+    if (fcu_hold) fail("fault code hold", "released", "never released");
     if (pair_must_fall() && !pair_low_seen && cfg.test != "safe_reset")
       sub_fail("signal", "error pair after the fault", "both low", "toggling");
 
@@ -2481,6 +2452,7 @@ module opk_tb_top;
     if (measure_assert && fail_count == 0) check_measures();
     if (!seq_own_codes) check_codes();
     if (seq_test) check_seq_codes();
+    check_decision_codes();
 
     // Window and hang expiry seen through the fault codes
     foreach (codes[i]) begin

@@ -33,7 +33,8 @@ TOP_TESTS_ONE_SEED := stagger_s0 stagger_s1 stagger_s2 stagger_s3 regs counter_c
   safe_state safe_reset
 TOP_TESTS_RESYNC := $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,resync_$(kind)_c$(core))) \
   seq_counter_read seq_second_fault seq_further_fault seq_pc_diff seq_no_ack seq_measure \
-  seq_measure_bp seq_pc1_s0 seq_pc1_s3 seq_pc3_s0 seq_pc3_s3 seq_pc6_s0 seq_pc6_s3
+  seq_measure_bp seq_pc1_s0 seq_pc1_s3 seq_pc1b_s0 seq_pc1b_s3 seq_pc3_s0 seq_pc3_s3 seq_pc6_s0 \
+  seq_pc6_s3 seq_reset_copy
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
