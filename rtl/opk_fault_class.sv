@@ -25,6 +25,7 @@ module opk_fault_class
     input opk_fault_code_t seq_fault_code_i,
     input logic            bus_fault_valid_i,
     input opk_fault_code_t bus_fault_code_i,
+    input logic            pc_mismatch_i,
 
     // ------------------------------------------------------------------------
     // Configuration and control
@@ -55,7 +56,7 @@ module opk_fault_class
     // ------------------------------------------------------------------------
     output logic                                                       fault_valid_o,
     output opk_fault_code_t                                            fault_code_o,
-    output logic            [CounterW-1:0]                             fault_drop_o,
+    output logic            [CounterW-1:0]                             drop_count_o,
     output logic            [NumCores-1:0][NumLanes-1:0][CounterW-1:0] counter_o,
     output logic            [NumCores-1:0][ BucketW-1:0]               bucket_o,
     output logic            [ BucketW-1:0]                             pair_bucket_o
@@ -70,7 +71,7 @@ module opk_fault_class
   localparam int unsigned SrcBus = 4;
   localparam int unsigned SrcLane = 5;
   localparam int unsigned NumSources = SrcLane + NumLanes;
-  localparam int unsigned DropCountW = $clog2(NumSources + 2);
+  localparam int unsigned DropCountW = $clog2(NumSources + 1);
   localparam logic [CounterW-1:0] CounterMax = '1;
   localparam logic [BucketW-1:0] BucketMax = '1;
 
@@ -88,7 +89,6 @@ module opk_fault_class
     logic [LaneIdxW-1:0]                            mismatch_lane;
     logic [NumLanes-1:0]                            event_valid;
     opk_fault_code_t [NumLanes-1:0]                 event_code;
-    logic                                           merged;
     logic                                           ecc_corr;
     logic                                           ecc_uncorr;
   } stage_t;
@@ -147,15 +147,15 @@ module opk_fault_class
   // ==========================================================================
 
   stage_t                stage_d;
+  logic                  pair_open;
   logic   [NumCores-1:0] eligible;
   logic   [NumCores-1:0] out_of_vote;
 
   // Cores charged last cycle are not yet in excluded_q and must not be
-  // charged twice
+  // charged twice. In dual mode one mismatch is taken per rollback.
   assign out_of_vote = excluded_q | (stage_q.any ? stage_q.charged : '0);
-  assign eligible    = tmr ? (vote_mask_i & ~out_of_vote) :
-                       (dual && !rollback_pending_q && !(stage_q.any && stage_q.mismatch)) ?
-                       vote_mask_i : '0;
+  assign pair_open   = dual && !rollback_pending_q && !(stage_q.any && stage_q.mismatch);
+  assign eligible    = tmr ? (vote_mask_i & ~out_of_vote) : pair_open ? vote_mask_i : '0;
 
   always_comb begin
     stage_d = '0;
@@ -201,16 +201,15 @@ module opk_fault_class
         stage_d.mismatch_lane = LaneIdxW'(l);
       end
 
-      // One code per lane and cycle; a late pulse that meets a report on
-      // the same lane is merged into it and counted as dropped. Only codes
-      // of a value difference carry a differing bit.
+      // One code per lane and cycle, so a late pulse that meets a report on
+      // the same lane is merged into it. Only codes of a value difference
+      // carry a differing bit.
       if ((dis != '0) || no_majority) begin
         stage_d.event_valid[l]          = 1'b1;
         stage_d.event_code[l].kind      = no_majority ? OPK_FAULT_NO_MAJORITY : rpt.kind;
         stage_d.event_code[l].core      = no_majority ? OpkCoreNone : lowest_core(dis);
         stage_d.event_code[l].lane      = LaneIdxW'(l);
         stage_d.event_code[l].first_bit = value_bit ? rpt.first_bit : '0;
-        stage_d.merged                  = stage_d.merged | (late != '0);
       end else if (late != '0) begin
         stage_d.event_valid[l]          = 1'b1;
         stage_d.event_code[l].kind      = OPK_FAULT_LATE;
@@ -231,6 +230,12 @@ module opk_fault_class
           end
         end
       end
+    end
+
+    // Resume PCs that differ at a close are a mismatch with no lane
+    if (pc_mismatch_i && pair_open && !stage_d.mismatch) begin
+      stage_d.mismatch      = 1'b1;
+      stage_d.mismatch_lane = '0;
     end
 
     stage_d.ecc_corr = ecc_corr_i;
@@ -510,7 +515,8 @@ module opk_fault_class
   end
 
   // One pending code per source, sent in fixed priority. A code that finds
-  // its source still pending is dropped, so the oldest codes are kept.
+  // its source still pending is dropped, so the oldest codes are kept, and
+  // the drops of each cycle are counted as lost codes.
   logic            [NumSources-1:0] pending_q;
   opk_fault_code_t [NumSources-1:0] pending_code_q;
   logic            [NumSources-1:0] grant;
@@ -551,7 +557,7 @@ module opk_fault_class
   end
 
   always_comb begin
-    drop_count = DropCountW'(stage_q.any && stage_q.merged);
+    drop_count = '0;
     for (int s = 0; s < NumSources; s++) begin
       drop_count = drop_count + DropCountW'(dropped[s]);
     end
@@ -559,17 +565,9 @@ module opk_fault_class
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_drop_o <= '0;
-    end else if (cnt_clear_i) begin
-      if (fault_drop_o != '0) begin
-        fault_drop_o <= '0;
-      end
-    end else if (drop_count != '0) begin
-      if (fault_drop_o > (CounterMax - CounterW'(drop_count))) begin
-        fault_drop_o <= CounterMax;
-      end else begin
-        fault_drop_o <= fault_drop_o + CounterW'(drop_count);
-      end
+      drop_count_o <= '0;
+    end else if ((drop_count != '0) || (drop_count_o != '0)) begin
+      drop_count_o <= CounterW'(drop_count);
     end
   end
 
@@ -596,7 +594,7 @@ module opk_fault_class
   logic incoming;
 
   always_comb begin
-    incoming = (late_r_i != '0) || (late_b_i != '0);
+    incoming = (late_r_i != '0) || (late_b_i != '0) || pc_mismatch_i;
     for (int l = 0; l < NumLanes; l++) begin
       incoming = incoming || (opk_lane_present(Cfg, l) && rpt_i[l].valid && !rpt_i[l].self_test);
     end

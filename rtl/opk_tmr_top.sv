@@ -285,6 +285,7 @@ module opk_tmr_top
   logic         [NumCores-1:0][OffsetW-1:0] offset;
   logic         [NumCores-1:0]        readmit;
   logic                               rollback_done;
+  logic                               pc_mismatch;
   logic         [NumCores-1:0]        deny;
   logic                               resync_active;
   logic                               rollback_active;
@@ -447,6 +448,7 @@ module opk_tmr_top
       .offset_o           (offset),
       .readmit_o          (readmit),
       .rollback_done_o    (rollback_done),
+      .pc_mismatch_o      (pc_mismatch),
       .deny_o             (deny),
       .resync_active_o    (resync_active),
       .rollback_active_o  (rollback_active),
@@ -897,7 +899,7 @@ module opk_tmr_top
   logic                          class_idle;
   logic                          fault_valid;
   opk_fault_code_t               fault_code;
-  logic          [CounterW-1:0]  fault_drop;
+  logic          [CounterW-1:0]  class_lost;
 
   always_comb begin
     lane_rpt                = '0;
@@ -927,6 +929,7 @@ module opk_tmr_top
       .seq_fault_code_i  (seq_fault_code),
       .bus_fault_valid_i (bus_err_valid),
       .bus_fault_code_i  (bus_err_code),
+      .pc_mismatch_i     (pc_mismatch),
       .bucket_inc_i      (ctrl.bucket_inc),
       .leak_period_i     (ctrl.leak_period),
       .bucket_threshold_i(ctrl.bucket_threshold),
@@ -945,7 +948,7 @@ module opk_tmr_top
       .idle_o            (class_idle),
       .fault_valid_o     (fault_valid),
       .fault_code_o      (fault_code),
-      .fault_drop_o      (fault_drop),
+      .drop_count_o      (class_lost),
       .counter_o         (counter),
       .bucket_o          (bucket),
       .pair_bucket_o     (pair_bucket)
@@ -967,6 +970,7 @@ module opk_tmr_top
       .self_test_rate_i(ctrl.self_test_rate),
       .fault_valid_i   (fault_valid),
       .fault_code_i    (fault_code),
+      .class_lost_i    (class_lost),
       .safe_req_i      (class_safe | seq_safe | hold_safe),
       .parity_error_i  (parity_error),
       .err_p_o         (err_p_o),
@@ -993,7 +997,7 @@ module opk_tmr_top
 
   // Read only by the register file of the small build or by other units
   logic unused_top;
-  assign unused_top = ^{fault_drop, shadow_idle, self_test_fail, ctrl.lock, seq_op,
+  assign unused_top = ^{shadow_idle, self_test_fail, ctrl.lock, seq_op,
                         st_req[OPK_LANE_RET1]};
 
 endmodule

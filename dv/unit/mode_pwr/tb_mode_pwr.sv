@@ -61,6 +61,7 @@ module tb_mode_pwr
   offsets_t                       offset;
   logic            [NumCores-1:0] readmit;
   logic                           rollback_done;
+  logic                           pc_mismatch;
   logic            [NumCores-1:0] deny;
   logic                           resync_active;
   logic                           rollback_active;
@@ -106,6 +107,7 @@ module tb_mode_pwr
       .offset_o           (offset),
       .readmit_o          (readmit),
       .rollback_done_o    (rollback_done),
+      .pc_mismatch_o      (pc_mismatch),
       .deny_o             (deny),
       .resync_active_o    (resync_active),
       .rollback_active_o  (rollback_active),
@@ -476,7 +478,6 @@ module tb_mode_pwr
     bit           job_issued;
     bit           fault;
     int           fault_core;
-    bit           pair_fault;
     bit           mode_pend;
     opk_mode_e    mode_val;
     bit           rb_pend;
@@ -496,6 +497,7 @@ module tb_mode_pwr
   int              code_due             [$];
   mask_t           readmit_expect;
   bit              rollback_done_expect;
+  bit              pc_mismatch_expect;
   bit              stop_stimulus;
 
   function automatic void model_reset();
@@ -512,7 +514,6 @@ module tb_mode_pwr
     m.job_issued = 0;
     m.fault = 0;
     m.fault_core = -1;
-    m.pair_fault = 0;
     m.mode_pend = 0;
     m.mode_val = OPK_MODE_TMR;
     m.rb_pend = 0;
@@ -632,7 +633,7 @@ module tb_mode_pwr
       cmd.offset = ranks('1, stagger);
       return 1;
     end
-    if (m.close_pend && !m.pair_fault) begin
+    if (m.close_pend) begin
       cmd.op = OPK_SEQ_CLOSE;
       cmd.halt_set = m.mask;
       cmd.wait_set = m.mask;
@@ -662,8 +663,8 @@ module tb_mode_pwr
       m.job_core = c;
       hit("fault_before_mode_entry");
     end else if (c != m.job_core) begin
-      m.pair_fault = 1;
       hit("pair_fault_during_entry");
+      model_safe(OPK_FAULT_COMMON_CAUSE, -1);
     end
   endfunction
 
@@ -813,12 +814,8 @@ module tb_mode_pwr
             m.fault = 0;
             m.drop_done = cycle;
             m.quiesce_expected = (m.rejoin == M_REJOIN_IDLE);
-            if (m.pair_fault) set_rollback();
           end
-          OPK_SEQ_ROLLBACK: begin
-            rollback_done_expect = 1;
-            m.pair_fault = 0;
-          end
+          OPK_SEQ_ROLLBACK: rollback_done_expect = 1;
           OPK_SEQ_REJOIN: begin
             expect_code(OPK_FAULT_REJOIN_DONE, m.dropped);
             m.rejoin = M_REJOIN_IDLE;
@@ -831,12 +828,14 @@ module tb_mode_pwr
       OPK_SEQ_PC_DIFF: begin
         if (op inside {OPK_SEQ_CLOSE, OPK_SEQ_REJOIN}) begin
           set_rollback();
+          pc_mismatch_expect = 1;
+          hit($sformatf("pc_mismatch_%s", op.name()));
           if (op == OPK_SEQ_REJOIN) m.rejoin = M_REJOIN_WAIT;
         end else begin
           model_safe(OPK_FAULT_COMMON_CAUSE, -1);
         end
       end
-      default: model_safe(OPK_FAULT_WATCHDOG, op == OPK_SEQ_RESYNC ? m.job_core : -1);
+      default: model_safe(OPK_FAULT_WATCHDOG, -1);
     endcase
   endfunction
 
@@ -989,6 +988,10 @@ module tb_mode_pwr
       if (seq_valid && seq_ready) model_take(seq_cmd);
       if (seq_rel) model_rel();
       if (seq_done) model_done(seq_result);
+      // The differing PCs of a close reach the classifier with the result
+      if (pc_mismatch != pc_mismatch_expect && !m.safe_req && !safe)
+        fail("PC mismatch", $sformatf("%b", pc_mismatch_expect), $sformatf("%b", pc_mismatch));
+      pc_mismatch_expect = 0;
       if (trace && (resync_req || perm_req || rollback_req || close_req || mode_wr ||
                     (seq_valid && seq_ready) || seq_rel || seq_done || run != run_prev))
         $display(
@@ -1120,7 +1123,7 @@ module tb_mode_pwr
     flag_idle      = m.safe_req || safe ||
         (m.started && !m.running && m.job == M_JOB_NONE && !m.rb_pend && !m.close_pend &&
          !m.mode_pend && m.rejoin == M_REJOIN_IDLE && !m.quiesce_expected && !eng_run &&
-         !seq_valid && !m.pair_fault);
+         !seq_valid);
   end
 
   // --------------------------------------------------------------------------
@@ -1210,6 +1213,7 @@ module tb_mode_pwr
     code_due.delete();
     readmit_expect = '0;
     rollback_done_expect = 0;
+    pc_mismatch_expect = 0;
     run_prev = '0;
     drop_stopped_at = 0;
     quiesce_dropped_at = -100;
@@ -1398,9 +1402,27 @@ module tb_mode_pwr
     mode_write(OPK_MODE_DUAL);
     step(Gap + 4);
     decision(0, 0);
-    wait_until("entry", 3000, flag_dual);
+    end_case('{"pair_fault_during_entry", "safe_OPK_FAULT_COMMON_CAUSE"});
+  endtask
+
+  // Differing resume PCs at a close and at the close of a rejoin roll back
+  // and are reported to the classifier
+  task automatic case_pc_diff(int unsigned case_seed);
+    start_case("pc_diff_at_close", case_seed);
+    mode_write(OPK_MODE_DUAL);
+    wait_until("entry", 2000, flag_dual);
+    eng_pc_diff_pct = 100;
+    close_request();
+    for (int i = 0; i < 2000 && !hits.exists("pc_mismatch_OPK_SEQ_CLOSE"); i++) step(1);
+    eng_pc_diff_pct = 0;
     wait_until("dual idle", 3000, flag_dual_idle);
-    end_case('{"pair_fault_during_entry", "done_OPK_SEQ_ROLLBACK_OPK_SEQ_OK"});
+    mode_write(OPK_MODE_TMR);
+    eng_pc_diff_pct = 100;
+    for (int i = 0; i < 4000 && !hits.exists("pc_mismatch_OPK_SEQ_REJOIN"); i++) step(1);
+    eng_pc_diff_pct = 0;
+    wait_until("rejoin", 4000, flag_tmr_idle);
+    end_case('{"pc_mismatch_OPK_SEQ_CLOSE", "pc_mismatch_OPK_SEQ_REJOIN",
+               "done_OPK_SEQ_ROLLBACK_OPK_SEQ_OK", "done_OPK_SEQ_REJOIN_OPK_SEQ_OK"});
   endtask
 
   task automatic case_forbidden(int unsigned case_seed);
@@ -1466,6 +1488,7 @@ module tb_mode_pwr
     case_preempt(base + 72);
     case_entry_fault(base + 73);
     case_forbidden(base + 74);
+    case_pc_diff(base + 75);
     for (int i = 0; i < 12; i++) case_random(i, base + 100 + i);
 
     if (failures != 0) $fatal(1, "mode and power manager unit test failed");
