@@ -494,8 +494,10 @@
   function automatic void seq_settle();
     if (faults.size() > 0 && faults[0].kind == FLT_HANG && !seq_pc1b)
       model.hang_settle(cores[faults[0].core].hang_pending);
-    if (faults.size() > 0)
-      hit($sformatf("charge.%s.%s", fault_name(faults[0].kind), model.charge_known ? "predicted" : "open"));
+    if (faults.size() > 0 && model.charge_known)
+      hit($sformatf("charge.%s.predicted", fault_name(faults[0].kind)));
+    else if (faults.size() > 0)
+      hit($sformatf("charge.%s.open", fault_name(faults[0].kind)));
   endfunction
 
   function automatic int seq_charge_cycle();

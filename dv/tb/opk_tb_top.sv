@@ -422,12 +422,10 @@ module opk_tb_top;
   bit              check_counters;
   bit              shift_check;
   bit              fcu_hold;
-  int              fcu_release_after;
   int              all_run_cycle;
   int              release_cycle       [NumCores];
   int unsigned     inbound_errors;
   int              fault_inject_cycle;
-  int unsigned     codes_before_release;
   int unsigned     apb_accesses;
   bit              apb_trace;
   int              same_cycle_op;
@@ -688,7 +686,6 @@ module opk_tb_top;
     shift_check = 0;
     register_test = 0;
     fcu_hold = 0;
-    fcu_release_after = -1;
     same_cycle_op = -1;
     window_core = -1;
     window_lag = 0;
@@ -2246,7 +2243,6 @@ module opk_tb_top;
     inbound_errors = 0;
     fault_inject_cycle = -1;
     signaled_code_cycle = -1;
-    codes_before_release = 0;
     apb_accesses = 0;
     apb_trace = $test$plusargs("apb_trace");
     for (int c = 0; c < int'(NumCores); c++) release_cycle[c] = -1;
@@ -2331,11 +2327,6 @@ module opk_tb_top;
         if (present_stale) plant.present_stale_beat();
         rst_n = 1'b1;
         if (seq_test) seq_after_reset();
-      end
-
-      if (fcu_hold && safe_seen && int'(cycle) >= int'(safe_cycle) + fcu_release_after) begin
-        codes_before_release = codes.size();
-        fcu_hold = 0;
       end
 
       if (register_busy || prologue_busy || seq_apb_busy) begin
