@@ -345,6 +345,15 @@ least 2S + 8 cycles, or a correct leading core can be charged LONE. After a
 slot has waited for its third copy, the slots behind it queue, and their
 latency stays above S + 2 until an idle cycle drains the queue.
 
+A core that leaves the vote mask loses its place in every open slot: its
+copies are dropped, and so are the marks that a late or discarded lone copy
+left in a slot. When it returns to the vote mask, its next group goes to the
+oldest open slot. Every core that the sequence engine resets leaves the vote
+mask (section 16.2), so a reset of every voting core realigns the slot counts
+of all three, and a lone copy that was discarded before the reset is not held
+against its core after the release. The cores of one release return to the
+vote mask together (section 13.2).
+
 Each closed slot produces one report per lane for the fault classifier. The
 report gives whether the slot was forwarded, the cores charged, the reason, the
 lowest differing bit of the lane record (bit 0 is the LSB of the packed record,
@@ -360,7 +369,8 @@ charges every voting core.
 
 The AW, W and AR channels and the interrupt acknowledge are voted with the same
 rules, each with its own slot counter. Slot n of a channel holds the n-th beat
-that each core transferred on that channel. The beat record is the full
+that each core transferred on that channel, counted from the core's last return
+to the vote mask, which realigns the count as for retire slots (section 5.1). The beat record is the full
 payload: for AW and AR the ID, address, length, size, burst, lock, cache,
 protection and QoS, for W the data, strobes and last flag, and for the
 acknowledge the cause. IDs, attributes and order on the voted master are those
@@ -1342,6 +1352,9 @@ set or flag is empty.
    once the stop step has ended, when the bus voter holds no write of the
    discarded epoch that could still enter the buffer.
 6. Reset (``reset_set``): the cores of the set are reset and stay held.
+   A core of this set or of ``restore_set`` leaves the vote mask when its
+   reset is sent, which drops its place in every slot of the aligner and the
+   bus voter (section 5.1).
 7. Release (``release_set``): the engine pulses ``rel`` and in the next cycle
    raises the run bit (for cores that were reset) or sends resume (for halted
    cores) of every core of the set. The manager loads ``mask`` and ``offset``

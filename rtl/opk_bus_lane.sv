@@ -329,8 +329,10 @@ module opk_bus_lane
     end
 
     for (int i = 0; i < Depth; i++) begin
+      // A core outside the vote mask drops its copies and its late or lone
+      // marks, because it restarts at the oldest open slot when it returns
       have_d[i]   = have_q[i] & vote_mask_i;
-      lost_d[i]   = lost_q[i];
+      lost_d[i]   = lost_q[i] & vote_mask_i;
       window_d[i] = window_q[i] | two_of_three(present[i]);
       age_d[i]    = (window_q[i] && !expired[i]) ? age_q[i] + 1'b1 : age_q[i];
 
