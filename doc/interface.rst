@@ -1358,7 +1358,9 @@ set or flag is empty.
 7. Release (``release_set``): the engine pulses ``rel`` and in the next cycle
    raises the run bit (for cores that were reset) or sends resume (for halted
    cores) of every core of the set. The manager loads ``mask`` and ``offset``
-   of the command in the cycle of ``rel``.
+   of the command in the cycle of ``rel``. The whole set returns to the vote
+   mask in the cycle the release reaches its leading core, which is that
+   core's offset plus two cycles after ``rel`` (section 13.2).
 
 The engine pulses ``seq_done`` with the result. ``OPK_SEQ_START`` is a command
 with only a release set. A rollback command is taken while a close or a

@@ -522,9 +522,12 @@ module opk_resync
   // ==========================================================================
 
   // A core leaves the vote when its reset is sent or when it is halted at a
-  // passed boundary. It returns in the cycle its release reaches it, which is
-  // its new offset plus two cycles after rel.
+  // passed boundary. The whole release set returns in the cycle the release
+  // reaches the leading core, its offset plus two cycles after rel. A lagging
+  // core then votes while still held, so every voter restarts its slot count
+  // at one point and the lagging copies simply arrive their offset later.
   logic   [NumCores-1:0][OffsetW-1:0] offset;
+  logic   [ OffsetW-1:0]              lead_offset;
   cores_t                             out_d;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_offset
@@ -533,16 +536,21 @@ module opk_resync
   end
 
   always_comb begin
+    lead_offset = OffsetW'(MaxOffset);
+    for (int c = 0; c < NumCores; c++) begin
+      if (cmd_q.release_set[c] && (offset[c] < lead_offset)) begin
+        lead_offset = offset[c];
+      end
+    end
+  end
+
+  always_comb begin
     out_d = out_q | reset_now;
     if (pass_boundary) begin
       out_d = out_d | cmd_q.halt_set | cmd_q.wait_set;
     end
-    if (advance && (state_q == StSettle)) begin
-      for (int c = 0; c < NumCores; c++) begin
-        if (cmd_q.release_set[c] && (count_q == CountW'(offset[c]))) begin
-          out_d[c] = 1'b0;
-        end
-      end
+    if (advance && (state_q == StSettle) && (count_q == CountW'(lead_offset))) begin
+      out_d = out_d & ~cmd_q.release_set;
     end
   end
 
@@ -807,6 +815,13 @@ module opk_resync
     a_reset_out_of_vote :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !run_q[c] |-> out_mask_o[c]);
   end
+
+  // The whole release set returns to the vote in one cycle, on the leading
+  // timeline, while the lagging cores are still held
+  a_release_set_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (out_q & ~out_d) != '0 |-> (out_q & ~out_d) == (out_q & cmd_q.release_set)
+      && (state_q == StSettle) && (count_q == CountW'(lead_offset)));
 
   a_release_after_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

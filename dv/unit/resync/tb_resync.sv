@@ -1056,20 +1056,39 @@ module tb_resync
   // Vote exclusion
   // --------------------------------------------------------------------------
 
+  // Core of the release set with the smallest new offset, the lowest index
+  // among equals
+  function automatic int release_lead();
+    int lead;
+    lead = Never;
+    for (int c = NumCores - 1; c >= 0; c--) begin
+      if (ctx.cmd.release_set[c]
+          && (lead == Never || int'(ctx.cmd.offset[c]) <= int'(ctx.cmd.offset[lead]))) begin
+        lead = c;
+      end
+    end
+    return lead;
+  endfunction
+
   task automatic observe_vote(input int t);
+    int  lead;
+    bit  lead_running;
+    bit  in_release;
+    lead = release_lead();
+    in_release = ctx.active && ctx.rel != Never && t >= ctx.rel && lead != Never
+              && (ctx.done == Never || t <= ctx.done) && !safe_by(t);
+    lead_running = in_release && (run_start[lead] != Never) && (run_start[lead] > ctx.rel)
+                && (t >= run_start[lead]);
     for (int c = 0; c < NumCores; c++) begin
-      if (mask_now[c] && !out_mask[c] && !rst_seen[c]) begin
+      // A lagging core of a release votes from the leading core's start
+      if (mask_now[c] && !out_mask[c] && !rst_seen[c] && !(lead_running && ctx.cmd.release_set[c]))
+      begin
         fail($sformatf("core %0d out of the vote while in reset", c), "voting");
       end
       if (!run[c] && !out_mask[c]) fail($sformatf("core %0d out of the vote when reset", c), "in");
-      if (ctx.active && ctx.rel != Never && t >= ctx.rel && ctx.cmd.release_set[c]
-          && (ctx.done == Never || t <= ctx.done) && !safe_by(t)) begin
-        bit running_now;
-        running_now = (run_start[c] != Never) && (run_start[c] > ctx.rel) && (t >= run_start[c]);
-        if (out_mask[c] == running_now) begin
-          fail($sformatf("core %0d back in the vote exactly when it runs", c), $sformatf(
-               "out_mask %0d", out_mask[c]));
-        end
+      if (in_release && ctx.cmd.release_set[c] && (out_mask[c] == lead_running)) begin
+        fail($sformatf("core %0d back in the vote exactly when core %0d of the release runs", c,
+                       lead), $sformatf("out_mask %0d", out_mask[c]));
       end
     end
     if (run == '0 && t > 0 && run_hist[t-1] == '0 && count_cycle) begin
