@@ -1337,7 +1337,11 @@ set or flag is empty.
    for the settled condition (every slot before the boundary decided, no
    decision in flight). The resume PCs and privileges of ``wait_set`` are
    compared. A difference ends the command with ``OPK_SEQ_PC_DIFF``. Equal
-   values are captured into the shadow state.
+   values are captured into the shadow state. The shadow mcycle stops at the
+   acknowledge of the first core of ``wait_set`` (section 7). Because that
+   core can lag the leading timeline, the count stops on the leading timeline
+   when the halt is sent and resumes from the cycle the halt reaches that core
+   until its acknowledge.
 3. Checkpoint (``checkpoint``): the shadow flags flip (``epoch_close``) and
    every held write and acknowledge is released (``hold_release``).
 4. Drain hold (``drain_hold``): the engine waits until the store-hold buffer
@@ -1421,7 +1425,8 @@ rs_index_o
 rs_valid_i,          in    Shadow restore data
 rs_data_i,
 rs_priv_i
-count_cycle_o        out   The cores run (mcycle of the shadow state)
+count_cycle_o        out   The leading voting core runs (mcycle of the shadow
+                           state, step 2 of 16.2)
 ===================  ====  ==========================================================
 
 16.4 Ports of the mode and power manager (``opk_mode_pwr``)

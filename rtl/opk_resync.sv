@@ -674,6 +674,69 @@ module opk_resync
   end
 
   // ==========================================================================
+  // Cycle count
+  // ==========================================================================
+
+  // mcycle follows the leading voting core from its release to its halt
+  // acknowledge. Up to the halt the count runs on the leading timeline. After
+  // it, the count waits until the halt has reached the leading voting core
+  // and stops at that core's acknowledge, so the total is that core's own
+  // running time even when it lags the leading timeline. A core starts to
+  // run one cycle after its run bit or resume reaches it, so the first cycle
+  // of a run on the leading timeline is not counted.
+  logic   [NumCores-1:0][OffsetW-1:0] live_offset_q;
+  cores_t                             count_set;
+  cores_t                             ack_lead;
+  logic   [ OffsetW-1:0]              ack_lead_offset;
+  logic                               running_lead;
+  logic                               running_lead_q;
+  logic                               count_before_halt;
+  logic                               count_after_halt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_offset_q <= '0;
+    end else if (rel_start) begin
+      live_offset_q <= offset;
+    end
+  end
+
+  always_comb begin
+    ack_lead        = '0;
+    ack_lead_offset = '0;
+    for (int c = NumCores - 1; c >= 0; c--) begin
+      if (cmd_q.wait_set[c]) begin
+        ack_lead        = cores_t'(1) << c;
+        ack_lead_offset = live_offset_q[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_lead_q <= 1'b0;
+    end else begin
+      running_lead_q <= running_lead;
+    end
+  end
+
+  // Up to the boundary the awaited cores vote, after it the released ones
+  always_comb begin
+    if (idle) begin
+      count_set = '1;
+    end else if (wait_any && ((state_q == StStop) || (state_q == StHalt))) begin
+      count_set = ack_lead;
+    end else begin
+      count_set = cmd_q.release_set;
+    end
+  end
+
+  assign running_lead = (run_q & ~halt_sent_q & count_set) != '0;
+  assign count_before_halt = running_lead && running_lead_q;
+  assign count_after_halt  = (state_q == StHalt) && ((ack_lead & halt_sent_q & ~core_halted_i) != '0)
+                          && (count_q >= CountW'(ack_lead_offset));
+
+  // ==========================================================================
   // Shadow, store-hold and status pulses
   // ==========================================================================
 
@@ -730,7 +793,7 @@ module opk_resync
       rollback_q    <= rollback_take || rollback_rel;
       rel_q         <= rel_start;
       done_q        <= finish;
-      count_cycle_q <= ((run_d & ~halt_sent_d) != '0);
+      count_cycle_q <= count_before_halt || count_after_halt;
       if (finish) begin
         result_q  <= finish_result;
         done_op_q <= finish_op;

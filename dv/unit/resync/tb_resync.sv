@@ -220,6 +220,9 @@ module tb_resync
   bit          rst_seen       [NumCores];
   int          ack_cycle      [NumCores];
   int          run_start      [NumCores];
+  int          run_cycles     [NumCores];
+  int          count_since    [NumCores];
+  int          count_total;
 
   // Shadow restore model, index 0 the live copy and 1 the verified copy
   word_t       sh_int         [2][32];
@@ -411,7 +414,10 @@ module tb_resync
       rst_seen[c]     = 1'b0;
       ack_cycle[c]    = Never;
       run_start[c]    = Never;
+      run_cycles[c]   = 0;
+      count_since[c]  = Never;
     end
+    count_total = 0;
     mask_now = '0;
     rs_due_valid.delete();
     rs_due_data.delete();
@@ -559,15 +565,17 @@ module tb_resync
     end
 
     if (trace_on) begin
-      $display("%0d %s t=%0d v%0d r%0d take%0d done%0d rel%0d run%b halt%b res%b out%b sw%b inv%b halted%b busy%0d ctxrel%0d stop%0d%0d wr%0d rd%0d st%0d",
+      $display("%0d %s t=%0d v%0d r%0d take%0d done%0d rel%0d run%b halt%b res%b out%b sw%b inv%b halted%b busy%0d ctxrel%0d stop%0d%0d wr%0d rd%0d st%0d cnt%0d",
                $time, case_name, t, seq_valid, seq_ready, took_at, seq_done, rel, run, halt, resume, out_mask, core_sw_valid,
-               core_inv, core_halted, seq_busy, ctx.rel, stop_aw, stop_ar, wr_outstanding, rd_outstanding, u_dut.state_q);
+               core_inv, core_halted, seq_busy, ctx.rel, stop_aw, stop_ar, wr_outstanding, rd_outstanding, u_dut.state_q,
+               count_cycle);
     end
     observe_command(t, run_prev);
     observe_cores(t);
     observe_shadow(t);
     observe_bus(t);
     observe_vote(t);
+    observe_count(t);
 
     if (rel) begin
       mask_now = ctx.cmd.mask;
@@ -1094,6 +1102,41 @@ module tb_resync
     if (run == '0 && t > 0 && run_hist[t-1] == '0 && count_cycle) begin
       fail("no cycle count while every core is held", "count");
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Cycle count
+  // --------------------------------------------------------------------------
+
+  // Each core counts its cycles from its start to its halt acknowledge, the
+  // acknowledge cycle included. At a capture the engine's count since the
+  // release must equal that of the leading awaited core, whatever its offset.
+  task automatic observe_count(input int t);
+    int lead;
+    if (rel) begin
+      for (int c = 0; c < NumCores; c++) begin
+        count_since[c] = ctx.cmd.release_set[c] ? count_total : Never;
+        run_cycles[c]  = 0;
+      end
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      if (cst[c] inside {CoreRunning, CoreHalting} && run_start[c] != Never && t >= run_start[c]) begin
+        run_cycles[c]++;
+      end else if (cst[c] == CoreHalted && ack_cycle[c] == t + 1) begin
+        run_cycles[c]++;
+      end
+    end
+    if (sh_capture && !safe_by(t) && ctx.halt != Never && ctx.cmd.op != OPK_SEQ_ROLLBACK) begin
+      lead = Never;
+      for (int c = NumCores - 1; c >= 0; c--) if (ctx.cmd.wait_set[c]) lead = c;
+      if (lead != Never && count_since[lead] != Never && ctx.cmd.halt_set[lead]) begin
+        if (count_total - count_since[lead] != run_cycles[lead]) begin
+          fail($sformatf("cycle count %0d of core %0d from its release to its acknowledge",
+                         run_cycles[lead], lead), $sformatf("%0d", count_total - count_since[lead]));
+        end
+      end
+    end
+    count_total += int'(count_cycle);
   endtask
 
   // ==========================================================================
