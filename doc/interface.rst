@@ -1352,9 +1352,12 @@ set or flag is empty.
    the shadow copy ``copy``, one state write per cycle, to every core of the
    set in parallel. The engine waits for every ``core_inv_done_i`` of the set.
    In a rollback the shadow flags flip back (``rollback``) when the command
-   is taken, and the unreleased held entries are discarded (``hold_discard``)
-   once the stop step has ended, when the bus voter holds no write of the
-   discarded epoch that could still enter the buffer.
+   is taken and again at ``rel``, because retire records of the discarded
+   epoch can still reach the shadow state after the take. The unreleased
+   held entries are discarded (``hold_discard``) once, in the cycle after the
+   stop step has ended (at the take when the command has no stop step), when
+   the bus voter holds no write of the discarded epoch that could still enter
+   the buffer.
 6. Reset (``reset_set``): the cores of the set are reset and stay held.
    A core of this set or of ``restore_set`` leaves the vote mask when its
    reset is sent, which drops its place in every slot of the aligner and the

@@ -753,15 +753,22 @@ module opk_resync
   logic            count_cycle_q;
   logic            rollback_take;
   logic            rollback_rel;
+  logic            discard;
   logic            checkpoint;
   logic            copying_set;
 
   assign rollback_take = take && !safe_i && (seq_cmd_i.op == OPK_SEQ_ROLLBACK);
 
-  // Retire records and decisions of the discarded epoch can still reach the
-  // shadow state and the store-hold buffer after the take, so the rollback
-  // flip and the discard are repeated at rel, when the cores are held
+  // Retire records of the discarded epoch can still reach the shadow state
+  // after the take, so the rollback flip is repeated at rel, when the cores
+  // are held
   assign rollback_rel = rel_start && (cmd_q.op == OPK_SEQ_ROLLBACK);
+
+  // Held entries are discarded once the stop step has ended, because a write
+  // of the discarded epoch that is still in the bus voter would otherwise be
+  // held for the next epoch
+  assign discard = (rollback_take && !seq_cmd_i.stop)
+                || (advance && (cmd_q.op == OPK_SEQ_ROLLBACK) && (state_q == StStop) && stop_done);
   assign checkpoint = advance && (state_q == StCheckpoint);
 
   assign copying_set = (pass_boundary && ((cmd_q.op == OPK_SEQ_CLOSE)
@@ -789,7 +796,7 @@ module opk_resync
       capture_q     <= pass_boundary && wait_any;
       close_q       <= checkpoint;
       release_q     <= checkpoint;
-      discard_q     <= rollback_take || rollback_rel;
+      discard_q     <= discard;
       rollback_q    <= rollback_take || rollback_rel;
       rel_q         <= rel_start;
       done_q        <= finish;

@@ -273,6 +273,7 @@ module tb_resync
     opk_seq_result_e result;
     int              last_ack;
     int              drain_cycle;
+    int              discard;
     bit              read;
   } ctx_t;
 
@@ -306,6 +307,7 @@ module tb_resync
     fresh_ctx.result        = OPK_SEQ_OK;
     fresh_ctx.last_ack      = Never;
     fresh_ctx.drain_cycle   = Never;
+    fresh_ctx.discard       = Never;
     fresh_ctx.read          = 1'b0;
     return fresh_ctx;
   endfunction
@@ -708,12 +710,26 @@ module tb_resync
     end
     if (ctx.active && ctx.close != Never && t > ctx.close && hold_empty) ctx.hold_ok = 1'b1;
 
-    // Rollback flip and discard
-    if (sh_rollback || hold_discard) begin
-      if (sh_rollback != hold_discard) fail("rollback flip and discard together", "one alone");
+    // Rollback flip at the take and at the release
+    if (sh_rollback) begin
       if (!ctx.active || ctx.cmd.op != OPK_SEQ_ROLLBACK || !(t == ctx.take + 1 || rel)) begin
         fail("rollback flip at the take or the release of a rollback", "flip");
       end
+    end
+
+    // Discard once, after the stop step, when no voted write of the
+    // discarded epoch can still appear
+    if (hold_discard) begin
+      if (!ctx_running(t) || ctx.cmd.op != OPK_SEQ_ROLLBACK || ctx.discard != Never) begin
+        fail("one discard in a rollback", "discard");
+      end else if (!ctx.cmd.stop && t != ctx.take + 1) begin
+        fail("discard at the take of a rollback without stop", $sformatf("%0d cycles after",
+                                                                         t - ctx.take));
+      end else if (ctx.cmd.stop && (t - 1 < ctx.take + BusLagMax || outstanding_hist[t-1])) begin
+        fail("discard after the stop step", $sformatf("%0d cycles after the take, outstanding %0d",
+                                                      t - ctx.take, outstanding_hist[t-1]));
+      end
+      ctx.discard = t;
     end
 
     // Reset
@@ -728,6 +744,9 @@ module tb_resync
                "%b", fall));
         end
         if (ctx.cmd.checkpoint && ctx.close == Never) fail("checkpoint before the reset", "none");
+        if (ctx.cmd.op == OPK_SEQ_ROLLBACK && ctx.discard == Never) begin
+          fail("discard before the reset", "none");
+        end
         if (ctx.cmd.drain_hold && !ctx.hold_ok) fail("store hold empty before the reset", "held");
         if (ctx.cmd.wait_set != '0 && ctx.capture == Never) fail("capture before the reset", "none");
         if (ctx.cmd.stop && !(drained_hist[t-1] || (ctx.cmd.drop_resp && !outstanding_hist[t-1]))) begin
