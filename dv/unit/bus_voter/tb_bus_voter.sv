@@ -1061,6 +1061,63 @@ module tb_bus_voter
     finish_case();
   endtask
 
+  // Core 1 sends one read that the others never send. Its copy is discarded
+  // as lone, core 1 leaves the vote and returns, and the next reads of all
+  // three cores must vote in the same slots with no further charge.
+  task automatic run_lone_return();
+    int lone_charges;
+    stagger = 1;
+    hang_time = 12'd40;
+    num_bursts = 0;
+    num_reads = 0;
+    num_iacks = 0;
+    compute_offsets();
+    generate_traffic();
+    apply_faults();
+    clear_logs();
+    apply_reset();
+    intent_percent = '{0, 0, 100, 0};
+    core_queue[1][LaneAr].push_back(random_vec(AxW));
+    for (int i = 0; i < 300; i++) begin
+      if (i == 100) vote_mask = 3'b101;
+      if (i == 120) begin
+        vec_t read;
+        vote_mask = 3'b111;
+        for (int n = 0; n < 4; n++) begin
+          read = random_vec(AxW);
+          for (int c = 0; c < NumCores; c++) core_queue[c][LaneAr].push_back(read);
+        end
+      end
+      @(posedge clk_i);
+      #1;
+      drive_cycle(1'b1);
+      m_ar_ready = 1'b1;
+      @(negedge clk_i);
+      sample_cycle();
+      cycle++;
+    end
+    lone_charges = 0;
+    foreach (reports[LaneAr][i]) begin
+      if (reports[LaneAr][i].self_test || reports[LaneAr][i].dis == '0) continue;
+      if (reports[LaneAr][i].kind == OPK_FAULT_LONE && reports[LaneAr][i].dis == 3'b010) begin
+        lone_charges++;
+      end else begin
+        fail(cycle, "only a lone charge of core 1", rpt_text(
+             reports[LaneAr][i].forward,
+             reports[LaneAr][i].dis,
+             reports[LaneAr][i].kind,
+             reports[LaneAr][i].first_bit,
+             reports[LaneAr][i].multi_bit
+             ));
+      end
+    end
+    if (lone_charges != 1) fail(cycle, "one lone charge of core 1", $sformatf("%0d", lone_charges));
+    if (port[LaneAr].size() != 4) begin
+      fail(cycle, "4 voted reads after the return", $sformatf("%0d", port[LaneAr].size()));
+    end
+    finish_case();
+  endtask
+
   // ==========================================================================
   // Case list
   // ==========================================================================
@@ -1076,7 +1133,8 @@ module tb_bus_voter
     RunTraffic,
     RunSelfTest,
     RunSelfTestStuck,
-    RunAhead
+    RunAhead,
+    RunLoneReturn
   } run_kind_e;
 
   // Sets up case number index and returns how it runs
@@ -1218,6 +1276,10 @@ module tb_bus_voter
         default_case("self_test_stuck");
         return RunSelfTestStuck;
       end
+      20: begin
+        default_case("lone_return");
+        return RunLoneReturn;
+      end
       default: begin
         default_case("random_long");
         stagger = 3;
@@ -1286,6 +1348,7 @@ module tb_bus_voter
         RunSelfTest: run_self_test();
         RunSelfTestStuck: run_self_test_stuck();
         RunAhead: run_ahead();
+        RunLoneReturn: run_lone_return();
         default: run_case();
       endcase
       post_case(index);
