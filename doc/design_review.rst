@@ -219,3 +219,93 @@ The following table lists the cases of the second reading of the plan.
        charged LONE, no safe state) and the bus-voter unit cases for spurious
        requests on every channel.
      - Exists, passes
+
+4. Findings of the sequence integration
+=======================================
+
+The resynchronization engine, the rollback unit and the mode and power manager
+changed the architecture, so their integration was read the same way, by
+working concrete cases through the specification and the RTL, and by the
+failures of the first top-level runs. The following table lists the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 30 24 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - Dual mode at the high-water mark of 24 of 32 entries. Up to 28 stores
+       can still need an entry between the close trigger and the halt
+       acknowledge (stores already handed over, two retired stores waiting in
+       a core, and the 16 instructions a halt lets complete). The buffer
+       fills with held writes, the halt is never acknowledged and the close
+       never completes.
+     - High
+     - High-water mark 4 of 32, derived in section 9.1 and rule D12, with the
+       bound of two waiting stores added to core contract rule 5 and an
+       elaboration check in the epoch unit.
+     - Rollback unit test ``close_fill`` (one store per cycle across a
+       close). With the old mark it stalled after 8 stores.
+     - Exists, passes
+   * - Stagger 3 at boot. A lagging core entered the vote mask only when its
+       own release reached it, so the first slots were decided without it and
+       its first records fell into later slots (no majority, safe state, no
+       fault injected).
+     - High
+     - The whole release set enters the vote mask with the leading core's
+       release (sections 13.2 and 16.2).
+     - Top-level ``stagger_s3`` and ``seq_pc*_s3``.
+     - Exists, passes
+   * - A lone read request discarded past the hang time left a lost mark on
+       the core's copy in the still-open slot. After the resynchronization
+       the core's first read fell into that slot, was ignored, and the core
+       was charged LATE and resynchronized a second time.
+     - Medium
+     - The bus lanes clear those marks for every core outside the vote mask,
+       as the retire aligner does (sections 5.1 and 5.2).
+     - Top-level ``single_lone_ar_c*`` and ``resync_lone_ar_c*``, bus-voter
+       unit case ``lone_return``.
+     - Exists, passes
+   * - mcycle of the shadow state stopped when the sequence started, while
+       the voting cores kept counting until their halt acknowledge, so every
+       restored core got a count up to 165 cycles low.
+     - Medium
+     - mcycle counts the leading voting core's running cycles up to its
+       acknowledge (section 7, 16.2 step 2).
+     - Top-level resynchronization tests, mcycle check of every core model
+       at its release.
+     - Exists, passes
+   * - Rollback discarded the unreleased entries when its command was taken,
+       while a write of the discarded epoch could still leave the bus voter
+       and enter the buffer as a write of the next epoch.
+     - High
+     - The discard follows the stop step (16.2 step 5), and the rollback
+       drains before it resets the cores, because a reset in the middle of a
+       write burst would leave W beats unsent (section 9.4).
+     - Sequence-engine unit test (discard after the stop step).
+     - Exists, passes
+   * - A resume-PC difference at an epoch close rolled back without charging
+       the pair bucket, so a fault visible only in the resume PC could roll
+       back forever.
+     - Medium
+     - The difference is a mismatch and charges the pair bucket, whose
+       threshold requests the safe state (sections 6.3 and 9.1).
+     - Mode and power manager unit test, both kinds of close.
+     - Exists, passes
+   * - The sequence drain trusted the outstanding counts alone, which miss a
+       voted AW or AR that is decided but still waiting for the chip's ready.
+     - Medium
+     - A voted beat waiting on the master counts as outstanding for the
+       drain.
+     - No test holds the chip's ready low across a sequence start.
+     - Not covered
+   * - Codes dropped in the classifier's one-per-source queue were not
+       counted as lost.
+     - Low
+     - The classifier's drops add to FAULT_LOST and queue OVERFLOW (section
+       11).
+     - Top-level ``fcu_overflow`` counts FIFO losses only.
+     - Partly covered
