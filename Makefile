@@ -12,6 +12,9 @@ YOSYS        ?= yosys
 PYTHON       ?= python3
 JOBS         ?= 4
 
+# Compiler cache shared by make test and the mutant copies
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 UNIT_TESTS   :=
 TOP_TESTS    :=
 FORMAL_TARGETS :=
@@ -23,7 +26,7 @@ FORMAL_TARGETS :=
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
 
-.PHONY: all ci lint lint_verilator lint_slang test elab formal mutants synth \
+.PHONY: all ci lint lint_verilator lint_slang test elab $(BUILDS:%=elab_%) formal mutants synth \
         clean $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL_TARGETS)
 
 all: ci
@@ -37,7 +40,8 @@ ci: lint test elab mutants
 # slang runs with -Wextra. Casts that one build needs are useless in the
 # other, so useless-cast is off. -Wconversion is not run, because its
 # sign-conversion findings are integer loop indices used as widths.
-lint: lint_verilator lint_slang
+lint:
+	@$(MAKE) --no-print-directory -j 2 lint_verilator lint_slang
 
 lint_verilator:
 	@for b in $(BUILDS); do \
@@ -57,10 +61,11 @@ lint_slang:
 # Simulation
 # ----------------------------------------------------------------------------
 
+# Top-level tests first, as they take longest
 test:
 	@mkdir -p $(BUILD)/logs
 	@rm -f $(BUILD)/logs/*.log $(BUILD)/logs/*.rc
-	@echo $(UNIT_TESTS) $(TOP_TESTS) | tr ' ' '\n' | \
+	@echo $(TOP_TESTS) $(UNIT_TESTS) | tr ' ' '\n' | \
 	  xargs -P $(JOBS) -I{} sh -c '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; \
 	    echo $$? > $(BUILD)/logs/{}.rc; echo "ran {}"'
 	@grep -h -E '^(RESULT|MEASURE) ' $(BUILD)/logs/*.log || true
@@ -72,11 +77,12 @@ test:
 # ----------------------------------------------------------------------------
 
 elab:
+	@$(MAKE) --no-print-directory -j $(words $(BUILDS)) $(BUILDS:%=elab_%)
+
+$(BUILDS:%=elab_%): elab_%:
 	@mkdir -p $(BUILD)/elab
-	@for b in $(BUILDS); do \
-	  echo "elab $$b"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl -- rtl/opk_$$b.f $(TOP) || exit 1; \
-	done
+	@echo "elab $*"
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- rtl/opk_$*.f $(TOP)
 
 # ----------------------------------------------------------------------------
 # Formal, mutants, protocol models
@@ -86,7 +92,7 @@ formal: $(FORMAL_TARGETS)
 
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
-	  --build $(BUILD)/mutants --jobs $(JOBS)
+	  --build $(BUILD)/mutants --jobs $(JOBS) --times $(BUILD)/mutant_times.tsv
 
 clean:
 	rm -rf $(BUILD)

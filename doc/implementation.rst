@@ -118,19 +118,45 @@ picoseconds, the unit of the ASAP7 libraries.
      - The cores, the interconnect and the APB master are taken to spend 30%
        of the period in their own logic and wiring, which leaves 70% inside the
        block.
-   * - Input and output delay, ``-min``
-     - 0 ps
-     - A neighbouring flop may sit directly at the port, the worst case for
-       hold.
+   * - Input delay, ``-min``
+     - 68 ps
+     - Clock-to-QN of the launching ``DFFHQNx1_ASAP7_75t_R``, the smallest
+       entry of its slow-corner table (68.9 ps at 5 ps clock slew and
+       0.72 fF), rounded down, plus a wire of 0 ps before layout.
+   * - Output delay, ``-min``
+     - -17 ps
+     - Hold time on D of a capturing ``DFFHQNx1_ASAP7_75t_R``, 16.6 ps at 5 ps
+       slews in its slow-corner table, rounded up.
    * - Driving cell
      - ``BUFx2_ASAP7_75t_R``
-     - Same as the platform's setting for ``abc``.
+     - Same as the platform's setting for ``abc``. Its delay is added to the
+       input delays.
    * - Output load
      - 3.898 fF
      - Four ``BUFx2`` inputs, the platform's setting for ``abc``.
 
-The delays apply to every port except ``clk_i``, including ``rst_ni`` and the
-asynchronous Q-Channel inputs. No false path or multicycle path is set.
+The delays apply to every port except ``clk_i``. The timing exceptions are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Exception
+     - Reason
+   * - False path from ``core_qacceptn_i``, ``core_qdeny_i`` and
+       ``core_qactive_i``
+     - The Q-Channel inputs are asynchronous to ``clk_i`` and enter through
+       the two-flop synchronizer ``opk_sync``, so their first flop has no clock
+       relation to time.
+   * - Recovery and removal not checked (``syn/sta.tcl``)
+     - Before placement, data pins only are timed. ``rst_ni`` reaches every
+       asynchronous reset pin as one unbuffered net until layout builds its
+       tree, so its recovery and removal figures describe the missing tree and
+       not the design. The setting belongs to the pre-layout analysis and is
+       not part of the SDC.
+
+No multicycle path is set.
 
 3. Results per build
 ====================

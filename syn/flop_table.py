@@ -18,7 +18,7 @@ UNITS = [
 FLOP_BITS_LIMIT = 4096
 MACRO = "fakeregfile_128x64"
 MACRO_BITS = 128 * 64
-CHECKS = ("setup", "hold", "recovery", "removal")
+CHECKS = ("setup", "hold")
 
 
 def param_int(value):
@@ -124,11 +124,12 @@ def read_timing(sta_file):
             paths.append((float(fields[1]), int(fields[2]), fields[3], fields[4], fields[5]))
         elif len(fields) == 2 and fields[0].endswith(("_wns", "_tns")):
             timing[fields[0]] = float(fields[1])
-        elif len(fields) == 2 and fields[0].endswith("_violations"):
+        elif len(fields) == 2 and fields[0].endswith(("_violations", "_checked")):
             timing[fields[0]] = int(fields[1])
         else:
             sys.exit(f"flop_table: unparsed STA line: {line}")
     missing = {f"{check}_{item}" for check in CHECKS for item in ("wns", "tns", "violations")}
+    missing.add("recovery_checked")
     missing -= timing.keys()
     if missing or not paths:
         sys.exit(f"flop_table: STA summary incomplete, missing {sorted(missing) or 'paths'}")
@@ -189,6 +190,10 @@ def main():
     for check in CHECKS:
         print(f"{check:<9} WNS {timing[check + '_wns']:>9.1f} ps  TNS {timing[check + '_tns']:>12.1f} ps  "
               f"failing endpoints {timing[check + '_violations']}")
+    if timing["recovery_checked"]:
+        print("recovery and removal checked, but not summarized here")
+    else:
+        print("recovery and removal not checked before placement: rst_ni is an unbuffered net")
     print(f"{'slack':>9} {'depth':>5}  units crossed; startpoint -> endpoint")
     for slack, depth, units_crossed, start, end in paths:
         print(f"{slack:>9.1f} {depth:>5}  {units_crossed}; {start} -> {end}")

@@ -17,13 +17,16 @@ read_verilog $out_dir/netlist.v
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 
+# Data pins only before placement. rst_ni reaches every asynchronous reset pin
+# as one unbuffered net until layout builds its tree, so recovery and removal
+# are left to the timing after layout.
+set sta_recovery_removal_checks_enabled 0
+
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
 
-# Register and port paths form group clk_i. Reset recovery and removal form
-# group asynchronous and are reported on their own, because rst_ni is still
-# an unbuffered net to every flop before layout.
+# Register and port paths form group clk_i
 proc group_summary {name group delay} {
   set failing [find_timing_paths -path_delay $delay -path_group $group \
     -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
@@ -41,10 +44,9 @@ proc group_summary {name group delay} {
   puts [format "%s_violations %d" $name [llength $failing]]
 }
 
-group_summary setup    clk_i        max
-group_summary hold     clk_i        min
-group_summary recovery asynchronous max
-group_summary removal  asynchronous min
+group_summary setup clk_i max
+group_summary hold  clk_i min
+puts [format "recovery_checked %d" $sta_recovery_removal_checks_enabled]
 
 # ----------------------------------------------------------------------------
 # Worst setup paths, one per endpoint
@@ -87,5 +89,3 @@ report_checks -path_delay max -path_group clk_i -group_path_count $path_rows \
   -endpoint_path_count 1 -fields {fanout} -digits 1 > $out_dir/setup_paths.rpt
 report_checks -path_delay min -path_group clk_i -group_path_count $path_rows \
   -endpoint_path_count 1 -digits 1 > $out_dir/hold_paths.rpt
-report_checks -path_delay max -path_group asynchronous -group_path_count 1 \
-  -fields {fanout} -digits 1 > $out_dir/recovery_paths.rpt

@@ -4,20 +4,34 @@
 # ============================================================================
 """Runs every row of the mutant table against the test named in it.
 
-Each mutant is applied to a private copy of rtl/ and the test target is built
-from that copy. A mutant is killed when its test reports a failing case,
-including a cycle-watchdog failure, or when a design assertion fires. A build error or a run without results is
-not a kill. Survivors that are not waived in waivers.tsv fail the run, unless
-the known-issues list names them while their test is written.
+Each mutant is applied to a private copy of rtl/ in a work folder that links
+the rest of the repository, so the test builds from the copy with the same
+relative paths as make test and the compiler cache can reuse its objects.
+
+A mutant is killed when a testbench reports a failing case, including its
+cycle watchdog, or when a design assertion stops the run. A build error, a
+crash, a wall-clock limit or a run without results is an error, never a kill.
+A row whose test is eqy is proved equivalent on both builds by make
+mutant_proofs, which is not part of make ci because the top-level proofs take
+many minutes. The mutant run lists such rows without running them. An
+undecided or failed proof is not a pass.
 """
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import time
+
+REPO = pathlib.Path(__file__).resolve().parents[2]
+BUILDS = ("large", "small")
+BUILD_CFG = {"large": "OpkCfgLarge", "small": "OpkCfgSmall"}
+MAX_WAIVERS = 2
+TEST_LIMIT = 1800
 
 
 def load_rows(path):
@@ -26,72 +40,160 @@ def load_rows(path):
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
-def load_waivers(path):
+def load_pairs(path, separator):
+    pairs = {}
     file = pathlib.Path(path)
-    waived = {}
     if file.exists():
         for line in file.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
-                ident, _, reason = line.partition("\t")
-                waived[ident] = reason
-    return waived
+                name, _, text = line.partition(separator)
+                pairs[name.strip()] = text.strip()
+    return pairs
 
 
-# Tests that fail on the unmutated design cannot kill a mutant
-KNOWN_TESTS = set()
+# ----------------------------------------------------------------------------
+# Work folder
+# ----------------------------------------------------------------------------
 
-
-def load_known_tests(paths):
-    for path in paths:
-        file = pathlib.Path(path)
-        if file.exists():
-            for line in file.read_text().splitlines():
-                name = line.split(" ")[0].strip()
-                if name and not name.startswith("#"):
-                    KNOWN_TESTS.add(name)
-
-
-def run_one(row, build):
+def prepare(row, build):
+    """Copies rtl/ with the fault applied; returns the work folder or None."""
     work = pathlib.Path(build) / row["id"]
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    shutil.copytree("rtl", work / "rtl")
+    shutil.copytree(REPO / "rtl", work / "rtl")
+    for name in ("Makefile", "dv", "syn", "sw"):
+        if (REPO / name).exists():
+            (work / name).symlink_to(REPO / name)
+
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line-gone", ""
+        return None
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return work
 
-    # File lists name rtl/ paths, so the copy gets lists of its own
-    copy_dir = work / "rtl"
-    for file_list in copy_dir.glob("*.f"):
-        text = file_list.read_text()
-        text = re.sub(r"(^|\+incdir\+)rtl/", lambda m: m.group(1) + str(copy_dir) + "/",
-                      text, flags=re.M)
-        text = text.replace("+incdir+rtl\n", f"+incdir+{copy_dir}\n")
-        file_list.write_text(text)
 
+def absolute_list(source, rtl_dir, out):
+    """Writes a copy of a file list with absolute paths into rtl_dir."""
+    text = source.read_text()
+    text = re.sub(r"^rtl/", f"{rtl_dir}/", text, flags=re.M)
+    text = re.sub(r"^\+incdir\+rtl$", f"+incdir+{rtl_dir}", text, flags=re.M)
+    out.write_text(text)
+
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+
+def simulate(row, work, known_tests):
+    target, _, tests = row["test"].partition(":")
+    command = ["make", "-C", str(work), "--no-print-directory", target,
+               "BUILD=build", "JOBS=2"]
+    if tests:
+        command.append("TOP_MUTANT_TESTS=" + tests.replace(",", " "))
     log = work / "test.log"
-    with log.open("w") as handle:
-        result = subprocess.run(
-            ["make", "--no-print-directory", row["test"],
-             f"RTL_DIR={copy_dir}", f"BUILD={work / 'build'}",
-             f"TOP_RTL_LIST_large={copy_dir / 'opk_large.f'}",
-             f"TOP_RTL_LIST_small={copy_dir / 'opk_small.f'}", "JOBS=2"],
-            stdout=handle, stderr=subprocess.STDOUT, timeout=1800)
-    text = log.read_text(errors="replace")
-    failing = set(re.findall(r"^RESULT (\S+) FAIL", text, re.M)) - KNOWN_TESTS
-    if failing:
-        return row["id"], "killed", ""
-    if re.search(r"Assertion failed", text):
-        return row["id"], "killed", "by an assertion"
-    if not re.search(r"^RESULT \S+ PASS", text, re.M):
-        return row["id"], "no-build", f"exit {result.returncode}"
-    return row["id"], "survived", ""
+    try:
+        with log.open("w") as handle:
+            subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                           timeout=TEST_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "error", f"test target over the {TEST_LIMIT} s wall-clock limit"
+
+    texts = [log.read_text(errors="replace")]
+    texts += [run.read_text(errors="replace")
+              for run in sorted((work / "build" / "top_logs").glob("*.log"))]
+    no_verdict = set()
+    failing = set()
+    passing = 0
+    asserted = False
+    for text in texts:
+        no_verdict |= set(re.findall(r"^NOVERDICT (\S+)", text, re.M))
+        failing |= set(re.findall(r"^RESULT (\S+) FAIL", text, re.M))
+        passing += len(re.findall(r"^RESULT \S+ PASS", text, re.M))
+        asserted |= bool(re.search(r"Assertion failed", text))
+    reported = failing - no_verdict - known_tests
+    if reported:
+        return "killed", "by " + ", ".join(sorted(reported)[:3])
+    if asserted:
+        return "killed", "by a design assertion"
+    if no_verdict - known_tests:
+        return "error", "no verdict from " + ", ".join(sorted(no_verdict)[:3])
+    if not passing:
+        return "error", f"no result, see {row['id']}/test.log"
+    return "survived", ""
+
+
+# ----------------------------------------------------------------------------
+# Equivalence proof
+# ----------------------------------------------------------------------------
+
+def prove(row, work, jobs):
+    folder = REPO / "dv" / "mutants" / "eqy"
+    notes = []
+    for build in BUILDS:
+        template = folder / f"{row['id']}_{build}.eqy"
+        if not template.exists():
+            template = folder / f"{row['id']}.eqy"
+        if not template.exists():
+            return "error", f"no proof script for the {build} build"
+        gold = work / f"gold_{build}.f"
+        gate = work / f"gate_{build}.f"
+        absolute_list(REPO / "rtl" / f"opk_{build}.f", REPO / "rtl", gold)
+        absolute_list(work / "rtl" / f"opk_{build}.f", work / "rtl", gate)
+        config = work / f"{row['id']}_{build}.eqy"
+        text = template.read_text()
+        for key, value in (("@GOLD@", gold), ("@GATE@", gate),
+                           ("@CFG@", BUILD_CFG[build]), ("@BUILD@", build)):
+            text = text.replace(key, str(value))
+        config.write_text(text)
+        out = work / f"eqy_{build}"
+        log = work / f"eqy_{build}.log"
+        try:
+            with log.open("w") as handle:
+                result = subprocess.run(
+                    ["eqy", "-f", "-j", str(jobs), "-d", str(out), str(config)],
+                    cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                    timeout=TEST_LIMIT, env=dict(os.environ, TMPDIR="/tmp"))
+        except subprocess.TimeoutExpired:
+            return "error", f"eqy on the {build} build over the {TEST_LIMIT} s limit"
+        text = log.read_text(errors="replace")
+        if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
+            notes.append(build)
+        elif re.search(r"DONE \(FAIL", text):
+            return "not-equivalent", f"eqy finds a difference on the {build} build"
+        else:
+            return "error", f"eqy undecided on the {build} build (exit {result.returncode})"
+    return "equivalent", "proved by eqy on the " + " and ".join(notes) + " builds"
+
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+
+def run_one(row, build, known_tests, proof_jobs, proofs):
+    start = time.monotonic()
+    if row["test"] == "eqy" and not proofs:
+        return row["id"], "proof-row", "equivalence proved by make mutant_proofs, not run here", 0.0
+    work = prepare(row, build)
+    if work is None:
+        verdict, detail = "line-gone", ""
+    elif row["test"] == "eqy":
+        verdict, detail = prove(row, work, proof_jobs)
+    else:
+        verdict, detail = simulate(row, work, known_tests)
+    return row["id"], verdict, detail, time.monotonic() - start
+
+
+def cost_rank(row):
+    # Top-level builds first, then proofs, then unit testbenches
+    test = row["test"]
+    if test.startswith("top_"):
+        return 0
+    return 1 if test == "eqy" else 2
 
 
 def main():
@@ -100,49 +202,68 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--proof-jobs", type=int, default=2)
     parser.add_argument("--ids", nargs="*", default=None)
+    parser.add_argument("--proofs", action="store_true", help="only the rows proved by eqy")
     parser.add_argument("--known", default="dv/known_issues.txt")
+    parser.add_argument("--times", default=None, help="file for the time of each row")
     args = parser.parse_args()
 
     rows = load_rows(args.table)
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
-    waived = load_waivers(args.waivers)
-    load_known_tests([args.known, "dv/tb/known_issues.txt"])
-    known = {}
-    known_file = pathlib.Path(args.known)
-    if known_file.exists():
-        for line in known_file.read_text().splitlines():
-            ident, _, reason = line.partition(" ")
-            if re.fullmatch(r"M\d+", ident):
-                known[ident] = reason.strip()
+    if args.proofs:
+        rows = [row for row in rows if row["test"] == "eqy"]
     if not rows:
-        print("mutant table is empty")
+        print("no mutant row selected")
         return 1
+    waived = load_pairs(args.waivers, "\t")
+    if len(waived) > MAX_WAIVERS:
+        print(f"{len(waived)} waivers in {args.waivers}, at most {MAX_WAIVERS} allowed")
+        return 1
+    known_tests = set()
+    for path in (args.known, "dv/tb/known_issues.txt"):
+        known_tests |= set(load_pairs(path, " "))
+    known_rows = {name: reason for name, reason in load_pairs(args.known, " ").items()
+                  if re.fullmatch(r"M\d+", name)}
 
+    pathlib.Path(args.build).mkdir(parents=True, exist_ok=True)
+    os.environ.setdefault("CCACHE_DIR", str(pathlib.Path(args.build).resolve().parent / "ccache"))
     outcomes = {}
+    ordered = sorted(rows, key=cost_rank)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.build) for row in rows]
+        futures = [pool.submit(run_one, row, args.build, known_tests, args.proof_jobs,
+                               args.proofs)
+                   for row in ordered]
         for future in concurrent.futures.as_completed(futures):
-            ident, verdict, detail = future.result()
-            outcomes[ident] = (verdict, detail)
+            ident, verdict, detail, seconds = future.result()
+            outcomes[ident] = (verdict, detail, seconds)
 
-    killed = 0
-    bad = 0
+    killed = proved = deferred = bad = 0
     for row in rows:
-        verdict, detail = outcomes[row["id"]]
-        note = ""
-        if verdict == "survived" and row["id"] in waived:
-            note = f" waived: {waived[row['id']]}"
-        elif verdict == "survived" and row["id"] in known:
-            note = f" known issue: {known[row['id']]}"
-        elif verdict != "killed":
-            bad += 1
-        else:
+        verdict, detail, seconds = outcomes[row["id"]]
+        note = detail
+        if verdict == "killed":
             killed += 1
+        elif verdict == "equivalent":
+            proved += 1
+        elif verdict == "proof-row":
+            deferred += 1
+        elif verdict in ("survived", "not-equivalent") and row["id"] in waived:
+            note = f"waived: {waived[row['id']]}"
+        elif verdict in ("survived", "not-equivalent") and row["id"] in known_rows:
+            note = f"known issue: {known_rows[row['id']]}"
+        else:
+            bad += 1
         print(f"MUTANT {row['id']} {row['unit']} {row['file']}:{row['line']} "
-              f"{row['operator']} {verdict}{note} {detail}".rstrip())
-    print(f"mutants: {killed} killed, {bad} not killed, {len(rows)} in table")
+              f"{row['operator']} {verdict} {seconds:.0f}s {note}".rstrip())
+    if args.times:
+        with open(args.times, "w") as handle:
+            for row in ordered:
+                verdict, _, seconds = outcomes[row["id"]]
+                handle.write(f"{row['id']}\t{row['test']}\t{verdict}\t{seconds:.1f}\n")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {deferred} left to "
+          f"make mutant_proofs, {bad} not accounted for, {len(rows)} in table")
     return 1 if bad else 0
 
 

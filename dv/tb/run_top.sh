@@ -12,11 +12,15 @@ runs=$2
 known=$3
 jobs=$4
 logs=$build/top_logs
+run_limit=${TOP_RUN_SECONDS:-300}
 
 rm -rf "$logs" "$build/stop_marker"
 mkdir -p "$logs"
 
-# Each run logs to its own file; a run without a RESULT line is a failure
+# Each run logs to its own file; a run without a RESULT line is a failure.
+# A failure that the testbench did not report itself (a crash, a wrong exit
+# status or the wall-clock limit) is also marked NOVERDICT, because the mutant
+# runner must not count it as a kill.
 run_one() {
     # A mutant run stops at the first unexpected failure
     if [ -n "${STOP_ON_FAIL:-}" ] && [ -e "$build/stop_marker" ]; then
@@ -29,7 +33,7 @@ run_one() {
     name=$(echo "$*" | tr -c 'A-Za-z0-9_\n' '_')
     log=$logs/${flavour}_$name.log
     seed=$(echo "$*" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
-    timeout 300 "$build/top_$flavour/opk_tb_top" "$@" +verilator+rand+reset+2 \
+    timeout "$run_limit" "$build/top_$flavour/opk_tb_top" "$@" +verilator+rand+reset+2 \
         +verilator+seed+"${seed:-1}" +verilator+coverage+file+"$logs/${flavour}_$name.dat" \
         > "$log" 2>&1
     status=$?
@@ -38,10 +42,15 @@ run_one() {
     [ -n "$trace" ] && test=trace_$(basename "$trace" .log)
     result=${test}_${flavour}_s${seed:-1}
     error=$(grep -m1 'Error' "$log" | tr -s ' ')
-    if ! grep -q '^RESULT ' "$log"; then
+    if [ $status -eq 124 ]; then
+        echo "RESULT $result FAIL seed=${seed:-1} cycle=- wall-clock limit of $run_limit s reached" >> "$log"
+        echo "NOVERDICT $result wall-clock limit" >> "$log"
+    elif ! grep -q '^RESULT ' "$log"; then
         echo "RESULT $result FAIL seed=${seed:-1} cycle=- expected a RESULT line seen exit status $status $error" >> "$log"
+        echo "NOVERDICT $result exit status $status" >> "$log"
     elif [ $status -ne 0 ] && ! grep -q '^RESULT .* FAIL' "$log"; then
         echo "RESULT $result FAIL seed=${seed:-1} cycle=- expected exit status 0 seen $status $error" >> "$log"
+        echo "NOVERDICT $result exit status $status" >> "$log"
     fi
     if [ -n "${STOP_ON_FAIL:-}" ] && grep '^RESULT .* FAIL' "$log" | awk '{print $2}' \
         | grep -q -v -x -F -f <(grep -v '^#' "$known" | cut -d' ' -f1 | grep . || echo none); then
@@ -49,21 +58,26 @@ run_one() {
     fi
 }
 
-export logs build known
+export logs build known run_limit
 export -f run_one
 rm -f "$build/top_measure.txt" "$build/top_cover_raw.txt"
 
 tr '\n' '\0' < "$runs" | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
+# ----------------------------------------------------------------------------
+# Results
+# ----------------------------------------------------------------------------
+
 passed=0
 failed=0
 waived=0
-for log in "$logs"/*.log; do
-    grep -h '^MEASURE ' "$log" | sed "s|^|$(basename "$log" .log) |" >> "$build/top_measure.txt"
-    grep -h '^COVER ' "$log" >> "$build/top_cover_raw.txt"
-done
+: > "$build/top_measure.txt"
+: > "$build/top_cover_raw.txt"
 : > "$build/top_results.txt"
 for log in "$logs"/*.log; do
+    [ -e "$log" ] || continue
+    grep -h '^MEASURE ' "$log" | sed "s|^|$(basename "$log" .log) |" >> "$build/top_measure.txt"
+    grep -h '^COVER ' "$log" >> "$build/top_cover_raw.txt"
     grep -h '^RESULT ' "$log" >> "$build/top_results.txt"
 done
 while read -r tag result verdict rest; do
@@ -81,9 +95,9 @@ done < "$build/top_results.txt"
 
 # Cover point totals over every run
 awk '{ hits[$2] += $3 } END { for (name in hits) printf "COVER %s %d\n", name, hits[name] }' \
-    "$build/top_cover_raw.txt" 2>/dev/null | sort > "$build/top_cover.txt"
+    "$build/top_cover_raw.txt" | sort > "$build/top_cover.txt"
 rm -f "$build/top_cover_raw.txt"
 echo "top_tests: cover totals in $build/top_cover.txt, measurements in $build/top_measure.txt"
 echo "top_tests: $waived known issues"
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

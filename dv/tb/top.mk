@@ -9,17 +9,25 @@ TOP_RTL_LIST_small ?= rtl/opk_small.f
 TOP_RTL_WAIVERS    := $(wildcard rtl/lint/waivers.vlt)
 TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_qch.sv dv/tb/opk_tb_apb.sv dv/tb/opk_tb_top.sv
 TOP_BUILDS   := large small
-TOP_JOBS     ?= 2
+TOP_JOBS       ?= $(or $(JOBS),2)
+TOP_BUILD_JOBS ?= 4
+TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
 
 # Testbench-only waivers, and low C++ optimization because the runs are short
 # and the compile dominates the regression time:
 #   WIDTHTRUNC/WIDTHEXPAND  records are carried at the widest build and cut at the ports
 #   UNUSEDSIGNAL            state-port and APB outputs are not checked until those units exist
 #   BLKSEQ, SYNCASYNCNET    class-based engines are clocked from plain always blocks
-TOP_VERILATOR_FLAGS := --binary --timing --assert --coverage-user -j 2 --build-jobs 2 \
+# Modules are not inlined, the C++ files are not grouped and the precompiled
+# header is not used, so a mutant copy recompiles only the files of the module
+# it changes and takes every other object from the compiler cache that make
+# test filled. A precompiled header differs in every build folder and would
+# miss the cache on every file.
+TOP_VERILATOR_FLAGS := --binary --timing --assert --coverage-user \
+  -j $(TOP_BUILD_JOBS) --build-jobs $(TOP_BUILD_JOBS) -fno-inline --output-groups 0 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE) VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
 TOP_FAULT_KINDS := flip_wb corrupt_reg wrong_aw wrong_ar flip_w hang late run_ahead \
   skip_irq lone_ar lone_ret slow_rready slow_bready
@@ -70,7 +78,10 @@ $(BUILD)/top_runs.txt: FORCE
 	  echo "small +test=trace +trace=$$trace +seed=2 +backpressure +latency=12" >> $@; \
 	done
 
-top_tests: $(foreach build,$(TOP_BUILDS),$(BUILD)/top_$(build)/opk_tb_top) $(BUILD)/top_runs.txt
+# The binaries of both builds compile side by side
+top_tests:
+	$(MAKE) --no-print-directory -j $(words $(TOP_BUILDS)) \
+	  $(foreach build,$(TOP_BUILDS),$(BUILD)/top_$(build)/opk_tb_top) $(BUILD)/top_runs.txt
 	bash dv/tb/run_top.sh $(BUILD) $(BUILD)/top_runs.txt dv/tb/known_issues.txt $(TOP_JOBS)
 
 TOP_TESTS += top_tests

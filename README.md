@@ -54,6 +54,7 @@ elaboration and the mutant run). CI calls it through `.ci/run`.
 | `make test` | Unit testbenches and the top-level testbench, both builds, fixed seeds |
 | `make elab` | Yosys `read_slang` of both builds, fails on a latch, logic loop, undriven or multiply driven net |
 | `make mutants` | The rows of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
+| `make mutant_proofs` | eqy proofs of the table rows that are equivalent (outside CI) |
 | `make formal` | SymbiYosys proof of single-fault masking (outside CI for now) |
 | `make model` | rumur protocol models, Debian package `rumur` (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
