@@ -24,4 +24,4 @@ top_mutant: $(BUILD)/top_large/opk_tb_top $(BUILD)/top_mutant_runs.txt
 # Rows whose test is eqy, proved on both builds
 mutant_proofs:
 	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --proofs \
-	  --build $(BUILD)/mutants --jobs $(JOBS) --proof-jobs 2
+	  --build $(BUILD)/mutants --jobs 1 --proof-jobs $(JOBS)

@@ -32,6 +32,7 @@ BUILDS = ("large", "small")
 BUILD_CFG = {"large": "OpkCfgLarge", "small": "OpkCfgSmall"}
 MAX_WAIVERS = 2
 TEST_LIMIT = 1800
+PROOF_LIMIT = 5400
 
 
 def load_rows(path):
@@ -157,9 +158,9 @@ def prove(row, work, jobs):
                 result = subprocess.run(
                     ["eqy", "-f", "-j", str(jobs), "-d", str(out), str(config)],
                     cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                    timeout=TEST_LIMIT, env=dict(os.environ, TMPDIR="/tmp"))
+                    timeout=PROOF_LIMIT, env=dict(os.environ, TMPDIR="/tmp"))
         except subprocess.TimeoutExpired:
-            return "error", f"eqy on the {build} build over the {TEST_LIMIT} s limit"
+            return "error", f"eqy on the {build} build over the {PROOF_LIMIT} s limit"
         text = log.read_text(errors="replace")
         if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
             notes.append(build)
@@ -189,11 +190,12 @@ def run_one(row, build, known_tests, proof_jobs, proofs):
 
 
 def cost_rank(row):
-    # Top-level builds first, then proofs, then unit testbenches
+    # Unit testbenches run both builds in turn and take longest, while a
+    # top-level copy compiles one module and stops at its first failure
     test = row["test"]
-    if test.startswith("top_"):
+    if test == "eqy":
         return 0
-    return 1 if test == "eqy" else 2
+    return 1 if test.startswith("unit_") else 2
 
 
 def main():

@@ -18,16 +18,19 @@ TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
 #   WIDTHTRUNC/WIDTHEXPAND  records are carried at the widest build and cut at the ports
 #   UNUSEDSIGNAL            state-port and APB outputs are not checked until those units exist
 #   BLKSEQ, SYNCASYNCNET    class-based engines are clocked from plain always blocks
-# Modules are not inlined, the C++ files are not grouped and the precompiled
-# header is not used, so a mutant copy recompiles only the files of the module
-# it changes and takes every other object from the compiler cache that make
-# test filled. A precompiled header differs in every build folder and would
-# miss the cache on every file.
+#   UNOPTFLAT               the record loop through u_input_dist.lead, which the DFG
+#                           optimization would otherwise split
+# Modules are not inlined, the C++ files are not grouped, the precompiled
+# header is not used and the DFG optimization is off, so a mutant copy
+# recompiles only the files of the module it changes and takes every other
+# object from the compiler cache that make test filled. A precompiled header
+# differs in every build folder, and the DFG renamed its tables in unchanged
+# modules between two such builds, so either would miss the cache on every file.
 TOP_VERILATOR_FLAGS := --binary --timing --assert --coverage-user \
-  -j $(TOP_BUILD_JOBS) --build-jobs $(TOP_BUILD_JOBS) -fno-inline --output-groups 0 \
+  -j $(TOP_BUILD_JOBS) --build-jobs $(TOP_BUILD_JOBS) -fno-inline -fno-dfg --output-groups 0 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
-  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE) VK_PCH_I_FAST= VK_PCH_I_SLOW="
+  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET -Wno-UNOPTFLAT \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE) VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
 TOP_FAULT_KINDS := flip_wb corrupt_reg wrong_aw wrong_ar flip_w hang late run_ahead \
   skip_irq lone_ar lone_ret slow_rready slow_bready
