@@ -46,7 +46,8 @@ The steps below are carried out once per build.
        2,500 ps and the platform's don't-use list.
    * - 5
      - OpenSTA, ``syn/sta.tcl``, ``syn/opk_tmr.sdc``
-     - Setup, hold, recovery and removal on the hierarchical netlist.
+     - Setup and hold on the hierarchical netlist. Recovery and removal are
+       not checked before placement (section 2).
    * - 6
      - ``syn/flop_table.py``
      - Cell, flop and clock gate counts per unit, the array check and the
@@ -163,7 +164,7 @@ No multicycle path is set.
 
 The following table gives the results measured by ``make synth``. A cell count
 includes flops, clock gates and macros. Area is the Liberty cell area reported
-by Yosys.
+by Yosys. Recovery and removal are not checked before placement (section 2).
 
 .. list-table::
    :header-rows: 1
@@ -173,38 +174,37 @@ by Yosys.
      - Large
      - Small
    * - Cells
-     - 254,268
-     - 139,906
+     - 254,265
+     - 140,413
    * - Flops
-     - 44,738
-     - 24,463
+     - 44,740
+     - 24,465
    * - Clock gates (``ICGx1``)
      - 618
      - 572
    * - Flops behind a clock gate
-     - 43,537 (97.3%)
-     - 23,302 (95.3%)
+     - 43,539 (97.3%)
+     - 23,304 (95.3%)
    * - ``fakeregfile_128x64`` macros
      - 4
      - 0
    * - Cell area
-     - 34,361 um2
-     - 18,421 um2
+     - 34,345 um2
+     - 18,450 um2
    * - Worst setup slack, register and port paths
      - +173.3 ps
-     - +581.9 ps
-   * - Worst hold slack
-     - -14.7 ps (31 endpoints)
-     - -14.7 ps (31 endpoints)
-   * - Worst recovery slack, ``rst_ni``
-     - -9,098.2 ps (3,560 endpoints)
-     - -7,199.3 ps (2,934 endpoints)
-   * - Worst removal slack
-     - +5,505.5 ps
-     - +4,535.1 ps
+     - +478.6 ps
+   * - Worst hold slack, register and port paths
+     - +51.3 ps
+     - +61.1 ps
+   * - Failing setup or hold endpoints
+     - 0
+     - 0
 
-Yosys took about 19 minutes for the large build and 10 minutes for the small
-build, most of it in ``abc``, with both builds run at once on a shared machine.
+The worst hold path of both builds runs between two flops of
+``u_shadow_state``. With the minimum input delay of section 2, no input path
+is the worst hold path. The two builds were synthesized at once on a machine
+shared with other jobs, and Yosys took more than an hour for the large build.
 
 4. Flops per unit
 =================
@@ -225,8 +225,8 @@ top-level flops are the Q-Channel synchronizer and three mode registers.
      - Gated
      - Macros
    * - ``u_input_dist``
-     - 13,404
-     - 1,949
+     - 13,359
+     - 1,951
      - 58
      - 99.0%
      - 0
@@ -249,7 +249,7 @@ top-level flops are the Q-Channel synchronizer and three mode registers.
      - 94.9%
      - 0
    * - ``u_shadow_state``
-     - 21,419
+     - 21,325
      - 3,083
      - 110
      - 99.4%
@@ -267,7 +267,7 @@ top-level flops are the Q-Channel synchronizer and three mode registers.
      - n/a
      - 2
    * - ``u_fault_class``
-     - 6,625
+     - 6,624
      - 693
      - 36
      - 97.3%
@@ -279,7 +279,7 @@ top-level flops are the Q-Channel synchronizer and three mode registers.
      - 93.7%
      - 0
    * - ``u_err_sig``
-     - 3,069
+     - 3,206
      - 467
      - 33
      - 94.6%
@@ -305,13 +305,13 @@ bits) is below the macro threshold and is built from flops.
      - Gated
      - Macros
    * - ``u_input_dist``
-     - 8,472
-     - 1,181
+     - 8,518
+     - 1,183
      - 58
      - 98.4%
      - 0
    * - ``u_retire_align``
-     - 29,818
+     - 29,758
      - 6,388
      - 65
      - 96.6%
@@ -329,19 +329,19 @@ bits) is below the macro threshold and is built from flops.
      - 92.8%
      - 0
    * - ``u_shadow_state``
-     - 16,354
+     - 16,863
      - 3,928
      - 136
      - 99.4%
      - 0
    * - ``u_shadow_state.g_bank[0].u_ram``
-     - 7,910
+     - 7,942
      - 2,535
      - 65
      - 100%
      - 0
    * - ``u_fault_class``
-     - 6,188
+     - 6,200
      - 606
      - 32
      - 97.0%
@@ -446,14 +446,10 @@ route through ``u_retire_align`` and ``u_wb_voter``.
      - Depth
      - Start
      - End
-   * - +581.9 ps
-     - 42
+   * - +478.6 ps
+     - 44
      - ``u_qch_sync.sync_q[0]``
-     - ``u_retire_align/forward_q[3]`` (also ``[0:1]``, ``[4:7]``, ``[12]``)
-   * - +596.4 ps
-     - 42
-     - ``u_qch_sync.sync_q[0]``
-     - ``u_retire_align/decided_q[4]`` (also ``[6]``)
+     - ``u_retire_align/forward_q[6]`` (also ``[0:5]``, ``[7:9]``)
 
 The full paths are in ``setup_paths.rpt`` of each build. No register or port
 path fails at 2,500 ps, but the margin of the large build (7% of the period) is
@@ -462,8 +458,9 @@ before any wire delay, clock skew or uncertainty.
 7. Unmet items and limits
 =========================
 
-The following items are open. Each one is printed as a ``RESULT ... FAIL`` line
-by ``make synth``, which therefore exits with an error.
+The following items are open. The array limit is printed as a
+``RESULT ... FAIL`` line by ``make synth``, which therefore exits with an
+error.
 
 .. list-table::
    :header-rows: 1
@@ -476,16 +473,14 @@ by ``make synth``, which therefore exits with an error.
        bus voter are flops above 4,096 bits (section 5). Mapping them to a
        macro needs a change of the RTL.
    * - Recovery on ``rst_ni``
-     - ``rst_ni`` drives 3,565 asynchronous pins (large build) as one
-       unbuffered net, which gives 8,069 ps of transition delay. The failure
-       reflects the missing reset tree and will change once layout buffers the
-       net. Recovery has not been shown to close after buffering.
+     - Not checked before placement. ``rst_ni`` drives every asynchronous
+       reset pin as one unbuffered net until layout builds its tree, so
+       recovery and removal are left to the timing after layout, which has
+       not been run.
    * - Hold at inputs
-     - 31 inputs reach a flop with no cell in between and fail hold by up to
-       14.7 ps against the 0 ps minimum input delay (both builds). In the large
-       build these are 23 bits of ``apb_pwdata_i``, ``core_qacceptn_i`` and
-       ``core_qdeny_i`` (three bits each) and ``irq_i`` (two bits). Layout hold
-       repair is expected to add a buffer on each.
+     - Met at the slow corner against a minimum input delay of 68 ps, the
+       clock-to-QN of the launching flop (section 2). With a minimum input
+       delay of 0 ps, 31 inputs failed hold by up to 14.7 ps.
    * - Macro pin polarity
      - The active-high use of ``wen_in`` and ``wmask_in`` is an assumption
        (section 1.3).

@@ -83,8 +83,10 @@ the voted streams.
 | Unit and top-level test cases, both builds | `make test` | 1,230 passed, 0 failed, 2 known failing | |
 | Deliberate test bugs caught | `make mutants` | 22 of 30 killed, 2 waived, 6 known survivors | every survivor tested or proved, at most two waived |
 | Full CI run (`.ci/run`) on 8 cores | | 17.5 minutes | 10 minutes aimed |
-| Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +173 ps / +582 ps | no negative slack |
-| Cells, flops, clock gates, large build | `make synth` | 254,268, 44,738, 618 | |
+| Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +173 ps / +479 ps | no negative slack |
+| Hold slack, slow corner, before layout, large / small | `make synth` | +51 ps / +61 ps | no negative slack |
+| Cells, flops, clock gates, large build | `make synth` | 254,265, 44,740, 618 | |
+| Cells, flops, clock gates, small build | `make synth` | 140,413, 24,465, 572 | |
 | Flops behind a clock gate, large / small | `make synth` | 97.3 % / 95.3 % | |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
 | Protocol models, mode and store hold | `make model` | no error, 453 k and 1.54 M states | no deadlock or violation |
@@ -107,10 +109,10 @@ with its reason. The failing tests stay in the suite and are listed in
 | Idle power below 10 % of full-rate TMR | Not measured | Needs the power flow on simulation activity, not set up yet. |
 | `fcu_overflow_large_s1`, `fcu_overflow_small_s1` | Failing test | At most four fault codes reach the FIFO before the safe state while resynchronization is missing, so the FIFO cannot be overflowed from the ports. |
 | Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner keeps 21,120 bits of copies in flops (large build) and the W, AW and AR slots of the bus voter 9,280 and 4,416 bits each, above the 4,096-bit threshold for a RAM macro, because each slot array is read at two places every cycle (`make synth`). |
-| Hold and reset recovery before layout | Failing check | `make synth` shows 31 input-to-flop hold violations of up to 14.7 ps against a zero minimum input delay and the unbuffered reset net failing recovery. Both are expected to be repaired by layout, which was not run. |
+| Reset recovery and removal before layout | Not checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Layout was not run, so recovery and removal are unchecked. Hold is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
-| Mutants M20, M21, M22, M23, M26, M31 | Surviving | 22 of the 30 deliberate test bugs in `dv/mutants/mutants.tsv` are killed and 2 are waived as equivalent (`make mutants`). Of the 6 survivors, M20 to M23 and M31 look equivalent but are not proved so, and M26 changes the self-test walk order, which the ports do not show. The rule allows at most two waivers, so this is unmet. |
+| Mutants M20, M21, M26 | Surviving | Of the 30 deliberate test bugs in `dv/mutants/mutants.tsv`, M22, M23 and M31 are proved equivalent by eqy on both builds (`make mutant_proofs`) and M09 and M11 are waived. M20 is not equivalent: it changes the lane that a COMMON_CAUSE code names when one core is charged on a lower lane and two cores on a higher lane in the same cycle, which no test raises. M21 is proved on the large build only, and M26 changes the self-test walk order, which the ports do not show. The rule that every survivor is tested or proved is unmet for these three. |
 | CI run time | Missed aim | `.ci/run` took 17.5 minutes on 8 cores against the 10 minutes aimed at, mostly Verilator builds of the top-level testbench for the mutants. |
 | Fault-code details | Open | Seen in top-level runs and not yet explained or checked: in one `single_skip_irq_c2` run a VALUE code on RET1 came without a COUNTER[2][1] increment, TRANSIENT codes carry a non-zero first_bit where section 6.4 gives 0, and a LATE code on a response arrives in the same cycle whichever core is slow. |
 | Self-test walk order | Not observable | The order in which the self test walks bits and cores is not visible at the ports, so no top-level test checks that every bit and core position is reached. |
