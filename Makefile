@@ -22,6 +22,7 @@ FORMAL_TARGETS :=
 -include dv/model/model.mk
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
+-include syn/power.mk
 
 .PHONY: all ci lint lint_verilator lint_slang test elab formal mutants synth \
         clean $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL_TARGETS)

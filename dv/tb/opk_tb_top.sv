@@ -2539,7 +2539,49 @@ module opk_tb_top;
           cycle,
           code_fail_text
       );
+    if (power_window == "idle") power_dump();
     $finish;
+  end
+
+  // ==========================================================================
+  // Activity dump
+  // ==========================================================================
+
+  // $dumpoff has no effect under Verilator, so a run dumps one window and ends
+  // with it. The traffic window opens at cycle 1000, the idle window after the
+  // result lines, when the program has ended and the plant is quiet.
+  string       power_vcd;
+  string       power_window;
+  int unsigned power_cycles;
+
+  task automatic power_dump();
+    int unsigned records;
+    int unsigned writes;
+    int unsigned reads;
+    @(negedge clk);
+    records = mon_count;
+    writes  = aw_count;
+    reads   = ar_count;
+    $dumpfile(power_vcd);
+    $dumpvars(0, dut);
+    repeat (power_cycles) @(negedge clk);
+    $display("POWER window=%s cycles=%0d records=%0d aw=%0d ar=%0d", power_window, power_cycles,
+             mon_count - records, aw_count - writes, ar_count - reads);
+    $finish;
+  endtask
+
+  initial begin
+    power_window = "";
+    if ($value$plusargs("power_vcd=%s", power_vcd)) begin
+      if (!$value$plusargs("power_window=%s", power_window)) power_window = "traffic";
+      if (!$value$plusargs("power_cycles=%d", power_cycles)) power_cycles = 1000;
+      if (power_window == "traffic") begin
+        wait (cycle == 1000);
+        power_dump();
+      end else if (power_window != "idle") begin
+        $fatal(1, "unknown power window %s", power_window);
+      end
+    end
   end
 
 endmodule

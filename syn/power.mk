@@ -1,0 +1,90 @@
+# ============================================================================
+# power.mk  Gate-level activity and OpenSTA power of the synthesized builds
+# ============================================================================
+
+VERILATOR     ?= verilator
+POWER_BUILDS  ?= small
+POWER_CYCLES  ?= 1000
+POWER_LIMIT   ?= 10
+POWER_TEST    := +test=fault_free +seed=1
+POWER_WINDOWS := traffic idle
+
+POWER_DIR     := $(BUILD)/power
+POWER_TB_TIME := $(shell expr $(SYNTH_PERIOD) / 10)ps
+
+# Flags of the top-level testbench without coverage. The C++ is built without
+# optimization, because the netlist gives close to 1 GB of it.
+POWER_VERILATOR_FLAGS := --binary --timing --assert -j 2 --build-jobs 2 \
+  --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
+  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
+  --trace --trace-underscore -Wno-PINNOTFOUND \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+.PHONY: power
+.PRECIOUS: $(POWER_DIR)/%/opk_tb_top $(POWER_DIR)/%/traffic.vcd \
+           $(POWER_DIR)/%/idle.vcd $(POWER_DIR)/%/traffic.txt $(POWER_DIR)/%/idle.txt
+
+power: $(foreach build,$(POWER_BUILDS),$(POWER_DIR)/$(build)/summary.txt)
+	@cat $^
+	@! grep -q '^RESULT .* FAIL' $^
+
+# ----------------------------------------------------------------------------
+# Gate-level testbench
+# ----------------------------------------------------------------------------
+
+# Cell models from the Liberty views, except the clock gate
+$(POWER_DIR)/cells.v: $(SYNTH_LIBS)
+	@mkdir -p $(@D)
+	@$(YOSYS) -q -p "$(foreach lib,$(SYNTH_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  write_verilog -noattr $@"
+
+# The netlist takes the place of the RTL, so only the packages are read from
+# the file list. The netlist has no Build parameter, so the override in the
+# testbench is waived.
+$(POWER_DIR)/%/opk_tb_top: $(SYNTH_DIR)/%/netlist.v $(POWER_DIR)/cells.v syn/power_cells.v \
+                           $(TOP_TB_FILES)
+	@mkdir -p $(@D)
+	@echo "gate-level testbench $*"
+	@grep -e '^+' -e '_pkg\.sv$$' rtl/opk_$*.f > $(@D)/packages.f
+	@$(VERILATOR) $(POWER_VERILATOR_FLAGS) $(if $(filter small,$*),-DOPK_TB_SMALL) \
+	  -f $(@D)/packages.f \
+	  $< $(POWER_DIR)/cells.v syn/power_cells.v $(TOP_TB_FILES) \
+	  --Mdir $(@D)/obj -o ../opk_tb_top > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+# ----------------------------------------------------------------------------
+# Activity windows
+# ----------------------------------------------------------------------------
+
+# One run per window, because a run dumps one window only. The testbench clock
+# has a period of 10 time units of 1 ps, so the timescale is rewritten to make
+# that period the clock period of the SDC.
+$(POWER_DIR)/%/traffic.vcd $(POWER_DIR)/%/idle.vcd: $(POWER_DIR)/%/opk_tb_top
+	@for window in $(POWER_WINDOWS); do \
+	  echo "activity $* $$window"; \
+	  (cd $(@D) && ./opk_tb_top $(POWER_TEST) +power_vcd=$$window.vcd +power_window=$$window \
+	    +power_cycles=$(POWER_CYCLES) > $$window.log 2>&1) || exit 1; \
+	  grep -q "^POWER window=$$window " $(@D)/$$window.log \
+	    || { echo "no $$window window in $$window.log"; exit 1; }; \
+	  sed -i '1,10s/^\$$timescale 1ps \$$end$$/$$timescale $(POWER_TB_TIME) $$end/' $(@D)/$$window.vcd; \
+	  head -10 $(@D)/$$window.vcd | grep -q '^\$$timescale $(POWER_TB_TIME) \$$end$$' \
+	    || { echo "unexpected timescale in $$window.vcd"; exit 1; }; \
+	done
+
+# ----------------------------------------------------------------------------
+# Power
+# ----------------------------------------------------------------------------
+
+$(POWER_DIR)/%.txt: $(POWER_DIR)/%.vcd syn/power.tcl $(SYNTH_SDC)
+	@echo "power $(*D) $(*F)"
+	@POWER_OUT=$(@D) POWER_WINDOW=$(*F) POWER_NETLIST=$(SYNTH_DIR)/$(*D)/netlist.v \
+	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_MACRO_LIB=$(SYNTH_MACRO) SYNTH_CELL_LIBS="$(SYNTH_LIBS)" \
+	  $(STA) -no_splash -exit syn/power.tcl > $(@D)/$(*F)_sta.log 2>&1
+	@grep -E '^(annotation|group|unit|window) ' $(@D)/$(*F)_sta.log > $@
+	@grep -q '^window ' $@
+
+# Idle against traffic, dynamic power (internal and switching) of the design
+$(POWER_DIR)/%/summary.txt: $(POWER_DIR)/%/traffic.txt $(POWER_DIR)/%/idle.txt \
+                            syn/power_summary.awk
+	@awk -v build=$* -v limit=$(POWER_LIMIT) -f syn/power_summary.awk \
+	  $(@D)/traffic.log $(@D)/idle.log $(@D)/traffic.txt $(@D)/idle.txt > $@

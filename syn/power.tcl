@@ -1,0 +1,89 @@
+# ============================================================================
+# power.tcl  OpenSTA power of a netlist for one activity window
+# ============================================================================
+
+set top     opk_tmr_top
+set scope   opk_tb_top/dut
+set out_dir $::env(POWER_OUT)
+set window  $::env(POWER_WINDOW)
+set units {
+  u_input_dist u_retire_align u_wb_voter u_bus_voter
+  u_shadow_state u_fault_class u_cfg_regs u_err_sig
+}
+
+suppress_msg 1212
+foreach lib $::env(SYNTH_CELL_LIBS) {
+  read_liberty $lib
+}
+read_liberty $::env(SYNTH_MACRO_LIB)
+
+read_verilog $::env(POWER_NETLIST)
+link_design $top
+read_sdc $::env(SYNTH_SDC)
+
+# ----------------------------------------------------------------------------
+# Activity
+# ----------------------------------------------------------------------------
+
+read_vcd -scope $scope $out_dir/$window.vcd
+
+# One line per activity origin, for example "vcd 123456"
+report_activity_annotation > $out_dir/${window}_annotation.rpt
+report_activity_annotation -report_unannotated > $out_dir/${window}_unannotated.rpt
+
+set pins      0
+set annotated 0
+set report [open $out_dir/${window}_annotation.rpt]
+foreach line [split [read $report] \n] {
+  if {[llength $line] == 0} {
+    continue
+  }
+  if {[llength $line] != 2 || ![string is integer [lindex $line 1]]} {
+    error "unexpected annotation line: $line"
+  }
+  lassign $line origin count
+  incr pins $count
+  if {$origin eq "vcd"} {
+    incr annotated $count
+  }
+  puts "annotation $origin $count"
+}
+close $report
+if {$pins == 0} {
+  error "no pins in the annotation report"
+}
+
+# ----------------------------------------------------------------------------
+# Power
+# ----------------------------------------------------------------------------
+
+report_power -digits 4 > $out_dir/${window}_power.rpt
+report_power -instances [get_cells $units] -digits 4 > $out_dir/${window}_units.rpt
+report_power -highest_power_instances 40 -digits 4 > $out_dir/${window}_cells.rpt
+
+# Groups in the order of sta::design_power, with internal, switching, leakage
+# and total power of each
+set groups {total sequential combinational clock macro pad}
+set values [sta::design_power [sta::cmd_scene]]
+if {[llength $values] != 4 * [llength $groups]} {
+  error "design_power gave [llength $values] values"
+}
+foreach group $groups {
+  lassign [lrange $values 0 3] internal switching leakage total
+  set values [lrange $values 4 end]
+  puts [format "group %-13s %.4e %.4e %.4e %.4e" $group $internal $switching $leakage $total]
+  if {$group eq "total"} {
+    set dynamic [expr {$internal + $switching}]
+    set static  $leakage
+  }
+}
+
+foreach unit $units {
+  lassign [sta::instance_power [get_cells $unit] [sta::cmd_scene]] \
+    internal switching leakage total
+  puts [format "unit %-14s %.4e %.4e %.4e %.4e" $unit $internal $switching $leakage $total]
+}
+
+puts [format "window %-7s dynamic %8.4f mW  leakage %7.4f mW  annotated %d of %d pins (%.2f %%)" \
+  $window [expr {$dynamic * 1e3}] [expr {$static * 1e3}] $annotated $pins \
+  [expr {100.0 * $annotated / $pins}]]
