@@ -21,8 +21,7 @@ POWER_VERILATOR_FLAGS := --binary --timing --assert -j 2 --build-jobs 2 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: power
-.PRECIOUS: $(POWER_DIR)/%/opk_tb_top $(POWER_DIR)/%/traffic.vcd \
-           $(POWER_DIR)/%/idle.vcd $(POWER_DIR)/%/traffic.txt $(POWER_DIR)/%/idle.txt
+.PRECIOUS: $(POWER_DIR)/%/opk_tb_top $(POWER_DIR)/%.vcd $(POWER_DIR)/%.txt
 
 power: $(foreach build,$(POWER_BUILDS),$(POWER_DIR)/$(build)/summary.txt)
 	@cat $^
@@ -80,7 +79,7 @@ $(POWER_DIR)/%.txt: $(POWER_DIR)/%.vcd syn/power.tcl $(SYNTH_SDC)
 	@POWER_OUT=$(@D) POWER_WINDOW=$(*F) POWER_NETLIST=$(SYNTH_DIR)/$(*D)/netlist.v \
 	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_MACRO_LIB=$(SYNTH_MACRO) SYNTH_CELL_LIBS="$(SYNTH_LIBS)" \
 	  $(STA) -no_splash -exit syn/power.tcl > $(@D)/$(*F)_sta.log 2>&1
-	@grep -E '^(annotation|group|unit|window) ' $(@D)/$(*F)_sta.log > $@
+	@grep -E '^(annotation|group|unit|window|clocked) ' $(@D)/$(*F)_sta.log > $@
 	@grep -q '^window ' $@
 
 # Idle against traffic, dynamic power (internal and switching) of the design

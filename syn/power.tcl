@@ -59,7 +59,6 @@ if {$pins == 0} {
 
 report_power -digits 4 > $out_dir/${window}_power.rpt
 report_power -instances [get_cells $units] -digits 4 > $out_dir/${window}_units.rpt
-report_power -highest_power_instances 40 -digits 4 > $out_dir/${window}_cells.rpt
 
 # Groups in the order of sta::design_power, with internal, switching, leakage
 # and total power of each
@@ -87,3 +86,46 @@ foreach unit $units {
 puts [format "window %-7s dynamic %8.4f mW  leakage %7.4f mW  annotated %d of %d pins (%.2f %%)" \
   $window [expr {$dynamic * 1e3}] [expr {$static * 1e3}] $annotated $pins \
   [expr {100.0 * $annotated / $pins}]]
+
+# ----------------------------------------------------------------------------
+# Clocked flops
+# ----------------------------------------------------------------------------
+
+# Flops whose clock pin toggles in the window, summed per register. A flop
+# name is the register name with its bit index and cell type appended
+# (slot_q[3]$_DFFE_PP_), and generate indices are folded to [].
+set flops   0
+set clocked 0
+set scene   [sta::cmd_scene]
+foreach pin [get_pins -hierarchical */CLK] {
+  set inst [get_cells -of_objects $pin]
+  if {[string match ICG* [get_property $inst ref_name]]} {
+    continue
+  }
+  incr flops
+  if {[lindex [get_property $pin activity] 0] == 0} {
+    continue
+  }
+  incr clocked
+  regsub {(\[[0-9]+\])?\$_[A-Z0-9_]+_$} [get_full_name $inst] {} register
+  regsub -all {\[[0-9]+\]} $register {[]} register
+  lassign [sta::instance_power $inst $scene] internal switching
+  if {![info exists register_bits($register)]} {
+    set register_bits($register)  0
+    set register_power($register) 0.0
+  }
+  incr register_bits($register)
+  set register_power($register) [expr {$register_power($register) + $internal + $switching}]
+}
+
+set rows {}
+foreach register [array names register_bits] {
+  lappend rows [list $register $register_bits($register) $register_power($register)]
+}
+set report [open $out_dir/${window}_clocked.rpt w]
+foreach row [lsort -real -decreasing -index 2 $rows] {
+  lassign $row register bits dynamic
+  puts $report [format "%-64s %6d %9.4f mW" $register $bits [expr {$dynamic * 1e3}]]
+}
+close $report
+puts "clocked $window $clocked of $flops flops"

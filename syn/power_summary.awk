@@ -27,6 +27,10 @@ $1 == "window" {
   print build, $0
 }
 
+$1 == "clocked" {
+  print build, $0
+}
+
 $1 == "unit" && FILENAME ~ /idle\.txt$/ {
   print build, "idle", $0
 }
