@@ -91,12 +91,14 @@ puts [format "window %-7s dynamic %8.4f mW  leakage %7.4f mW  annotated %d of %d
 # Clocked flops
 # ----------------------------------------------------------------------------
 
-# Flops whose clock pin toggles in the window, summed per register. A flop
-# name is the register name with its bit index and cell type appended
-# (slot_q[3]$_DFFE_PP_), and generate indices are folded to [].
-set flops   0
-set clocked 0
-set scene   [sta::cmd_scene]
+# Flops whose clock pin toggles in the window, summed per register and per
+# clock source (the clock port or a clock gate). A flop name is the register
+# name with its bit index and cell type appended (slot_q[3]$_DFFE_PP_), and
+# generate indices are folded to [].
+set flops  0
+set scene  [sta::cmd_scene]
+set totals [dict create]
+set rows   [dict create]
 foreach pin [get_pins -hierarchical */CLK] {
   set inst [get_cells -of_objects $pin]
   if {[string match ICG* [get_property $inst ref_name]]} {
@@ -106,26 +108,35 @@ foreach pin [get_pins -hierarchical */CLK] {
   if {[lindex [get_property $pin activity] 0] == 0} {
     continue
   }
-  incr clocked
+  set driver [get_pins -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
+  set source ungated
+  if {[llength $driver] > 0
+      && [string match ICG* [get_property [get_cells -of_objects $driver] ref_name]]} {
+    set source gated
+  }
   regsub {(\[[0-9]+\])?\$_[A-Z0-9_]+_$} [get_full_name $inst] {} register
   regsub -all {\[[0-9]+\]} $register {[]} register
   lassign [sta::instance_power $inst $scene] internal switching
-  if {![info exists register_bits($register)]} {
-    set register_bits($register)  0
-    set register_power($register) 0.0
+  set dynamic [expr {$internal + $switching}]
+  dict update rows "$register $source" row {
+    lassign [expr {[info exists row] ? $row : {0 0.0}}] bits sum
+    set row [list [incr bits] [expr {$sum + $dynamic}]]
   }
-  incr register_bits($register)
-  set register_power($register) [expr {$register_power($register) + $internal + $switching}]
+  dict update totals $source total {
+    lassign [expr {[info exists total] ? $total : {0 0.0}}] bits sum
+    set total [list [incr bits] [expr {$sum + $dynamic}]]
+  }
 }
 
-set rows {}
-foreach register [array names register_bits] {
-  lappend rows [list $register $register_bits($register) $register_power($register)]
-}
 set report [open $out_dir/${window}_clocked.rpt w]
-foreach row [lsort -real -decreasing -index 2 $rows] {
-  lassign $row register bits dynamic
-  puts $report [format "%-64s %6d %9.4f mW" $register $bits [expr {$dynamic * 1e3}]]
+foreach {key row} [lsort -stride 2 -index {1 1} -real -decreasing $rows] {
+  lassign $key register source
+  lassign $row bits dynamic
+  puts $report [format "%-64s %-8s %6d %9.4f mW" $register $source $bits [expr {$dynamic * 1e3}]]
 }
 close $report
-puts "clocked $window $clocked of $flops flops"
+foreach source {ungated gated} {
+  lassign [expr {[dict exists $totals $source] ? [dict get $totals $source] : {0 0.0}}] bits sum
+  puts [format "clocked %-7s %-7s %6d of %6d flops %8.4f mW" $window $source $bits $flops \
+    [expr {$sum * 1e3}]]
+}
