@@ -665,3 +665,165 @@ distributor writes the beat in the cycle of the voted handshake.
 The R path from ``m_r_id_i`` through the slot select and the byte multiplexer
 into the response buffer is not timed by ``make synth``, because the unit is
 not in the synthesized top.
+
+10. Power
+=========
+
+Power is taken from OpenSTA ``report_power`` on the small build, with the
+switching activity of a gate-level run of the top-level testbench. The figures
+below were measured by ``make power`` (``syn/power.mk``), which uses the
+netlist of ``make synth`` and writes its output under ``build/power/<build>``.
+The target is not part of ``make ci``. It fails while the idle figure misses
+its limit.
+
+10.1 Method
+-----------
+
+The netlist takes the place of the RTL below the top-level testbench. The cell
+models are written by Yosys ``read_liberty`` from the same Liberty files as
+synthesis. ``ICGx1_ASAP7_75t_R`` is described by a state table, which Yosys
+does not read, so its latch and AND are modelled in ``syn/power_cells.v``.
+
+The test ``fault_free`` (seed 1) is run twice on the netlist, and each run
+writes one window of 1,000 cycles as VCD. The idle run goes through the whole
+test and passes every check of the testbench. The traffic run is the same run
+up to the end of its window, where it stops. The two windows are described
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Window
+     - Start
+     - Activity in the window
+   * - Traffic
+     - Cycle 1,000 after reset
+     - 445 voted retire records, 9 AW and 12 AR transfers
+   * - Idle
+     - After the end-of-test checks
+     - No retire record, no AXI or APB transfer, cores and memory model idle
+
+The testbench clock has a period of 10 time units of 1 ps. The timescale of
+each VCD is rewritten to 250 ps, so that the period is the 2,500 ps of
+``syn/opk_tmr.sdc``. OpenSTA reads each window with ``read_vcd -scope
+opk_tb_top/dut`` onto the netlist, the SDC and the slow-corner libraries of
+``make synth``. Every one of the 496,404 cell pins is annotated from the VCD in
+both windows (``report_activity_annotation``), so no pin falls back to a
+default activity. Dynamic power is the sum of internal and switching power.
+
+10.2 Results
+------------
+
+The following table gives the dynamic power of each window by the groups of
+``report_power``. The clock group holds the 572 clock gates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Group
+     - Traffic
+     - Idle
+   * - Sequential
+     - 0.802 mW
+     - 0.495 mW
+   * - Combinational
+     - 0.905 mW
+     - 0.015 mW
+   * - Clock
+     - 0.104 mW
+     - 0.075 mW
+   * - Dynamic power
+     - 1.810 mW
+     - 0.585 mW
+   * - Leakage
+     - 0.244 mW
+     - 0.284 mW
+
+Idle dynamic power is 32.3% of the traffic figure. The requirement is less
+than 10%, so it is not met.
+
+10.3 Idle power per unit
+------------------------
+
+The dynamic power of each unit instance in both windows is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Instance
+     - Traffic
+     - Idle
+   * - ``u_bus_voter``
+     - 0.429 mW
+     - 0.369 mW
+   * - ``u_retire_align``
+     - 0.954 mW
+     - 0.096 mW
+   * - ``u_shadow_state``
+     - 0.225 mW
+     - 0.066 mW
+   * - ``u_input_dist``
+     - 0.081 mW
+     - 0.015 mW
+   * - ``u_err_sig``
+     - 0.015 mW
+     - 0.015 mW
+   * - ``u_fault_class``
+     - 0.011 mW
+     - 0.011 mW
+   * - ``u_cfg_regs``
+     - 0.006 mW
+     - 0.006 mW
+   * - ``u_wb_voter``
+     - 0.083 mW
+     - 0.001 mW
+   * - Top level
+     - 0.007 mW
+     - 0.006 mW
+
+Idle power is dominated by flops that are clocked in every cycle. In the idle
+window 1,208 of the 24,465 flops see clock edges, and their dynamic power is
+0.494 mW, 84% of the idle figure. 1,161 of them are the flops that are not
+behind a clock gate (section 3) and take 0.474 mW. The other 47 are
+``slot_q`` and ``flag_q`` flops of the shadow CSR words (``u_csr``), whose
+clock gate enable stays asserted while idle. The largest groups of ungated
+flops are listed below. Each of them is clocked in every cycle of the idle
+window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 54 20 26
+
+   * - Registers
+     - Flops
+     - Idle power
+   * - ``u_bus_voter``, ``have_q``, ``lost_q`` and ``age_q`` of the AW, W, AR
+       and IACK lanes
+     - 576
+     - 0.235 mW
+   * - ``u_bus_voter``, ``window_q``, ``forward_q``, ``decide_q`` and
+       ``head_q`` of the four lanes
+     - 184
+     - 0.074 mW
+   * - ``u_retire_align``, ``excl_q``, ``present_q``, ``lane_valid_q``,
+       ``rel_q``, ``forward_q`` and ``decided_q``
+     - 197
+     - 0.080 mW
+
+The per-register list is written to ``idle_clocked.rpt``. Without the clocked
+flops, the idle window would keep 0.091 mW of dynamic power, mostly the clock
+pins of the clock gates. This is 5.0% of the traffic figure, an estimate from
+the same report and not a measurement of a changed design.
+
+10.4 Limits
+-----------
+
+The figures are pre-layout, so they include no wire capacitance and no clock
+tree. Both would raise the traffic and the idle figures. Only the slow corner
+was analysed. The traffic window is the ``fault_free`` program, which retires
+0.45 records per cycle on the single lane of the small build. The large build
+was not measured. Its gate-level run needs a model of ``fakeregfile_128x64``
+with the pin names of the Liberty view.
