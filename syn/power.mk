@@ -41,7 +41,7 @@ $(POWER_DIR)/cells.v: $(SYNTH_LIBS)
 # the file list. The netlist has no Build parameter, so the override in the
 # testbench is waived.
 $(POWER_DIR)/%/opk_tb_top: $(SYNTH_DIR)/%/netlist.v $(POWER_DIR)/cells.v syn/power_cells.v \
-                           $(TOP_TB_FILES)
+                           $(TOP_TB_FILES) $(TOP_TB_INCLUDES)
 	@mkdir -p $(@D)
 	@echo "gate-level testbench $*"
 	@grep -e '^+' -e '_pkg\.sv$$' rtl/opk_$*.f > $(@D)/packages.f
