@@ -14,7 +14,7 @@ POWER_TB_TIME := $(shell expr $(SYNTH_PERIOD) / 10)ps
 
 # Flags of the top-level testbench without coverage. The C++ is built without
 # optimization, because the netlist gives close to 1 GB of it.
-POWER_VERILATOR_FLAGS := --binary --timing --assert -j 2 --build-jobs 2 \
+POWER_VERILATOR_FLAGS := --binary --timing --assert -j 4 --build-jobs 4 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
   --trace --trace-underscore -Wno-PINNOTFOUND \
