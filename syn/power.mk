@@ -13,11 +13,13 @@ POWER_DIR     := $(BUILD)/power
 POWER_TB_TIME := $(shell expr $(SYNTH_PERIOD) / 10)ps
 
 # Flags of the top-level testbench without coverage. The C++ is built without
-# optimization, because the netlist gives close to 1 GB of it.
+# optimization, because the netlist gives close to 1 GB of it. Yosys writes
+# some output buses as copies of their own bits, which Verilator takes for a
+# combinational loop (UNOPTFLAT).
 POWER_VERILATOR_FLAGS := --binary --timing --assert -j 4 --build-jobs 4 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
-  --trace --trace-underscore -Wno-PINNOTFOUND \
+  --trace --trace-underscore -Wno-PINNOTFOUND -Wno-UNOPTFLAT \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: power
