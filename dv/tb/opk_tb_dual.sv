@@ -17,6 +17,16 @@ package opk_tb_dual_pkg;
     int         count;
   } tb_code_need_t;
 
+  // One injected disagreement: the fault (none for a resume PC difference),
+  // or a fixed lane and bit, and the vote mask it met
+  typedef struct {
+    tb_fault_t  fault;
+    bit         has_fault;
+    int         lane;
+    int         first_bit;
+    logic [2:0] mask;
+  } tb_charge_t;
+
   class tb_mode_model;
     opk_mode_e   mode;
     logic [2:0]  mask;
@@ -36,6 +46,11 @@ package opk_tb_dual_pkg;
     int          pair_threshold;
     int          pair_bucket;
     bit          safe;
+
+    // Disagreements in dual mode, and charges of single faults in TMR mode
+    tb_charge_t  mismatches[$];
+    tb_charge_t  tmr_charges[$];
+    int          pair_safe_at;
 
     // Fault codes: every need must be met, and every code must be of an allowed kind
     tb_code_need_t needs[$];
@@ -62,6 +77,8 @@ package opk_tb_dual_pkg;
       rollbacks = 0;
       pair_bucket = 0;
       safe = 0;
+      mismatches.delete();
+      pair_safe_at = -1;
     endfunction
 
     function void need(opk_fault_e kind, int core, int count = 1);
@@ -143,22 +160,40 @@ package opk_tb_dual_pkg;
       allowed_modes = 4'b0001 | open_modes();
     endfunction
 
-    // A mismatch in dual mode: one rollback and one pair bucket increment
-    function void mismatch();
+    function tb_charge_t charge_of(tb_fault_t fault, bit has_fault, int lane, int first_bit);
+      tb_charge_t item;
+      item.fault = fault;
+      item.has_fault = has_fault;
+      item.lane = lane;
+      item.first_bit = first_bit;
+      item.mask = mask;
+      return item;
+    endfunction
+
+    // A mismatch in dual mode: one rollback and one pair bucket increment.
+    // Two differing copies with no third are a no-majority slot that
+    // charges both pair cores. A resume PC difference is no slot and
+    // charges no lane. The classifier's TRANSIENT decision on a pair core
+    // is neither required nor excluded in dual mode, so it is allowed.
+    function void mismatch(tb_fault_t fault, bit has_fault, int lane = -1, int first_bit = -1);
       rollbacks++;
       pair_bucket += bucket_inc;
       if (pair_bucket >= pair_threshold) begin
+        if (pair_safe_at < 0) pair_safe_at = mismatches.size();
         request_safe();
         need(OPK_FAULT_COMMON_CAUSE, 3);
         allow(OPK_FAULT_ROLLBACK);
       end else begin
         need(OPK_FAULT_ROLLBACK, 3);
       end
-      allow(OPK_FAULT_NO_MAJORITY);
-      allow(OPK_FAULT_VALUE);
-      allow(OPK_FAULT_LATE);
-      allow(OPK_FAULT_AHEAD);
-      allow(OPK_FAULT_LONE);
+      if (has_fault || lane >= 0) need(OPK_FAULT_NO_MAJORITY, 3);
+      allow(OPK_FAULT_TRANSIENT);
+      mismatches.push_back(charge_of(fault, has_fault, lane, first_bit));
+    endfunction
+
+    // A single fault charged in TMR mode, before the entry
+    function void tmr_charge(tb_fault_t fault);
+      tmr_charges.push_back(charge_of(fault, 1, -1, -1));
     endfunction
 
     function void request_safe();

@@ -15,6 +15,9 @@
   bit              dual_reset_test;
   bit              dual_latency_check;
   bit              dual_safe_expected;
+  bit              dual_counters;
+  bit              dual_measure_run;
+  bit              obs_frozen;
   tb_mode_model    dm;
   tb_dual_plant    dplant;
 
@@ -59,6 +62,7 @@
   int              watch_core;
   int unsigned     watch_count;
   int              watch_op;
+  tb_fault_t       watch_fault;
   bit              watch_mismatch;
   bit              watch_on_record;
   bit              watch_fired;
@@ -114,6 +118,16 @@
 
   function automatic bit dual_busy();
     return dual_on && dual_seq_busy;
+  endfunction
+
+  // The rollback latency run keeps its sequence going after a failure, so
+  // that its figure is measured whatever failed before it
+  function automatic bit dual_keep_going();
+    return dual_busy() && dual_measure_run;
+  endfunction
+
+  function automatic bit dual_stop();
+    return fail_count != 0 && !dual_measure_run;
   endfunction
 
   function automatic void mark_event();
@@ -291,6 +305,7 @@
     dual_reset_test = 0;
     dual_latency_check = 0;
     dual_safe_expected = 0;
+    dual_measure_run = 0;
     knob_defer = 0;
     knob_r_latency = cfg.latency;
     knob_b_latency = cfg.latency;
@@ -327,9 +342,11 @@
     fault.reg_index = 0;
     fault.delay = 20;
     core_faults.push_back(fault);
+    if (!is_mismatch) dm.tmr_charge(fault);
     watch_core = core;
     watch_count = 0;
     watch_op = at;
+    watch_fault = fault;
     watch_mismatch = is_mismatch;
     watch_fired = 0;
     watch_on_record = kind != FLT_WRONG_ADDR || prog.ops[at].mem == MEM_STORE;
@@ -504,7 +521,10 @@
         dual_safe_expected = 1;
       end
       "dual_rejoin_qactive": prologue(RegControl, 32'h1);
-      "rollback_latency": bursty = 1;
+      "rollback_latency": begin
+        bursty = 1;
+        dual_measure_run = 1;
+      end
       "pc9": begin
         knob_defer = 1;
         knob_slow_word = StoreBase + 64'h8000;
@@ -529,6 +549,8 @@
       "rollback_watchdog": dual_safe_expected = 1;
       default: ;
     endcase
+    dual_counters = !dual_reset_test && !dual_safe_expected;
+    if (dual_counters) add_result("counters");
     build_ar_ops();
     return 1;
   endfunction
@@ -563,6 +585,7 @@
       qch_error_reported[c] = 0;
     end
     obs_verified = 0;
+    obs_frozen = 0;
     obs_bracket = -1;
     obs_candidate = -1;
     port_trace = $test$plusargs("port_trace");
@@ -700,6 +723,7 @@
       $display("INFO cycle=%0d mode_o %0d", cycle, mode);
       if (mode == OPK_MODE_DUAL && dm.entry_open) begin
         dm.entered();
+        cores[dm.dropped].left_behind = 1;
         lead = dm.lead();
         lat_on = 1;
         lat_ret_time.delete();
@@ -867,8 +891,11 @@
             lanes++;
           end
         end
+        // The counters stand still while the acknowledge is high, so no
+        // retire may share a cycle with it, the cycle of its rise included
         if (core_halted[c] && lanes > 0)
-          fail($sformatf("core %0d retire", c), "none while halted", $sformatf("%0d lanes", lanes));
+          fail($sformatf("core %0d retire", c), "none while halted, the cycle of the acknowledge's rise included",
+               $sformatf("%0d lanes", lanes));
         obs_pos[c] += lanes;
 
         // Device read bracket releases older writes without a close
@@ -935,7 +962,7 @@
   endfunction
 
   always @(posedge clk) begin
-    if (running && rst_n && dual_on && dm != null) dual_observe();
+    if (running && rst_n && dual_on && dm != null && !obs_frozen) dual_observe();
   end
 
   // ==========================================================================
@@ -948,7 +975,7 @@
     ok = 1;
     while (int'(mon_count) < count) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail("traffic", $sformatf("%0d records within %0d cycles", count, limit), $sformatf(
                "%0d", mon_count));
@@ -964,7 +991,7 @@
     ok = 1;
     while (mode != target) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail(what, $sformatf("mode_o %0d within %0d cycles", target, limit), $sformatf(
                "%0d", mode));
@@ -987,7 +1014,7 @@
     drop = (dm.dropped >= 0) ? dm.dropped : dm.next_drop;
     while (!(qch_state(drop) inside {OPK_Q_STOPPED, OPK_Q_DENIED})) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail($sformatf("core %0d quiescence", drop), $sformatf(
                "stopped or denied within %0d cycles", limit), $sformatf("state %s", qch_state(
@@ -1005,7 +1032,7 @@
     ok = 1;
     while (qch_state(core) != OPK_Q_REQUEST) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail($sformatf("core %0d quiescence request", core), $sformatf("pending within %0d cycles",
                limit), qch_state(core).name());
@@ -1129,7 +1156,7 @@
       "iack": begin
         iack_flip_core = core;
         iack_flip_armed = 1;
-        if (is_mismatch) dm.mismatch();
+        if (is_mismatch) dm.mismatch(fault, 0, int'(OPK_LANE_IACK), 0);
         mark_event();
         return;
       end
@@ -1145,10 +1172,12 @@
     watch_core = core;
     watch_count = cores[core].fault_done.size();
     watch_op = at;
+    watch_fault = fault;
     watch_mismatch = is_mismatch;
     watch_fired = 0;
     watch_on_record = lane != "ar";
-    if (is_mismatch) dm.mismatch();
+    if (is_mismatch) dm.mismatch(fault, 1);
+    else dm.tmr_charge(fault);
     hit($sformatf("dual.mismatch.c%0d.%s", core, lane));
     $display("INFO cycle=%0d mismatch armed on core %0d lane %s op %0d", cycle, core, lane, at);
   endtask
@@ -1159,7 +1188,7 @@
     ok = 1;
     while (mismatch_pending || iack_flip_armed || (watch_mismatch && !watch_fired)) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail("rollback", $sformatf("both pair cores restarted within %0d cycles", limit),
                mismatch_pending ? "still pending" : "mismatch never raised");
@@ -1175,7 +1204,7 @@
     ok = 1;
     while (core_halt == 0) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0) fail("halt", $sformatf("a halt command within %0d cycles", limit), "none");
         ok = 0;
         return;
@@ -1383,7 +1412,7 @@
           fail("setup", "dual mode before the directed part", $sformatf(
                "entered at record %0d", mon_count));
         if (ok && watch_mismatch) begin
-          dm.mismatch();
+          dm.mismatch(watch_fault, 1);
           wait_rollback(40000, ok);
         end
         if (ok && dual_test == "dual_bus_error") dm.need(OPK_FAULT_BUS_ERROR, -1);
@@ -1537,7 +1566,7 @@
           mismatch_fire = cycle;
           mismatch_cycle = cycle;
           mismatch_record = -1;
-          dm.mismatch();
+          dm.mismatch(watch_fault, 0);
           mark_event();
           while (core_halted[0]) @(posedge clk);
           pc_flip_armed = 0;
@@ -1661,19 +1690,91 @@
   // End of run
   // ==========================================================================
 
-  function automatic void dual_check_codes();
-    int seen_count[int];
-    foreach (codes[i]) begin
-      opk_fault_code_t code;
-      code = codes[i];
-      if (code.kind inside {OPK_FAULT_COMMON_CAUSE, OPK_FAULT_OVERFLOW, OPK_FAULT_NO_MAJORITY,
-                            OPK_FAULT_ROLLBACK} && code.core != OpkCoreNone)
-        code_fail($sformatf("%s code with core 3", code.kind.name()), $sformatf("core %0d",
-                  code.core));
-      if (!dm.allow_kind[code.kind])
-        code_fail("codes of the predicted kinds only", $sformatf("%s core %0d lane %0d",
-                  code.kind.name(), code.core, code.lane));
+  // Lane and lowest differing bit of a disagreement. A retire-stream
+  // no-majority charge is reported on RET0, and a value difference on the
+  // lane where it occurs, so a dual-mode mismatch of a lane 1 record may
+  // name either retire lane.
+  function automatic void charge_fields(tb_charge_t item, bit dual, output int lane,
+                                        output int alt_lane, output int first_bit);
+    lane = item.lane;
+    first_bit = item.first_bit;
+    if (item.has_fault) begin
+      lane = int'(model.value_lane(item.fault));
+      first_bit = model.value_bit(item.fault);
     end
+    alt_lane = (dual && lane == int'(OPK_LANE_RET1)) ? int'(OPK_LANE_RET0) : -1;
+  endfunction
+
+  function automatic string lane_text(int lane, int alt_lane);
+    if (alt_lane < 0) return $sformatf("lane %0d", lane);
+    return $sformatf("lane %0d or %0d", lane, alt_lane);
+  endfunction
+
+  function automatic void dual_check_codes();
+    int lane_items[$];
+    int no_majority;
+    int rollback;
+
+    // Fields every code carries by its kind
+    check_code_fields();
+    foreach (codes[i])
+      if (!dm.allow_kind[codes[i].kind])
+        code_fail("codes of the predicted kinds only", code_text(codes[i]));
+
+    // Every mismatch with a lane gives one NO_MAJORITY code with the lowest
+    // bit the two copies differ in, and every rollback one ROLLBACK code on
+    // the lane of its mismatch (0 for a resume PC difference)
+    foreach (dm.mismatches[m]) if (dm.mismatches[m].has_fault || dm.mismatches[m].lane >= 0)
+      lane_items.push_back(m);
+    no_majority = 0;
+    rollback = 0;
+    foreach (codes[i]) begin
+      int lane;
+      int alt_lane;
+      int first_bit;
+      if (codes[i].kind == OPK_FAULT_NO_MAJORITY) begin
+        if (no_majority >= lane_items.size())
+          code_fail($sformatf("%0d NO_MAJORITY codes, one per injected mismatch", lane_items.size()),
+                    {"a further ", code_text(codes[i])});
+        else begin
+          charge_fields(dm.mismatches[lane_items[no_majority]], 1, lane, alt_lane, first_bit);
+          if ((int'(codes[i].lane) != lane && int'(codes[i].lane) != alt_lane) ||
+              (first_bit >= 0 && int'(codes[i].first_bit) != first_bit))
+            code_fail($sformatf("NO_MAJORITY %0d on %s bit %0d", no_majority, lane_text(lane,
+                      alt_lane), first_bit), code_text(codes[i]));
+        end
+        no_majority++;
+      end
+      if (codes[i].kind == OPK_FAULT_ROLLBACK) begin
+        if (rollback >= dm.mismatches.size())
+          code_fail($sformatf("%0d ROLLBACK codes, one per mismatch", dm.mismatches.size()),
+                    {"a further ", code_text(codes[i])});
+        else begin
+          charge_fields(dm.mismatches[rollback], 1, lane, alt_lane, first_bit);
+          if (lane < 0) lane = 0;
+          if (int'(codes[i].lane) != lane && int'(codes[i].lane) != alt_lane)
+            code_fail($sformatf("ROLLBACK %0d on %s", rollback, lane_text(lane, alt_lane)),
+                      code_text(codes[i]));
+        end
+        rollback++;
+      end
+
+      // The pair bucket's common cause names the lane of its mismatch
+      if (codes[i].kind == OPK_FAULT_COMMON_CAUSE && dm.pair_safe_at >= 0) begin
+        charge_fields(dm.mismatches[dm.pair_safe_at], 1, lane, alt_lane, first_bit);
+        if (lane < 0) lane = 0;
+        if (int'(codes[i].lane) != lane && int'(codes[i].lane) != alt_lane)
+          code_fail($sformatf("COMMON_CAUSE of the pair bucket on %s", lane_text(lane, alt_lane)),
+                    code_text(codes[i]));
+      end
+    end
+    if (!dm.safe && no_majority < lane_items.size())
+      code_fail($sformatf("%0d NO_MAJORITY codes, one per injected mismatch", lane_items.size()),
+                $sformatf("%0d", no_majority));
+    if (!dm.safe && rollback < dm.mismatches.size())
+      code_fail($sformatf("%0d ROLLBACK codes, one per mismatch", dm.mismatches.size()),
+                $sformatf("%0d", rollback));
+
     foreach (dm.needs[n]) begin
       int count;
       count = 0;
@@ -1687,11 +1788,99 @@
     end
   endfunction
 
+  // Counters of the run. A single fault in TMR mode charges its core on its
+  // lane, a dual-mode mismatch charges both pair cores on its lane, and a
+  // core out of the vote mask is never charged. The buckets of a core
+  // charged in dual mode are left unchecked, because the pair bucket is the
+  // only bucket that dual mode defines. A resume PC difference has no lane,
+  // and whether it moves a counter is left open, so the RET0 counters of the
+  // pair are not checked after one.
+  task automatic dual_check_counters();
+    int          expected      [NumCores][NumLanes];
+    bit          open_lane     [NumCores][NumLanes];
+    int          either        [NumCores];
+    int          bucket_charges[NumCores];
+    bit          bucket_known  [NumCores];
+    int          seen          [NumCores][NumLanes];
+    int          leaks;
+    logic [31:0] rdata;
+    logic [31:0] increment;
+    increment = regs.read(RegBucketInc);
+    leaks = int'(cycle) / 65535;
+    for (int c = 0; c < int'(NumCores); c++) begin
+      either[c] = 0;
+      bucket_charges[c] = 0;
+      bucket_known[c] = 1;
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        expected[c][l] = 0;
+        open_lane[c][l] = 0;
+      end
+    end
+    foreach (dm.tmr_charges[i]) begin
+      int lane;
+      int alt_lane;
+      int first_bit;
+      charge_fields(dm.tmr_charges[i], 0, lane, alt_lane, first_bit);
+      expected[dm.tmr_charges[i].fault.core][lane]++;
+      bucket_charges[dm.tmr_charges[i].fault.core]++;
+    end
+    foreach (dm.mismatches[i]) begin
+      int lane;
+      int alt_lane;
+      int first_bit;
+      charge_fields(dm.mismatches[i], 1, lane, alt_lane, first_bit);
+      for (int c = 0; c < int'(NumCores); c++) begin
+        if (!dm.mismatches[i].mask[c]) continue;
+        bucket_known[c] = 0;
+        if (lane < 0) open_lane[c][OPK_LANE_RET0] = 1;
+        else if (alt_lane >= 0) either[c]++;
+        else expected[c][lane]++;
+      end
+    end
+
+    for (int c = 0; c < int'(NumCores); c++) begin
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        seen[c][l] = 0;
+        if (!opk_lane_present(Cfg, l)) continue;
+        reg_read(counter_addr(c, l), rdata);
+        seen[c][l] = int'(rdata);
+        if (either[c] > 0 && l inside {OPK_LANE_RET0, OPK_LANE_RET1}) continue;
+        if (open_lane[c][l]) continue;
+        if (seen[c][l] != expected[c][l])
+          check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf("%0d", expected[c][l]),
+                     $sformatf("%0d", seen[c][l]));
+      end
+      if (either[c] > 0) begin
+        int total;
+        total = expected[c][OPK_LANE_RET0] + expected[c][OPK_LANE_RET1] + either[c];
+        if (seen[c][OPK_LANE_RET0] + seen[c][OPK_LANE_RET1] != total ||
+            seen[c][OPK_LANE_RET0] < expected[c][OPK_LANE_RET0] ||
+            seen[c][OPK_LANE_RET1] < expected[c][OPK_LANE_RET1])
+          check_fail($sformatf("COUNTER[%0d][RET0] + COUNTER[%0d][RET1]", c, c), $sformatf(
+                     "%0d", total), $sformatf("%0d + %0d", seen[c][OPK_LANE_RET0],
+                     seen[c][OPK_LANE_RET1]));
+      end
+
+      // A bucket drains by one per leak period of 65535 cycles at most
+      if (bucket_known[c]) begin
+        int full;
+        full = bucket_charges[c] * int'(increment);
+        reg_read(RegBucket0 + 12'(4 * c), rdata);
+        if (int'(rdata) > full || int'(rdata) < full - leaks)
+          check_fail($sformatf("BUCKET%0d", c), (leaks == 0) ? $sformatf("%0d", full) :
+                     $sformatf("%0d to %0d", full - leaks, full), $sformatf("%0d", rdata));
+      end
+    end
+  endtask
+
   task automatic dual_end_checks();
     logic [31:0] rdata;
     logic [31:0] kinds;
     string text;
     apb_result = "";
+
+    // The cycle count stops with the run, so the port observer stops too
+    obs_frozen = 1;
 
     // Memory and the gate register against sequential execution, for a
     // program that ran to its end
@@ -1708,23 +1897,41 @@
 
     // Pair bucket, fault status against the codes received
     reg_read(RegPairBucket, rdata);
-    if (!dual_reset_test && !dm.safe && rdata != 32'(dm.pair_bucket))
-      fail("PAIR_BUCKET", $sformatf("%0d", dm.pair_bucket), $sformatf("%0d", rdata));
+    if (!dual_reset_test && !dm.safe &&
+        (int'(rdata) > dm.pair_bucket || int'(rdata) < dm.pair_bucket - int'(cycle) / 65535))
+      fail("PAIR_BUCKET", $sformatf("%0d, less at most one per 65535 cycles", dm.pair_bucket),
+           $sformatf("%0d", rdata));
     kinds = '0;
     foreach (codes[i]) kinds[codes[i].kind] = 1'b1;
     reg_read(RegFaultStatus, rdata);
     if (!dual_reset_test && (rdata & FaultKindMask) != kinds)
       fail("FAULT_STATUS", $sformatf("%h, the kinds received", kinds), $sformatf("%h", rdata));
 
+    if (dual_counters && !dm.safe) begin
+      apb_result = "counters";
+      dual_check_counters();
+      apb_result = "";
+    end
+  endtask
+
+  // Figures of the run, printed whether or not the end checks completed
+  localparam int RollbackBound = 400;
+
+  function automatic void dual_report_measures();
     foreach (rollback_cycles[i]) begin
-      $display("MEASURE rollback_cycles build=%s value=%0d target=400 S=%0d", cfg.build_name,
-               rollback_cycles[i], dual_s);
-      if (rollback_cycles[i] > int'(RollbackWatchdog))
-        fail("rollback latency", "at most 400 cycles from the mismatch to both cores restarted",
+      $display("MEASURE rollback_cycles build=%s value=%0d target=<=%0d S=%0d", cfg.build_name,
+               rollback_cycles[i], RollbackBound, dual_s);
+      if (rollback_cycles[i] > RollbackBound)
+        fail("rollback latency", $sformatf(
+             "at most %0d cycles from the mismatch to both cores restarted", RollbackBound),
              $sformatf("%0d", rollback_cycles[i]));
     end
-    if (dm.rollbacks > 0 && !dm.safe && rollback_cycles.size() == 0 && !dual_reset_test)
+    if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test &&
+        (!dm.safe || dual_test == "rollback_latency")) begin
+      $display("MEASURE rollback_cycles build=%s value=none target=<=%0d S=%0d", cfg.build_name,
+               RollbackBound, dual_s);
       fail("rollback latency", "measured", "no rollback restart seen");
+    end
     $display("MEASURE epoch_retires build=%s max=%0d target=<=%0d closes=%0d", cfg.build_name,
              ep_max_retires, regs.read(RegEpochLen), ep_closes);
     $display("MEASURE epoch_held_writes build=%s max=%0d target=<=%0d", cfg.build_name,
@@ -1742,4 +1949,4 @@
         fail("dual-mode read address latency", $sformatf("<= %0d", dual_s + 2), $sformatf("%0d",
              lat_ar_max));
     end
-  endtask
+  endfunction

@@ -1113,6 +1113,13 @@ package opk_tb_pkg;
     int                  halt_k;
     logic        [ 63:0] halt_mcycle;
     int                  ack_wait;
+    int                  reset_k;
+    bit                  left_behind;
+
+    // Boundaries the core stood at with a known mcycle: its halt boundaries
+    // and restore points. A rollback restores one of them.
+    int                  point_k         [ $];
+    logic        [ 63:0] point_mcycle    [ $];
     string               port_errors     [ $];
     string               mcycle_errors   [ $];
 
@@ -1205,6 +1212,25 @@ package opk_tb_pkg;
       halt_k = -1;
       halt_mcycle = '0;
       ack_wait = 0;
+      reset_k = -1;
+      left_behind = 0;
+      point_k = '{0};
+      point_mcycle = '{64'h0};
+    endfunction
+
+    function void add_point(int k, logic [63:0] count);
+      foreach (point_k[i])
+        if (point_k[i] == k) begin
+          point_mcycle[i] = count;
+          return;
+        end
+      point_k.push_back(k);
+      point_mcycle.push_back(count);
+    endfunction
+
+    function int point_index(int k);
+      foreach (point_k[i]) if (point_k[i] == k) return i;
+      return -1;
     endfunction
 
     function void port_error(string text);
@@ -1517,6 +1543,7 @@ package opk_tb_pkg;
       resume_pc = map.pc_at(halt_k);
       if (resume_pc_flip >= 0) resume_pc[resume_pc_flip] ^= 1'b1;
       resume_priv = map.priv_at(halt_k);
+      add_point(halt_k, halt_mcycle & cfg.xmask());
       written.clear();
     endfunction
 
@@ -1612,14 +1639,25 @@ package opk_tb_pkg;
                              expected.priv, k));
         ok = 0;
       end
-      if (halt_k >= 0 && fault_done.size() == 0) begin
-        if (k != halt_k) begin
-          port_error($sformatf("restored at record %0d, the core halted at record %0d", k, halt_k));
+      // A core without a fault is restored at its halt boundary (resynchronization,
+      // close, rejoin) or, by a rollback, at an earlier boundary it stood at.
+      // Only a core left out of the vote, such as the dropped core at a
+      // rejoin, may be restored ahead of where it stood.
+      if (reset_k >= 0 && fault_done.size() == 0 && !left_behind) begin
+        int point;
+        point = point_index(k);
+        if (k > reset_k) begin
+          port_error($sformatf("restored at record %0d, ahead of record %0d where the core stood",
+                               k, reset_k));
           ok = 0;
+        end else if (point < 0) begin
+          port_error($sformatf("restored at record %0d, no halt boundary or restore point of the core up to record %0d",
+                               k, reset_k));
+          ok = 0;
+        end else if (written.mcycle_set && written.mcycle != point_mcycle[point]) begin
+          mcycle_errors.push_back($sformatf("core %0d mcycle written %0d at record %0d, the core held %0d there",
+                                            index, written.mcycle, k, point_mcycle[point]));
         end
-        if (written.mcycle_set && written.mcycle != (halt_mcycle & cfg.xmask()))
-          mcycle_errors.push_back($sformatf("core %0d mcycle written %0d, the core halted at %0d",
-                                            index, written.mcycle, halt_mcycle));
       end
       return ok;
     endfunction
@@ -1631,6 +1669,7 @@ package opk_tb_pkg;
       foreach (taint[i]) taint[i] = '0;
       if (written.mcycle_set) mcycle = written.mcycle;
       if (written.minstret_set) minstret = written.minstret;
+      add_point(k, mcycle & cfg.xmask());
       done = 0;
       irq_armed = 1;
       ready_state = (cfg.seed + 32'(minstret)) * 32'h2545_F491 + 1;
@@ -1651,6 +1690,8 @@ package opk_tb_pkg;
       restart_at(k);
       state = CORE_RUN;
       halt_k = -1;
+      reset_k = -1;
+      left_behind = 0;
       ran = 1;
     endfunction
 
@@ -1658,10 +1699,12 @@ package opk_tb_pkg;
     function void resume_from_halt();
       int k;
       halted = 0;
+      reset_k = halt_k;
       if (written.writes > 0) void'(check_written(0, k));
       if (written.pc_set && k >= 0) restart_at(k);
       state = CORE_RUN;
       halt_k = -1;
+      reset_k = -1;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1675,6 +1718,7 @@ package opk_tb_pkg;
         drop_micro();
         written.clear();
         state = CORE_HELD;
+        reset_k = halted ? halt_k : map.next_record(op_index);
         halt_k = (halted && fault_done.size() == 0) ? halt_k : -1;
       end
       halted = 0;
@@ -1748,7 +1792,11 @@ package opk_tb_pkg;
       end else if (state == CORE_HALTING && halting_may_retire()) begin
         void'(step_op(0));
       end
-      if (state == CORE_HALTING) check_acknowledge();
+
+      // The acknowledge rises in the cycle after the last retire at the
+      // earliest. A retire in the cycle of its rise would advance minstret
+      // while the core reports itself halted.
+      if (state == CORE_HALTING && !ret[0].valid) check_acknowledge();
 
       // Outputs
       aw_valid = !hung && aw_queue.size() > 0;

@@ -2239,6 +2239,7 @@ module opk_tb_top;
       $display("MEASURE r_back_to_back max=%0d target=>=%0d S=%0d", r_longest_run,
                2 * LineBytes / cfg.bus_bytes, cfg.stagger);
     end
+    if (dual_active()) dual_report_measures();
   endfunction
 
   function automatic void check_measures();
@@ -2393,7 +2394,7 @@ module opk_tb_top;
     end
 
     end_cycle = 0;
-    while (fail_count == 0 || cycle < fail_cycle + 20) begin
+    while (fail_count == 0 || cycle < fail_cycle + 20 || dual_keep_going()) begin
       @(posedge clk);
       #1;
       cycle++;
@@ -2447,7 +2448,7 @@ module opk_tb_top;
         hit("watchdog.expired");
         break;
       end
-      if (fail_count != 0 && cycle >= fail_cycle + 20) break;
+      if (fail_count != 0 && cycle >= fail_cycle + 20 && !dual_keep_going()) break;
     end
 
     // End-of-test checks

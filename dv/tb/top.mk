@@ -77,6 +77,23 @@ endef
 
 $(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rule,$(build))))
 
+# Dual-mode run lines, appended to the file given
+define top_dual_lines
+	for build in $(TOP_BUILDS); do \
+	  for test in $(TOP_DUAL_TESTS); do echo "$$build +test=$$test +seed=1" >> $(1); done; \
+	  for seed in $(TOP_ROLLBACK_SEEDS); do \
+	    echo "$$build +test=rollback_latency +seed=$$seed" >> $(1); \
+	  done; \
+	done
+	for build in $(TOP_BUILDS); do \
+	  lanes="$(TOP_DUAL_LANES_large)"; \
+	  [ $$build = small ] && lanes="$(TOP_DUAL_LANES_small)"; \
+	  for core in 0 1; do \
+	    for lane in $$lanes; do echo "$$build +test=dual_mismatch_c$${core}_$$lane +seed=1" >> $(1); done; \
+	  done; \
+	done
+endef
+
 # Run list, one line of plusargs per test; seed 2 of a trace runs with
 # backpressure and a short memory latency
 $(BUILD)/top_runs.txt: FORCE
@@ -89,19 +106,7 @@ $(BUILD)/top_runs.txt: FORCE
 	  for seed in $(TOP_RANDOM_SEEDS); do echo "$$build +test=random_fault +seed=$$seed" >> $@; done; \
 	  for test in $(TOP_TESTS_ONE_SEED) $(TOP_TESTS_RESYNC); do echo "$$build +test=$$test +seed=1" >> $@; done; \
 	done
-	for build in $(TOP_BUILDS); do \
-	  for test in $(TOP_DUAL_TESTS); do echo "$$build +test=$$test +seed=1" >> $@; done; \
-	  for seed in $(TOP_ROLLBACK_SEEDS); do \
-	    echo "$$build +test=rollback_latency +seed=$$seed" >> $@; \
-	  done; \
-	done
-	for build in $(TOP_BUILDS); do \
-	  lanes="$(TOP_DUAL_LANES_large)"; \
-	  [ $$build = small ] && lanes="$(TOP_DUAL_LANES_small)"; \
-	  for core in 0 1; do \
-	    for lane in $$lanes; do echo "$$build +test=dual_mismatch_c$${core}_$$lane +seed=1" >> $@; done; \
-	  done; \
-	done
+	$(call top_dual_lines,$@)
 	for trace in $(TOP_TRACES_large); do \
 	  echo "large +test=trace +trace=$$trace +seed=1" >> $@; \
 	  echo "large +test=trace +trace=$$trace +seed=2 +backpressure +latency=12" >> $@; \
@@ -111,11 +116,20 @@ $(BUILD)/top_runs.txt: FORCE
 	  echo "small +test=trace +trace=$$trace +seed=2 +backpressure +latency=12" >> $@; \
 	done
 
+$(BUILD)/top_dual_runs.txt: FORCE
+	mkdir -p $(BUILD)
+	rm -f $@
+	$(call top_dual_lines,$@)
+
+# Dual-mode, rollback and rejoin tests alone
+top_dual_tests: $(foreach build,$(TOP_BUILDS),$(BUILD)/top_$(build)/opk_tb_top) $(BUILD)/top_dual_runs.txt
+	bash dv/tb/run_top.sh $(BUILD) $(BUILD)/top_dual_runs.txt dv/tb/known_issues.txt $(TOP_JOBS)
+
 top_tests: $(foreach build,$(TOP_BUILDS),$(BUILD)/top_$(build)/opk_tb_top) $(BUILD)/top_runs.txt
 	bash dv/tb/run_top.sh $(BUILD) $(BUILD)/top_runs.txt dv/tb/known_issues.txt $(TOP_JOBS)
 
 TOP_TESTS += top_tests
 
-.PHONY: top_tests FORCE
+.PHONY: top_tests top_dual_tests FORCE
 
 FORCE:
