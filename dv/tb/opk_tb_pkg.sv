@@ -1327,6 +1327,12 @@ package opk_tb_pkg;
       return 0;
     endfunction
 
+    // A read is issued only once the address and data of every older write
+    // have been accepted
+    function bit writes_unaccepted();
+      return aw_queue.size() != 0 || w_queue.size() != 0;
+    endfunction
+
     function bit word_pending(logic [63:0] addr);
       logic [63:0] word;
       word = addr & ~64'(cfg.xlen / 8 - 1);
@@ -1416,7 +1422,7 @@ package opk_tb_pkg;
         end
 
         OP_FILL: begin
-          if (lane != 0 || reads_open >= int'(cfg.outstanding)) return 0;
+          if (lane != 0 || reads_open >= int'(cfg.outstanding) || writes_unaccepted()) return 0;
           push_read(op, op_index);
           op_index++;
           return 0;
@@ -1427,7 +1433,7 @@ package opk_tb_pkg;
         OP_USE: begin
           if (!fill_ready.exists(op.fill)) begin
             if (lane == 0 && state == CORE_RUN && !fill_in_flight(op.fill) &&
-                reads_open < int'(cfg.outstanding)) begin
+                reads_open < int'(cfg.outstanding) && !writes_unaccepted()) begin
               push_read(prog.ops[op.fill], op.fill);
               refills++;
             end
@@ -1467,7 +1473,7 @@ package opk_tb_pkg;
             if (!load_issued) begin
               if (state != CORE_RUN) return 0;
               if (reads_open >= int'(cfg.outstanding)) return 0;
-              if (is_device(op.addr) && (aw_queue.size() != 0 || w_queue.size() != 0)) return 0;
+              if (writes_unaccepted()) return 0;
               if (word_pending(op.addr)) return 0;
               push_read(op, -1);
               load_issued = 1;
