@@ -52,7 +52,6 @@
   bit              port_trace;
   mode_sw_t        obs_sw             [NumCores] [$];
   int              port_time          [NumCores] [int];
-  int              ar_ops             [$];
   int              run_out_cycles     [NumCores];
   opk_mode_e       mode_prev;
   int unsigned     qch_deny_seen      [NumCores];
@@ -75,7 +74,6 @@
   int              rollback_releases;
   int              rollback_cycles    [$];
   int              ret_rewind;
-  int              ar_rewind;
   bit              iack_flip_armed;
   int              iack_flip_core;
   bit              pc_flip_armed;
@@ -179,12 +177,12 @@
     return seen == expected;
   endfunction
 
+  // The read stream is not rewound at a rollback. Reads of the discarded
+  // epoch did reach the chip, and each restore appends the reads of the
+  // replay, refills included, after those already issued.
   function automatic void dual_ar_seen(tb_ax_t ax);
     if (!dual_on) return;
-    if (ar_rewind >= 0 && ar_rewind < model.exp_ar.size() && ax == model.exp_ar[ar_rewind]) begin
-      ar_count = ar_rewind;
-      ar_rewind = -1;
-    end else if (mismatch_pending && ar_count + 1 < model.exp_ar.size() &&
+    if (mismatch_pending && ar_count + 1 < model.exp_ar.size() &&
                  ax != model.exp_ar[ar_count] && ax == model.exp_ar[ar_count+1]) begin
       ar_count++;
     end
@@ -246,24 +244,6 @@
         value = rec.rd_value;
     end
     return fp ? value : (value & cfg.xmask());
-  endfunction
-
-  // First AR of the program after the record before position
-  function automatic int ar_index_at(int position);
-    int last_op;
-    int count;
-    last_op = (position > 0 && position <= model.exp_ret_op.size()) ?
-        model.exp_ret_op[position-1] : -1;
-    count = 0;
-    foreach (ar_ops[i]) if (ar_ops[i] <= last_op) count++;
-    return count;
-  endfunction
-
-  function automatic void build_ar_ops();
-    ar_ops.delete();
-    foreach (prog.ops[i])
-      if (prog.ops[i].kind == OP_FILL || (prog.ops[i].mem == MEM_LOAD && prog.ops[i].kind != OP_FILL))
-        ar_ops.push_back(i);
   endfunction
 
   // Restored state must be that of the voted stream at the restore point
@@ -551,7 +531,6 @@
     endcase
     dual_counters = !dual_reset_test && !dual_safe_expected;
     if (dual_counters) add_result("counters");
-    build_ar_ops();
     return 1;
   endfunction
 
@@ -594,7 +573,6 @@
     rollback_resets = 0;
     rollback_releases = 0;
     ret_rewind = -1;
-    ar_rewind = -1;
     ep_retires = 0;
     ep_writes = 0;
     ep_dev_write = -1;
@@ -611,7 +589,6 @@
     lat_ar_shown = 0;
     mode_prev = OPK_MODE_TMR;
     if (dm != null) dm.reset();
-    build_ar_ops();
   endfunction
 
   // ==========================================================================
@@ -741,6 +718,9 @@
     end
     mode_prev = mode;
 
+    // The error response of the bus error test is its fault event
+    if (knob_error_word != '1 && dplant.error_left == 0) mark_event();
+
     // Write responses free words before new writes are judged
     if (m_b_valid && m_b_ready && wr_open_word.exists(int'(m_b_id)) &&
         wr_open_word[int'(m_b_id)].size() > 0) begin
@@ -850,7 +830,6 @@
           rollback_releases++;
           if (rollback_releases >= 2) begin
             ret_rewind = position;
-            ar_rewind = ar_index_at(position);
             if (mismatch_cycle >= 0) begin
               rollback_cycles.push_back(int'(cycle) - mismatch_cycle);
               $display("INFO cycle=%0d rollback restart %0d cycles after the mismatch", cycle,
