@@ -1406,7 +1406,11 @@ set or flag is empty.
    for the settled condition (every slot before the boundary decided, no
    decision in flight). The resume PCs and privileges of ``wait_set`` are
    compared. A difference ends the command with ``OPK_SEQ_PC_DIFF``. Equal
-   values are captured into the shadow state.
+   values are captured into the shadow state. The shadow mcycle stops at the
+   acknowledge of the first core of ``wait_set`` (section 7). Because that
+   core can lag the leading timeline, the count stops on the leading timeline
+   when the halt is sent and resumes from the cycle the halt reaches that core
+   until its acknowledge.
 3. Checkpoint (``checkpoint``): the shadow flags flip (``epoch_close``) and
    every held write and acknowledge is released (``hold_release``).
 4. Drain hold (``drain_hold``): the engine waits until the store-hold buffer
@@ -1417,9 +1421,12 @@ set or flag is empty.
    the shadow copy ``copy``, one state write per cycle, to every core of the
    set in parallel. The engine waits for every ``core_inv_done_i`` of the set.
    In a rollback the shadow flags flip back (``rollback``) when the command
-   is taken, and the unreleased held entries are discarded (``hold_discard``)
-   once the stop step has ended, when the bus voter holds no write of the
-   discarded epoch that could still enter the buffer.
+   is taken and again at ``rel``, because retire records of the discarded
+   epoch can still reach the shadow state after the take. The unreleased
+   held entries are discarded (``hold_discard``) once, in the cycle after the
+   stop step has ended (at the take when the command has no stop step), when
+   the bus voter holds no write of the discarded epoch that could still enter
+   the buffer.
 6. Reset (``reset_set``): the cores of the set are reset and stay held.
    A core of this set or of ``restore_set`` leaves the vote mask when its
    reset is sent, which drops its place in every slot of the aligner and the
@@ -1490,7 +1497,8 @@ rs_index_o
 rs_valid_i,          in    Shadow restore data
 rs_data_i,
 rs_priv_i
-count_cycle_o        out   The cores run (mcycle of the shadow state)
+count_cycle_o        out   The leading voting core runs (mcycle of the shadow
+                           state, step 2 of 16.2)
 ===================  ====  ==========================================================
 
 16.4 Ports of the mode and power manager (``opk_mode_pwr``)
