@@ -60,6 +60,7 @@ module opk_bus_voter
     output logic [OutstandingW-1:0] wr_outstanding_o,
     output logic [OutstandingW-1:0] rd_outstanding_o,
     output logic                    idle_o,
+    output logic                    idle_except_ar_o,
 
     input  opk_st_req_t   [NumBusLanes-1:0] st_req_i,
     output opk_vote_rpt_t [NumBusLanes-1:0] rpt_o
@@ -79,7 +80,11 @@ module opk_bus_voter
     logic [AxiLenW-1:0] len;
   } burst_t;
 
-  logic [ NumBusLanes-1:0] lane_idle;
+  logic [NumBusLanes-1:0] lane_idle;
+  logic [NumBusLanes-1:0] lane_idle_except_ar;
+
+  // Idle apart from the read address lane
+  assign lane_idle_except_ar = lane_idle | (NumBusLanes'(1) << BusLaneAr);
 
   // ==========================================================================
   // Write address lane
@@ -347,6 +352,7 @@ module opk_bus_voter
   assign wr_outstanding_o = wr_count_q;
   assign rd_outstanding_o = rd_count_q;
   assign idle_o           = (&lane_idle) && !burst_valid;
+  assign idle_except_ar_o = (&lane_idle_except_ar) && !burst_valid;
 
   // ==========================================================================
   // Assertions

@@ -303,6 +303,7 @@ module opk_tmr_top
   logic                               seq_rel;
   logic         [NumCores-1:0]        seq_out_mask;
   logic                               settled;
+  logic                               read_settled;
   logic                               hold_release;
   logic                               hold_discard;
   logic                               hold_empty;
@@ -643,6 +644,7 @@ module opk_tmr_top
   logic          [OutstandingW-1:0] wr_outstanding;
   logic          [OutstandingW-1:0] rd_outstanding;
   logic                             bus_idle;
+  logic                             bus_idle_except_ar;
   opk_vote_rpt_t [NumBusLanes-1:0]  bus_rpt;
 
   opk_bus_voter #(
@@ -688,6 +690,7 @@ module opk_tmr_top
       .wr_outstanding_o (wr_outstanding),
       .rd_outstanding_o (rd_outstanding),
       .idle_o           (bus_idle),
+      .idle_except_ar_o (bus_idle_except_ar),
       .st_req_i         (st_req[NumLanes-1:NumLanes-NumBusLanes]),
       .rpt_o            (bus_rpt)
   );
@@ -762,7 +765,7 @@ module opk_tmr_top
       .c_b_ready_i        (hold_b_ready),
       .hold_release_i     (hold_release),
       .hold_discard_i     (hold_discard),
-      .settled_i          (settled),
+      .settled_i          (read_settled),
       .mismatch_i         (rollback_req),
       .close_req_o        (close_req),
       .hold_empty_o       (hold_empty),
@@ -990,6 +993,11 @@ module opk_tmr_top
 
   // Every slot before a halt boundary decided and no decision in flight
   assign settled = !align_busy && !voter_busy && bus_idle && class_idle;
+
+  // The device-read bracket leaves the AR lane out. The held read waits in
+  // that lane's output register until the bracket releases it, and every
+  // older read has already passed it.
+  assign read_settled = !align_busy && !voter_busy && bus_idle_except_ar && class_idle;
 
   // Read only by the register file of the small build or by other units
   logic unused_top;
