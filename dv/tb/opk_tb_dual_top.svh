@@ -15,6 +15,9 @@
   bit              dual_reset_test;
   bit              dual_latency_check;
   bit              dual_safe_expected;
+  bit              dual_counters;
+  bit              dual_measure_run;
+  bit              obs_frozen;
   tb_mode_model    dm;
   tb_dual_plant    dplant;
 
@@ -49,7 +52,6 @@
   bit              port_trace;
   mode_sw_t        obs_sw             [NumCores] [$];
   int              port_time          [NumCores] [int];
-  int              ar_ops             [$];
   int              run_out_cycles     [NumCores];
   opk_mode_e       mode_prev;
   int unsigned     qch_deny_seen      [NumCores];
@@ -59,6 +61,7 @@
   int              watch_core;
   int unsigned     watch_count;
   int              watch_op;
+  tb_fault_t       watch_fault;
   bit              watch_mismatch;
   bit              watch_on_record;
   bit              watch_fired;
@@ -71,7 +74,6 @@
   int              rollback_releases;
   int              rollback_cycles    [$];
   int              ret_rewind;
-  int              ar_rewind;
   bit              iack_flip_armed;
   int              iack_flip_core;
   bit              pc_flip_armed;
@@ -114,6 +116,16 @@
 
   function automatic bit dual_busy();
     return dual_on && dual_seq_busy;
+  endfunction
+
+  // The rollback latency run keeps its sequence going after a failure, so
+  // that its figure is measured whatever failed before it
+  function automatic bit dual_keep_going();
+    return dual_busy() && dual_measure_run;
+  endfunction
+
+  function automatic bit dual_stop();
+    return fail_count != 0 && !dual_measure_run;
   endfunction
 
   function automatic void mark_event();
@@ -165,12 +177,12 @@
     return seen == expected;
   endfunction
 
+  // The read stream is not rewound at a rollback. Reads of the discarded
+  // epoch did reach the chip, and each restore appends the reads of the
+  // replay, refills included, after those already issued.
   function automatic void dual_ar_seen(tb_ax_t ax);
     if (!dual_on) return;
-    if (ar_rewind >= 0 && ar_rewind < model.exp_ar.size() && ax == model.exp_ar[ar_rewind]) begin
-      ar_count = ar_rewind;
-      ar_rewind = -1;
-    end else if (mismatch_pending && ar_count + 1 < model.exp_ar.size() &&
+    if (mismatch_pending && ar_count + 1 < model.exp_ar.size() &&
                  ax != model.exp_ar[ar_count] && ax == model.exp_ar[ar_count+1]) begin
       ar_count++;
     end
@@ -234,24 +246,6 @@
     return fp ? value : (value & cfg.xmask());
   endfunction
 
-  // First AR of the program after the record before position
-  function automatic int ar_index_at(int position);
-    int last_op;
-    int count;
-    last_op = (position > 0 && position <= model.exp_ret_op.size()) ?
-        model.exp_ret_op[position-1] : -1;
-    count = 0;
-    foreach (ar_ops[i]) if (ar_ops[i] <= last_op) count++;
-    return count;
-  endfunction
-
-  function automatic void build_ar_ops();
-    ar_ops.delete();
-    foreach (prog.ops[i])
-      if (prog.ops[i].kind == OP_FILL || (prog.ops[i].mem == MEM_LOAD && prog.ops[i].kind != OP_FILL))
-        ar_ops.push_back(i);
-  endfunction
-
   // Restored state must be that of the voted stream at the restore point
   function automatic void check_state_writes(int core, int position);
     foreach (obs_sw[core][i]) begin
@@ -291,6 +285,7 @@
     dual_reset_test = 0;
     dual_latency_check = 0;
     dual_safe_expected = 0;
+    dual_measure_run = 0;
     knob_defer = 0;
     knob_r_latency = cfg.latency;
     knob_b_latency = cfg.latency;
@@ -327,9 +322,11 @@
     fault.reg_index = 0;
     fault.delay = 20;
     core_faults.push_back(fault);
+    if (!is_mismatch) dm.tmr_charge(fault);
     watch_core = core;
     watch_count = 0;
     watch_op = at;
+    watch_fault = fault;
     watch_mismatch = is_mismatch;
     watch_fired = 0;
     watch_on_record = kind != FLT_WRONG_ADDR || prog.ops[at].mem == MEM_STORE;
@@ -504,7 +501,10 @@
         dual_safe_expected = 1;
       end
       "dual_rejoin_qactive": prologue(RegControl, 32'h1);
-      "rollback_latency": bursty = 1;
+      "rollback_latency": begin
+        bursty = 1;
+        dual_measure_run = 1;
+      end
       "pc9": begin
         knob_defer = 1;
         knob_slow_word = StoreBase + 64'h8000;
@@ -529,7 +529,8 @@
       "rollback_watchdog": dual_safe_expected = 1;
       default: ;
     endcase
-    build_ar_ops();
+    dual_counters = !dual_reset_test && !dual_safe_expected;
+    if (dual_counters) add_result("counters");
     return 1;
   endfunction
 
@@ -563,6 +564,7 @@
       qch_error_reported[c] = 0;
     end
     obs_verified = 0;
+    obs_frozen = 0;
     obs_bracket = -1;
     obs_candidate = -1;
     port_trace = $test$plusargs("port_trace");
@@ -571,7 +573,6 @@
     rollback_resets = 0;
     rollback_releases = 0;
     ret_rewind = -1;
-    ar_rewind = -1;
     ep_retires = 0;
     ep_writes = 0;
     ep_dev_write = -1;
@@ -588,7 +589,6 @@
     lat_ar_shown = 0;
     mode_prev = OPK_MODE_TMR;
     if (dm != null) dm.reset();
-    build_ar_ops();
   endfunction
 
   // ==========================================================================
@@ -700,6 +700,7 @@
       $display("INFO cycle=%0d mode_o %0d", cycle, mode);
       if (mode == OPK_MODE_DUAL && dm.entry_open) begin
         dm.entered();
+        cores[dm.dropped].left_behind = 1;
         lead = dm.lead();
         lat_on = 1;
         lat_ret_time.delete();
@@ -716,6 +717,9 @@
       if (mode == OPK_MODE_SAFE) dm.safe_reached();
     end
     mode_prev = mode;
+
+    // The error response of the bus error test is its fault event
+    if (knob_error_word != '1 && dplant.error_left == 0) mark_event();
 
     // Write responses free words before new writes are judged
     if (m_b_valid && m_b_ready && wr_open_word.exists(int'(m_b_id)) &&
@@ -826,7 +830,6 @@
           rollback_releases++;
           if (rollback_releases >= 2) begin
             ret_rewind = position;
-            ar_rewind = ar_index_at(position);
             if (mismatch_cycle >= 0) begin
               rollback_cycles.push_back(int'(cycle) - mismatch_cycle);
               $display("INFO cycle=%0d rollback restart %0d cycles after the mismatch", cycle,
@@ -867,8 +870,11 @@
             lanes++;
           end
         end
+        // The counters stand still while the acknowledge is high, so no
+        // retire may share a cycle with it, the cycle of its rise included
         if (core_halted[c] && lanes > 0)
-          fail($sformatf("core %0d retire", c), "none while halted", $sformatf("%0d lanes", lanes));
+          fail($sformatf("core %0d retire", c), "none while halted, the cycle of the acknowledge's rise included",
+               $sformatf("%0d lanes", lanes));
         obs_pos[c] += lanes;
 
         // Device read bracket releases older writes without a close
@@ -935,7 +941,7 @@
   endfunction
 
   always @(posedge clk) begin
-    if (running && rst_n && dual_on && dm != null) dual_observe();
+    if (running && rst_n && dual_on && dm != null && !obs_frozen) dual_observe();
   end
 
   // ==========================================================================
@@ -948,7 +954,7 @@
     ok = 1;
     while (int'(mon_count) < count) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail("traffic", $sformatf("%0d records within %0d cycles", count, limit), $sformatf(
                "%0d", mon_count));
@@ -964,7 +970,7 @@
     ok = 1;
     while (mode != target) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail(what, $sformatf("mode_o %0d within %0d cycles", target, limit), $sformatf(
                "%0d", mode));
@@ -987,7 +993,7 @@
     drop = (dm.dropped >= 0) ? dm.dropped : dm.next_drop;
     while (!(qch_state(drop) inside {OPK_Q_STOPPED, OPK_Q_DENIED})) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail($sformatf("core %0d quiescence", drop), $sformatf(
                "stopped or denied within %0d cycles", limit), $sformatf("state %s", qch_state(
@@ -1005,7 +1011,7 @@
     ok = 1;
     while (qch_state(core) != OPK_Q_REQUEST) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail($sformatf("core %0d quiescence request", core), $sformatf("pending within %0d cycles",
                limit), qch_state(core).name());
@@ -1129,7 +1135,7 @@
       "iack": begin
         iack_flip_core = core;
         iack_flip_armed = 1;
-        if (is_mismatch) dm.mismatch();
+        if (is_mismatch) dm.mismatch(fault, 0, int'(OPK_LANE_IACK), 0);
         mark_event();
         return;
       end
@@ -1145,10 +1151,12 @@
     watch_core = core;
     watch_count = cores[core].fault_done.size();
     watch_op = at;
+    watch_fault = fault;
     watch_mismatch = is_mismatch;
     watch_fired = 0;
     watch_on_record = lane != "ar";
-    if (is_mismatch) dm.mismatch();
+    if (is_mismatch) dm.mismatch(fault, 1);
+    else dm.tmr_charge(fault);
     hit($sformatf("dual.mismatch.c%0d.%s", core, lane));
     $display("INFO cycle=%0d mismatch armed on core %0d lane %s op %0d", cycle, core, lane, at);
   endtask
@@ -1159,7 +1167,7 @@
     ok = 1;
     while (mismatch_pending || iack_flip_armed || (watch_mismatch && !watch_fired)) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail("rollback", $sformatf("both pair cores restarted within %0d cycles", limit),
                mismatch_pending ? "still pending" : "mismatch never raised");
@@ -1175,7 +1183,7 @@
     ok = 1;
     while (core_halt == 0) begin
       @(posedge clk);
-      if (int'(cycle) - start > limit || fail_count != 0) begin
+      if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0) fail("halt", $sformatf("a halt command within %0d cycles", limit), "none");
         ok = 0;
         return;
@@ -1197,6 +1205,7 @@
     start_run();
     regs.reset();
     dm.needs.delete();
+    signaled_code_cycle = -1;
     rst_n = 1'b1;
     reg_read(RegStatus, rdata, 1);
     care = 32'h3 | (32'h7 << 11) | (32'h1F << 14);
@@ -1383,7 +1392,7 @@
           fail("setup", "dual mode before the directed part", $sformatf(
                "entered at record %0d", mon_count));
         if (ok && watch_mismatch) begin
-          dm.mismatch();
+          dm.mismatch(watch_fault, 1);
           wait_rollback(40000, ok);
         end
         if (ok && dual_test == "dual_bus_error") dm.need(OPK_FAULT_BUS_ERROR, -1);
@@ -1537,7 +1546,7 @@
           mismatch_fire = cycle;
           mismatch_cycle = cycle;
           mismatch_record = -1;
-          dm.mismatch();
+          dm.mismatch(watch_fault, 0);
           mark_event();
           while (core_halted[0]) @(posedge clk);
           pc_flip_armed = 0;
@@ -1661,19 +1670,92 @@
   // End of run
   // ==========================================================================
 
-  function automatic void dual_check_codes();
-    int seen_count[int];
-    foreach (codes[i]) begin
-      opk_fault_code_t code;
-      code = codes[i];
-      if (code.kind inside {OPK_FAULT_COMMON_CAUSE, OPK_FAULT_OVERFLOW, OPK_FAULT_NO_MAJORITY,
-                            OPK_FAULT_ROLLBACK} && code.core != OpkCoreNone)
-        code_fail($sformatf("%s code with core 3", code.kind.name()), $sformatf("core %0d",
-                  code.core));
-      if (!dm.allow_kind[code.kind])
-        code_fail("codes of the predicted kinds only", $sformatf("%s core %0d lane %0d",
-                  code.kind.name(), code.core, code.lane));
+  // Lane and lowest differing bit of a disagreement. A retire-stream
+  // no-majority charge is reported on RET0, and a value difference on the
+  // lane where it occurs, so a dual-mode mismatch of a lane 1 record may
+  // name either retire lane.
+  function automatic void charge_fields(tb_charge_t item, bit dual, output int lane,
+                                        output int alt_lane, output int first_bit);
+    lane = item.lane;
+    first_bit = item.first_bit;
+    if (item.has_fault) begin
+      lane = int'(model.value_lane(item.fault));
+      first_bit = model.value_bit(item.fault);
     end
+    alt_lane = (dual && lane == int'(OPK_LANE_RET1)) ? int'(OPK_LANE_RET0) : -1;
+  endfunction
+
+  function automatic string lane_text(int lane, int alt_lane);
+    if (alt_lane < 0) return $sformatf("lane %0d", lane);
+    return $sformatf("lane %0d or %0d", lane, alt_lane);
+  endfunction
+
+  function automatic void dual_check_codes();
+    int lane_items[$];
+    int no_majority;
+    int rollback;
+
+    // Fields every code carries by its kind
+    check_code_fields();
+    foreach (codes[i])
+      if (!dm.allow_kind[codes[i].kind])
+        code_fail("codes of the predicted kinds only", code_text(codes[i]));
+
+    // Every mismatch with a lane gives one NO_MAJORITY code with the lowest
+    // bit the two copies differ in, and every rollback one ROLLBACK code on
+    // the lane of its mismatch (0 for a resume PC difference). Codes from
+    // before a block reset stay in the list, so reset tests skip the order.
+    foreach (dm.mismatches[m]) if (dm.mismatches[m].has_fault || dm.mismatches[m].lane >= 0)
+      lane_items.push_back(m);
+    no_majority = 0;
+    rollback = 0;
+    if (!dual_reset_test) foreach (codes[i]) begin
+      int lane;
+      int alt_lane;
+      int first_bit;
+      if (codes[i].kind == OPK_FAULT_NO_MAJORITY) begin
+        if (no_majority >= lane_items.size())
+          code_fail($sformatf("%0d NO_MAJORITY codes, one per injected mismatch", lane_items.size()),
+                    {"a further ", code_text(codes[i])});
+        else begin
+          charge_fields(dm.mismatches[lane_items[no_majority]], 1, lane, alt_lane, first_bit);
+          if ((int'(codes[i].lane) != lane && int'(codes[i].lane) != alt_lane) ||
+              (first_bit >= 0 && int'(codes[i].first_bit) != first_bit))
+            code_fail($sformatf("NO_MAJORITY %0d on %s bit %0d", no_majority, lane_text(lane,
+                      alt_lane), first_bit), code_text(codes[i]));
+        end
+        no_majority++;
+      end
+      if (codes[i].kind == OPK_FAULT_ROLLBACK) begin
+        if (rollback >= dm.mismatches.size())
+          code_fail($sformatf("%0d ROLLBACK codes, one per mismatch", dm.mismatches.size()),
+                    {"a further ", code_text(codes[i])});
+        else begin
+          charge_fields(dm.mismatches[rollback], 1, lane, alt_lane, first_bit);
+          if (lane < 0) lane = 0;
+          if (int'(codes[i].lane) != lane && int'(codes[i].lane) != alt_lane)
+            code_fail($sformatf("ROLLBACK %0d on %s", rollback, lane_text(lane, alt_lane)),
+                      code_text(codes[i]));
+        end
+        rollback++;
+      end
+
+      // The pair bucket's common cause names the lane of its mismatch
+      if (codes[i].kind == OPK_FAULT_COMMON_CAUSE && dm.pair_safe_at >= 0) begin
+        charge_fields(dm.mismatches[dm.pair_safe_at], 1, lane, alt_lane, first_bit);
+        if (lane < 0) lane = 0;
+        if (int'(codes[i].lane) != lane && int'(codes[i].lane) != alt_lane)
+          code_fail($sformatf("COMMON_CAUSE of the pair bucket on %s", lane_text(lane, alt_lane)),
+                    code_text(codes[i]));
+      end
+    end
+    if (!dm.safe && !dual_reset_test && no_majority < lane_items.size())
+      code_fail($sformatf("%0d NO_MAJORITY codes, one per injected mismatch", lane_items.size()),
+                $sformatf("%0d", no_majority));
+    if (!dm.safe && !dual_reset_test && rollback < dm.mismatches.size())
+      code_fail($sformatf("%0d ROLLBACK codes, one per mismatch", dm.mismatches.size()),
+                $sformatf("%0d", rollback));
+
     foreach (dm.needs[n]) begin
       int count;
       count = 0;
@@ -1687,11 +1769,99 @@
     end
   endfunction
 
+  // Counters of the run. A single fault in TMR mode charges its core on its
+  // lane, a dual-mode mismatch charges both pair cores on its lane, and a
+  // core out of the vote mask is never charged. The buckets of a core
+  // charged in dual mode are left unchecked, because the pair bucket is the
+  // only bucket that dual mode defines. A resume PC difference has no lane,
+  // and whether it moves a counter is left open, so the RET0 counters of the
+  // pair are not checked after one.
+  task automatic dual_check_counters();
+    int          expected      [NumCores][NumLanes];
+    bit          open_lane     [NumCores][NumLanes];
+    int          either        [NumCores];
+    int          bucket_charges[NumCores];
+    bit          bucket_known  [NumCores];
+    int          seen          [NumCores][NumLanes];
+    int          leaks;
+    logic [31:0] rdata;
+    logic [31:0] increment;
+    increment = regs.read(RegBucketInc);
+    leaks = int'(cycle) / 65535;
+    for (int c = 0; c < int'(NumCores); c++) begin
+      either[c] = 0;
+      bucket_charges[c] = 0;
+      bucket_known[c] = 1;
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        expected[c][l] = 0;
+        open_lane[c][l] = 0;
+      end
+    end
+    foreach (dm.tmr_charges[i]) begin
+      int lane;
+      int alt_lane;
+      int first_bit;
+      charge_fields(dm.tmr_charges[i], 0, lane, alt_lane, first_bit);
+      expected[dm.tmr_charges[i].fault.core][lane]++;
+      bucket_charges[dm.tmr_charges[i].fault.core]++;
+    end
+    foreach (dm.mismatches[i]) begin
+      int lane;
+      int alt_lane;
+      int first_bit;
+      charge_fields(dm.mismatches[i], 1, lane, alt_lane, first_bit);
+      for (int c = 0; c < int'(NumCores); c++) begin
+        if (!dm.mismatches[i].mask[c]) continue;
+        bucket_known[c] = 0;
+        if (lane < 0) open_lane[c][OPK_LANE_RET0] = 1;
+        else if (alt_lane >= 0) either[c]++;
+        else expected[c][lane]++;
+      end
+    end
+
+    for (int c = 0; c < int'(NumCores); c++) begin
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        seen[c][l] = 0;
+        if (!opk_lane_present(Cfg, l)) continue;
+        reg_read(counter_addr(c, l), rdata);
+        seen[c][l] = int'(rdata);
+        if (either[c] > 0 && l inside {OPK_LANE_RET0, OPK_LANE_RET1}) continue;
+        if (open_lane[c][l]) continue;
+        if (seen[c][l] != expected[c][l])
+          check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf("%0d", expected[c][l]),
+                     $sformatf("%0d", seen[c][l]));
+      end
+      if (either[c] > 0) begin
+        int total;
+        total = expected[c][OPK_LANE_RET0] + expected[c][OPK_LANE_RET1] + either[c];
+        if (seen[c][OPK_LANE_RET0] + seen[c][OPK_LANE_RET1] != total ||
+            seen[c][OPK_LANE_RET0] < expected[c][OPK_LANE_RET0] ||
+            seen[c][OPK_LANE_RET1] < expected[c][OPK_LANE_RET1])
+          check_fail($sformatf("COUNTER[%0d][RET0] + COUNTER[%0d][RET1]", c, c), $sformatf(
+                     "%0d", total), $sformatf("%0d + %0d", seen[c][OPK_LANE_RET0],
+                     seen[c][OPK_LANE_RET1]));
+      end
+
+      // A bucket drains by one per leak period of 65535 cycles at most
+      if (bucket_known[c]) begin
+        int full;
+        full = bucket_charges[c] * int'(increment);
+        reg_read(RegBucket0 + 12'(4 * c), rdata);
+        if (int'(rdata) > full || int'(rdata) < full - leaks)
+          check_fail($sformatf("BUCKET%0d", c), (leaks == 0) ? $sformatf("%0d", full) :
+                     $sformatf("%0d to %0d", full - leaks, full), $sformatf("%0d", rdata));
+      end
+    end
+  endtask
+
   task automatic dual_end_checks();
     logic [31:0] rdata;
     logic [31:0] kinds;
     string text;
     apb_result = "";
+
+    // The cycle count stops with the run, so the port observer stops too
+    obs_frozen = 1;
 
     // Memory and the gate register against sequential execution, for a
     // program that ran to its end
@@ -1708,23 +1878,41 @@
 
     // Pair bucket, fault status against the codes received
     reg_read(RegPairBucket, rdata);
-    if (!dual_reset_test && !dm.safe && rdata != 32'(dm.pair_bucket))
-      fail("PAIR_BUCKET", $sformatf("%0d", dm.pair_bucket), $sformatf("%0d", rdata));
+    if (!dual_reset_test && !dm.safe &&
+        (int'(rdata) > dm.pair_bucket || int'(rdata) < dm.pair_bucket - int'(cycle) / 65535))
+      fail("PAIR_BUCKET", $sformatf("%0d, less at most one per 65535 cycles", dm.pair_bucket),
+           $sformatf("%0d", rdata));
     kinds = '0;
     foreach (codes[i]) kinds[codes[i].kind] = 1'b1;
     reg_read(RegFaultStatus, rdata);
     if (!dual_reset_test && (rdata & FaultKindMask) != kinds)
       fail("FAULT_STATUS", $sformatf("%h, the kinds received", kinds), $sformatf("%h", rdata));
 
+    if (dual_counters && !dm.safe) begin
+      apb_result = "counters";
+      dual_check_counters();
+      apb_result = "";
+    end
+  endtask
+
+  // Figures of the run, printed whether or not the end checks completed
+  localparam int RollbackBound = 400;
+
+  function automatic void dual_report_measures();
     foreach (rollback_cycles[i]) begin
-      $display("MEASURE rollback_cycles build=%s value=%0d target=400 S=%0d", cfg.build_name,
-               rollback_cycles[i], dual_s);
-      if (rollback_cycles[i] > int'(RollbackWatchdog))
-        fail("rollback latency", "at most 400 cycles from the mismatch to both cores restarted",
+      $display("MEASURE rollback_cycles build=%s value=%0d target=<=%0d S=%0d", cfg.build_name,
+               rollback_cycles[i], RollbackBound, dual_s);
+      if (rollback_cycles[i] > RollbackBound)
+        fail("rollback latency", $sformatf(
+             "at most %0d cycles from the mismatch to both cores restarted", RollbackBound),
              $sformatf("%0d", rollback_cycles[i]));
     end
-    if (dm.rollbacks > 0 && !dm.safe && rollback_cycles.size() == 0 && !dual_reset_test)
+    if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test &&
+        (!dm.safe || dual_test == "rollback_latency")) begin
+      $display("MEASURE rollback_cycles build=%s value=none target=<=%0d S=%0d", cfg.build_name,
+               RollbackBound, dual_s);
       fail("rollback latency", "measured", "no rollback restart seen");
+    end
     $display("MEASURE epoch_retires build=%s max=%0d target=<=%0d closes=%0d", cfg.build_name,
              ep_max_retires, regs.read(RegEpochLen), ep_closes);
     $display("MEASURE epoch_held_writes build=%s max=%0d target=<=%0d", cfg.build_name,
@@ -1742,4 +1930,4 @@
         fail("dual-mode read address latency", $sformatf("<= %0d", dual_s + 2), $sformatf("%0d",
              lat_ar_max));
     end
-  endtask
+  endfunction
