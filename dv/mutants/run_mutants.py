@@ -178,7 +178,7 @@ def prove(row, work, jobs):
 def run_one(row, build, known_tests, proof_jobs, proofs):
     start = time.monotonic()
     if row["test"] == "eqy" and not proofs:
-        return row["id"], "proof-row", "equivalence proved by make mutant_proofs, not run here", 0.0
+        return row["id"], "proof-row", "eqy proof, run by make mutant_proofs and not here", 0.0
     work = prepare(row, build)
     if work is None:
         verdict, detail = "line-gone", ""
