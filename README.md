@@ -1,10 +1,13 @@
 # Opunake-TMR
 
-Opunake-TMR is a triple-modular-redundant lockstep subsystem for the three
-in-order RISC-V cores of an electric power steering controller. It votes the
-cores' retire streams and AXI4 traffic 2-of-3, bit by bit, counts and
-classifies every disagreement, and requests the safe state on common-cause
-faults. The specification is `doc/interface.rst`.
+Opunake-TMR is a triple-modular-redundant lockstep and rollback subsystem for
+the three in-order RISC-V cores of an electric power steering controller. It
+votes the cores' retire streams and AXI4 traffic 2-of-3, bit by bit, counts and
+classifies every disagreement, resynchronizes a transiently faulty core by
+copying the voted architectural state into all three cores, and requests the
+safe state on common-cause faults. A dual-core mode with epoch checkpoints, a
+store-hold buffer and rollback lets the third core be powered off through its
+Q-Channel. The specification is `doc/interface.rst`.
 
 ```
              core 0         core 1         core 2
@@ -24,9 +27,16 @@ faults. The specification is `doc/interface.rst`.
         | fault         |->| error signal,  |->| error pair, fault    |
         | classifier    |  | self test      |  | codes, safe state    |
         +---------------+  +----------------+  +----------------------+
-        +---------------+
-        | APB4 config   |<--- chip APB4
-        +---------------+
+        +---------------+  +----------------+  +----------------------+
+        | APB4 config   |  | mode and power |->| sequence engine:     |
+        +---------------+  | manager,       |  | halt, copy, release  |
+              ^            | Q-Channels     |  +----------------------+
+         chip APB4         +----------------+  +----------------------+
+                                               | rollback unit: store |
+                                               | hold, read merge,    |
+                                               | epochs (between the  |
+                                               | bus voter and master)|
+                                               +----------------------+
 ```
 
 ## Features
@@ -41,7 +51,9 @@ faults. The specification is `doc/interface.rst`.
 | Fault classifier with 16-bit counters, leaky buckets and common-cause safe state | Built |
 | APB4 configuration registers with parity and lock | Built |
 | Error pair, fault-code FIFO and voter self test | Built |
-| Resynchronization, dual-core rollback with store hold, mode and power manager | Not built |
+| Sequence engine: resynchronization by state copy, with halt, drain, reset, invalidate, copy and release | Built, tested at the top level |
+| Mode and power manager with one Q-Channel controller per core, dual-mode entry and rejoin | Built, unit-tested; dual-mode top-level tests fail (known issues) |
+| Rollback unit: 32-entry store-hold buffer, read merge, device-read bracket, epoch closes | Built, unit-tested; dual-mode top-level tests fail (known issues) |
 
 ## Use
 
@@ -58,6 +70,7 @@ elaboration and the mutant run). CI calls it through `.ci/run`.
 | `make formal` | SymbiYosys proof of single-fault masking (outside CI for now) |
 | `make model` | rumur protocol models, Debian package `rumur` (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
+| `make power` | OpenSTA `report_power` on gate-level activity of a top-level test, traffic and idle windows, small build (outside CI) |
 
 The build is chosen by the file list, `rtl/opk_large.f` or `rtl/opk_small.f`.
 The register header for software is `sw/opk_tmr_regs.h`.
@@ -69,31 +82,36 @@ traces in `dv/tests/cases/traces` were produced by QEMU 10.0.13
 
 ## Measured results
 
-Every figure below was measured by the make target named with it, on the
-state of this repository. Simulation figures come from the top-level
-testbench (`make test`, target `top_tests`), whose reference model predicts
-the voted streams.
+Every figure below was measured by the make target named with it. Simulation
+figures come from the top-level testbench (`make test`, target `top_tests`),
+whose reference model predicts the voted streams, codes, counters and
+buckets.
 
 | Figure | Target | Measured | Requirement |
 |---|---|---|---|
-| Added latency, retire, AW, W, AR and interrupt acknowledge, S = 0, 1, 2, 3 | `make test` | 2, 3, 4, 5 cycles | at most S + 2 |
+| Added latency, retire, AW, W, AR and interrupt acknowledge, TMR, S = 0, 1, 2, 3 | `make test` | 2, 3, 4, 5 cycles | at most S + 2 |
 | Voted R and B beat to the core with offset 2S, S = 0, 1, 2, 3 | `make test` | 2, 4, 6, 8 cycles | at most 2 + 2S |
 | R throughput at S = 3, back-to-back line fills | `make test` | no stall cycle | one beat per cycle |
-| Voted streams with one faulty core, every injection kind on every core | `make test` | equal to the fault-free trace | equal |
-| Unit and top-level test cases, both builds | `make test` | 1,230 passed, 0 failed, 2 known failing | |
-| Deliberate test bugs caught | `make mutants`, `make mutant_proofs` | 22 of 30 killed, 2 waived, 3 proved equivalent, 3 known survivors | every survivor tested or proved, at most two waived |
-| Full CI run (`make ci`, `JOBS=8`) on 8 cores shared with other jobs | `make ci` | 48 minutes, 5,340 CPU seconds (lint 23, test 2,482, elab 55, mutants 2,781) | 10 minutes aimed |
-| Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +173 ps / +479 ps | no negative slack |
-| Hold slack, slow corner, before layout, large / small | `make synth` | +51 ps / +61 ps | no negative slack |
-| Cells, flops, clock gates, large build | `make synth` | 254,265, 44,740, 618 | |
-| Cells, flops, clock gates, small build | `make synth` | 140,413, 24,465, 572 | |
-| Flops behind a clock gate, large / small | `make synth` | 97.3 % / 95.3 % | |
+| Voted streams with one faulty core, every injection kind on every core, TMR with resynchronization | `make test` | equal to the fault-free trace | equal |
+| Resynchronization, transient fault to three cores voting, large build, 16 transactions outstanding at 40 cycles, without / with memory backpressure | `make test` (`seq_measure`, `seq_measure_bp`) | 191 / 233 cycles | at most 3,000 |
+| The same, small build (4 outstanding) | `make test` | 138 / 150 cycles | |
+| Resynchronization watchdog, a core that never acknowledges | `make test` (`seq_no_ack`) | safe state 3,008 cycles after the charging slot | 3,000 cycles after the fault |
+| Added R latency through the rollback unit, TMR and dual mode | `make test` (`unit_rollback`) | 0 cycles | |
+| Unit and top-level results, both builds | `make test` | CI_TESTS | |
+| Deliberate test bugs caught | `make mutants`, `make mutant_proofs` | CI_MUTANTS | every survivor tested or proved, at most two waived |
+| Full CI run (`.ci/run`) on a clean clone, 8 cores shared with other jobs | `.ci/run` | CI_TIME | 10 minutes aimed |
+| Idle dynamic power against full-rate TMR, small build, before the sequence units | `make power` | 32.3 % (0.585 mW against 1.810 mW) | below 10 % |
+| Setup slack at 2,500 ps, slow corner, before layout, large / small, before the sequence units | `make synth` | +173 ps / +479 ps | no negative slack |
+| Setup slack, small build with the sequence units | `make synth` | +347.6 ps | no negative slack |
+| Hold slack, slow corner, before layout, large / small, before the sequence units | `make synth` | +51 ps / +61 ps | no negative slack |
+| Cells, flops, clock gates, large build, before the sequence units | `make synth` | 254,265, 44,740, 618 | |
+| Cells, small build, before / with the sequence units | `make synth` | 140,413 / 175,866 | |
+| Flops behind a clock gate, large / small, before the sequence units | `make synth` | 97.3 % / 95.3 % | |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
 | Protocol models, mode and store hold | `make model` | no error, 453 k and 1.54 M states | no deadlock or violation |
 
-The flop table per unit and the failing timing checks are in
-`doc/implementation.rst`. Resynchronization time, rollback time and idle power
-are not measured, because the units that they need are not built.
+The flop table per unit, the timing checks and the power breakdown are in
+`doc/implementation.rst`.
 
 ## Known issues
 
@@ -103,16 +121,18 @@ with its reason. The failing tests stay in the suite and are listed in
 
 | Item | Kind | Reason |
 |---|---|---|
-| Resynchronization engine | Not built | A transiently faulty core stays excluded until reset. The resynchronization bound of 3,000 cycles is not measured. |
-| Rollback and store-hold buffer | Not built | Dual mode cannot run. The rollback bound of 400 cycles and the store-hold rules are checked only in the protocol models (`make model`). |
-| Mode and power manager | Not built | The top level releases the cores once every Q-Channel runs, takes the stagger at that release and keeps QREQn high. MODE accepts only TMR in effect. |
-| Idle power below 10 % of full-rate TMR | Not measured | Needs the power flow on simulation activity, not set up yet. |
-| `fcu_overflow_large_s1`, `fcu_overflow_small_s1` | Failing test | At most four fault codes reach the FIFO before the safe state while resynchronization is missing, so the FIFO cannot be overflowed from the ports. |
+| Dual mode at the top level | Failing tests | Most dual-mode, rejoin, rollback and protocol-case tests fail (`dv/tb/known_issues.txt` gives the first failure of each). The leading cause: the epoch close that follows a device read is requested when the read data returns, so the cores retire up to two more records before the halt reaches them, where the specification closes right after the read. Behind it: no idle close was seen with writes held, one wrong voted AR, the error pair and STATUS rollback bit in two reset cases, and the core models of the testbench reject a restore to a checkpoint that is not their own last halt. |
+| Rollback bound of 400 cycles | Not measured | The rollback latency runs stop on the dual-mode failures above, so no worst-case figure is reported. |
+| High-water mark of the store-hold buffer | Changed | The mark is 4 of 32 entries, not 24, because up to 28 stores can still need an entry between the close trigger and the halt acknowledge (specification rule D12). Dual mode therefore closes an epoch after every 4 held stores. A higher mark needs a deeper buffer or a shorter trigger-to-halt path. |
+| Mutants of the sequence units | Not drawn | The sequence engine, the mode and power manager and the rollback unit have no rows in `dv/mutants/mutants.tsv` yet. Rows M29 and M30 left the table with their lines, so it holds 28 rows. |
+| Idle power below 10 % of full-rate TMR | Missed target | Idle dynamic power is 32.3 % of full-rate TMR on the small build (`make power`, gate-level activity of `fault_free`), measured on the netlist before the sequence units were added. 1,161 ungated flops take 81 % of the idle figure, most of them the bus-voter lane state (`doc/implementation.rst` section 10). The large build was not measured. |
+| Synthesis with the sequence units | Partly run | `make synth` was rerun on the small build with the sequence units (worst setup slack +347.6 ps). The large build and the flop table were not rerun. |
 | Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner keeps 21,120 bits of copies in flops (large build) and the W, AW and AR slots of the bus voter 9,280 and 4,416 bits each, above the 4,096-bit threshold for a RAM macro, because each slot array is read at two places every cycle (`make synth`). |
+| File length | Missed rule | `rtl/opk_resync.sv` holds about 930 lines, above the split guideline of about 600 lines of logic. |
 | Reset recovery and removal before layout | Not checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Layout was not run, so recovery and removal are unchecked. Hold is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
-| Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
+| Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. Coverage and formal are not in CI yet. |
+| Protocol model and dual entry | Differs | The rumur mode model drops a core that faults during the halt of a software-requested dual entry, while the RTL and specification section 10 request the safe state once the entry command is issued. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
-| Mutants M20, M21, M26 | Surviving | Of the 30 deliberate test bugs in `dv/mutants/mutants.tsv`, M22, M23 and M31 are proved equivalent by eqy on both builds (`make mutant_proofs`) and M09 and M11 are waived. M20 is not equivalent: it changes the lane that a COMMON_CAUSE code names when one core is charged on a lower lane and two cores on a higher lane in the same cycle, which no test raises. M21 is proved on the large build only, and M26 changes the self-test walk order, which the ports do not show. The rule that every survivor is tested or proved is unmet for these three. |
-| CI run time | Not shown | `.ci/run` took 17.5 minutes on 8 cores before the mutant copies reused the objects of `make test`. The last `make ci` needed 5,340 CPU seconds, which is 11 minutes on 8 cores even when they are fully used, and it ran 48 minutes on a machine shared with other jobs. The longest mutant rows are the four of the bus voter, about 490 s each, because its unit testbench builds and runs both builds in turn. |
-| Fault-code details | Open | Seen in top-level runs and not yet explained or checked: in one `single_skip_irq_c2` run a VALUE code on RET1 came without a COUNTER[2][1] increment, TRANSIENT codes carry a non-zero first_bit where section 6.4 gives 0, and a LATE code on a response arrives in the same cycle whichever core is slow. |
-| Self-test walk order | Not observable | The order in which the self test walks bits and cores is not visible at the ports, so no top-level test checks that every bit and core position is reached. |
+| Mutants M20, M21 | Surviving | M22, M23 and M31 are proved equivalent by eqy on both builds (`make mutant_proofs`), M09 and M11 are waived, and M26 is killed by the `walk_order` test. M20 is not equivalent: it changes the lane that a COMMON_CAUSE code names when one core is charged on a lower lane and two cores on a higher lane in the same cycle, which no test raises. M21 is proved on the large build only. |
+| Fault codes not raised | Untested | No top-level test raises ECC_CORR, ECC_UNCORR or SELF_TEST, because neither the ports nor a documented upset point can cause them. |
+| Place and route | Not run | `make pnr` is not set up. |
