@@ -279,6 +279,32 @@ safe_reset             As safe_state, then a block reset; the safe state clears 
                        pair toggles again
 trace_NAME             Replay of each commit-log trace of the build; seed 2 runs with
                        the backpressure of that test and a 12-cycle memory latency
+resync_KIND_cN         One fault of each kind on each core with warm caches, followed
+                       by a resynchronization; three cores vote and agree for at
+                       least 10,000 cycles after the release, and every core model
+                       checks the state written to it against its own trace
+seq_*                  Resynchronization cases: minstret and mcycle read after it, a
+                       second fault on a voting core (safe state), a further fault on
+                       the resynchronized core (ignored), differing resume PCs, a
+                       core that never acknowledges (watchdog), protocol cases PC-1,
+                       PC-1b, PC-3 and PC-6, the bound measurement with 16 (4)
+                       transactions outstanding with and without backpressure, and a
+                       block reset during the state copy
+regs_rules,            Every register field, PSLVERR cases, LOCK, same-cycle set and
+regs_same_*            clear of FAULT_STATUS and of a counter against COUNTER_CLEAR
+parity_REG             Upset of a field bit and of the parity bit of each register
+walk_order,            The self-test walk position and pass count of every lane
+walk_traffic           against the order of the interface specification, section 11
+perm_code              A permanent decision on one charge; codes field by field
+fcu_overflow           Seven transient faults, each repaired, with the collection unit
+                       held off; the 16 oldest codes, OVERFLOW and FAULT_LOST
+dual_*, perm_cN_sS,    Dual mode: entry by register and on a permanent fault, exit and
+mode_*, reset_*,       rejoin, Q-Channel deny and random power-controller delays,
+rollback_*, pcN_sS     mismatches on each pair core and lane, rollback latency and
+                       watchdog, two held writes to one word, a device load after held
+                       stores, a bus error, mode writes during sequences, block resets
+                       in every mode, and protocol cases PC-2, PC-4, PC-5 and PC-7 to
+                       PC-14 at stagger 0 and 3
 =====================  ==================================================================
 
 5. Cover points
@@ -364,32 +390,26 @@ is not listed fails the run.
 8. Limits
 =========
 
-Resynchronization, dual mode and rollback and the mode and power manager have
-no top-level tests, so MODE is written only with 0 and its value 1 is never
-tried. The state port of each core model acknowledges nothing.
+Most dual-mode tests fail on the current design, and ``dv/tb/known_issues.txt``
+gives the first failure of each. Their checks beyond that first failure have
+not run, so the dual-mode model and checks are only partly exercised. Counters
+are not checked in dual mode. The protocol cases that depend on an exact cycle
+(PC-2, PC-4, PC-8, PC-10, PC-14) place the fault by program position or by
+events at the ports and record with a cover point where it landed.
 
-The fault collection FIFO cannot be overflowed from the ports while
-resynchronization is missing, because a run reaches the safe state after at
-most four codes. fcu_overflow therefore fails and is listed, and the OVERFLOW
-code, FAULT_LOST and the FAULT_STATUS OVERFLOW bit are checked only for a FIFO
-that does not overflow. Configuration parity and shadow-state ECC errors cannot
-be injected from the ports and are not tested.
-
-The following cases are not exercised: a counter increment and COUNTER_CLEAR in
-one cycle, a FAULT_STATUS bit set in the cycle of its clear, the bucket leak
-(LEAK_PERIOD is raised in every faulty run) and the permanent-fault threshold.
-The self test cannot be observed at the ports, so the self-test runs show only
-that it leaves the streams, codes, counters and error pair unchanged, not that
-it ran. COUNTER lane 1 is not read in the small build, because its decoding is
-not specified. The error pair is checked against the first signaled code
-offered to the collection unit, not against the cycle of the fault inside the
-block, and a voted AW or AR is accepted up to the cycle after ``safe_state_o``
-rises. In reset_mid the plant is reset together with the block, and only
-reset_stale keeps a response of the plant across a block reset.
+Shadow-state ECC errors and a self-test miss cannot be caused from the ports
+or through a documented upset point, so ECC_CORR, ECC_UNCORR and SELF_TEST are
+never raised. The bucket leak is not exercised (LEAK_PERIOD is raised in every
+faulty run). The error pair is checked against the first signaled code offered
+to the collection unit, not against the cycle of the fault inside the block,
+and a voted AW or AR is accepted up to the cycle after ``safe_state_o`` rises.
+In reset_mid the plant is reset together with the block, and only reset_stale
+keeps a response of the plant across a block reset.
 
 random_fault does not draw slow_rready or slow_bready, because these need the
 stall of their own program. The cycle in which a LATE response charge is raised
 is not checked, only its core, lane and bit and the window edge of
-rready_window_in and rready_window_out, for read data only. In single_slow_rready
-and single_slow_bready the LATE code reached the collection unit in the same
-cycle whichever core held its ready, which the code checks accept.
+rready_window_in and rready_window_out, for read data only. Where the lane of
+a first disagreement depends on timing (a load or store that differs first
+after a register corruption, or a hung core with a request waiting), the
+counter check falls back to the codes seen.
