@@ -96,6 +96,7 @@ module tb_bus_voter
   logic [OutstandingW-1:0] wr_outstanding;
   logic [OutstandingW-1:0] rd_outstanding;
   logic idle;
+  logic idle_except_ar;
   opk_st_req_t [NumBusLanes-1:0] st_req;
   opk_vote_rpt_t [NumBusLanes-1:0] rpt;
 
@@ -142,6 +143,7 @@ module tb_bus_voter
       .wr_outstanding_o (wr_outstanding),
       .rd_outstanding_o (rd_outstanding),
       .idle_o           (idle),
+      .idle_except_ar_o (idle_except_ar),
       .st_req_i         (st_req),
       .rpt_o            (rpt)
   );
@@ -802,6 +804,11 @@ module tb_bus_voter
       end
       @(negedge clk_i);
       sample_cycle();
+
+      // Idle of every lane implies idle of every lane but AR
+      if (idle && !idle_except_ar) begin
+        fail(cycle, "idle_except_ar_o high while idle_o is high", "low");
+      end
 
       // Reset in mid traffic restarts the case from a fresh sequence
       if (cycle == reset_at) begin
