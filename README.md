@@ -97,9 +97,9 @@ buckets.
 | The same, small build (4 outstanding) | `make test` | 138 / 150 cycles | |
 | Resynchronization watchdog, a core that never acknowledges | `make test` (`seq_no_ack`) | safe state 3,008 cycles after the charging slot | 3,000 cycles after the fault |
 | Added R latency through the rollback unit, TMR and dual mode | `make test` (`unit_rollback`) | 0 cycles | |
-| Unit and top-level results, both builds | `make test` | CI_TESTS | |
-| Deliberate test bugs caught | `make mutants`, `make mutant_proofs` | CI_MUTANTS | every survivor tested or proved, at most two waived |
-| Full CI run (`.ci/run`) on a clean clone, 8 cores shared with other jobs | `.ci/run` | CI_TIME | 10 minutes aimed |
+| Top-level results, both builds, 556 runs | `make test` (`top_tests`) | 2,080 results passed, 0 unexpected failures, 156 listed known failures (`dv/tb/known_issues.txt`); the six unit testbenches pass | |
+| Deliberate test bugs caught | `make mutants`, `make mutant_proofs` | not rerun on the final state; earlier in the session 22 killed, M22, M23 and M31 proved equivalent, 2 waived, M20 and M21 surviving, and M26 killed by `walk_order` on a copy | every survivor tested or proved, at most two waived |
+| CI run (`.ci/run`) on a clean clone, 8 cores shared with other jobs | `.ci/run` | 48 minutes for lint, unit tests and the top-level tests (the top-level testbench build took about 35 of them); elab and mutants not reached, because the bus-voter unit testbench failed to build, fixed after the run | 10 minutes aimed |
 | Idle dynamic power against full-rate TMR, small build, before the sequence units | `make power` | 32.3 % (0.585 mW against 1.810 mW) | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, large / small, before the sequence units | `make synth` | +173 ps / +479 ps | no negative slack |
 | Setup slack, small build with the sequence units | `make synth` | +347.6 ps | no negative slack |
@@ -136,3 +136,5 @@ with its reason. The failing tests stay in the suite and are listed in
 | Mutants M20, M21 | Surviving | M22, M23 and M31 are proved equivalent by eqy on both builds (`make mutant_proofs`), M09 and M11 are waived, and M26 is killed by the `walk_order` test. M20 is not equivalent: it changes the lane that a COMMON_CAUSE code names when one core is charged on a lower lane and two cores on a higher lane in the same cycle, which no test raises. M21 is proved on the large build only. |
 | Fault codes not raised | Untested | No top-level test raises ECC_CORR, ECC_UNCORR or SELF_TEST, because neither the ports nor a documented upset point can cause them. |
 | Place and route | Not run | `make pnr` is not set up. |
+| CI run time | Missed aim | The last clean-clone run needed 48 minutes up to the end of the top-level tests on a shared machine, most of it the Verilator build of the top-level testbench at -O0 (chosen so that mutant copies hit the compiler cache). The full run with elab and mutants was not timed on the final state. |
+| `regs_same_w1c_small_s1` | Failing test | Testbench: the test reads STATUS expecting a core excluded in TMR mode, written before resynchronization existed. |
