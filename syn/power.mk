@@ -23,7 +23,8 @@ POWER_VERILATOR_FLAGS := --binary --timing --assert -j 4 --build-jobs 4 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: power
-.PRECIOUS: $(POWER_DIR)/%/opk_tb_top $(POWER_DIR)/%.vcd $(POWER_DIR)/%.txt
+.PRECIOUS: $(POWER_DIR)/%/opk_tb_top $(POWER_DIR)/%/traffic.vcd $(POWER_DIR)/%/idle.vcd \
+           $(POWER_DIR)/%.txt
 
 power: $(foreach build,$(POWER_BUILDS),$(POWER_DIR)/$(build)/summary.txt)
 	@cat $^
