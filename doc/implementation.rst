@@ -779,7 +779,7 @@ The testbench clock has a period of 10 time units of 1 ps. The timescale of
 each VCD is rewritten to 250 ps, so that the period is the 2,500 ps of
 ``syn/opk_tmr.sdc``. OpenSTA reads each window with ``read_vcd -scope
 opk_tb_top/dut`` onto the netlist, the SDC and the slow-corner libraries of
-``make synth``. Every one of the 496,404 cell pins is annotated from the VCD in
+``make synth``. Every one of the 620,583 cell pins is annotated from the VCD in
 both windows (``report_activity_annotation``), so no pin falls back to a
 default activity. Dynamic power is the sum of internal and switching power.
 
@@ -787,7 +787,7 @@ default activity. Dynamic power is the sum of internal and switching power.
 ------------
 
 The following table gives the dynamic power of each window by the groups of
-``report_power``. The clock group holds the 572 clock gates.
+``report_power``. The clock group holds the 673 clock gates.
 
 .. list-table::
    :header-rows: 1
@@ -797,28 +797,30 @@ The following table gives the dynamic power of each window by the groups of
      - Traffic
      - Idle
    * - Sequential
-     - 0.802 mW
-     - 0.495 mW
+     - 0.911 mW
+     - 0.604 mW
    * - Combinational
-     - 0.905 mW
-     - 0.015 mW
+     - 0.803 mW
+     - 0.016 mW
    * - Clock
-     - 0.104 mW
-     - 0.075 mW
+     - 0.117 mW
+     - 0.088 mW
    * - Dynamic power
-     - 1.810 mW
-     - 0.585 mW
+     - 1.831 mW
+     - 0.708 mW
    * - Leakage
-     - 0.244 mW
-     - 0.284 mW
+     - 0.314 mW
+     - 0.355 mW
 
-Idle dynamic power is 32.3% of the traffic figure. The requirement is less
+Idle dynamic power is 38.7% of the traffic figure. The requirement is less
 than 10%, so it is not met.
 
 10.3 Idle power per unit
 ------------------------
 
-The dynamic power of each unit instance in both windows is given below.
+The dynamic power of each unit instance in both windows is given below. The
+top level holds the mode and power manager, the resynchronization and rollback
+logic and the Q-Channel synchronizer, which are flattened into it.
 
 .. list-table::
    :header-rows: 1
@@ -830,39 +832,38 @@ The dynamic power of each unit instance in both windows is given below.
    * - ``u_bus_voter``
      - 0.429 mW
      - 0.369 mW
+   * - Top level
+     - 0.133 mW
+     - 0.126 mW
    * - ``u_retire_align``
-     - 0.954 mW
+     - 0.849 mW
      - 0.096 mW
    * - ``u_shadow_state``
-     - 0.225 mW
-     - 0.066 mW
-   * - ``u_input_dist``
-     - 0.081 mW
-     - 0.015 mW
+     - 0.224 mW
+     - 0.067 mW
    * - ``u_err_sig``
-     - 0.015 mW
+     - 0.016 mW
+     - 0.016 mW
+   * - ``u_input_dist``
+     - 0.079 mW
      - 0.015 mW
    * - ``u_fault_class``
-     - 0.011 mW
-     - 0.011 mW
+     - 0.013 mW
+     - 0.012 mW
    * - ``u_cfg_regs``
-     - 0.006 mW
-     - 0.006 mW
+     - 0.007 mW
+     - 0.007 mW
    * - ``u_wb_voter``
      - 0.083 mW
      - 0.001 mW
-   * - Top level
-     - 0.007 mW
-     - 0.006 mW
 
 Idle power is dominated by flops that are clocked in every cycle. In the idle
-window 1,208 of the 24,465 flops see clock edges, and their dynamic power is
-0.494 mW, 84% of the idle figure. 1,161 of them are the flops that are not
-behind a clock gate (section 3) and take 0.474 mW. The other 47 are
-``slot_q`` and ``flag_q`` flops of the shadow CSR words (``u_csr``), whose
-clock gate enable stays asserted while idle. The largest groups of ungated
-flops are listed below. Each of them is clocked in every cycle of the idle
-window.
+window 1,475 of the 30,442 flops see clock edges, and their dynamic power is
+0.603 mW, 85% of the idle figure. 1,428 of them are the flops that are not
+behind a clock gate and take 0.583 mW. The other 47 are ``slot_q`` and
+``flag_q`` flops of the shadow CSR words (``u_csr``), whose clock gate enable
+stays asserted while idle. The largest groups of ungated flops are listed
+below. Each of them is clocked in every cycle of the idle window.
 
 .. list-table::
    :header-rows: 1
@@ -883,10 +884,15 @@ window.
        ``rel_q``, ``forward_q`` and ``decided_q``
      - 197
      - 0.080 mW
+   * - Top level, mostly ``u_rollback.u_read_merge`` (``id_count_q`` and the
+       slot registers), ``u_rollback.u_store_hold.done_q``, ``u_mode_pwr`` and
+       ``u_resync`` state
+     - 278
+     - 0.113 mW
 
 The per-register list is written to ``idle_clocked.rpt``. Without the clocked
-flops, the idle window would keep 0.091 mW of dynamic power, mostly the clock
-pins of the clock gates. This is 5.0% of the traffic figure, an estimate from
+flops, the idle window would keep 0.105 mW of dynamic power, mostly the clock
+pins of the clock gates. This is 5.7% of the traffic figure, an estimate from
 the same report and not a measurement of a changed design.
 
 10.4 Limits
@@ -895,6 +901,8 @@ the same report and not a measurement of a changed design.
 The figures are pre-layout, so they include no wire capacitance and no clock
 tree. Both would raise the traffic and the idle figures. Only the slow corner
 was analysed. The traffic window is the ``fault_free`` program, which retires
-0.45 records per cycle on the single lane of the small build. The large build
-was not measured. Its gate-level run needs a model of ``fakeregfile_128x64``
-with the pin names of the Liberty view.
+0.45 records per cycle on the single lane of the small build. The idle window
+keeps the block in TMR mode with every core running, and no power state of the
+mode and power manager is requested. The large build was not measured. Its
+gate-level run needs a model of ``fakeregfile_128x64`` with the pin names of
+the Liberty view.
