@@ -531,6 +531,10 @@
     endcase
     dual_counters = !dual_reset_test && !dual_safe_expected;
     if (dual_counters) add_result("counters");
+
+    // Epoch rules report apart, so that a close in the wrong place does not
+    // hide the rest of the run
+    add_result("epoch");
     return 1;
   endfunction
 
@@ -652,16 +656,16 @@
     if (ep_retires > ep_max_retires) ep_max_retires = ep_retires;
     if (ep_writes > ep_max_writes) ep_max_writes = ep_writes;
     if (ep_retires > length)
-      fail($sformatf("epoch ending at record %0d", boundary), $sformatf("at most %0d retires",
+      sub_fail("epoch", $sformatf("epoch ending at record %0d", boundary), $sformatf("at most %0d retires",
            length), $sformatf("%0d", ep_retires));
     if (ep_writes > int'(Cfg.hold_entries))
-      fail($sformatf("epoch ending at record %0d", boundary), $sformatf(
+      sub_fail("epoch", $sformatf("epoch ending at record %0d", boundary), $sformatf(
            "at most %0d held writes", Cfg.hold_entries), $sformatf("%0d", ep_writes));
     if (ep_dev_read >= 0 && boundary != ep_dev_read + 1)
-      fail($sformatf("epoch with the device read of record %0d", ep_dev_read),
+      sub_fail("epoch", $sformatf("epoch with the device read of record %0d", ep_dev_read),
            "closed right after the read", $sformatf("closed at record %0d", boundary));
     if (ep_dev_write >= 0 && boundary - ep_dev_write > 64)
-      fail($sformatf("epoch with the device write or acknowledge of record %0d", ep_dev_write),
+      sub_fail("epoch", $sformatf("epoch with the device write or acknowledge of record %0d", ep_dev_write),
            "closed within 64 retires", $sformatf("closed at record %0d", boundary));
   endfunction
 
@@ -892,7 +896,7 @@
         else if (ep_writes > 0 && !ep_halt_sent) begin
           ep_idle++;
           if (ep_idle == 64 + 2 * dual_s + 16)
-            fail("idle epoch close", $sformatf("halt within %0d idle retire cycles with writes held",
+            sub_fail("epoch", "idle epoch close", $sformatf("halt within %0d idle retire cycles with writes held",
                  64 + 2 * dual_s + 16), "none");
         end
       end
