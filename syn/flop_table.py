@@ -12,8 +12,9 @@ from pathlib import Path
 
 TOP = "opk_tmr_top"
 UNITS = [
-    "u_input_dist", "u_retire_align", "u_wb_voter", "u_bus_voter",
-    "u_shadow_state", "u_fault_class", "u_cfg_regs", "u_err_sig",
+    "u_input_dist", "u_retire_align", "u_wb_voter", "u_bus_voter", "u_rollback",
+    "u_shadow_state", "u_resync", "u_mode_pwr", "u_fault_class", "u_cfg_regs",
+    "u_err_sig",
 ]
 FLOP_BITS_LIMIT = 4096
 MACRO = "fakeregfile_128x64"
@@ -112,6 +113,30 @@ def coarse_arrays(coarse):
 
 
 # ----------------------------------------------------------------------------
+# Liberty area
+# ----------------------------------------------------------------------------
+
+def read_area(stat_file):
+    """Return the area of each kept module by instance path, and the total."""
+    areas = {}
+    total = None
+    pattern = re.compile(r"Chip area for (top )?module '\\([^']+)': ([0-9.]+)")
+    for line in stat_file.read_text().splitlines():
+        match = pattern.search(line)
+        if not match:
+            continue
+        name = match.group(2)
+        path = name.split(f"${TOP}.", 1)[1] if f"${TOP}." in name else ""
+        if match.group(1):
+            total = float(match.group(3))
+        else:
+            areas[path] = float(match.group(3))
+    if total is None or not areas:
+        sys.exit("flop_table: no chip area in stat.txt")
+    return areas, total
+
+
+# ----------------------------------------------------------------------------
 # Timing
 # ----------------------------------------------------------------------------
 
@@ -147,6 +172,12 @@ def main():
     with open(args.dir / "coarse.json") as handle:
         arrays = coarse_arrays(json.load(handle))
     timing, paths = read_timing(args.dir / "sta.txt")
+    areas, total_area = read_area(args.dir / "stat.txt")
+    missing = sorted(set(rows) - set(areas))
+    if missing:
+        sys.exit(f"flop_table: no area for {missing}")
+    for path, row in rows.items():
+        row["area"] = areas[path]
 
     # Per unit
     units = defaultdict(lambda: defaultdict(int))
@@ -160,20 +191,23 @@ def main():
 
     build = args.build
     print(f"== {build}")
-    print(f"{'unit':<40} {'cells':>8} {'flops':>8} {'icgs':>6} {'gated':>8} {'share':>6} {'macros':>6}")
+    print(f"{'unit':<44} {'cells':>8} {'flops':>8} {'icgs':>6} {'gated':>8} {'share':>6} {'macros':>6} "
+          f"{'area um2':>10}")
     order = UNITS + ["(top level)"]
     for unit in order:
         row = units[unit]
         share = row["gated"] / row["flops"] if row["flops"] else 0.0
-        print(f"{unit:<40} {row['cells']:>8} {row['flops']:>8} {row['icgs']:>6} "
-              f"{row['gated']:>8} {share:>6.1%} {row['macros']:>6}")
+        print(f"{unit:<44} {row['cells']:>8} {row['flops']:>8} {row['icgs']:>6} "
+              f"{row['gated']:>8} {share:>6.1%} {row['macros']:>6} {row['area']:>10.1f}")
         for path in sorted(p for p in rows if p and unit_of(p) == unit and p != unit):
             sub = rows[path]
-            print(f"  {path:<38} {sub['cells']:>8} {sub['flops']:>8} {sub['icgs']:>6} "
-                  f"{sub['gated']:>8} {'':>6} {sub['macros']:>6}")
+            print(f"  {path:<42} {sub['cells']:>8} {sub['flops']:>8} {sub['icgs']:>6} "
+                  f"{sub['gated']:>8} {'':>6} {sub['macros']:>6} {sub['area']:>10.1f}")
     share = total["gated"] / total["flops"] if total["flops"] else 0.0
-    print(f"{'total':<40} {total['cells']:>8} {total['flops']:>8} {total['icgs']:>6} "
-          f"{total['gated']:>8} {share:>6.1%} {total['macros']:>6}")
+    print(f"{'total':<44} {total['cells']:>8} {total['flops']:>8} {total['icgs']:>6} "
+          f"{total['gated']:>8} {share:>6.1%} {total['macros']:>6} {total['area']:>10.1f}")
+    if abs(total["area"] - total_area) > 0.01 * total_area:
+        sys.exit(f"flop_table: unit areas add up to {total['area']:.1f}, stat gives {total_area:.1f}")
 
     # Arrays above the flop limit
     print(f"arrays above {FLOP_BITS_LIMIT} bits")
@@ -199,7 +233,8 @@ def main():
         print(f"{slack:>9.1f} {depth:>5}  {units_crossed}; {start} -> {end}")
 
     print(f"MEASURE synth_{build} cells={total['cells']} flops={total['flops']} "
-          f"icgs={total['icgs']} gated={total['gated']} macros={total['macros']}")
+          f"icgs={total['icgs']} gated={total['gated']} macros={total['macros']} "
+          f"area_um2={total_area:.1f}")
     for check in CHECKS:
         print(f"RESULT synth_{build}_{check} {'PASS' if timing[check + '_wns'] >= 0 else 'FAIL'}")
     print(f"RESULT synth_{build}_flop_arrays {'FAIL' if large_flops else 'PASS'}")

@@ -7,8 +7,8 @@ set scope   opk_tb_top/dut
 set out_dir $::env(POWER_OUT)
 set window  $::env(POWER_WINDOW)
 set units {
-  u_input_dist u_retire_align u_wb_voter u_bus_voter
-  u_shadow_state u_fault_class u_cfg_regs u_err_sig
+  u_input_dist u_retire_align u_wb_voter u_bus_voter u_rollback
+  u_shadow_state u_resync u_mode_pwr u_fault_class u_cfg_regs u_err_sig
 }
 
 suppress_msg 1212
