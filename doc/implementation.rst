@@ -31,8 +31,9 @@ The steps below are carried out once per build.
        boxes.
    * - 2
      - Yosys ``synth -run :fine``
-     - Coarse synthesis. The eight units and every ``opk_ram_1r1w`` keep their
-       own module, and everything below them is flattened into the unit. The
+     - Coarse synthesis. The eleven units, every ``opk_ram_1r1w`` and the
+       parts of the three sequence units listed in section 4 keep their own
+       module, and everything else below a unit is flattened into it. The
        word-level design is written to ``coarse.json`` for the array check.
    * - 3
      - Yosys ``synth -run fine:check``, ``clockgate``
@@ -50,8 +51,8 @@ The steps below are carried out once per build.
        not checked before placement (section 2).
    * - 6
      - ``syn/flop_table.py``
-     - Cell, flop and clock gate counts per unit, the array check and the
-       result lines.
+     - Cell, flop, clock gate and area figures per unit, the array check
+       and the result lines.
 
 Groups of fewer than four enabled flops keep their hold multiplexer, because an
 ``ICGx1`` (0.262 um2) has nearly the area of a ``DFFHQNx1`` (0.292 um2). Keeping
@@ -162,9 +163,11 @@ No multicycle path is set.
 3. Results per build
 ====================
 
-The following table gives the results measured by ``make synth``. A cell count
-includes flops, clock gates and macros. Area is the Liberty cell area reported
-by Yosys. Recovery and removal are not checked before placement (section 2).
+The following table gives the results measured by ``make synth`` with the
+rollback unit, the sequence engine and the mode and power manager in
+``opk_tmr_top``. A cell count includes flops, clock gates and macros. Area is
+the Liberty cell area reported by Yosys ``stat``, macros included. Recovery and
+removal are not checked before placement (section 2).
 
 .. list-table::
    :header-rows: 1
@@ -174,49 +177,72 @@ by Yosys. Recovery and removal are not checked before placement (section 2).
      - Large
      - Small
    * - Cells
-     - 254,265
-     - 140,413
+     - 300,808
+     - 178,084
    * - Flops
-     - 44,740
-     - 24,465
+     - 52,260
+     - 30,462
    * - Clock gates (``ICGx1``)
-     - 618
-     - 572
+     - 727
+     - 676
    * - Flops behind a clock gate
-     - 43,539 (97.3%)
-     - 23,304 (95.3%)
+     - 50,857 (97.3%)
+     - 29,032 (95.3%)
    * - ``fakeregfile_128x64`` macros
      - 4
      - 0
    * - Cell area
-     - 34,345 um2
-     - 18,450 um2
+     - 40,446 um2
+     - 23,300 um2
    * - Worst setup slack, register and port paths
-     - +173.3 ps
-     - +478.6 ps
+     - +162.6 ps
+     - +389.9 ps
    * - Worst hold slack, register and port paths
      - +51.3 ps
-     - +61.1 ps
+     - +56.8 ps
    * - Failing setup or hold endpoints
      - 0
      - 0
 
-The worst hold path of both builds runs between two flops of
-``u_shadow_state``. With the minimum input delay of section 2, no input path
-is the worst hold path. The two builds were synthesized at once on a machine
-shared with other jobs, and Yosys took more than an hour for the large build.
+The worst hold path of the large build runs from ``rd_code_q`` of
+``u_shadow_state`` to the write data of a shadow-bank macro. In the small build
+it runs from the input ``m_b_resp_i[1]`` straight into ``b_err_q`` of the
+store-hold buffer, with no cell between, so its slack rests on the minimum
+input delay of section 2. The two builds were synthesized one after the other
+on a machine shared with other jobs. The large build took 23 minutes and the
+small build 12 minutes.
 
 4. Flops per unit
 =================
 
-The flops of each unit instance are given below for the large build. A flop is
-counted as gated when its clock comes from an ``ICGx1``, so it is loaded only in
-a cycle in which its enable (a valid beat or a register write) is asserted. The
-top-level flops are the Q-Channel synchronizer and three mode registers.
+The counts below are taken by ``syn/flop_table.py`` from ``netlist.json``, the
+mapped netlist that Yosys writes with the hierarchy of step 2. Every cell whose
+Liberty name begins with ``DFF`` is one flop and is counted in the module
+instance that holds it, and logic flattened into a unit counts toward that
+unit. A flop is counted as gated when its clock pin is driven by the ``GCLK``
+of an ``ICGx1`` in the same module, so it is loaded only in a cycle in which
+its enable (a valid beat or a register write) is asserted. Area is the Yosys
+``stat`` area of each module.
+
+Below a unit, the following parts keep their own module and are listed in rows
+of their own:
+
+- the store-hold buffer (``u_store_hold``), the read merge (``u_read_merge``)
+  and the epoch unit (``u_epoch``) of the rollback unit,
+- the state-copy walk (``u_copy``) of the sequence engine,
+- the command stage (``u_mode_cmd``), the Q-Channel phase (``u_mode_qch``) and
+  the three Q-Channel controllers (``g_qch[c].u_qch_ctrl``) of the mode and
+  power manager,
+- the RAM wrappers (``u_ram``) of the shadow state.
+
+A part row counts the cells of its own module only. A unit row counts its own
+module together with every part row that follows it. The top-level flops are
+the Q-Channel synchronizer, nine inputs at two stages. The following table
+gives the large build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 14 14 12 14 12
+   :widths: 40 12 10 8 10 8 12
 
    * - Instance
      - Cells
@@ -224,79 +250,179 @@ top-level flops are the Q-Channel synchronizer and three mode registers.
      - ICGs
      - Gated
      - Macros
+     - Area (um2)
    * - ``u_input_dist``
-     - 13,359
-     - 1,951
+     - 13,392
+     - 1,987
      - 58
      - 99.0%
      - 0
+     - 1,653.6
    * - ``u_retire_align``
-     - 90,365
+     - 90,327
      - 21,604
      - 113
      - 98.8%
      - 0
+     - 12,880.3
    * - ``u_wb_voter``
      - 24,073
      - 475
      - 4
      - 99.6%
      - 0
+     - 2,403.9
    * - ``u_bus_voter``
-     - 93,663
+     - 92,587
      - 16,261
      - 253
      - 94.9%
      - 0
+     - 11,864.9
+   * - ``u_rollback``
+     - 44,542
+     - 6,926
+     - 91
+     - 99.0%
+     - 0
+     - 5,674.7
+   * - ``u_rollback.u_epoch``
+     - 234
+     - 25
+     - 2
+     - 68.0%
+     - 0
+     - 29.8
+   * - ``u_rollback.u_read_merge``
+     - 22,714
+     - 2,621
+     - 45
+     - 99.5%
+     - 0
+     - 2,846.6
+   * - ``u_rollback.u_store_hold``
+     - 20,886
+     - 4,243
+     - 39
+     - 99.1%
+     - 0
+     - 2,719.8
    * - ``u_shadow_state``
-     - 21,325
+     - 21,346
      - 3,083
      - 110
      - 99.4%
      - 4
+     - 4,071.0
    * - ``u_shadow_state.g_bank[0].u_ram``
      - 4
      - 0
      - 0
      - n/a
      - 2
+     - 550.5
    * - ``u_shadow_state.g_bank[1].u_ram``
      - 4
      - 0
      - 0
      - n/a
      - 2
-   * - ``u_fault_class``
-     - 6,624
-     - 693
-     - 36
-     - 97.3%
-     - 0
-   * - ``u_cfg_regs``
-     - 1,595
-     - 190
+     - 550.5
+   * - ``u_resync``
+     - 1,637
+     - 291
      - 11
-     - 93.7%
+     - 80.1%
      - 0
+     - 226.7
+   * - ``u_resync.u_copy``
+     - 307
+     - 118
+     - 5
+     - 88.1%
+     - 0
+     - 49.7
+   * - ``u_mode_pwr``
+     - 882
+     - 141
+     - 5
+     - 51.1%
+     - 0
+     - 119.7
+   * - ``u_mode_pwr.u_mode_cmd``
+     - 97
+     - 0
+     - 0
+     - n/a
+     - 0
+     - 9.1
+   * - ``u_mode_pwr.u_mode_qch``
+     - 162
+     - 30
+     - 1
+     - 13.3%
+     - 0
+     - 23.5
+   * - ``u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
+     - 11
+     - 1
+     - 0
+     - 0.0%
+     - 0
+     - 1.3
+   * - ``u_mode_pwr.u_mode_qch.g_qch[1].u_qch_ctrl``
+     - 11
+     - 1
+     - 0
+     - 0.0%
+     - 0
+     - 1.3
+   * - ``u_mode_pwr.u_mode_qch.g_qch[2].u_qch_ctrl``
+     - 11
+     - 1
+     - 0
+     - 0.0%
+     - 0
+     - 1.3
+   * - ``u_fault_class``
+     - 6,412
+     - 710
+     - 38
+     - 97.0%
+     - 0
+     - 833.9
+   * - ``u_cfg_regs``
+     - 1,964
+     - 199
+     - 11
+     - 93.5%
+     - 0
+     - 239.8
    * - ``u_err_sig``
-     - 3,206
-     - 467
+     - 3,591
+     - 565
      - 33
-     - 94.6%
+     - 95.2%
      - 0
+     - 468.4
    * - Top level
      - 55
-     - 16
+     - 18
      - 0
-     - 0%
+     - 0.0%
      - 0
+     - 9.2
 
-The same counts for the small build follow. Its shadow bank (64 x 39, 2,496
-bits) is below the macro threshold and is built from flops.
+The mode and power manager keeps about half of its flops outside a clock gate,
+and each Q-Channel controller holds one flop (``qreqn_q``), because its state
+is decoded from that flop and the synchronized ``QACCEPTn`` and ``QDENY``. The
+command stage holds no flop. The same counts for the small build follow. Its
+shadow bank (64 x 39, 2,496 bits) is below the macro threshold and is built
+from flops.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 14 14 12 14 12
+   :widths: 40 12 10 8 10 8 12
 
    * - Instance
      - Cells
@@ -304,68 +430,161 @@ bits) is below the macro threshold and is built from flops.
      - ICGs
      - Gated
      - Macros
+     - Area (um2)
    * - ``u_input_dist``
-     - 8,518
-     - 1,183
+     - 8,521
+     - 1,219
      - 58
      - 98.4%
      - 0
+     - 1,068.2
    * - ``u_retire_align``
-     - 29,758
+     - 29,813
      - 6,388
      - 65
      - 96.6%
      - 0
+     - 4,183.0
    * - ``u_wb_voter``
      - 7,726
      - 142
      - 2
      - 99.3%
      - 0
+     - 797.5
    * - ``u_bus_voter``
-     - 66,944
+     - 67,687
      - 11,564
      - 237
      - 92.8%
      - 0
+     - 8,607.9
+   * - ``u_rollback``
+     - 34,121
+     - 5,483
+     - 86
+     - 97.5%
+     - 0
+     - 4,413.4
+   * - ``u_rollback.u_epoch``
+     - 222
+     - 25
+     - 2
+     - 68.0%
+     - 0
+     - 28.9
+   * - ``u_rollback.u_read_merge``
+     - 18,325
+     - 2,586
+     - 40
+     - 96.9%
+     - 0
+     - 2,370.0
+   * - ``u_rollback.u_store_hold``
+     - 15,053
+     - 2,835
+     - 39
+     - 98.7%
+     - 0
+     - 1,955.7
    * - ``u_shadow_state``
-     - 16,863
+     - 16,741
      - 3,928
      - 136
      - 99.4%
      - 0
+     - 2,480.5
    * - ``u_shadow_state.g_bank[0].u_ram``
-     - 7,942
+     - 7,866
      - 2,535
      - 65
      - 100%
      - 0
-   * - ``u_fault_class``
-     - 6,200
-     - 606
-     - 32
-     - 97.0%
-     - 0
-   * - ``u_cfg_regs``
-     - 1,430
-     - 190
+     - 1,217.7
+   * - ``u_resync``
+     - 1,254
+     - 227
      - 11
-     - 93.7%
+     - 74.4%
      - 0
+     - 178.5
+   * - ``u_resync.u_copy``
+     - 255
+     - 86
+     - 5
+     - 83.7%
+     - 0
+     - 39.7
+   * - ``u_mode_pwr``
+     - 887
+     - 141
+     - 5
+     - 51.1%
+     - 0
+     - 120.6
+   * - ``u_mode_pwr.u_mode_cmd``
+     - 94
+     - 0
+     - 0
+     - n/a
+     - 0
+     - 9.1
+   * - ``u_mode_pwr.u_mode_qch``
+     - 164
+     - 30
+     - 1
+     - 13.3%
+     - 0
+     - 23.7
+   * - ``u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
+     - 11
+     - 1
+     - 0
+     - 0.0%
+     - 0
+     - 1.3
+   * - ``u_mode_pwr.u_mode_qch.g_qch[1].u_qch_ctrl``
+     - 11
+     - 1
+     - 0
+     - 0.0%
+     - 0
+     - 1.3
+   * - ``u_mode_pwr.u_mode_qch.g_qch[2].u_qch_ctrl``
+     - 11
+     - 1
+     - 0
+     - 0.0%
+     - 0
+     - 1.3
+   * - ``u_fault_class``
+     - 5,953
+     - 623
+     - 34
+     - 96.8%
+     - 0
+     - 763.0
+   * - ``u_cfg_regs``
+     - 1,992
+     - 199
+     - 11
+     - 93.5%
+     - 0
+     - 244.4
    * - ``u_err_sig``
-     - 2,919
-     - 448
+     - 3,337
+     - 530
      - 31
-     - 95.1%
+     - 95.5%
      - 0
+     - 434.4
    * - Top level
-     - 55
-     - 16
+     - 52
+     - 18
      - 0
-     - 0%
+     - 0.0%
      - 0
-
-The rows of a RAM wrapper are part of the ``u_shadow_state`` row above them.
+     - 8.8
 
 5. Arrays above 4,096 bits
 ==========================
@@ -404,56 +623,55 @@ one register taken as one array. The arrays above the limit are listed below.
      - Two ``fakeregfile_128x64`` per bank in the large build, flops in the
        small build
 
-The store-hold buffer is not in the current RTL, so its size could not be
-checked.
+Every array of the three sequence units is below the limit. The largest are
+the merge overlays of ``u_read_merge`` (``slot_overlay_q``, 2,304 bits in both
+builds) and the entry words of ``u_store_hold`` (``word_q``, 2,304 bits in the
+large build and 1,152 in the small build). A register whose fields also drive
+output ports is counted under its own name, so a packed entry array is not
+split over the ports that read it.
 
 6. Worst setup paths
 ====================
 
-The ten worst register paths of the large build, one per endpoint, all start at
-``u_cfg_regs/ctrl_q[39]`` and end at ``u_retire_align/forward_q[*]`` or
-``u_retire_align/decided_q[*]``. They pass from ``u_cfg_regs`` into
-``u_retire_align``, through ``u_wb_voter`` and back into ``u_retire_align``.
-The table below gives the worst of each endpoint group. Depth is the number of
-cells after the launching flop.
+The ten worst register paths of each build, one per endpoint, start at the
+``qreqn_q`` flop of a Q-Channel controller and end in the retire aligner. The
+controller decodes ``run_o`` from that flop, and ``u_mode_pwr`` turns it into
+the vote mask of the aligner in one to three further cells. The path then takes
+the aligner's slot decision through ``u_wb_voter`` and back into
+``u_retire_align``. In the large build 382 ps of the 2,300 ps arrival are spent
+before the path leaves ``u_mode_pwr``. The table below gives the worst path of
+each endpoint group. Depth is the number of cells after the launching flop.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 34 44
+   :widths: 10 12 10 34 34
 
-   * - Slack
+   * - Build
+     - Slack
      - Depth
      - Start
      - End
-   * - +173.3 ps
+   * - Large
+     - +162.6 ps
      - 50
-     - ``u_cfg_regs/ctrl_q[39]``
-     - ``u_retire_align/forward_q[5]`` (also ``[7]``, ``[0:3]``)
-   * - +210.6 ps
-     - 48
-     - ``u_cfg_regs/ctrl_q[39]``
-     - ``u_retire_align/decided_q[5]`` (also ``[7]``, ``[1:2]``)
-
-The ten worst register paths of the small build start at the Q-Channel
-synchronizer output ``u_qch_sync.sync_q[0]`` at the top level and take the same
-route through ``u_retire_align`` and ``u_wb_voter``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 10 34 44
-
-   * - Slack
-     - Depth
-     - Start
-     - End
-   * - +478.6 ps
-     - 44
-     - ``u_qch_sync.sync_q[0]``
-     - ``u_retire_align/forward_q[6]`` (also ``[0:5]``, ``[7:9]``)
+     - ``u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
+     - ``u_retire_align/dec_offset_q[3]`` (also ``[2:0]``, up to +170.3 ps)
+   * - Large
+     - +171.3 ps
+     - 50
+     - ``u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
+     - ``u_retire_align/forward_q[7]`` (also ``[15:13]``, ``[3]``, ``[1]``, up
+       to +174.9 ps)
+   * - Small
+     - +389.9 ps
+     - 43
+     - ``u_mode_pwr/u_mode_qch/g_qch[0].u_qch_ctrl/qreqn_q``
+     - ``u_retire_align/forward_q[13]`` (also ``[15:14]``, ``[12]``,
+       ``[10:9]``, ``[5:4]``, ``[1:0]``, up to +406.8 ps)
 
 The full paths are in ``setup_paths.rpt`` of each build. No register or port
-path fails at 2,500 ps, but the margin of the large build (7% of the period) is
-before any wire delay, clock skew or uncertainty.
+path fails at 2,500 ps, so no stage was added. The margin of the large build
+(6.5% of the period) is before any wire delay, clock skew or uncertainty.
 
 7. Unmet items and limits
 =========================
@@ -479,8 +697,11 @@ error.
        not been run.
    * - Hold at inputs
      - Met at the slow corner against a minimum input delay of 68 ps, the
-       clock-to-QN of the launching flop (section 2). With a minimum input
-       delay of 0 ps, 31 inputs failed hold by up to 14.7 ps.
+       clock-to-QN of the launching flop (section 2). The worst hold path of
+       the small build enters at ``m_b_resp_i[1]`` with no cell before its
+       flop. By its report it would fail by 11.2 ps with a minimum input delay
+       of 0 ps. An earlier run without the sequence units failed hold on 31
+       inputs by up to 14.7 ps at 0 ps.
    * - Macro pin polarity
      - The active-high use of ``wen_in`` and ``wmask_in`` is an assumption
        (section 1.3).
@@ -818,9 +1039,11 @@ than 10%, so it is not met.
 10.3 Idle power per unit
 ------------------------
 
-The dynamic power of each unit instance in both windows is given below. The
-top level holds the mode and power manager, the resynchronization and rollback
-logic and the Q-Channel synchronizer, which are flattened into it.
+The dynamic power of each unit instance in both windows is given below. In
+the netlist that was measured, the mode and power manager, the sequence engine,
+the rollback unit and the Q-Channel synchronizer were flattened into the top
+level. ``make synth`` now keeps the first three as units (section 4), and
+``make power`` has not been run on that netlist.
 
 .. list-table::
    :header-rows: 1

@@ -47,12 +47,16 @@ def unit_of(path):
 
 
 def bit_names(module):
+    # A register that drives an output port through an assign shares its bits
+    # with the port, so a name that is no port wins, to keep struct fields in
+    # their register.
+    ports = module.get("ports", {})
     names = {}
     for name, net in module["netnames"].items():
-        hidden = name.startswith("$")
+        rank = (name.startswith("$"), name in ports)
         for bit in net["bits"]:
-            if isinstance(bit, int) and (bit not in names or (names[bit][1] and not hidden)):
-                names[bit] = (name, hidden)
+            if isinstance(bit, int) and (bit not in names or rank < names[bit][1]):
+                names[bit] = (name, rank)
     return names
 
 
@@ -104,7 +108,7 @@ def coarse_arrays(coarse):
                 arrays[(path, memid)] += bits
             elif kind.startswith("$") and ("dff" in kind or kind == "$ff"):
                 for bit in cell["connections"]["Q"]:
-                    name = names.get(bit, (cell_name, True))[0]
+                    name = names.get(bit, (cell_name, None))[0]
                     # Generate copies of one register count as one array
                     base = re.sub(r"\[\d+\]", "[]", name.lstrip("\\"))
                     base = re.sub(r"(\[\])+$", "", base)

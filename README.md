@@ -101,12 +101,12 @@ buckets.
 | Deliberate test bugs caught | `make mutants`, `make mutant_proofs` | not rerun on the final state; earlier in the session 22 killed, M22, M23 and M31 proved equivalent, 2 waived, M20 and M21 surviving, and M26 killed by `walk_order` on a copy | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone, 8 cores shared with other jobs | `.ci/run` | 48 minutes for lint, unit tests and the top-level tests (the top-level testbench build took about 35 of them); elab and mutants not reached, because the bus-voter unit testbench failed to build, fixed after the run | 10 minutes aimed |
 | Idle dynamic power against full-rate TMR, small build, before the sequence units | `make power` | 32.3 % (0.585 mW against 1.810 mW) | below 10 % |
-| Setup slack at 2,500 ps, slow corner, before layout, large / small, before the sequence units | `make synth` | +173 ps / +479 ps | no negative slack |
-| Setup slack, small build with the sequence units | `make synth` | +347.6 ps | no negative slack |
-| Hold slack, slow corner, before layout, large / small, before the sequence units | `make synth` | +51 ps / +61 ps | no negative slack |
-| Cells, flops, clock gates, large build, before the sequence units | `make synth` | 254,265, 44,740, 618 | |
-| Cells, small build, before / with the sequence units | `make synth` | 140,413 / 175,866 | |
-| Flops behind a clock gate, large / small, before the sequence units | `make synth` | 97.3 % / 95.3 % | |
+| Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +162.6 ps / +389.9 ps | no negative slack |
+| Hold slack, slow corner, before layout, large / small | `make synth` | +51.3 ps / +56.8 ps | no negative slack |
+| Cells, flops, clock gates, large build | `make synth` | 300,808, 52,260, 727 | |
+| Cells, flops, clock gates, small build | `make synth` | 178,084, 30,462, 676 | |
+| Cell area, large / small | `make synth` | 40,446 um2 / 23,300 um2 | |
+| Flops behind a clock gate, large / small | `make synth` | 97.3 % / 95.3 % | |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
 | Protocol models, mode and store hold | `make model` | no error, 453 k and 1.54 M states | no deadlock or violation |
 
@@ -126,7 +126,6 @@ with its reason. The failing tests stay in the suite and are listed in
 | High-water mark of the store-hold buffer | Changed | The mark is 4 of 32 entries, not 24, because up to 28 stores can still need an entry between the close trigger and the halt acknowledge (specification rule D12). Dual mode therefore closes an epoch after every 4 held stores. A higher mark needs a deeper buffer or a shorter trigger-to-halt path. |
 | Mutants of the sequence units | Not drawn | The sequence engine, the mode and power manager and the rollback unit have no rows in `dv/mutants/mutants.tsv` yet. Rows M29 and M30 left the table with their lines, so it holds 28 rows. |
 | Idle power below 10 % of full-rate TMR | Missed target | Idle dynamic power is 32.3 % of full-rate TMR on the small build (`make power`, gate-level activity of `fault_free`), measured on the netlist before the sequence units were added. 1,161 ungated flops take 81 % of the idle figure, most of them the bus-voter lane state (`doc/implementation.rst` section 10). The large build was not measured. |
-| Synthesis with the sequence units | Partly run | `make synth` was rerun on the small build with the sequence units (worst setup slack +347.6 ps). The large build and the flop table were not rerun. |
 | Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner keeps 21,120 bits of copies in flops (large build) and the W, AW and AR slots of the bus voter 9,280 and 4,416 bits each, above the 4,096-bit threshold for a RAM macro, because each slot array is read at two places every cycle (`make synth`). |
 | File length | Missed rule | `rtl/opk_resync.sv` holds about 930 lines, above the split guideline of about 600 lines of logic. |
 | Reset recovery and removal before layout | Not checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Layout was not run, so recovery and removal are unchecked. Hold is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
