@@ -100,7 +100,7 @@ buckets.
 | Top-level results, both builds, 556 runs | `make test` (`top_tests`) | 2,080 results passed, 0 unexpected failures, 156 listed known failures (`dv/tb/known_issues.txt`); the six unit testbenches pass | |
 | Deliberate test bugs caught | `make mutants`, `make mutant_proofs` | not rerun on the final state; earlier in the session 22 killed, M22, M23 and M31 proved equivalent, 2 waived, M20 and M21 surviving, and M26 killed by `walk_order` on a copy | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone, 8 cores shared with other jobs | `.ci/run` | 48 minutes for lint, unit tests and the top-level tests (the top-level testbench build took about 35 of them); elab and mutants not reached, because the bus-voter unit testbench failed to build, fixed after the run | 10 minutes aimed |
-| Idle dynamic power against full-rate TMR, small build, before the sequence units | `make power` | 32.3 % (0.585 mW against 1.810 mW) | below 10 % |
+| Idle dynamic power against full-rate TMR, small build | `make power` | 38.7 % (0.708 mW against 1.831 mW) | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +162.6 ps / +389.9 ps | no negative slack |
 | Hold slack, slow corner, before layout, large / small | `make synth` | +51.3 ps / +56.8 ps | no negative slack |
 | Cells, flops, clock gates, large build | `make synth` | 300,808, 52,260, 727 | |
@@ -125,7 +125,7 @@ with its reason. The failing tests stay in the suite and are listed in
 | Rollback bound of 400 cycles | Not measured | The rollback latency runs stop on the dual-mode failures above, so no worst-case figure is reported. |
 | High-water mark of the store-hold buffer | Changed | The mark is 4 of 32 entries, not 24, because up to 28 stores can still need an entry between the close trigger and the halt acknowledge (specification rule D12). Dual mode therefore closes an epoch after every 4 held stores. A higher mark needs a deeper buffer or a shorter trigger-to-halt path. |
 | Mutants of the sequence units | Not drawn | The sequence engine, the mode and power manager and the rollback unit have no rows in `dv/mutants/mutants.tsv` yet. Rows M29 and M30 left the table with their lines, so it holds 28 rows. |
-| Idle power below 10 % of full-rate TMR | Missed target | Idle dynamic power is 32.3 % of full-rate TMR on the small build (`make power`, gate-level activity of `fault_free`), measured on the netlist before the sequence units were added. 1,161 ungated flops take 81 % of the idle figure, most of them the bus-voter lane state (`doc/implementation.rst` section 10). The large build was not measured. |
+| Idle power below 10 % of full-rate TMR | Missed target | Idle dynamic power is 38.7 % of full-rate TMR on the small build (`make power`, gate-level activity of `fault_free`, with the sequence units in the netlist). Sequential power takes 85 % of the idle figure, most of it in the bus-voter lane state (`doc/implementation.rst` section 10). The large build was not measured. |
 | Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner keeps 21,120 bits of copies in flops (large build) and the W, AW and AR slots of the bus voter 9,280 and 4,416 bits each, above the 4,096-bit threshold for a RAM macro, because each slot array is read at two places every cycle (`make synth`). |
 | File length | Missed rule | `rtl/opk_resync.sv` holds about 930 lines, above the split guideline of about 600 lines of logic. |
 | Reset recovery and removal before layout | Not checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Layout was not run, so recovery and removal are unchecked. Hold is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
