@@ -57,7 +57,7 @@ def load_pairs(path, separator):
 # ----------------------------------------------------------------------------
 
 def prepare(row, build):
-    """Copies rtl/ with the fault applied; returns the work folder or None."""
+    """Copies rtl/ with the fault applied; returns the work folder and a note."""
     work = pathlib.Path(build) / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -67,15 +67,37 @@ def prepare(row, build):
         if (REPO / name).exists():
             (work / name).symlink_to(REPO / name)
 
+    # Only rtl/ is a copy; the other folders link to the repository itself
     target = work / row["file"]
+    if not row["file"].startswith("rtl/") or ".." in row["file"].split("/"):
+        return None, f"{row['file']} is outside rtl/"
+    if not target.is_file():
+        return None, f"{row['file']} is gone"
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return None
+    index, note = locate(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
+        return None, note
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    return work
+    return work, note
+
+
+def locate(lines, index, old):
+    """Finds the line of a row; returns its index and a note, or None."""
+    if 0 <= index < len(lines) and lines[index].strip() == old:
+        return index, ""
+
+    # Edits above the row move its line. The old text is taken only where it
+    # occurs exactly once in the file, because a repeated line cannot tell
+    # which copy the row meant.
+    matches = [number for number, line in enumerate(lines) if line.strip() == old]
+    if not matches:
+        return None, f"old text of line {index + 1} is not in the file"
+    if len(matches) > 1:
+        found = ", ".join(str(number + 1) for number in matches[:4])
+        return None, f"old text not at line {index + 1} and not unique (lines {found})"
+    return matches[0], f"moved from line {index + 1} to {matches[0] + 1}"
 
 
 def absolute_list(source, rtl_dir, out):
@@ -179,13 +201,17 @@ def run_one(row, build, known_tests, proof_jobs, proofs):
     start = time.monotonic()
     if row["test"] == "eqy" and not proofs:
         return row["id"], "proof-row", "eqy proof, run by make mutant_proofs and not here", 0.0
-    work = prepare(row, build)
+    work, moved = prepare(row, build)
     if work is None:
-        verdict, detail = "line-gone", ""
-    elif row["test"] == "eqy":
+        return row["id"], "line-gone", moved, time.monotonic() - start
+    if moved:
+        print(f"mutant {row['id']} {row['file']} {moved}", flush=True)
+    if row["test"] == "eqy":
         verdict, detail = prove(row, work, proof_jobs)
     else:
         verdict, detail = simulate(row, work, known_tests)
+    if moved:
+        detail = f"{detail} ({moved})".lstrip()
     return row["id"], verdict, detail, time.monotonic() - start
 
 
