@@ -115,7 +115,7 @@ def absolute_list(source, rtl_dir, out):
 def simulate(row, work, known_tests):
     target, _, tests = row["test"].partition(":")
     command = ["make", "-C", str(work), "--no-print-directory", target,
-               "BUILD=build", "JOBS=2"]
+               "BUILD=build", "JOBS=2", "TOP_MUTANT_UNIT=" + row["unit"]]
     if tests:
         command.append("TOP_MUTANT_TESTS=" + tests.replace(",", " "))
     log = work / "test.log"

@@ -33,10 +33,12 @@ run_one() {
     name=$(echo "$*" | tr -c 'A-Za-z0-9_\n' '_')
     log=$logs/${flavour}_$name.log
     seed=$(echo "$*" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
+    start=$(date +%s%N)
     timeout "$run_limit" "$build/top_$flavour/opk_tb_top" "$@" +verilator+rand+reset+2 \
         +verilator+seed+"${seed:-1}" +verilator+coverage+file+"$logs/${flavour}_$name.dat" \
         > "$log" 2>&1
     status=$?
+    echo "$(( ($(date +%s%N) - start) / 1000000 )) $flavour $*" > "$logs/${flavour}_$name.time"
     test=$(echo "$*" | sed -n 's/.*+test=\([^ ]*\).*/\1/p')
     trace=$(echo "$*" | sed -n 's/.*+trace=\([^ ]*\).*/\1/p')
     [ -n "$trace" ] && test=trace_$(basename "$trace" .log)
@@ -97,7 +99,11 @@ done < "$build/top_results.txt"
 awk '{ hits[$2] += $3 } END { for (name in hits) printf "COVER %s %d\n", name, hits[name] }' \
     "$build/top_cover_raw.txt" | sort > "$build/top_cover.txt"
 rm -f "$build/top_cover_raw.txt"
-echo "top_tests: cover totals in $build/top_cover.txt, measurements in $build/top_measure.txt"
+
+# Wall time of each run in ms, longest first
+cat "$logs"/*.time 2>/dev/null | sort -rn > "$build/top_times.txt"
+echo "top_tests: cover totals in $build/top_cover.txt, measurements in $build/top_measure.txt," \
+    "run times in $build/top_times.txt"
 echo "top_tests: $waived known issues"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

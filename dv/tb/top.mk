@@ -106,6 +106,22 @@ define top_dual_lines
 	done
 endef
 
+# Run order, longest groups first. The dual-mode runs that end on their cycle
+# watchdog take about 50 s and the traces up to 15 s, against 1 s to 5 s for
+# most runs, so they start first to keep the end of the run list short.
+TOP_RUN_ORDER := +test=dual_ +test=mode_ +test=rollback_ +test=trace +test=seq_ +test=resync_ \
+  +test=fcu_overflow +test=random_fault
+
+# Stable sort of a run list by the first group in TOP_RUN_ORDER that each line
+# belongs to; lines of no group keep their order at the end
+define top_order_runs
+	awk -v order="$(TOP_RUN_ORDER)" 'BEGIN { groups = split(order, group, " ") } \
+	  { rank = groups + 1; \
+	    for (g = groups; g >= 1; g--) if (index($$0, group[g])) rank = g; \
+	    printf "%d %d %s\n", rank, NR, $$0 }' $(1) | sort -n -k1,1 -k2,2 | cut -d' ' -f3- > $(1).sorted
+	mv $(1).sorted $(1)
+endef
+
 # Run list, one line of plusargs per test; seed 2 of a trace runs with
 # backpressure and a short memory latency
 $(BUILD)/top_runs.txt: FORCE
@@ -127,6 +143,7 @@ $(BUILD)/top_runs.txt: FORCE
 	  echo "small +test=trace +trace=$$trace +seed=1" >> $@; \
 	  echo "small +test=trace +trace=$$trace +seed=2 +backpressure +latency=12" >> $@; \
 	done
+	$(call top_order_runs,$@)
 
 $(BUILD)/top_dual_runs.txt: FORCE
 	mkdir -p $(BUILD)
