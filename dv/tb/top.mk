@@ -13,7 +13,7 @@ TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_dual
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_waivers.vlt
 TOP_BUILDS   := large small
 TOP_JOBS       ?= $(or $(JOBS),2)
-TOP_BUILD_JOBS ?= 4
+TOP_BUILD_JOBS ?= $(shell jobs=$(or $(JOBS),4); [ $$jobs -gt 4 ] && echo $$((jobs / 2)) || echo 2)
 TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
 
 # Testbench-only waivers, and low C++ optimization because the runs are short
@@ -29,11 +29,17 @@ TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
 # object from the compiler cache that make test filled. A precompiled header
 # differs in every build folder, and the DFG renamed its tables in unchanged
 # modules between two such builds, so either would miss the cache on every file.
-TOP_VERILATOR_FLAGS := --binary --timing --assert --coverage-user \
-  -j $(TOP_BUILD_JOBS) --build-jobs $(TOP_BUILD_JOBS) -fno-inline -fno-dfg --output-groups 0 \
+#
+# The gate optimization is off as well. On this testbench it took over 80 % of
+# the Verilator time (516 of 632 s, 237 s of CPU time, large build), and
+# without it the conversion needs about 21 s of CPU time. Verilator notes that
+# the option may cause ordering problems, which would show as changed results.
+TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-user -j $(TOP_BUILD_JOBS) \
+  -fno-inline -fno-dfg -fno-gate --output-groups 0 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
-  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET -Wno-UNOPTFLAT \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE) VK_PCH_I_FAST= VK_PCH_I_SLOW="
+  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET -Wno-UNOPTFLAT
+TOP_CXX_MAKEFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE) \
+  VK_PCH_I_FAST= VK_PCH_I_SLOW=
 
 TOP_FAULT_KINDS := flip_wb corrupt_reg wrong_aw wrong_ar flip_w hang late run_ahead \
   skip_irq lone_ar lone_ret slow_rready slow_bready
@@ -76,7 +82,11 @@ TOP_TRACES_small := $(sort $(wildcard dv/tests/cases/traces/*_rv32.log))
 
 top_rtl_files = $(filter %.sv %.svh,$(shell cat $(TOP_RTL_LIST_$(1)) 2>/dev/null))
 
-# One binary per build
+# One binary per build. The C++ is compiled by a separate make call, so that
+# the largest files start first: one function of the test setup fills several
+# MB and its file alone takes minutes. The precompiled headers are marked as
+# built without being compiled, because they are not used (see above) and their
+# compile would hold back every other file.
 define top_build_rule
 $(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_TB_REGS_HEADER) $(TOP_RTL_LIST_$(1)) \
   $(call top_rtl_files,$(1))
@@ -85,6 +95,10 @@ $(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_TB_REGS_H
 	  dv/tb/opk_tb_waivers.vlt \
 	  -f $(TOP_RTL_LIST_$(1)) $(TOP_TB_FILES) --Mdir $(BUILD)/top_$(1)/obj -o ../opk_tb_top \
 	  > $(BUILD)/top_$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top_$(1)/build.log; exit 1)
+	touch $(BUILD)/top_$(1)/obj/Vopk_tb_top__pch.h.fast.gch $(BUILD)/top_$(1)/obj/Vopk_tb_top__pch.h.slow.gch
+	$(MAKE) --no-print-directory -C $(BUILD)/top_$(1)/obj -f Vopk_tb_top.mk -j $(TOP_BUILD_JOBS) \
+	  $(TOP_CXX_MAKEFLAGS) $$$$(cd $(BUILD)/top_$(1)/obj && ls -S *.cpp | head -n $(TOP_BUILD_JOBS) | sed 's/cpp$$$$/o/') \
+	  ../opk_tb_top >> $(BUILD)/top_$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top_$(1)/build.log; exit 1)
 endef
 
 $(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rule,$(build))))

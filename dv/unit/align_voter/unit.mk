@@ -17,7 +17,7 @@ UNIT_TESTS += unit_align_voter
 $(ALIGN_VOTER_BUILD)/%/Vtb_align_voter: $(ALIGN_VOTER_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --assert --timing -j 1 -Wno-fatal -Wno-lint -Wno-style \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
 	  -I$(RTL_DIR) -I$(ALIGN_VOTER_DIR) -GBuildSel=$(if $(filter small,$*),1,0) \
 	  --top-module tb_align_voter -Mdir $(@D) -o Vtb_align_voter \
 	  $(ALIGN_VOTER_RTL) $(ALIGN_VOTER_TB) > $(@D)/build.log 2>&1 || \

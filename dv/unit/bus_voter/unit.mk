@@ -14,7 +14,7 @@ BUS_VOTER_SEED ?= 1
 # Testbench only: the model compares records of several widths in one
 # 256-bit vector, so width and unused warnings are expected there.
 BUS_VOTER_VFLAGS := --binary --timing --assert -j 2 -I$(RTL_DIR) --top-module tb_bus_voter \
-                    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
                     -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
 
 .PHONY: unit_bus_voter

@@ -16,7 +16,7 @@ MODE_PWR_SEED ?= 1
 # only: the model packs fields of several widths, so width and unused
 # warnings are expected there.
 MODE_PWR_VFLAGS := --binary --timing --assert -j 2 -I$(RTL_DIR) --top-module tb_mode_pwr \
-                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
                    -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
 
 .PHONY: unit_mode_pwr

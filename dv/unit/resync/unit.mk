@@ -14,7 +14,7 @@ RESYNC_SEED ?= 1
 # them with the narrower ports of the small build. The C++ is compiled at
 # -O0 because its build time dominates this short run.
 RESYNC_VFLAGS := --binary --timing --assert -j 2 -I$(RTL_DIR) --top-module tb_resync \
-                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
                  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
 
 .PHONY: unit_resync

@@ -13,7 +13,7 @@ ROLLBACK_SEED ?= 1
 
 # Testbench only: the reference model mixes int and vector arithmetic
 ROLLBACK_VFLAGS := --binary --timing --assert -j 2 -I$(RTL_DIR) --top-module tb_rollback \
-                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
                    -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
 
 .PHONY: unit_rollback lint_rollback

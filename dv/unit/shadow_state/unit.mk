@@ -31,7 +31,7 @@ SHADOW_STATE_VFLAGS := \
   -I$(RTL_DIR) \
   -Wno-MULTIDRIVEN -Wno-ZERODLY -Wno-WAITCONST \
   --top-module tb_shadow_state \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)"
 
 .PHONY: unit_shadow_state
 unit_shadow_state:
