@@ -30,23 +30,18 @@ FORMAL_TARGETS :=
 -include syn/synth.mk
 -include syn/power.mk
 
-.PHONY: all ci ci_lint ci_elab lint lint_verilator lint_slang test elab $(BUILDS:%=elab_%) formal mutants synth \
+.PHONY: all ci lint lint_verilator lint_slang test elab $(BUILDS:%=elab_%) formal mutants synth \
         clean $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL_TARGETS)
 
 all: ci
 
-# Lint, elab and the unit tests run at low priority beside the top-level
-# testbench build, whose single-file compile is the longest step. Mutants run
-# after the tests, because the copies compile from the compiler cache that
-# make test filled. A failing stage fails the run.
-CI_NICE ?= nice -n 10
-
+# Lint and elab run beside make test, whose top-level testbench build leaves
+# cores idle while its largest files compile. Mutants run after the tests,
+# because the copies start from the objects that make test built. A failing
+# stage fails the run.
 ci:
-	@$(MAKE) --no-print-directory -j 3 ci_lint ci_elab test
+	@$(MAKE) --no-print-directory -j 3 lint elab test
 	@$(MAKE) --no-print-directory mutants
-
-ci_lint ci_elab: ci_%:
-	@$(CI_NICE) $(MAKE) --no-print-directory $*
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -76,14 +71,12 @@ lint_slang:
 # Simulation
 # ----------------------------------------------------------------------------
 
-# Top-level tests first, as they take longest; the unit tests run at low
-# priority so that they fill the cores the top-level build leaves idle
+# Top-level tests first, as they take longest
 test:
 	@mkdir -p $(BUILD)/logs
 	@rm -f $(BUILD)/logs/*.log $(BUILD)/logs/*.rc
 	@echo $(TOP_TESTS) $(UNIT_TESTS) | tr ' ' '\n' | \
-	  xargs -P $(JOBS) -I{} sh -c 'case {} in unit_*) nice="$(CI_NICE)";; *) nice="";; esac; \
-	    $$nice $(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; \
+	  xargs -P $(JOBS) -I{} sh -c '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; \
 	    echo $$? > $(BUILD)/logs/{}.rc; echo "ran {}"'
 	@grep -h -E '^(RESULT|MEASURE) ' $(BUILD)/logs/*.log || true
 	@$(PYTHON) dv/summary.py --known dv/known_issues.txt $(wildcard dv/tb/known_issues.txt) \

@@ -6,7 +6,9 @@
 
 Each mutant is applied to a private copy of rtl/ in a work folder that links
 the rest of the repository, so the test builds from the copy with the same
-relative paths as make test and the compiler cache can reuse its objects.
+relative paths as make test. A top-level copy starts from the object folder
+of make test, and a unit testbench copy takes its unchanged objects from the
+compiler cache.
 
 A mutant is killed when a testbench reports a failing case, including its
 cycle watchdog, or when a design assertion stops the run. A build error, a
@@ -112,8 +114,18 @@ def absolute_list(source, rtl_dir, out):
 # Simulation
 # ----------------------------------------------------------------------------
 
-def simulate(row, work, known_tests):
+def simulate(row, work, known_tests, objects):
     target, _, tests = row["test"].partition(":")
+
+    # A top-level copy starts from the object folder of make test, so that
+    # make recompiles only the files of the changed module. The copy keeps the
+    # file times, and the build rule replaces only the files whose text changed.
+    seeded = None
+    if target == "top_mutant":
+        source = pathlib.Path(objects) / "top_large" / "obj"
+        if source.is_dir():
+            seeded = work / "build" / "top_large" / "obj"
+            shutil.copytree(source, seeded, symlinks=True)
     command = ["make", "-C", str(work), "--no-print-directory", target,
                "BUILD=build", "JOBS=2", "TOP_MUTANT_UNIT=" + row["unit"]]
     if tests:
@@ -125,6 +137,9 @@ def simulate(row, work, known_tests):
                            timeout=TEST_LIMIT)
     except subprocess.TimeoutExpired:
         return "error", f"test target over the {TEST_LIMIT} s wall-clock limit"
+    finally:
+        if seeded:
+            shutil.rmtree(seeded, ignore_errors=True)
 
     texts = [log.read_text(errors="replace")]
     texts += [run.read_text(errors="replace")
@@ -197,7 +212,7 @@ def prove(row, work, jobs):
 # Run
 # ----------------------------------------------------------------------------
 
-def run_one(row, build, known_tests, proof_jobs, proofs):
+def run_one(row, build, known_tests, proof_jobs, proofs, objects):
     start = time.monotonic()
     if row["test"] == "eqy" and not proofs:
         return row["id"], "proof-row", "eqy proof, run by make mutant_proofs and not here", 0.0
@@ -209,7 +224,7 @@ def run_one(row, build, known_tests, proof_jobs, proofs):
     if row["test"] == "eqy":
         verdict, detail = prove(row, work, proof_jobs)
     else:
-        verdict, detail = simulate(row, work, known_tests)
+        verdict, detail = simulate(row, work, known_tests, objects)
     if moved:
         detail = f"{detail} ({moved})".lstrip()
     return row["id"], verdict, detail, time.monotonic() - start
@@ -235,6 +250,8 @@ def main():
     parser.add_argument("--proofs", action="store_true", help="only the rows proved by eqy")
     parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--times", default=None, help="file for the time of each row")
+    parser.add_argument("--objects", default=None,
+                        help="build folder of make test, by default the parent of --build")
     args = parser.parse_args()
 
     rows = load_rows(args.table)
@@ -256,12 +273,13 @@ def main():
                   if re.fullmatch(r"M\d+", name)}
 
     pathlib.Path(args.build).mkdir(parents=True, exist_ok=True)
-    os.environ.setdefault("CCACHE_DIR", str(pathlib.Path(args.build).resolve().parent / "ccache"))
+    objects = args.objects or str(pathlib.Path(args.build).resolve().parent)
+    os.environ.setdefault("CCACHE_DIR", str(pathlib.Path(objects) / "ccache"))
     outcomes = {}
     ordered = sorted(rows, key=cost_rank)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, args.build, known_tests, args.proof_jobs,
-                               args.proofs)
+                               args.proofs, objects)
                    for row in ordered]
         for future in concurrent.futures.as_completed(futures):
             ident, verdict, detail, seconds = future.result()

@@ -13,8 +13,8 @@ TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_dual
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_waivers.vlt
 TOP_BUILDS   := large small
 TOP_JOBS       ?= $(or $(JOBS),2)
-TOP_BUILD_JOBS ?= $(shell jobs=$(or $(JOBS),4); [ $$jobs -gt 4 ] && echo $$((jobs / 2)) || echo 2)
 TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
+TOP_BUILD_JOBS ?= $(shell jobs=$(or $(JOBS),4); [ $$jobs -gt 4 ] && echo $$((jobs / 2)) || echo 2)
 
 # Testbench-only waivers, and low C++ optimization because the runs are short
 # and the compile dominates the regression time:
@@ -23,12 +23,12 @@ TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
 #   BLKSEQ, SYNCASYNCNET    class-based engines are clocked from plain always blocks
 #   UNOPTFLAT               the record loop through u_input_dist.lead, which the DFG
 #                           optimization would otherwise split
-# Modules are not inlined, the C++ files are not grouped, the precompiled
-# header is not used and the DFG optimization is off, so a mutant copy
-# recompiles only the files of the module it changes and takes every other
-# object from the compiler cache that make test filled. A precompiled header
-# differs in every build folder, and the DFG renamed its tables in unchanged
-# modules between two such builds, so either would miss the cache on every file.
+# Modules are not inlined and the C++ files are not grouped, so a mutant copy,
+# which starts from a copy of the object folder of make test, recompiles only
+# the files of the module it changes. The DFG optimization is off because it
+# renamed its tables in unchanged modules between two such builds. The
+# Verilator run-time objects, which the generated makefile rebuilds whenever its
+# paths differ, come from the compiler cache.
 #
 # The gate optimization is off as well. On this testbench it took over 80 % of
 # the Verilator time (516 of 632 s, 237 s of CPU time, large build), and
@@ -38,8 +38,7 @@ TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-user -j $(
   -fno-inline -fno-dfg -fno-gate --output-groups 0 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET -Wno-UNOPTFLAT
-TOP_CXX_MAKEFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE) \
-  VK_PCH_I_FAST= VK_PCH_I_SLOW=
+TOP_CXX_MAKEFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE)
 
 TOP_FAULT_KINDS := flip_wb corrupt_reg wrong_aw wrong_ar flip_w hang late run_ahead \
   skip_irq lone_ar lone_ret slow_rready slow_bready
@@ -82,20 +81,25 @@ TOP_TRACES_small := $(sort $(wildcard dv/tests/cases/traces/*_rv32.log))
 
 top_rtl_files = $(filter %.sv %.svh,$(shell cat $(TOP_RTL_LIST_$(1)) 2>/dev/null))
 
-# One binary per build. The C++ is compiled by a separate make call, so that
-# the largest files start first: one function of the test setup fills several
-# MB and its file alone takes minutes. The precompiled headers are marked as
-# built without being compiled, because they are not used (see above) and their
-# compile would hold back every other file.
+# One binary per build. Verilator writes into gen/, and only the files whose
+# text changed are copied into obj/, so make recompiles just those. Every file
+# includes the symbol table header with all module classes (1 MB for the
+# testbench) and takes about 8 s of CPU time without the precompiled header,
+# which is therefore used. The largest files start first, because one function
+# of the test setup fills several MB and its file alone takes minutes.
 define top_build_rule
 $(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_TB_REGS_HEADER) $(TOP_RTL_LIST_$(1)) \
   $(call top_rtl_files,$(1))
-	mkdir -p $(BUILD)/top_$(1)
+	rm -rf $(BUILD)/top_$(1)/gen
+	mkdir -p $(BUILD)/top_$(1)/obj
 	verilator $(TOP_VERILATOR_FLAGS) $(if $(filter small,$(1)),-DOPK_TB_SMALL) $(TOP_RTL_WAIVERS) \
 	  dv/tb/opk_tb_waivers.vlt \
-	  -f $(TOP_RTL_LIST_$(1)) $(TOP_TB_FILES) --Mdir $(BUILD)/top_$(1)/obj -o ../opk_tb_top \
+	  -f $(TOP_RTL_LIST_$(1)) $(TOP_TB_FILES) --Mdir $(BUILD)/top_$(1)/gen -o ../opk_tb_top \
 	  > $(BUILD)/top_$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top_$(1)/build.log; exit 1)
-	touch $(BUILD)/top_$(1)/obj/Vopk_tb_top__pch.h.fast.gch $(BUILD)/top_$(1)/obj/Vopk_tb_top__pch.h.slow.gch
+	cd $(BUILD)/top_$(1) && \
+	  for file in $$$$(ls obj | grep -E '\.(cpp|h|mk)$$$$'); do [ -e gen/$$$$file ] || rm -f obj/$$$$file; done && \
+	  for file in $$$$(ls gen); do cmp -s gen/$$$$file obj/$$$$file || cp gen/$$$$file obj/$$$$file || exit 1; done && \
+	  rm -rf gen
 	$(MAKE) --no-print-directory -C $(BUILD)/top_$(1)/obj -f Vopk_tb_top.mk -j $(TOP_BUILD_JOBS) \
 	  $(TOP_CXX_MAKEFLAGS) $$$$(cd $(BUILD)/top_$(1)/obj && ls -S *.cpp | head -n $(TOP_BUILD_JOBS) | sed 's/cpp$$$$/o/') \
 	  ../opk_tb_top >> $(BUILD)/top_$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top_$(1)/build.log; exit 1)
