@@ -73,16 +73,16 @@ elaboration and the mutant run). CI calls it through `.ci/run`.
 | `make power` | OpenSTA `report_power` on gate-level activity of a top-level test, traffic and idle windows, small build (outside CI) |
 
 `make ci` runs `make test` with lint and elab beside it, and then
-`make mutants`. The top-level testbench of each build is converted by
-Verilator and compiled by its own make call with half of the jobs, largest C++
-files first, while the unit testbenches run on the cores that are left. The
-top-level run list starts with its longest groups (dual mode,
-traces, sequences). A top-level mutant copy starts from the object folder of
-`make test` and recompiles only the files of the changed module, and a unit
-testbench copy takes its unchanged objects from the compiler cache. A
-top-level mutant run starts with the tests that caught earlier mutants of the
-same unit and stops at its first unexpected failure, so the whole list runs
-only when no test fails.
+`make mutants`. The top-level testbench of each build is converted by Verilator
+and compiled by its own make call with half of the jobs, largest C++ files first,
+while the unit testbenches run on the cores that are left. The top-level run
+list starts with its longest groups (dual mode, traces, sequences). A
+top-level mutant copy starts from the object folder of `make test` and
+recompiles only the files of the changed module, and a unit testbench copy
+takes its unchanged objects from the compiler cache. A top-level mutant run
+starts with the tests that caught earlier mutants of the same unit and stops
+at its first unexpected failure, so the whole list runs only when no test
+fails.
 
 The build is chosen by the file list, `rtl/opk_large.f` or `rtl/opk_small.f`.
 The register header for software is `sw/opk_tmr_regs.h`.
