@@ -30,12 +30,13 @@ TOP_BUILD_JOBS ?= $(shell jobs=$(or $(JOBS),4); [ $$jobs -gt 4 ] && echo $$((job
 # Verilator run-time objects, which the generated makefile rebuilds whenever its
 # paths differ, come from the compiler cache.
 #
-# The gate optimization takes over 80 % of the Verilator time here (516 of
+# The gate optimization is off. It took over 80 % of the Verilator time (516 of
 # 632 s, large build) on the test setup functions that Verilator inlines into
-# one initial block, but it stays on: without it the conversion needs 21 s of
-# CPU time instead of 237 s, while every run needs about seven times the CPU.
+# one initial block, and without it the conversion needs 21 s of CPU time
+# instead of 237 s. The runs then need about 8 % more CPU time. Verilator notes
+# that the option may cause ordering problems, which would change the results.
 TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-user -j $(TOP_BUILD_JOBS) \
-  -fno-inline -fno-dfg --output-groups 0 \
+  -fno-inline -fno-dfg -fno-gate --output-groups 0 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET -Wno-UNOPTFLAT
 TOP_CXX_MAKEFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE)
