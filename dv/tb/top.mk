@@ -33,8 +33,9 @@ TOP_BUILD_JOBS ?= $(shell jobs=$(or $(JOBS),4); [ $$jobs -gt 4 ] && echo $$((job
 # The gate optimization is off. It took over 80 % of the Verilator time (516 of
 # 632 s, large build) on the test setup functions that Verilator inlines into
 # one initial block, and without it the conversion needs 21 s of CPU time
-# instead of 237 s. The runs then need about 8 % more CPU time. Verilator notes
-# that the option may cause ordering problems, which would change the results.
+# instead of 237 s. The runs then need about 7 % more CPU time. Verilator notes
+# that the option may cause ordering problems, which would change the results;
+# twelve runs of the large build gave the same results with and without it.
 TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-user -j $(TOP_BUILD_JOBS) \
   -fno-inline -fno-dfg -fno-gate --output-groups 0 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
