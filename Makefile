@@ -12,8 +12,11 @@ YOSYS        ?= yosys
 PYTHON       ?= python3
 JOBS         ?= 4
 
-# Compiler cache shared by make test and the mutant copies
+# Compiler cache shared by make test and the mutant copies. The unit
+# testbenches use it without their precompiled header, which the cache cannot
+# reuse, so that a mutant copy recompiles only the files that change.
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+UNIT_CXX_CACHE := OBJCACHE=$(shell command -v ccache 2>/dev/null) VK_PCH_I_FAST= VK_PCH_I_SLOW=
 
 UNIT_TESTS   :=
 TOP_TESTS    :=
@@ -32,7 +35,13 @@ FORMAL_TARGETS :=
 
 all: ci
 
-ci: lint test elab mutants
+# Lint and elab run beside make test, whose top-level testbench build leaves
+# cores idle while its largest files compile. Mutants run after the tests,
+# because the copies start from the objects that make test built. A failing
+# stage fails the run.
+ci:
+	@$(MAKE) --no-print-directory -j 3 lint elab test
+	@$(MAKE) --no-print-directory mutants
 
 # ----------------------------------------------------------------------------
 # Lint

@@ -13,8 +13,8 @@ TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_dual
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_waivers.vlt
 TOP_BUILDS   := large small
 TOP_JOBS       ?= $(or $(JOBS),2)
-TOP_BUILD_JOBS ?= 4
 TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
+TOP_BUILD_JOBS ?= $(shell jobs=$(or $(JOBS),4); [ $$jobs -gt 4 ] && echo $$((jobs / 2)) || echo 2)
 
 # Testbench-only waivers, and low C++ optimization because the runs are short
 # and the compile dominates the regression time:
@@ -23,17 +23,24 @@ TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
 #   BLKSEQ, SYNCASYNCNET    class-based engines are clocked from plain always blocks
 #   UNOPTFLAT               the record loop through u_input_dist.lead, which the DFG
 #                           optimization would otherwise split
-# Modules are not inlined, the C++ files are not grouped, the precompiled
-# header is not used and the DFG optimization is off, so a mutant copy
-# recompiles only the files of the module it changes and takes every other
-# object from the compiler cache that make test filled. A precompiled header
-# differs in every build folder, and the DFG renamed its tables in unchanged
-# modules between two such builds, so either would miss the cache on every file.
-TOP_VERILATOR_FLAGS := --binary --timing --assert --coverage-user \
-  -j $(TOP_BUILD_JOBS) --build-jobs $(TOP_BUILD_JOBS) -fno-inline -fno-dfg --output-groups 0 \
+# Modules are not inlined and the C++ files are not grouped, so a mutant copy,
+# which starts from a copy of the object folder of make test, recompiles only
+# the files of the module it changes. The DFG optimization is off because it
+# renamed its tables in unchanged modules between two such builds. The
+# Verilator run-time objects, which the generated makefile rebuilds whenever its
+# paths differ, come from the compiler cache.
+#
+# The gate optimization is off. It took over 80 % of the Verilator time (516 of
+# 632 s, large build) on the test setup functions that Verilator inlines into
+# one initial block, and without it the conversion needs 21 s of CPU time
+# instead of 237 s. The runs then need about 7 % more CPU time. Verilator notes
+# that the option may cause ordering problems, which would change the results;
+# twelve runs of the large build gave the same results with and without it.
+TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-user -j $(TOP_BUILD_JOBS) \
+  -fno-inline -fno-dfg -fno-gate --output-groups 0 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
-  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET -Wno-UNOPTFLAT \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE) VK_PCH_I_FAST= VK_PCH_I_SLOW="
+  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET -Wno-UNOPTFLAT
+TOP_CXX_MAKEFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE)
 
 TOP_FAULT_KINDS := flip_wb corrupt_reg wrong_aw wrong_ar flip_w hang late run_ahead \
   skip_irq lone_ar lone_ret slow_rready slow_bready
@@ -76,15 +83,28 @@ TOP_TRACES_small := $(sort $(wildcard dv/tests/cases/traces/*_rv32.log))
 
 top_rtl_files = $(filter %.sv %.svh,$(shell cat $(TOP_RTL_LIST_$(1)) 2>/dev/null))
 
-# One binary per build
+# One binary per build. Verilator writes into gen/, and only the files whose
+# text changed are copied into obj/, so make recompiles just those. Every file
+# includes the symbol table header with all module classes (1 MB for the
+# testbench) and takes about 8 s of CPU time without the precompiled header,
+# which is therefore used. The largest files start first, because one function
+# of the test setup fills several MB and its file alone takes minutes.
 define top_build_rule
 $(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_TB_REGS_HEADER) $(TOP_RTL_LIST_$(1)) \
   $(call top_rtl_files,$(1))
-	mkdir -p $(BUILD)/top_$(1)
+	rm -rf $(BUILD)/top_$(1)/gen
+	mkdir -p $(BUILD)/top_$(1)/obj
 	verilator $(TOP_VERILATOR_FLAGS) $(if $(filter small,$(1)),-DOPK_TB_SMALL) $(TOP_RTL_WAIVERS) \
 	  dv/tb/opk_tb_waivers.vlt \
-	  -f $(TOP_RTL_LIST_$(1)) $(TOP_TB_FILES) --Mdir $(BUILD)/top_$(1)/obj -o ../opk_tb_top \
+	  -f $(TOP_RTL_LIST_$(1)) $(TOP_TB_FILES) --Mdir $(BUILD)/top_$(1)/gen -o ../opk_tb_top \
 	  > $(BUILD)/top_$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top_$(1)/build.log; exit 1)
+	cd $(BUILD)/top_$(1) && \
+	  for file in $$$$(ls obj | grep -E '\.(cpp|h|mk)$$$$'); do [ -e gen/$$$$file ] || rm -f obj/$$$$file; done && \
+	  for file in $$$$(ls gen); do cmp -s gen/$$$$file obj/$$$$file || cp gen/$$$$file obj/$$$$file || exit 1; done && \
+	  rm -rf gen
+	$(MAKE) --no-print-directory -C $(BUILD)/top_$(1)/obj -f Vopk_tb_top.mk -j $(TOP_BUILD_JOBS) \
+	  $(TOP_CXX_MAKEFLAGS) $$$$(cd $(BUILD)/top_$(1)/obj && ls -S *.cpp | head -n $(TOP_BUILD_JOBS) | sed 's/cpp$$$$/o/') \
+	  ../opk_tb_top >> $(BUILD)/top_$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top_$(1)/build.log; exit 1)
 endef
 
 $(foreach build,$(TOP_BUILDS),$(eval $(call top_build_rule,$(build))))
@@ -104,6 +124,22 @@ define top_dual_lines
 	    for lane in $$lanes; do echo "$$build +test=dual_mismatch_c$${core}_$$lane +seed=1" >> $(1); done; \
 	  done; \
 	done
+endef
+
+# Run order, longest groups first. The dual-mode runs that end on their cycle
+# watchdog take about 50 s and the traces up to 15 s, against 1 s to 5 s for
+# most runs, so they start first to keep the end of the run list short.
+TOP_RUN_ORDER := +test=dual_ +test=mode_ +test=rollback_ +test=trace +test=seq_ +test=resync_ \
+  +test=fcu_overflow +test=random_fault
+
+# Stable sort of a run list by the first group in TOP_RUN_ORDER that each line
+# belongs to; lines of no group keep their order at the end
+define top_order_runs
+	awk -v order="$(TOP_RUN_ORDER)" 'BEGIN { groups = split(order, group, " ") } \
+	  { rank = groups + 1; \
+	    for (g = groups; g >= 1; g--) if (index($$0, group[g])) rank = g; \
+	    printf "%d %d %s\n", rank, NR, $$0 }' $(1) | sort -n -k1,1 -k2,2 | cut -d' ' -f3- > $(1).sorted
+	mv $(1).sorted $(1)
 endef
 
 # Run list, one line of plusargs per test; seed 2 of a trace runs with
@@ -127,6 +163,7 @@ $(BUILD)/top_runs.txt: FORCE
 	  echo "small +test=trace +trace=$$trace +seed=1" >> $@; \
 	  echo "small +test=trace +trace=$$trace +seed=2 +backpressure +latency=12" >> $@; \
 	done
+	$(call top_order_runs,$@)
 
 $(BUILD)/top_dual_runs.txt: FORCE
 	mkdir -p $(BUILD)
