@@ -4,7 +4,9 @@
 # ============================================================================
 """Appends mutants of one unit to mutants.tsv.
 
-Reset branches, loop headers and assertion sections are never drawn.
+Reset branches, loop headers and assertion sections are never drawn, nor a
+line whose text occurs more than once in its file, because a row is found by
+its text once edits above it move its line.
 
 Lines are drawn with shuf from a fixed random source, half from control
 logic and half from datapath logic. The fault of a line is the first operator
@@ -12,6 +14,7 @@ of OPERATORS that applies to it. Rows already in the table are never redrawn.
 """
 
 import argparse
+import collections
 import pathlib
 import re
 import subprocess
@@ -49,6 +52,7 @@ CONTROL = re.compile(
 
 def candidate_lines(path):
     lines = path.read_text().splitlines()
+    uses = collections.Counter(text.strip() for text in lines)
     in_assertions = False
     reset_indent = None
     result = []
@@ -68,6 +72,8 @@ def candidate_lines(path):
         if SKIP.match(text) or not LOGIC.search(text):
             continue
         if re.search(r"rst_ni|^\s*for\s*\(", text):
+            continue
+        if uses[text.strip()] > 1:
             continue
         code = text.split("//")[0]
         if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
