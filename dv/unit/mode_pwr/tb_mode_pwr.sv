@@ -41,6 +41,8 @@ module tb_mode_pwr
   logic                           perm_req;
   logic            [CoreIdxW-1:0] perm_core;
   logic                           rollback_req;
+  logic                           mismatch_at_done;
+  logic                           rollback_in;
   logic            [NumCores-1:0] excluded;
   logic            [NumCores-1:0] permanent;
   logic                           close_req;
@@ -86,7 +88,7 @@ module tb_mode_pwr
       .resync_core_i      (resync_core),
       .perm_req_i         (perm_req),
       .perm_core_i        (perm_core),
-      .rollback_req_i     (rollback_req),
+      .rollback_req_i     (rollback_in),
       .excluded_i         (excluded),
       .permanent_i        (permanent),
       .close_req_i        (close_req),
@@ -319,6 +321,8 @@ module tb_mode_pwr
   int              eng_copy_left;
   opk_seq_result_e eng_outcome;
   int              eng_abort_due;
+  bit              eng_mismatch_at_pc_diff;
+  bit              eng_mismatch_driven;
   bit              eng_run;
 
   function automatic opk_seq_result_e eng_pick(opk_seq_op_e op);
@@ -338,6 +342,7 @@ module tb_mode_pwr
   endfunction
 
   assign eng_run = (eng_phase != ENG_IDLE);
+  assign rollback_in = rollback_req || mismatch_at_done;
   assign seq_busy = eng_run;
   assign seq_copying = eng_phase inside {ENG_COPY, ENG_RELEASED};
   assign seq_out_mask = (eng_phase inside {ENG_HALT, ENG_COPY}) ?
@@ -352,14 +357,20 @@ module tb_mode_pwr
       seq_done   <= 1'b0;
       seq_rel    <= 1'b0;
       seq_result <= OPK_SEQ_OK;
+      mismatch_at_done <= 1'b0;
       eng_phase     = ENG_IDLE;
       eng_abort_due = -1;
+      eng_mismatch_driven = 0;
     end else begin
       bit take;
       take = seq_valid && seq_ready;
       seq_ready <= 1'b0;
       seq_done  <= 1'b0;
       seq_rel   <= 1'b0;
+      if (eng_mismatch_driven) begin
+        mismatch_at_done <= 1'b0;
+        eng_mismatch_driven = 0;
+      end
 
       // The safe state ends a running command, and one still presented is
       // taken and ended at once
@@ -399,6 +410,12 @@ module tb_mode_pwr
                 seq_done   <= 1'b1;
                 seq_result <= eng_outcome;
                 eng_phase = ENG_IDLE;
+                // Mismatch reported in the cycle of the result
+                if (eng_mismatch_at_pc_diff && eng_outcome == OPK_SEQ_PC_DIFF &&
+                    eng_cmd.op == OPK_SEQ_CLOSE) begin
+                  mismatch_at_done <= 1'b1;
+                  eng_mismatch_driven = 1;
+                end
               end
             end
           end
@@ -966,7 +983,7 @@ module tb_mode_pwr
       // Events of this cycle: stimulus first, then the engine
       if (resync_req) model_fault(int'(resync_core), 0);
       if (perm_req) model_fault(int'(perm_core), 1);
-      if (rollback_req && m.dual && !m.safe_req && !safe &&
+      if (rollback_in && m.dual && !m.safe_req && !safe &&
           !(m.running && m.run_cmd.op == OPK_SEQ_ROLLBACK)) begin
         set_rollback();
         if (m.rejoin == M_REJOIN_QCH) hit("mismatch_in_rejoin_qch");
@@ -992,7 +1009,7 @@ module tb_mode_pwr
       if (pc_mismatch != pc_mismatch_expect && !m.safe_req && !safe)
         fail("PC mismatch", $sformatf("%b", pc_mismatch_expect), $sformatf("%b", pc_mismatch));
       pc_mismatch_expect = 0;
-      if (trace && (resync_req || perm_req || rollback_req || close_req || mode_wr ||
+      if (trace && (resync_req || perm_req || rollback_in || close_req || mode_wr ||
                     (seq_valid && seq_ready) || seq_rel || seq_done || run != run_prev))
         $display(
             "%0d ev dec %b%b core %0d/%0d mm %b cl %b mw %b/%0d take %b %s rel %b done %b %s run %b q %b | model dual %b job %0d/%0d iss %b fault %b/%0d rb %b cl %b rj %0d mp %b run %b",
@@ -1001,7 +1018,7 @@ module tb_mode_pwr
             perm_req,
             resync_core,
             perm_core,
-            rollback_req,
+            rollback_in,
             close_req,
             mode_wr,
             mode_req,
@@ -1192,6 +1209,7 @@ module tb_mode_pwr
     ext_safe = 1'b0;
     eng_pc_diff_pct = 0;
     eng_timeout_pct = 0;
+    eng_mismatch_at_pc_diff = 0;
     eng_len_min = 0;
     eng_len_max = 40;
     weight_fault = 0;
@@ -1425,6 +1443,23 @@ module tb_mode_pwr
                "done_OPK_SEQ_ROLLBACK_OPK_SEQ_OK", "done_OPK_SEQ_REJOIN_OPK_SEQ_OK"});
   endtask
 
+  // A mismatch in the cycle a close ends with differing PCs asks for the
+  // same rollback, so exactly one rollback follows
+  task automatic case_pc_diff_mismatch(int unsigned case_seed);
+    start_case("pc_diff_with_mismatch", case_seed);
+    mode_write(OPK_MODE_DUAL);
+    wait_until("entry", 2000, flag_dual);
+    eng_pc_diff_pct = 100;
+    eng_mismatch_at_pc_diff = 1;
+    close_request();
+    for (int i = 0; i < 2000 && !hits.exists("pc_mismatch_OPK_SEQ_CLOSE"); i++) step(1);
+    eng_pc_diff_pct = 0;
+    eng_mismatch_at_pc_diff = 0;
+    wait_until("dual idle", 3000, flag_dual_idle);
+    end_case('{"pc_mismatch_OPK_SEQ_CLOSE", "mismatch_during_OPK_SEQ_CLOSE",
+               "done_OPK_SEQ_ROLLBACK_OPK_SEQ_OK"});
+  endtask
+
   task automatic case_forbidden(int unsigned case_seed);
     start_case("forbidden_inputs", case_seed);
     weight_fault = 2;
@@ -1490,6 +1525,7 @@ module tb_mode_pwr
     case_forbidden(base + 74);
     case_pc_diff(base + 75);
     for (int i = 0; i < 12; i++) case_random(i, base + 100 + i);
+    case_pc_diff_mismatch(base + 76);
 
     if (failures != 0) $fatal(1, "mode and power manager unit test failed");
     $finish;

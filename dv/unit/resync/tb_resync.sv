@@ -19,6 +19,7 @@ module tb_resync
   localparam int BusLagMax = LineDepth + Cfg.window;
   localparam int InvLatencyMax = 128;
   localparam int CaseCycles = 60000;
+  localparam int StartRelease = 4;
   localparam int Never = -(1 << 30);
 
   typedef logic [63:0] word_t;
@@ -1644,6 +1645,32 @@ module tb_resync
     end_case();
   endtask
 
+  // A start taken on a quiet delay line has no step before its release.
+  // The bound allows the take, the release pulse and two cycles of margin,
+  // which is less than the reset hold that an empty reset step would add.
+  task automatic case_start_quiet();
+    begin_case("start_quiet");
+    cycles(LineDepth + 40);
+    cores_setup(1'b0);
+    run_cmd(cmd_start(), OPK_SEQ_OK);
+    if (!case_failed && ctx.rel > ctx.take + StartRelease) begin
+      fail($sformatf("start released within %0d cycles of the take", StartRelease), $sformatf(
+           "%0d cycles", ctx.rel - ctx.take));
+    end
+    end_case();
+  endtask
+
+  // A close that awaits core 2 alone captures the resume PC of core 2
+  task automatic case_close_single();
+    begin_case("close_single");
+    start_all();
+    cores_setup(1'b0);
+    for (int c = 0; c < NumCores; c++) rpc[c] = random_word();
+    shadow_retire(1'b1);
+    run_cmd(cmd_close(3'b100), OPK_SEQ_OK);
+    end_case();
+  endtask
+
   // Random walk over the legal sequences of both modes
   task automatic case_random(input int index, input int ops);
     bit dual;
@@ -1760,6 +1787,9 @@ module tb_resync
       $display("MEASURE copy_phase_random_%s count %0d min %0d max %0d mean %0d", BuildName,
                copy_phase.size(), min_phase, max_phase, sum_phase / copy_phase.size());
     end
+    case_start_quiet();
+    case_close_single();
+
     $display("SUMMARY %s failures %0d", BuildName, failures);
     if (failures != 0) $fatal(1, "sequence engine unit test failed");
     $finish;

@@ -1,0 +1,23 @@
+# ============================================================================
+# M39.eqy  Equivalence of mutant M39 in opk_mode_pwr
+# ============================================================================
+
+# The manager has no build parameter, so both builds read the same module
+
+[gold]
+read_slang -D SYNTHESIS -f @GOLD@ --top opk_mode_pwr
+prep -top opk_mode_pwr
+
+[gate]
+read_slang -D SYNTHESIS -f @GATE@ --top opk_mode_pwr
+prep -top opk_mode_pwr
+
+[strategy sat]
+use sat
+depth 10
+
+# Partitions that induction leaves open go to PDR, which needs no depth bound
+[strategy pdr]
+use sby
+engine abc pdr
+depth 10
