@@ -27,7 +27,7 @@ unit_mode_pwr: $(MODE_PWR_OUT)/large/Vtb_mode_pwr $(MODE_PWR_OUT)/small/Vtb_mode
 	$(MODE_PWR_OUT)/small/Vtb_mode_pwr +seed=$(MODE_PWR_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$(MODE_PWR_SEED) > $(MODE_PWR_OUT)/small.log 2>&1; \
 	  small=$$?; \
-	grep -h "^RESULT" $(MODE_PWR_OUT)/large.log $(MODE_PWR_OUT)/small.log; \
+	grep -h -E "^RESULT|Assertion failed" $(MODE_PWR_OUT)/large.log $(MODE_PWR_OUT)/small.log; \
 	test $$large -eq 0 -a $$small -eq 0
 
 $(MODE_PWR_OUT)/large/Vtb_mode_pwr: $(MODE_PWR_SRC)

@@ -25,7 +25,7 @@ unit_resync: $(RESYNC_OUT)/large/Vtb_resync $(RESYNC_OUT)/small/Vtb_resync
 	$(RESYNC_OUT)/small/Vtb_resync +seed=$(RESYNC_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$(RESYNC_SEED) > $(RESYNC_OUT)/small.log 2>&1; \
 	  small=$$?; \
-	grep -h -E "^(RESULT|MEASURE)" $(RESYNC_OUT)/large.log $(RESYNC_OUT)/small.log; \
+	grep -h -E "^(RESULT|MEASURE)|Assertion failed" $(RESYNC_OUT)/large.log $(RESYNC_OUT)/small.log; \
 	test $$large -eq 0 -a $$small -eq 0
 
 $(RESYNC_OUT)/large/Vtb_resync: $(RESYNC_SRC)

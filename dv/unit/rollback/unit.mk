@@ -24,7 +24,7 @@ unit_rollback: $(ROLLBACK_OUT)/large/Vtb_rollback $(ROLLBACK_OUT)/small/Vtb_roll
 	$(ROLLBACK_OUT)/small/Vtb_rollback +seed=$(ROLLBACK_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$(ROLLBACK_SEED) > $(ROLLBACK_OUT)/small.log 2>&1; \
 	  small=$$?; \
-	grep -h -E "^(RESULT|MEASURE)" $(ROLLBACK_OUT)/large.log $(ROLLBACK_OUT)/small.log; \
+	grep -h -E "^(RESULT|MEASURE)|Assertion failed" $(ROLLBACK_OUT)/large.log $(ROLLBACK_OUT)/small.log; \
 	test $$large -eq 0 -a $$small -eq 0
 
 $(ROLLBACK_OUT)/large/Vtb_rollback: $(ROLLBACK_SRC) $(RTL_DIR)/opk_typedef.svh
