@@ -363,10 +363,11 @@ report gives whether the slot was forwarded, the cores charged, the reason, the
 lowest differing bit of the lane record (bit 0 is the LSB of the packed record,
 whose field order is that of section 2.2 from ``trap_cause`` upward) and whether
 more than one bit differed. Where every voting copy is identical the slot is
-reported with no core charged. Late, ahead, lone and no-majority charges of the
-retire stream are reported on lane RET0, and a value difference on the lane
-where it occurs. An invalid lane compares as all zeros. A no-majority slot
-charges every voting core.
+reported with no core charged. Late, ahead and lone charges of the retire
+stream are reported on lane RET0, and a value difference on the lane where it
+occurs. A no-majority slot charges every voting core on the lowest retire lane
+in which the voting copies differ, or on RET0 where none differs. An invalid
+lane compares as all zeros.
 
 5.2 Bus slots
 -------------

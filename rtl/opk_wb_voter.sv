@@ -225,19 +225,35 @@ module opk_wb_voter
   logic          [   Lanes-1:0]               rpt_use;
   logic          [   Lanes-1:0][NumCores-1:0] value_dis;
   logic          [NumCores-1:0]               group_dis;
+  logic          [NumCores-1:0]               no_majority_dis;
+  logic          [   Lanes-1:0]               no_majority_lane;
   opk_fault_e    [NumCores-1:0]               reason;
   opk_vote_rpt_t [   Lanes-1:0]               rpt_d;
   opk_vote_rpt_t [   Lanes-1:0]               rpt_q;
   logic          [   Lanes-1:0]               st_ok;
 
-  // Charges of the whole group go to lane 0
+  // Charges of the whole group go to lane 0. A no-majority charge goes to the
+  // lowest lane in which the voting copies differ, so that its code can name
+  // the differing bit of that lane's record.
   always_comb begin
     group_dis = charge_ahead_i | charge_lone_i;
     if (cls_valid_i) begin
       group_dis |= cls_late_i;
-      if (cls_no_majority_i || cls_lone_i) begin
+      if (cls_lone_i) begin
         group_dis |= cls_vote_i;
       end
+    end
+
+    no_majority_dis = (cls_valid_i && cls_no_majority_i) ? cls_vote_i : '0;
+    no_majority_lane = '0;
+    for (int l = Lanes - 1; l >= 0; l--) begin
+      if (cls_active[l] && cls_any[l]) begin
+        no_majority_lane = '0;
+        no_majority_lane[l] = 1'b1;
+      end
+    end
+    if (no_majority_lane == '0) begin
+      no_majority_lane[0] = 1'b1;
     end
 
     for (int l = 0; l < Lanes; l++) begin
@@ -246,7 +262,7 @@ module opk_wb_voter
     end
 
     for (int c = 0; c < NumCores; c++) begin
-      if (cls_valid_i && cls_no_majority_i && cls_vote_i[c]) begin
+      if (no_majority_lane[0] && no_majority_dis[c]) begin
         reason[c] = OPK_FAULT_NO_MAJORITY;
       end else if (cls_valid_i && cls_lone_i && cls_vote_i[c]) begin
         reason[c] = OPK_FAULT_LONE;
@@ -277,7 +293,8 @@ module opk_wb_voter
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       logic [NumCores-1:0] dis;
-      dis              = value_dis[l] | ((l == 0) ? group_dis : '0);
+      dis              = value_dis[l] | ((l == 0) ? group_dis : '0)
+                       | (no_majority_lane[l] ? no_majority_dis : '0);
 
       rpt_d[l]         = '0;
       rpt_d[l].valid   = rpt_use[l] || st_take[l];
@@ -293,7 +310,8 @@ module opk_wb_voter
           rpt_d[l].kind = reason[2];
         end
         if (l != 0) begin
-          rpt_d[l].kind = OPK_FAULT_VALUE;
+          rpt_d[l].kind = no_majority_lane[l] && (no_majority_dis != '0) ?
+              OPK_FAULT_NO_MAJORITY : OPK_FAULT_VALUE;
         end
       end
       if (st_take[l] || (rpt_use[l] && cls_valid_i)) begin

@@ -158,6 +158,9 @@ class av_model;
     bit [NumCores-1:0] group;
     bit [NumCores-1:0] late;
     bit no_majority;
+    int nm_lane;
+    bit [Lanes-1:0] active_of;
+    rec_t union_of[Lanes];
     longint new_close;
     opk_vote_rpt_t rpt[Lanes];
     bit [Lanes-1:0] st_take;
@@ -270,34 +273,45 @@ class av_model;
       if (close_expired && close_decided) late = close_vote & ~close_present;
     end
     group = pending_ahead | pending_lone | late;
-    if (close && (no_majority || close_lone)) group |= close_vote;
+    if (close && close_lone) group |= close_vote;
+
+    // Differences of the voting copies per lane, and the lowest lane with one
+    // that takes the no-majority charge
+    nm_lane = 0;
+    for (int l = Lanes - 1; l >= 0; l--) begin
+      active_of[l] = (l == 0);
+      if (close)
+        for (int c = 0; c < NumCores; c++) active_of[l] |= close_present[c] && rec_valid(cs.copy[c][l]);
+      union_of[l] = '0;
+      if (close && ones(close_present) >= 2) begin
+        for (int a = 0; a < NumCores; a++) begin
+          for (int b = a + 1; b < NumCores; b++) begin
+            if (close_present[a] && close_present[b]) union_of[l] |= cs.copy[a][l] ^ cs.copy[b][l];
+          end
+        end
+      end
+      if (active_of[l] && union_of[l] != '0) nm_lane = l;
+    end
 
     for (int l = 0; l < Lanes; l++) begin
       bit active;
       bit [NumCores-1:0] value;
       bit [NumCores-1:0] dis;
+      bit [NumCores-1:0] nm_dis;
       rec_t diff_union;
 
-      active = (l == 0);
-      if (close)
-        for (int c = 0; c < NumCores; c++) active |= close_present[c] && rec_valid(cs.copy[c][l]);
+      active = active_of[l];
       rpt_use[l] = (close && active) || (l == 0 && group != '0);
 
       value = '0;
-      diff_union = '0;
+      diff_union = union_of[l];
       if (close && cs.majority) begin
         for (int c = 0; c < NumCores; c++) begin
           if (close_present[c] && cs.copy[c][l] != cs.voted[l]) value[c] = 1;
         end
       end
-      if (close && ones(close_present) >= 2) begin
-        for (int a = 0; a < NumCores; a++) begin
-          for (int b = a + 1; b < NumCores; b++) begin
-            if (close_present[a] && close_present[b]) diff_union |= cs.copy[a][l] ^ cs.copy[b][l];
-          end
-        end
-      end
-      dis = value | ((l == 0) ? group : '0);
+      nm_dis = (close && no_majority && l == nm_lane) ? close_vote : '0;
+      dis = value | ((l == 0) ? group : '0) | nm_dis;
 
       rpt[l] = '0;
       rpt[l].valid = rpt_use[l];
@@ -310,7 +324,7 @@ class av_model;
             rpt[l].kind = kind_of(
                 c,
                 close,
-                no_majority,
+                no_majority && nm_lane == 0,
                 close_lone,
                 close_vote,
                 value,
@@ -320,6 +334,8 @@ class av_model;
             );
           end
         end
+      end else if (nm_dis != '0) begin
+        rpt[l].kind = OPK_FAULT_NO_MAJORITY;
       end
       if (rpt_use[l] && close) begin
         rpt[l].first_bit = FirstBitW'(lowest_bit(diff_union));

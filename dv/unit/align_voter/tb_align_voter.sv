@@ -666,7 +666,7 @@ module tb_align_voter;
       skip.push_back(k);
       expect_stream(skip);
       foreach (reports[i]) begin
-        if (reports[i].lane == 0 && reports[i].rpt.kind == OPK_FAULT_NO_MAJORITY &&
+        if (reports[i].lane == lane && reports[i].rpt.kind == OPK_FAULT_NO_MAJORITY &&
           reports[i].rpt.dis == vote_mask && !reports[i].rpt.forward)
           found = 1;
       end
