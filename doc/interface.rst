@@ -745,6 +745,12 @@ fault whose kind is set in SIGNAL_MASK, after a safe-state request or after a
 self-test miss, both lines are driven low, and they stay low until reset.
 ``safe_state_o`` rises one cycle after the request that causes it.
 
+SIGNAL_MASK resets with every kind set except RESYNC_DONE and REJOIN_DONE.
+These two codes report a completed recovery, so by default they are queued and
+recorded in FAULT_STATUS without driving the pair. A resynchronization after a
+power domain left its run state without a request (section 10) raises no other
+code, so software that wants such a loss on the pair sets bit RESYNC_DONE.
+
 Fault codes enter a 16-entry FIFO toward the fault collection unit with a
 valid and ready handshake. Up to two codes can enter in one cycle, an internal
 code (OVERFLOW, then CFG_PARITY, then SELF_TEST) ahead of a classifier code. On
@@ -846,7 +852,7 @@ Offset  Name                 Type  Reset       Fields
 0x024   EPOCH_LEN            RW L  0x100       [8:0] epoch length in retires (1 to 256)
 0x028   SELF_TEST_RATE       RW L  0x0         [7:0] idle cycles between self tests per
                                                lane, 0 off
-0x02C   SIGNAL_MASK          RW L  0x7FFFF     [18:0] fault kinds that drive the error pair
+0x02C   SIGNAL_MASK          RW L  0x3FEFF     [18:0] fault kinds that drive the error pair
 0x030   CONTROL              RW L  0x0         [0] rejoin on QACTIVE
 0x034   LOCK                 RW    0x0         [0] lock, write 1 to set, cleared by reset only
 0x038   COUNTER_CLEAR        WO    0x0         [0] write 1 to clear every disagreement counter

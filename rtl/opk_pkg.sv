@@ -220,6 +220,11 @@ package opk_pkg;
     logic                      lock;
   } opk_ctrl_t;
 
+  // A completed resynchronization or rejoin is reported but does not drive the
+  // error pair, because it ends a recovery rather than starting one.
+  localparam logic [NumFaultKinds-1:0] OpkSignalMaskReset =
+      ~((NumFaultKinds'(1) << OPK_FAULT_RESYNC_DONE) | (NumFaultKinds'(1) << OPK_FAULT_REJOIN_DONE));
+
   localparam opk_ctrl_t OpkCtrlReset = '{
       mode_req:          OPK_MODE_TMR,
       stagger:           2'd2,
@@ -230,7 +235,7 @@ package opk_pkg;
       hang_time:         12'd256,
       epoch_len:         9'd256,
       self_test_rate:    8'd0,
-      signal_mask:       '1,
+      signal_mask:       OpkSignalMaskReset,
       rejoin_on_qactive: 1'b0,
       lock:              1'b0
   };

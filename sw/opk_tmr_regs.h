@@ -41,7 +41,7 @@
 #define OPK_HANG_TIME_RESET       0x100u
 #define OPK_EPOCH_LEN_RESET       0x100u
 #define OPK_SELF_TEST_RATE_RESET  0x0u
-#define OPK_SIGNAL_MASK_RESET     0x7FFFFu
+#define OPK_SIGNAL_MASK_RESET     0x3FEFFu
 #define OPK_CONTROL_RESET         0x0u
 #define OPK_LOCK_RESET            0x0u
 
