@@ -490,8 +490,15 @@ error.
      - Not run. No figure here includes wire delay, clock tree skew or
        placement.
 
-8. Configuration flops
-======================
+8. Flops for upset tests
+========================
+
+A testbench can raise CFG_PARITY, ECC_CORR, ECC_UNCORR and SELF_TEST at the
+top level by changing a flop of the block, as described below. Every path is
+relative to the instance of ``opk_tmr_top``.
+
+8.1 Configuration registers
+---------------------------
 
 The configuration registers of the interface specification (section 12) are
 held in ``u_cfg_regs`` of ``opk_tmr_top`` as one packed ``opk_ctrl_t`` flop
@@ -556,6 +563,65 @@ depositing the inverse of ``u_cfg_regs.parity_q[j]``, between two clock edges
 in which the register is not written. The paths are relative to the instance of
 ``opk_tmr_top``. After synthesis both vectors keep their names in the
 hierarchical netlist (``u_cfg_regs/ctrl_q[39]`` is bit 1 of HANG_TIME).
+
+8.2 Shadow state
+----------------
+
+Every shadow word is checked when it is used, so an upset is reported only at
+the next write, close, rollback or restore read of that word. The mcycle word
+is used in every cycle in which the leading voting core runs, which makes it
+the word of choice for a test. Its two code slots are the flops
+``u_shadow_state.u_csr.g_word[8].g_on.u_word.slot_q[0]`` and ``slot_q[1]``
+(index 8 is ``OPK_CSR_MCYCLE``). Each slot holds one SEC-DED codeword, data in
+the low bits and check bits above, with the widths in the following table.
+
+==========  ======  =====  ======
+Build       Code    Data   Check
+==========  ======  =====  ======
+Large       72      63:0   71:64
+Small       39      31:0   38:32
+==========  ======  =====  ======
+
+The live slot is ``slot_q[flags.verified ^ flags.written]`` of the same
+instance, which is slot 0 in TMR mode until the first dual-mode epoch. In TMR
+mode the other slot is not read before it is next written, so a testbench that
+does not track the live slot can invert the same bit in both slots. The word
+must have been written once since reset, which it is after the first cycle in
+which the released cores run.
+
+Inverting one bit of the live slot between two clock edges raises
+``u_shadow_state.ecc_corr_q`` at the next edge at which mcycle steps. The
+corrected value is stepped and written back, so one ECC_CORR code follows and
+the pair falls, because ECC_CORR is set in SIGNAL_MASK after reset. Inverting
+two bits of the live slot raises ``u_shadow_state.ecc_uncorr_q`` instead,
+which queues one ECC_UNCORR code and requests the safe state. The code flag
+word of the same instance (``flag_q``) is checked at the same steps, and an
+upset in it is reported in the same way.
+
+The register banks (``u_shadow_state.g_bank[b].u_ram``) and their flags
+(``u_shadow_state.u_reg_flags.flag_q[r]``) are checked only when a register is
+written or restored, so they suit a test that upsets a register and then
+starts a resynchronization.
+
+8.3 Self-test compare
+---------------------
+
+A self test passes only if the compare of its voter lane flags exactly the
+tested core and bit. The compare result is held in the flop
+``capture_test_ok_q`` of each bus lane (``u_bus_voter.u_aw_lane``,
+``u_w_lane``, ``u_ar_lane`` and ``u_iack_lane``) and is the combinational
+``u_wb_voter.st_ok[l]`` for retire lane l. Neither is read outside a self-test
+report, so forcing either low leaves normal voting unchanged.
+
+A test forces ``u_bus_voter.u_iack_lane.capture_test_ok_q`` to 0 before it
+writes a non-zero SELF_TEST_RATE. The first IACK test after reset then misses
+at walk position (0, 0), which gives one SELF_TEST code with core 0, lane IACK
+(5) and first_bit 0, requests the safe state and drives the pair low. Forcing
+``u_wb_voter.st_ok`` to 0 makes the first retire-lane test miss instead, which
+in the large build is RET0 or RET1, whichever is tested first. A testbench that
+prefers a deposit to a force can clear ``capture_test_ok_q`` in the cycle after
+the capture of a test, when ``capture_valid_q`` is set and
+``capture_source_q`` is ``ReportSelfTest``.
 
 9. Store-hold buffer
 ====================
