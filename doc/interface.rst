@@ -547,12 +547,14 @@ Kind  Name               Meaning                                     Core       
 
 The lowest differing bit is the lowest bit in which a charged copy differs from
 the majority, or for NO_MAJORITY the lowest bit in which the two voting copies
-differ. The lane of a decision is the lane of the disagreement that caused it.
+differ. A retire slot with no majority is reported on the lowest retire lane in
+which the two copies differ (section 5.1), so its code names that lane and the
+bit in that lane's record. The lane of a decision is the lane of the disagreement that caused it.
 For TRANSIENT and PERMANENT it is the lowest lane on which the decided core was
 charged in the cycle of the decision, and for ROLLBACK the lowest lane with a
 mismatch in that cycle. For a COMMON_CAUSE code of the classifier it is the
-lowest lane whose report charged two cores or had no majority, or else the
-lowest lane charged in that cycle. For the pair bucket it is the lane of the
+lowest lane whose report, with a late pulse on the same lane, charged two cores
+or had no majority, or else the lowest lane charged in that cycle. For the pair bucket it is the lane of the
 mismatch, and a COMMON_CAUSE code of a sequence carries lane 0. Differing
 resume PCs have no lane, so their ROLLBACK code and a COMMON_CAUSE code of the
 pair bucket that they cause carry lane 0. A decision code
