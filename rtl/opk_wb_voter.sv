@@ -244,7 +244,7 @@ module opk_wb_voter
       end
     end
 
-    no_majority_dis = (cls_valid_i && cls_no_majority_i) ? cls_vote_i : '0;
+    no_majority_dis  = (cls_valid_i && cls_no_majority_i) ? cls_vote_i : '0;
     no_majority_lane = '0;
     for (int l = Lanes - 1; l >= 0; l--) begin
       if (cls_active[l] && cls_any[l]) begin
@@ -293,8 +293,10 @@ module opk_wb_voter
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       logic [NumCores-1:0] dis;
-      dis              = value_dis[l] | ((l == 0) ? group_dis : '0)
-                       | (no_majority_lane[l] ? no_majority_dis : '0);
+      dis = value_dis[l] | (no_majority_lane[l] ? no_majority_dis : '0);
+      if (l == 0) begin
+        dis |= group_dis;
+      end
 
       rpt_d[l]         = '0;
       rpt_d[l].valid   = rpt_use[l] || st_take[l];
