@@ -363,10 +363,11 @@ report gives whether the slot was forwarded, the cores charged, the reason, the
 lowest differing bit of the lane record (bit 0 is the LSB of the packed record,
 whose field order is that of section 2.2 from ``trap_cause`` upward) and whether
 more than one bit differed. Where every voting copy is identical the slot is
-reported with no core charged. Late, ahead, lone and no-majority charges of the
-retire stream are reported on lane RET0, and a value difference on the lane
-where it occurs. An invalid lane compares as all zeros. A no-majority slot
-charges every voting core.
+reported with no core charged. Late, ahead and lone charges of the retire
+stream are reported on lane RET0, and a value difference on the lane where it
+occurs. A no-majority slot charges every voting core on the lowest retire lane
+in which the voting copies differ, or on RET0 where none differs. An invalid
+lane compares as all zeros.
 
 5.2 Bus slots
 -------------
@@ -546,12 +547,14 @@ Kind  Name               Meaning                                     Core       
 
 The lowest differing bit is the lowest bit in which a charged copy differs from
 the majority, or for NO_MAJORITY the lowest bit in which the two voting copies
-differ. The lane of a decision is the lane of the disagreement that caused it.
+differ. A retire slot with no majority is reported on the lowest retire lane in
+which the two copies differ (section 5.1), so its code names that lane and the
+bit in that lane's record. The lane of a decision is the lane of the disagreement that caused it.
 For TRANSIENT and PERMANENT it is the lowest lane on which the decided core was
 charged in the cycle of the decision, and for ROLLBACK the lowest lane with a
 mismatch in that cycle. For a COMMON_CAUSE code of the classifier it is the
-lowest lane whose report charged two cores or had no majority, or else the
-lowest lane charged in that cycle. For the pair bucket it is the lane of the
+lowest lane whose report, with a late pulse on the same lane, charged two cores
+or had no majority, or else the lowest lane charged in that cycle. For the pair bucket it is the lane of the
 mismatch, and a COMMON_CAUSE code of a sequence carries lane 0. Differing
 resume PCs have no lane, so their ROLLBACK code and a COMMON_CAUSE code of the
 pair bucket that they cause carry lane 0. A decision code
@@ -744,6 +747,12 @@ fault whose kind is set in SIGNAL_MASK, after a safe-state request or after a
 self-test miss, both lines are driven low, and they stay low until reset.
 ``safe_state_o`` rises one cycle after the request that causes it.
 
+SIGNAL_MASK resets with every kind set except RESYNC_DONE and REJOIN_DONE.
+These two codes report a completed recovery, so by default they are queued and
+recorded in FAULT_STATUS without driving the pair. A resynchronization after a
+power domain left its run state without a request (section 10) raises no other
+code, so software that wants such a loss on the pair sets bit RESYNC_DONE.
+
 Fault codes enter a 16-entry FIFO toward the fault collection unit with a
 valid and ready handshake. Up to two codes can enter in one cycle, an internal
 code (OVERFLOW, then CFG_PARITY, then SELF_TEST) ahead of a classifier code. On
@@ -845,7 +854,7 @@ Offset  Name                 Type  Reset       Fields
 0x024   EPOCH_LEN            RW L  0x100       [8:0] epoch length in retires (1 to 256)
 0x028   SELF_TEST_RATE       RW L  0x0         [7:0] idle cycles between self tests per
                                                lane, 0 off
-0x02C   SIGNAL_MASK          RW L  0x7FFFF     [18:0] fault kinds that drive the error pair
+0x02C   SIGNAL_MASK          RW L  0x3FEFF     [18:0] fault kinds that drive the error pair
 0x030   CONTROL              RW L  0x0         [0] rejoin on QACTIVE
 0x034   LOCK                 RW    0x0         [0] lock, write 1 to set, cleared by reset only
 0x038   COUNTER_CLEAR        WO    0x0         [0] write 1 to clear every disagreement counter
