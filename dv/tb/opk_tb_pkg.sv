@@ -2351,8 +2351,9 @@ package opk_tb_pkg;
           min_records = record;
           common_lanes.push_back(OPK_LANE_AW);
         end else begin
-          // A retire slot without majority is reported on RET0
-          common_lanes.push_back(OPK_LANE_RET0);
+          // A retire slot without majority is reported on the lowest retire
+          // lane whose voting copies differ, the lane of the second fault
+          common_lanes.push_back(exp_lane[record] == 1 ? OPK_LANE_RET1 : OPK_LANE_RET0);
           // The whole retire group of a slot without majority is dropped
           if (exp_lane[record] == 1) record--;
           drop_record = record;
@@ -2426,6 +2427,10 @@ package opk_tb_pkg;
   localparam logic [31:0] StatusLock = 32'h0020_0000;
   localparam logic [31:0] FaultKindMask = 32'h0007_FFFF;
 
+  // Completed recoveries are not signaled after reset
+  localparam logic [31:0] SignalMaskReset = FaultKindMask
+      & ~((32'd1 << OPK_FAULT_RESYNC_DONE) | (32'd1 << OPK_FAULT_REJOIN_DONE));
+
   function automatic logic [11:0] counter_addr(int core, int lane);
     return RegCounter + 12'(32 * core + 4 * lane);
   endfunction
@@ -2482,7 +2487,7 @@ package opk_tb_pkg;
         RegHangTime:        entry = '{"HANG_TIME", REG_RW, 1, 32'h100, 32'hFFF};
         RegEpochLen:        entry = '{"EPOCH_LEN", REG_RW, 1, 32'h100, 32'h1FF};
         RegSelfTestRate:    entry = '{"SELF_TEST_RATE", REG_RW, 1, 32'h0, 32'hFF};
-        RegSignalMask:      entry = '{"SIGNAL_MASK", REG_RW, 1, FaultKindMask, FaultKindMask};
+        RegSignalMask:      entry = '{"SIGNAL_MASK", REG_RW, 1, SignalMaskReset, FaultKindMask};
         RegControl:         entry = '{"CONTROL", REG_RW, 1, 32'h0, 32'h1};
         RegLock:            entry = '{"LOCK", REG_RW, 0, 32'h0, 32'h1};
         RegCounterClear:    entry = '{"COUNTER_CLEAR", REG_WO, 0, 32'h0, 32'h1};
