@@ -672,7 +672,9 @@ request stays high until the close or a rollback.
    * - Idle
      - 64 cycles in a row without a retire while a write is held.
    * - Device read
-     - The last beat of a device read is delivered.
+     - A device read enters the bracket, and every cycle it stays there. The
+       halt then reaches the leading core before the read data, so the core
+       halts right after the read retires.
 
 The device read is released when ``settled_i`` has been high and
 ``mismatch_i`` low in this and the previous cycle, so that a slot decided in

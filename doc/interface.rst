@@ -622,7 +622,10 @@ In dual mode an epoch runs from one checkpoint to the next. It closes before the
 cores' ports count EPOCH_LEN retires, at the store-hold high-water mark (4 held
 entries of 32), on a device write or interrupt acknowledge, after 64 idle retire
 cycles with anything held, and after every device read. A close halts both
-cores at one retire boundary. It proceeds only when every slot of every voter
+cores at one retire boundary. The close of a device read is requested when the
+read reaches the rollback unit, while the leading core still waits for its
+data, so the halt takes effect at the read's retire boundary (section 4, rule
+5). It proceeds only when every slot of every voter
 lane before that boundary is decided without mismatch, no mismatch is still in
 flight and the resume PCs and privileges of both cores are equal. A difference
 in resume PC is a mismatch and rolls back to the previous checkpoint. The close
@@ -1580,8 +1583,8 @@ hold_discard_i          in    Discard every unreleased entry (engine)
 settled_i               in    Every voter lane decided, no decision in flight
 mismatch_i              in    Dual-mode mismatch (classifier rollback request)
 close_req_o             out   Epoch close requested (length, high-water mark, device
-                              write, acknowledge, idle, after a device read), held
-                              until ``hold_release_i`` or ``hold_discard_i``
+                              write, acknowledge, idle, device read in its bracket),
+                              held until ``hold_release_i`` or ``hold_discard_i``
 hold_empty_o            out   Nothing held or draining
 drain_outstanding_o     out   Released writes in flight on the voted master
 safe_req_o              out   One-cycle pulse on a mismatch between a device-read

@@ -165,11 +165,15 @@ module opk_epoch
 
   assign clear_ok = settled_i && settled_q && !mismatch_i && !mismatch_q;
 
+  logic dev_entry;
+
+  assign dev_entry = (dev_state_q == DevIdle) && dev_request_i;
+
   always_comb begin
     dev_state_d = dev_state_q;
     case (dev_state_q)
       DevIdle: begin
-        if (dev_request_i) begin
+        if (dev_entry) begin
           dev_state_d = DevWait;
         end
       end
@@ -246,13 +250,21 @@ module opk_epoch
   logic trigger_high_water;
   logic trigger_event;
   logic trigger_idle;
+  logic trigger_device;
   logic trigger;
 
   assign trigger_length     = (ret_count_d != '0) && ((ret_count_d + Margin) >= RetCountW'(epoch_len_i));
   assign trigger_high_water = held_count_i >= HighWater;
-  assign trigger_event = device_write_i || ack_enter_i || dev_done_i;
+  assign trigger_event = device_write_i || ack_enter_i;
   assign trigger_idle = idle_q == IdleLast;
-  assign trigger = trigger_length || trigger_high_water || trigger_event || trigger_idle;
+
+  // The close is requested as the read enters the bracket, so the halt
+  // meets the leading core while its read is out and lands at the read's
+  // retire boundary. The request stands until the bracket is left.
+  assign trigger_device = dev_entry || dev_busy_o;
+
+  assign trigger = trigger_length || trigger_high_water || trigger_event || trigger_idle
+                || trigger_device;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,6 +303,11 @@ module opk_epoch
   a_done_when_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dev_done_i && dual_mode_i |-> dev_state_q == DevOut);
+
+  // The close covers the device read from its entry until the bracket ends
+  a_device_close_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dev_entry || dev_busy_o) && !epoch_end |=> close_req_o);
 
   a_safe_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) safe_req_o |=> !safe_req_o);

@@ -688,7 +688,7 @@ module tb_rollback
     count_after = m_ret_count + lanes;
     trigger = (count_after != 0 && count_after + EpochMargin >= int'(epoch_len_i))
            || held_before >= HighWater || dev_write_now || (dual_mode_i && s_iack_valid_i)
-           || dev_done_now || m_idle == IdleLimit;
+           || (dev_read_started && dev_read_pending) || dev_done_now || m_idle == IdleLimit;
     expect_that(ChkClose, close_req_o == m_close_req, $sformatf(
                 "close request %0d, rules give %0d (retires %0d held %0d idle %0d)",
                 close_req_o,
