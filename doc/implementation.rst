@@ -678,7 +678,10 @@ request stays high until the close or a rollback.
 
 The device read is released when ``settled_i`` has been high and
 ``mismatch_i`` low in this and the previous cycle, so that a slot decided in
-the cycle of the check counts as undecided.
+the cycle of the check counts as undecided. The classifier pulses
+``mismatch_i`` once per rollback, so the epoch unit keeps the epoch marked as
+lost from the pulse to the discard. A lost epoch holds the close request low
+and drops a device read that waits for its release.
 
 9.4 Unit test
 -------------

@@ -680,8 +680,11 @@ A mismatch in dual mode lowers the AW and AR leading readies, and the
 outstanding voted transactions drain. Their responses still reach the cores,
 which are reset next, so nothing depends on them. The cores are not reset
 before the drain, because a core reset in the middle of a write burst would
-leave W beats unsent. Every unreleased entry and acknowledge is then
-discarded, both cores are reset and invalidated, and their registers, tracked
+leave W beats unsent. From the mismatch to the discard nothing of the epoch is
+released and no close is requested. A device read still held in its bracket is
+dropped at the mismatch, because it would stay outstanding and keep the drain
+from ending, and the replay issues it again. Every unreleased entry and
+acknowledge is then discarded, both cores are reset and invalidated, and their registers, tracked
 CSRs, counters and PC are written from the verified copy. The shadow flags are
 flipped back when the rollback starts and again at the release, because
 retire records of the discarded epoch that arrive during the drain must not
@@ -1183,7 +1186,8 @@ registers do not behave as memory.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A device read is held until every slot before it is decided without
-mismatch. The older held entries are then released and drained, and the
+mismatch. A mismatch before that drops the read (section 9.4). Otherwise
+the older held entries are released and drained, and the
 read is issued only when every older write has its response, so a device
 read that follows writes to the same device register observes them. The
 cores halt after the read retires and the epoch closes there. A mismatch
@@ -1584,7 +1588,8 @@ settled_i               in    Every voter lane decided, no decision in flight
 mismatch_i              in    Dual-mode mismatch (classifier rollback request)
 close_req_o             out   Epoch close requested (length, high-water mark, device
                               write, acknowledge, idle, device read in its bracket),
-                              held until ``hold_release_i`` or ``hold_discard_i``
+                              held until ``hold_release_i`` or ``hold_discard_i``,
+                              low from ``mismatch_i`` to ``hold_discard_i``
 hold_empty_o            out   Nothing held or draining
 drain_outstanding_o     out   Released writes in flight on the voted master
 safe_req_o              out   One-cycle pulse on a mismatch between a device-read

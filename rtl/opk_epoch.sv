@@ -165,6 +165,27 @@ module opk_epoch
 
   assign clear_ok = settled_i && settled_q && !mismatch_i && !mismatch_q;
 
+  // The classifier pulses a mismatch once per rollback, and the discard
+  // follows only after the stop step. Until then the epoch is lost: a held
+  // device read is dropped, because the outstanding read would keep the stop
+  // step from ending, and nothing of the epoch is released or closed.
+  logic lost_q;
+  logic lost;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= 1'b0;
+    end else if (hold_discard_i || !dual_mode_i) begin
+      if (lost_q) begin
+        lost_q <= 1'b0;
+      end
+    end else if (mismatch_i && !lost_q) begin
+      lost_q <= 1'b1;
+    end
+  end
+
+  assign lost = (mismatch_i && dual_mode_i) || lost_q;
+
   logic dev_entry;
 
   assign dev_entry = (dev_state_q == DevIdle) && dev_request_i;
@@ -178,7 +199,7 @@ module opk_epoch
         end
       end
       DevWait: begin
-        if (hold_discard_i) begin
+        if (hold_discard_i || lost) begin
           dev_state_d = DevIdle;
         end else if (clear_ok) begin
           dev_state_d = DevDrain;
@@ -219,8 +240,9 @@ module opk_epoch
   end
 
   // The read never went out, so a rollback drops it and the replay asks again
-  assign dev_drop_o = hold_discard_i && ((dev_state_q == DevWait) || (dev_state_q == DevDrain));
-  assign dev_release_o = (dev_state_q == DevWait) && !hold_discard_i && clear_ok;
+  assign dev_drop_o = ((dev_state_q == DevWait) && (hold_discard_i || lost))
+                   || ((dev_state_q == DevDrain) && hold_discard_i);
+  assign dev_release_o = (dev_state_q == DevWait) && !hold_discard_i && !lost && clear_ok;
   assign dev_issue_o = dev_state_q == DevIssue;
   assign dev_busy_o = (dev_state_q != DevIdle) && (dev_state_q != DevClose);
 
@@ -269,7 +291,7 @@ module opk_epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       close_req_o <= 1'b0;
-    end else if (epoch_end) begin
+    end else if (epoch_end || lost) begin
       if (close_req_o) begin
         close_req_o <= 1'b0;
       end
@@ -307,7 +329,14 @@ module opk_epoch
   // The close covers the device read from its entry until the bracket ends
   a_device_close_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (dev_entry || dev_busy_o) && !epoch_end |=> close_req_o);
+      (dev_entry || dev_busy_o) && !epoch_end && !lost |=> close_req_o);
+
+  // A lost epoch releases nothing and asks for no close
+  a_lost_no_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost |-> !dev_release_o);
+
+  a_lost_no_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost |=> !close_req_o);
 
   a_safe_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) safe_req_o |=> !safe_req_o);

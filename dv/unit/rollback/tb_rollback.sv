@@ -362,6 +362,7 @@ module tb_rollback
   int                   m_ret_count;
   int                   m_idle;
   bit                   m_close_req;
+  bit                   m_lost;
   int                   held_count;
   int                   epoch_retires;
   bit settled_prev, mismatch_prev;
@@ -678,13 +679,26 @@ module tb_rollback
   bit dev_done_now;
   bit dev_write_now;
 
+  // From a mismatch to the discard the epoch is lost: no close request, and
+  // a held device read is dropped
+  function automatic bit epoch_lost();
+    return (mismatch_i && dual_mode_i) || m_lost;
+  endfunction
+
+  function automatic void update_lost();
+    if (hold_discard_i || !dual_mode_i) m_lost = 1'b0;
+    else if (mismatch_i) m_lost = 1'b1;
+  endfunction
+
   function automatic void mirror_close(int held_before);
     int count_after;
     bit trigger;
     bit epoch_end;
+    bit lost;
     int lanes;
     lanes = $countones(lead_ret_i);
     epoch_end = hold_release_i || hold_discard_i || !dual_mode_i;
+    lost = epoch_lost();
     count_after = m_ret_count + lanes;
     trigger = (count_after != 0 && count_after + EpochMargin >= int'(epoch_len_i))
            || held_before >= HighWater || dev_write_now || (dual_mode_i && s_iack_valid_i)
@@ -701,7 +715,7 @@ module tb_rollback
       m_close_req = 1'b0;
       m_ret_count = 0;
     end else begin
-      m_close_req = m_close_req || trigger;
+      m_close_req = !lost && (m_close_req || trigger);
       m_ret_count = count_after;
     end
     if (!dual_mode_i || lanes != 0 || held_before == 0 || epoch_end) m_idle = 0;
@@ -806,7 +820,7 @@ module tb_rollback
       reads_accepted++;
       if (!tmr_phase && !m_ar_fire) begin
         // Only a device read held in its bracket may be dropped, at a discard
-        expect_that(ChkDevDrop, cur_read.device && hold_discard_i && dev_wait,
+        expect_that(ChkDevDrop, cur_read.device && (hold_discard_i || epoch_lost()) && dev_wait,
                     "read taken without reaching the master");
         dev_read_pending = 1'b0;
         dropped_reads++;
@@ -945,7 +959,7 @@ module tb_rollback
 
     // Device-read bracket: released once settled and no mismatch for two cycles
     if (dev_wait) begin
-      if (hold_discard_i) begin
+      if (hold_discard_i || epoch_lost()) begin
         dev_wait = 1'b0;
       end else if (settled_i && settled_prev && !mismatch_i && !mismatch_prev) begin
         dev_wait   = 1'b0;
@@ -959,6 +973,7 @@ module tb_rollback
       dev_read_started = 1'b1;
     end
     if (!tmr_phase) mirror_close(held_before);
+    update_lost();
     settled_prev  = settled_i;
     mismatch_prev = mismatch_i;
     epoch_retires += $countones(lead_ret_i);
@@ -1186,17 +1201,24 @@ module tb_rollback
     end
     dones_before  = r_dones;
     drops_before  = dropped_reads;
+
+    // The classifier pulses the mismatch once, and the discard follows the
+    // stop step some cycles later
     want_mismatch = 1'b1;
-    step();
-    step();
-    want_hold_discard = 1'b1;
-    step();
-    want_hold_discard = 1'b0;
     step();
     want_mismatch = 1'b0;
     step();
     expect_that(ChkDevDrop, dropped_reads == drops_before + 1 && !ar_present,
-                "held device read not dropped at the discard");
+                "held device read not dropped at the mismatch");
+    for (int i = 0; i < 6; i++) begin
+      step();
+      expect_that(ChkDevDrop, !(m_ar_valid_o && !m_ar_o.cache[1]) && !close_req_o,
+                  "device read issued or close requested in a lost epoch");
+    end
+    want_hold_discard = 1'b1;
+    step();
+    want_hold_discard = 1'b0;
+    step();
     expect_that(ChkDevDrop, r_dones == dones_before + 1,
                 "dropped device read not reported complete");
     epoch_dev_read = 1'b0;
