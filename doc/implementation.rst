@@ -692,7 +692,11 @@ rollbacks, slave backpressure, out-of-order responses across IDs and error
 responses. A directed case (``close_fill``) starts from an empty buffer and
 offers one store per cycle across a close started by the high-water mark. It
 requires that all 28 stores after the mark are taken in the cycle they are
-offered and that the close then releases them. Every check listed in the
+offered and that the close then releases them. A second directed case
+(``device_read_drop``) holds a device read with slots undecided and pulses
+``mismatch_i`` once. It requires the read to be dropped in the cycle after the
+pulse, and neither a device read on the master nor a close request until the
+discard. Every check listed in the
 RESULT lines passed with seed 1 in both builds. With the earlier mark of 24
 the same case took 8 of the 28 stores, stalled and never closed. The MEASURE
 lines give an added R latency of 0 cycles in dual and in TMR mode, so the bound
