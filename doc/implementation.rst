@@ -959,11 +959,16 @@ request stays high until the close or a rollback.
    * - Idle
      - 64 cycles in a row without a retire while a write is held.
    * - Device read
-     - The last beat of a device read is delivered.
+     - A device read enters the bracket, and every cycle it stays there. The
+       halt then reaches the leading core before the read data, so the core
+       halts right after the read retires.
 
 The device read is released when ``settled_i`` has been high and
 ``mismatch_i`` low in this and the previous cycle, so that a slot decided in
-the cycle of the check counts as undecided.
+the cycle of the check counts as undecided. The classifier pulses
+``mismatch_i`` once per rollback, so the epoch unit keeps the epoch marked as
+lost from the pulse to the discard. A lost epoch holds the close request low
+and drops a device read that waits for its release.
 
 9.4 Unit test
 -------------
@@ -974,7 +979,11 @@ rollbacks, slave backpressure, out-of-order responses across IDs and error
 responses. A directed case (``close_fill``) starts from an empty buffer and
 offers one store per cycle across a close started by the high-water mark. It
 requires that all 28 stores after the mark are taken in the cycle they are
-offered and that the close then releases them. Every check listed in the
+offered and that the close then releases them. A second directed case
+(``device_read_drop``) holds a device read with slots undecided and pulses
+``mismatch_i`` once. It requires the read to be dropped in the cycle after the
+pulse, and neither a device read on the master nor a close request until the
+discard. Every check listed in the
 RESULT lines passed with seed 1 in both builds. With the earlier mark of 24
 the same case took 8 of the 28 stores, stalled and never closed. The MEASURE
 lines give an added R latency of 0 cycles in dual and in TMR mode, so the bound

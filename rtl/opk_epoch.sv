@@ -165,16 +165,41 @@ module opk_epoch
 
   assign clear_ok = settled_i && settled_q && !mismatch_i && !mismatch_q;
 
+  // The classifier pulses a mismatch once per rollback, and the discard
+  // follows only after the stop step. Until then the epoch is lost: a held
+  // device read is dropped, because the outstanding read would keep the stop
+  // step from ending, and nothing of the epoch is released or closed.
+  logic lost_q;
+  logic lost;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= 1'b0;
+    end else if (hold_discard_i || !dual_mode_i) begin
+      if (lost_q) begin
+        lost_q <= 1'b0;
+      end
+    end else if (mismatch_i && !lost_q) begin
+      lost_q <= 1'b1;
+    end
+  end
+
+  assign lost = (mismatch_i && dual_mode_i) || lost_q;
+
+  logic dev_entry;
+
+  assign dev_entry = (dev_state_q == DevIdle) && dev_request_i;
+
   always_comb begin
     dev_state_d = dev_state_q;
     case (dev_state_q)
       DevIdle: begin
-        if (dev_request_i) begin
+        if (dev_entry) begin
           dev_state_d = DevWait;
         end
       end
       DevWait: begin
-        if (hold_discard_i) begin
+        if (hold_discard_i || lost) begin
           dev_state_d = DevIdle;
         end else if (clear_ok) begin
           dev_state_d = DevDrain;
@@ -215,8 +240,9 @@ module opk_epoch
   end
 
   // The read never went out, so a rollback drops it and the replay asks again
-  assign dev_drop_o = hold_discard_i && ((dev_state_q == DevWait) || (dev_state_q == DevDrain));
-  assign dev_release_o = (dev_state_q == DevWait) && !hold_discard_i && clear_ok;
+  assign dev_drop_o = ((dev_state_q == DevWait) && (hold_discard_i || lost))
+                   || ((dev_state_q == DevDrain) && hold_discard_i);
+  assign dev_release_o = (dev_state_q == DevWait) && !hold_discard_i && !lost && clear_ok;
   assign dev_issue_o = dev_state_q == DevIssue;
   assign dev_busy_o = (dev_state_q != DevIdle) && (dev_state_q != DevClose);
 
@@ -246,18 +272,26 @@ module opk_epoch
   logic trigger_high_water;
   logic trigger_event;
   logic trigger_idle;
+  logic trigger_device;
   logic trigger;
 
   assign trigger_length     = (ret_count_d != '0) && ((ret_count_d + Margin) >= RetCountW'(epoch_len_i));
   assign trigger_high_water = held_count_i >= HighWater;
-  assign trigger_event = device_write_i || ack_enter_i || dev_done_i;
+  assign trigger_event = device_write_i || ack_enter_i;
   assign trigger_idle = idle_q == IdleLast;
-  assign trigger = trigger_length || trigger_high_water || trigger_event || trigger_idle;
+
+  // The close is requested as the read enters the bracket, so the halt
+  // meets the leading core while its read is out and lands at the read's
+  // retire boundary. The request stands until the bracket is left.
+  assign trigger_device = dev_entry || dev_busy_o;
+
+  assign trigger = trigger_length || trigger_high_water || trigger_event || trigger_idle
+                || trigger_device;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       close_req_o <= 1'b0;
-    end else if (epoch_end) begin
+    end else if (epoch_end || lost) begin
       if (close_req_o) begin
         close_req_o <= 1'b0;
       end
@@ -291,6 +325,18 @@ module opk_epoch
   a_done_when_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dev_done_i && dual_mode_i |-> dev_state_q == DevOut);
+
+  // The close covers the device read from its entry until the bracket ends
+  a_device_close_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dev_entry || dev_busy_o) && !epoch_end && !lost |=> close_req_o);
+
+  // A lost epoch releases nothing and asks for no close
+  a_lost_no_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost |-> !dev_release_o);
+
+  a_lost_no_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost |=> !close_req_o);
 
   a_safe_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) safe_req_o |=> !safe_req_o);
