@@ -356,6 +356,14 @@ package opk_tb_dual_pkg;
       end
     endfunction
 
+    // Reads accepted by the plant whose last beat is still to come
+    function int unsigned reads_open();
+      int unsigned total;
+      total = 0;
+      foreach (r_queue[id]) foreach (r_queue[id][i]) if (r_queue[id][i].last) total++;
+      return total;
+    endfunction
+
     // Beats of every outstanding read at the plant
     function int unsigned read_beats_open();
       int unsigned total;

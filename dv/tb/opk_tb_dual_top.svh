@@ -58,6 +58,8 @@
   bit              qch_error_reported [NumCores];
 
   // Injected mismatch and rollback measurement
+  localparam int   RollbackBound = 400;
+  localparam int   RollbackLoad = int'(Cfg.outstanding) / 2;
   int              watch_core;
   int unsigned     watch_count;
   int              watch_op;
@@ -73,6 +75,10 @@
   int              rollback_resets;
   int              rollback_releases;
   int              rollback_cycles    [$];
+  int              rollback_reads     [$];
+  int              load_reads;
+  bit              load_sampled;
+  int              load_peak;
   int              ret_rewind;
   bit              iack_flip_armed;
   int              iack_flip_core;
@@ -299,6 +305,8 @@
     iack_flip_armed = 0;
     pc_flip_armed = 0;
     rollback_cycles.delete();
+    rollback_reads.delete();
+    load_peak = 0;
     dual_events = 0;
     lat_ret_max = -1;
     lat_ar_max = -1;
@@ -450,7 +458,8 @@
       "pc12b": prog = dual_program("stores_device_load", length);
       "pc13": prog = dual_program("store_run", length);
       "pc14", "pc4", "dual_bus_error": prog = dual_program("store_close", length);
-      "rollback_latency", "rollback_watchdog": prog = make_random(length, "fills", 0);
+      "rollback_latency", "rollback_latency_no_bp", "rollback_watchdog":
+        prog = make_random(length, "fills", 0);
       default: begin
         if (base == "perm" || base == "dual" || base == "mode" || base == "reset" ||
             base == "pc2" || base == "pc5" || base == "pc8" || base == "pc8b")
@@ -505,6 +514,7 @@
         bursty = 1;
         dual_measure_run = 1;
       end
+      "rollback_latency_no_bp": dual_measure_run = 1;
       "pc9": begin
         knob_defer = 1;
         knob_slow_word = StoreBase + 64'h8000;
@@ -522,6 +532,7 @@
         knob_aw_open = 4;
       end
       "pc12": knob_b_latency = 50;
+      "pc8": knob_r_latency = 80;
       "pc12b": static_fault(1, FLT_FLIP_WB, piece_op(special_op, 1), int'($urandom % Xlen), 1);
       "pc14": static_fault(1, FLT_FLIP_W, piece_op(special_op, 0), 3, 1);
       "pc4": static_fault(1, FLT_FLIP_WB, piece_op(special_op, 2), int'($urandom % Xlen), 1);
@@ -574,6 +585,7 @@
     port_trace = $test$plusargs("port_trace");
     mismatch_pending = 0;
     mismatch_cycle = -1;
+    load_sampled = 0;
     rollback_resets = 0;
     rollback_releases = 0;
     ret_rewind = -1;
@@ -836,10 +848,12 @@
             ret_rewind = position;
             if (mismatch_cycle >= 0) begin
               rollback_cycles.push_back(int'(cycle) - mismatch_cycle);
+              rollback_reads.push_back(load_sampled ? load_reads : -1);
               $display("INFO cycle=%0d rollback restart %0d cycles after the mismatch", cycle,
                        int'(cycle) - mismatch_cycle);
             end
             mismatch_pending = 0;
+            load_sampled = 0;
             rollback_releases = 0;
             hit("dual.rollback");
           end
@@ -929,6 +943,13 @@
         lat_on = 0;
       end
       mark_event();
+    end
+    // Voted reads in flight at the cycle the mismatch is complete
+    if (dplant != null && dplant.reads_open() > load_peak) load_peak = dplant.reads_open();
+    if (mismatch_pending && mismatch_cycle >= 0 && !load_sampled && int'(cycle) >= mismatch_cycle &&
+        dplant != null) begin
+      load_sampled = 1;
+      load_reads = int'(dplant.reads_open());
     end
     if (mismatch_pending && mismatch_cycle < 0 && mismatch_record >= 0) begin
       int other;
@@ -1165,6 +1186,49 @@
     $display("INFO cycle=%0d mismatch armed on core %0d lane %s op %0d", cycle, core, lane, at);
   endtask
 
+  // Mismatch on a record that the pair still retires after the halt: when
+  // the halt meets core 0 with a load in flight, that load's record is
+  // flipped on the given core, which halts at the same op
+  task automatic inject_in_halt(int core, int limit, output bit ok);
+    int start;
+    tb_fault_t fault;
+    start = cycle;
+    ok = 1;
+    while (cores[0].state != CORE_HALTING && int'(cycle) - start < limit) begin
+      @(posedge clk);
+      #1;
+    end
+    if (cores[0].state != CORE_HALTING) begin
+      fail("setup", $sformatf("a halt of core 0 within %0d cycles", limit), "none");
+      ok = 0;
+      return;
+    end
+    if (!cores[0].halting_may_retire()) begin
+      fail("setup", "the halt meets a load of core 0 in flight", $sformatf(
+           "op %0d retires nothing after the halt", cores[0].op_index));
+      ok = 0;
+      return;
+    end
+    fault.core = core;
+    fault.kind = FLT_FLIP_PC;
+    fault.at_op = cores[0].op_index;
+    fault.bit_index = 2 + int'($urandom % 20);
+    fault.reg_index = 0;
+    fault.delay = 20;
+    cores[core].faults.push_back(fault);
+    watch_core = core;
+    watch_count = cores[core].fault_done.size();
+    watch_op = fault.at_op;
+    watch_fault = fault;
+    watch_mismatch = 1;
+    watch_fired = 0;
+    watch_on_record = 1;
+    dm.mismatch(fault, 1);
+    mark_event();
+    hit($sformatf("dual.mismatch_in_halt.%s", (dm.mode == OPK_MODE_DUAL) ? "dual" : "other"));
+    $display("INFO cycle=%0d mismatch armed in the halt on core %0d op %0d", cycle, core, fault.at_op);
+  endtask
+
   task automatic wait_rollback(int limit, output bit ok);
     int start;
     start = cycle;
@@ -1353,7 +1417,7 @@
           mode_write(0);
           start = cycle;
           while (qch_state(2) != OPK_Q_RUN && int'(cycle) - start < 4000) @(posedge clk);
-          inject_mismatch(1, "ret0", 3, ok);
+          inject_in_halt(1, 4000, ok);
         end
         if (ok) wait_rollback(3000, ok);
         if (ok) wait_mode(OPK_MODE_TMR, 6000, "rejoin after the rollback", ok);
@@ -1402,15 +1466,20 @@
         if (ok && dual_test == "dual_bus_error") dm.need(OPK_FAULT_BUS_ERROR, -1);
       end
 
-      "rollback_latency": begin
+      // The mismatch is a read address of the leading core, taken from the
+      // next load once half the outstanding limit of fills is in flight, so
+      // the drain starts with those reads at the plant's 40-cycle latency
+      "rollback_latency", "rollback_latency_no_bp": begin
         set_policy(2, PolicyAccept, 30, 10);
         enter_by_register(150, ok);
         for (int round = 0; round < 3 && ok; round++) begin
           start = cycle;
-          while (dplant.read_beats_open() < ((Cfg.outstanding > 8) ? 32 : 16) &&
-                 int'(cycle) - start < 20000)
+          while (dplant.reads_open() < RollbackLoad && int'(cycle) - start < 20000)
             @(posedge clk);
-          inject_mismatch(dm.lead(), "ret0", 1, ok);
+          if (dplant.reads_open() < RollbackLoad)
+            fail("rollback load", $sformatf("%0d reads in flight before the mismatch", RollbackLoad),
+                 $sformatf("%0d", dplant.reads_open()));
+          inject_mismatch(dm.lead(), "ar", 0, ok);
           if (ok) wait_rollback(3000, ok);
           if (ok) wait_records(int'(mon_count) + 150, 40000, ok);
         end
@@ -1899,20 +1968,28 @@
     end
   endtask
 
-  // Figures of the run, printed whether or not the end checks completed
-  localparam int RollbackBound = 400;
+  function automatic bit rollback_measure_test();
+    return dual_test inside {"rollback_latency", "rollback_latency_no_bp"};
+  endfunction
 
+  // Figures of the run, printed whether or not the end checks completed
   function automatic void dual_report_measures();
     foreach (rollback_cycles[i]) begin
-      $display("MEASURE rollback_cycles build=%s value=%0d target=<=%0d S=%0d", cfg.build_name,
-               rollback_cycles[i], RollbackBound, dual_s);
+      $display("MEASURE rollback_cycles build=%s value=%0d target=<=%0d S=%0d reads_open=%0d latency=%0d backpressure=%s",
+               cfg.build_name, rollback_cycles[i], RollbackBound, dual_s, rollback_reads[i],
+               knob_r_latency, (cfg.mem_ready_off > 0) ? "on" : "off");
       if (rollback_cycles[i] > RollbackBound)
         fail("rollback latency", $sformatf(
              "at most %0d cycles from the mismatch to both cores restarted", RollbackBound),
              $sformatf("%0d", rollback_cycles[i]));
+      if (rollback_measure_test() && rollback_reads[i] < RollbackLoad)
+        fail("rollback load", $sformatf("at least %0d reads in flight at the mismatch", RollbackLoad),
+             $sformatf("%0d", rollback_reads[i]));
     end
+    if (rollback_measure_test())
+      $display("INFO most reads in flight at the plant %0d of %0d", load_peak, Cfg.outstanding);
     if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test &&
-        (!dm.safe || dual_test == "rollback_latency")) begin
+        (!dm.safe || rollback_measure_test())) begin
       $display("MEASURE rollback_cycles build=%s value=none target=<=%0d S=%0d", cfg.build_name,
                RollbackBound, dual_s);
       fail("rollback latency", "measured", "no rollback restart seen");

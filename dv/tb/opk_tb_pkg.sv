@@ -2223,10 +2223,10 @@ package opk_tb_pkg;
 
     // Fields of decision and common-cause codes. A decision names the lane of
     // its charge where the fault charges one lane. With two faults the
-    // common cause names the lane of the slot that charged both cores or had
+    // common cause names the lane of the slot that charged two cores or had
     // no majority, whose code carries the lowest bit in which the two voting
-    // copies differ. Two charges on different lanes are left open, because
-    // the cycle in which each reaches the classifier is not specified.
+    // copies differ. Faults on one op are charged in one cycle, and their
+    // lane follows common_cause_lane.
     function void predict_code_fields();
       decision_lane = -1;
       common_lane = -1;
@@ -2264,6 +2264,25 @@ package opk_tb_pkg;
         counter_from_codes[code_core] = 1;
         foreach (code_lanes[i]) counter_lane_ok[code_lanes[i]] = 1;
       end
+    endfunction
+
+    // Every fault is a value fault on one op, each on its own core
+    function bit same_op_values();
+      foreach (faults[i]) begin
+        if (faults[i].at_op != faults[0].at_op) return 0;
+        if (!(faults[i].kind inside {FLT_FLIP_WB, FLT_FLIP_W, FLT_FLIP_PC})) return 0;
+        for (int j = 0; j < i; j++) if (faults[j].core == faults[i].core) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Lane of a classifier COMMON_CAUSE code from the reports of one cycle:
+    // the lowest lane that charged two cores or had no majority, or else
+    // the lowest lane charged
+    function int common_cause_lane(int charged[NumLanes], bit no_majority[NumLanes]);
+      for (int l = 0; l < int'(NumLanes); l++) if (charged[l] >= 2 || no_majority[l]) return l;
+      for (int l = 0; l < int'(NumLanes); l++) if (charged[l] >= 1) return l;
+      return -1;
     endfunction
 
     // Decisions of the classifier for the injected faults
@@ -2322,20 +2341,23 @@ package opk_tb_pkg;
       safe_expected = 1;
       first_op = faults[0].at_op;
       second_op = faults[1].at_op;
-      if (first_op == second_op && faults[0].kind inside {FLT_FLIP_WB, FLT_FLIP_W, FLT_FLIP_PC} &&
-          faults[1].kind inside {FLT_FLIP_WB, FLT_FLIP_W, FLT_FLIP_PC}) begin
+      if (same_op_values()) begin
         // Each slot keeps a majority and closes when the last core's copy
-        // arrives, so both charges fall in one cycle
+        // arrives, so every charge falls in one cycle
+        int charged [NumLanes];
+        bit no_majority [NumLanes];
         same_slot = 1;
         min_records = record_of_op(first_op) + 1;
-        common_lanes.push_back(value_lane(faults[0]));
-        if (value_lane(faults[1]) != value_lane(faults[0]))
-          common_lanes.push_back(value_lane(faults[1]));
+        foreach (charged[l]) begin
+          charged[l] = 0;
+          no_majority[l] = 0;
+        end
+        foreach (faults[i]) charged[value_lane(faults[i])]++;
+        common_lanes.push_back(opk_lane_e'(common_cause_lane(charged, no_majority)));
         counters_known = 1;
         counter_exact = 1;
         foreach (exp_counter[c, l]) exp_counter[c][l] = 0;
-        exp_counter[faults[0].core][value_lane(faults[0])] = 1;
-        exp_counter[faults[1].core][value_lane(faults[1])] = 1;
+        foreach (faults[i]) exp_counter[faults[i].core][value_lane(faults[i])] = 1;
         status_must = '0;
         status_must[OPK_FAULT_VALUE] = 1'b1;
         status_must[OPK_FAULT_COMMON_CAUSE] = 1'b1;

@@ -484,12 +484,29 @@
       reg_read(RegFaultStatus, rdata);
       if (counter && !rdata[OPK_FAULT_VALUE])
         fail("FAULT_STATUS VALUE after COUNTER_CLEAR", "set", $sformatf("%h", rdata));
-      reg_read(RegStatus, rdata);
-      check_excluded_status(rdata, 1, 0);
+      wait_resync_status(visible, rdata);
     end
 
     // Finish the last run so that the streams are checked to the end
     while (!stream_done()) @(posedge clk);
+  endtask
+
+  // The charge of core 1 starts its resynchronization, so STATUS moves
+  // through the drain, the reset and the release. It is polled until the
+  // three cores vote again, within the 3,000-cycle watchdog of the sequence,
+  // and must then read TMR mode with nothing excluded and no sequence bit.
+  task automatic wait_resync_status(int visible, output logic [31:0] status);
+    bit seen_sequence;
+    seen_sequence = 0;
+    reg_read(RegStatus, status);
+    while (regs_edges < visible + 3000 && (status[15] || status[4:2] != 3'b111)) begin
+      if (status[15]) seen_sequence = 1;
+      reg_read(RegStatus, status);
+    end
+    if (seen_sequence) hit("same_cycle.status_resync");
+    if (status[21:0] != 22'h0000FC)
+      fail("STATUS after the resynchronization of core 1", $sformatf(
+           "000000fc within %0d cycles of the charge", 3000), $sformatf("%h", status));
   endtask
 
   // A charged core leaves the vote mask and shows as excluded

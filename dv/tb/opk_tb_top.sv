@@ -371,6 +371,8 @@ module opk_tb_top;
   int unsigned     ret_time            [NumCores] [$];
   int unsigned     aw_time             [NumCores] [$];
   int unsigned     w_time              [NumCores] [$];
+  int unsigned     mon_time            [int];
+  int unsigned     w_shown_time        [int];
   int unsigned     ar_time             [NumCores] [$];
   int unsigned     iack_time           [NumCores] [$];
   int unsigned     r_seen_time         [NumCores] [$];
@@ -768,6 +770,23 @@ module opk_tb_top;
                 int'($urandom % (8 * prog.ops[at].size)));
       add_fault(1, FLT_FLIP_PC, at, 2 + int'($urandom % 20));
       same_cycle_op = at;
+    end else if (test == "common_lane") begin
+      // One store: core 0 flips a PC bit of its retire record, cores 1 and 2
+      // different bits of its W data, so RET0 charges one core and W two in
+      // the cycle that core 2's copies arrive
+      int at;
+      int low;
+      int width;
+      int first;
+      prog = make_random(length, "", 0);
+      at = find_op(prog.ops.size() / 3, 1);
+      low = 8 * int'(prog.ops[at].addr % cfg.bus_bytes);
+      width = 8 * int'(prog.ops[at].size);
+      first = int'($urandom % width);
+      add_fault(0, FLT_FLIP_PC, at, 2 + int'($urandom % 20));
+      add_fault(1, FLT_FLIP_W, at, low + first);
+      add_fault(2, FLT_FLIP_W, at, low + (first + 1 + int'($urandom % (width - 1))) % width);
+      same_cycle_op = at;
     end else if (test == "rready_window_in" || test == "rready_window_out") begin
       // Core 1 takes a read beat 8 (in) or 9 (out) cycles after the others
       prog = make_random(length, "slow_r", 0);
@@ -902,6 +921,8 @@ module opk_tb_top;
       r_shown[c] = 0;
       b_shown[c] = 0;
     end
+    mon_time.delete();
+    w_shown_time.delete();
     trace_map = new(cfg, prog);
     seq_cores();
     model = new(cfg, prog);
@@ -1200,6 +1221,7 @@ module opk_tb_top;
             else if (model.exp_lane[index] != l)
               fail($sformatf("monitor record %0d lane", index), $sformatf(
                    "%0d", model.exp_lane[index]), $sformatf("%0d", l));
+            if (!mon_time.exists(index)) mon_time[index] = cycle;
             if (index < ret_time[lead_core()].size()) begin
               int latency;
               latency = int'(cycle) - int'(ret_time[lead_core()][index]);
@@ -1232,6 +1254,7 @@ module opk_tb_top;
       // Voted write data
       if (m_w_valid && !m_w_shown) begin
         m_w_shown = 1;
+        if (!w_shown_time.exists(int'(w_count))) w_shown_time[int'(w_count)] = cycle;
         if (w_count < w_time[lead_core()].size()) begin
           int latency;
           latency = int'(cycle) - int'(w_time[lead_core()][w_count]);
@@ -1949,8 +1972,8 @@ module opk_tb_top;
           code_fail($sformatf("%s lane %s", codes[i].kind.name(), lanes), $sformatf(
                     "lane %0d", codes[i].lane));
         else if (model.common_lane >= 0 && int'(codes[i].lane) != model.common_lane)
-          code_fail($sformatf("%s on the lowest lane charged, %0d", codes[i].kind.name(),
-                              model.common_lane), code_text(codes[i]));
+          code_fail($sformatf("%s on lane %0d, the lowest lane charging two cores, else the lowest charged",
+                              codes[i].kind.name(), model.common_lane), code_text(codes[i]));
         if (codes[i].kind == OPK_FAULT_NO_MAJORITY && model.no_majority_bit >= 0 &&
             int'(codes[i].first_bit) != model.no_majority_bit)
           code_fail($sformatf("NO_MAJORITY with the lowest bit the voting copies differ in, %0d",
@@ -2442,6 +2465,15 @@ module opk_tb_top;
       else if (ret_time[2][record] != w_time[2][write])
         fail("core 2 store copies", "retire record and W beat in one cycle", $sformatf(
              "retire %0d W %0d", ret_time[2][record], w_time[2][write]));
+
+      // Both output paths have the latency of the fault-free runs, so a
+      // record and W beat first shown in one cycle were decided in one cycle
+      else if (!mon_time.exists(record) || !w_shown_time.exists(write))
+        fail("store slots", "record on the monitor port and W beat on the voted master", "missing");
+      else if (mon_time[record] != w_shown_time[write])
+        fail("store slots decided", "record and W beat first shown in one cycle", $sformatf(
+             "record %0d W %0d", mon_time[record], w_shown_time[write]));
+      else hit("common_cause.one_cycle");
     end
 
     // Largest lag of the held core's R takes behind the later of the other two
