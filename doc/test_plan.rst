@@ -155,10 +155,11 @@ collection unit must keep its valid and value. Every run must see ``mode_o`` at
 0 while the safe state is low. A COMMON_CAUSE, NO_MAJORITY or OVERFLOW code must
 carry core 3, and no run may produce a SELF_TEST code.
 
-In a run with two faulty cores every COMMON_CAUSE and NO_MAJORITY code must name
-the lane where the common cause is found, as listed below. Where two slots of
-different lanes close in one cycle, the specification names no order between
-them, so either lane is accepted.
+In a run with two or more faulty cores every COMMON_CAUSE and NO_MAJORITY code
+must name the lane where the common cause is found, as listed below. Where
+slots of several lanes are charged in one cycle, the reference model takes the
+lowest lane whose report charged two cores or had no majority, or else the
+lowest lane charged.
 
 =====================  ===========================================================
 Test                   Accepted lane
@@ -166,22 +167,28 @@ Test                   Accepted lane
 double_word,           RET0 or RET1 of the flipped record, the slot in which both
 safe_state,            cores are charged
 safe_reset
-split_ret,             RET0, because a retire slot without majority is reported
-fcu_overflow           on RET0 whatever the lane of the record
+split_ret              RET0, because a retire slot without majority is reported
+                       on RET0 whatever the lane of the record
 split_aw               AW, the write address slot without majority
-same_cycle             W or RET0, the two slots that close in one cycle
+same_cycle             RET0, the lower of two lanes that each charge one core in
+                       one cycle
+common_lane            W, the lane that charges two cores, above RET0 that
+                       charges one in the same cycle
 =====================  ===========================================================
 
-In double_word, safe_state, safe_reset and same_cycle both faults fall on one
-instruction and every slot keeps a majority, so the voted copies are forwarded
-exactly. These runs must produce a COMMON_CAUSE code and no NO_MAJORITY or
+In double_word, safe_state, safe_reset, same_cycle and common_lane the faults
+fall on one instruction and every slot keeps a majority, so the voted copies are
+forwarded exactly. These runs must produce a COMMON_CAUSE code and no NO_MAJORITY or
 PERMANENT code. Each disagreement code must be a VALUE code of a faulty core on
 the lane of its fault, with the lowest bit in which any copy of that slot
 differs. In same_cycle COUNTER[0][W] and COUNTER[1][RET0] must read 1, BUCKET0
 and BUCKET1 BUCKET_INC and FAULT_STATUS VALUE and COMMON_CAUSE, with TRANSIENT
-allowed. The run fails when core 2 does not
-transfer the store's retire record and W beat in one cycle, because the
-same-cycle charge then rests on no rule of the specification.
+allowed. same_cycle and common_lane fail when core 2 does not transfer the
+store's retire record and W beat in one cycle, or when the record on the
+monitor port and the W beat on the voted master are not first shown in one
+cycle. Both paths have the same latency in the fault-free runs, so records
+shown together were decided together, and the charges of both lanes reached
+the classifier in one cycle.
 
 The counter readout at the end of a run compares every COUNTER of every core
 and present lane, BUCKET0 to BUCKET2, FAULT_STATUS, FAULT_LOST and PAIR_BUCKET
@@ -253,6 +260,9 @@ split_aw               Core 2 is excluded, later cores 0 and 1 differ on a write
 same_cycle             On one store core 0 flips a W data bit and core 1 a PC bit
                        of the retire record; both slots close when core 2's copies
                        arrive in one cycle, COMMON_CAUSE, safe state
+common_lane            On one store core 0 flips a PC bit of the retire record and
+                       cores 1 and 2 different W data bits; RET0 charges one core
+                       and W two in one cycle, COMMON_CAUSE on W, safe state
 rready_window_in       Core 1 holds RREADY so that it takes a fill beat exactly 8
                        cycles after the later of the other two cores (own
                        timelines); no charge
@@ -291,7 +301,9 @@ seq_*                  Resynchronization cases: minstret and mcycle read after i
                        transactions outstanding with and without backpressure, and a
                        block reset during the state copy
 regs_rules,            Every register field, PSLVERR cases, LOCK, same-cycle set and
-regs_same_*            clear of FAULT_STATUS and of a counter against COUNTER_CLEAR
+regs_same_*            clear of FAULT_STATUS and of a counter against COUNTER_CLEAR;
+                       STATUS is polled after the charge until the resynchronization
+                       of core 1 has ended and must then read three cores voting
 parity_REG             Upset of a field bit and of the parity bit of each register
 walk_order,            The self-test walk position and pass count of every lane
 walk_traffic           against the order of the interface specification, section 11
@@ -305,6 +317,14 @@ rollback_*, pcN_sS     mismatches on each pair core and lane, rollback latency a
                        stores, a bus error, mode writes during sequences, block resets
                        in every mode, and protocol cases PC-2, PC-4, PC-5 and PC-7 to
                        PC-14 at stagger 0 and 3
+rollback_latency_*     Three rollbacks, each on a read address of the leading core
+                       issued once half the outstanding limit of line fills (8 in the
+                       large build, 2 in the small) is in flight at the plant's
+                       40-cycle latency; rollback_latency with backpressure on every
+                       channel, rollback_latency_no_bp without
+pc8_sS                 The mismatch is placed on the record of a load that is in
+                       flight when the rejoin halt reaches core 0, so it retires
+                       after the halt and the rollback preempts the rejoin
 =====================  ==================================================================
 
 5. Cover points
@@ -346,6 +366,15 @@ a core's inputs differ from those of core 0 on the same cycle of its own
 timeline (``input_shift_errors``, which must be zero) and the longest run of
 voted R handshakes in consecutive cycles (``r_back_to_back``), which must cover
 at least two line fills.
+
+The dual-mode runs print ``MEASURE rollback_cycles`` for each rollback, from
+the cycle in which both pair copies of the mismatch are at the ports to the
+release of the second pair core. The line also gives the reads in flight at
+the plant in the cycle of the mismatch, the read latency and whether the plant
+applies backpressure. A run fails when a rollback exceeds the 400 cycles of the
+interface specification (section 9.4), and the rollback_latency runs also
+fail when fewer than half the outstanding limit of reads was in flight at the
+mismatch.
 
 7. Results
 ==========

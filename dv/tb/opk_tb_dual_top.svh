@@ -1112,6 +1112,26 @@
   localparam int PolicyDeny = 2;
   localparam int PolicyRandom = 4;
 
+  // Line fill with the most fills issued right before it, the earliest of
+  // those within the window, so that they are in flight when it issues
+  function automatic int deep_fill(int from, int window);
+    int best;
+    int best_run;
+    best = -1;
+    best_run = -1;
+    for (int i = from; i < prog.ops.size() && i < from + window; i++) begin
+      int run;
+      if (prog.ops[i].kind != OP_FILL) continue;
+      run = 0;
+      while (i - run - 1 >= 0 && prog.ops[i-run-1].kind == OP_FILL) run++;
+      if (run > best_run) begin
+        best = i;
+        best_run = run;
+      end
+    end
+    return best;
+  endfunction
+
   // Mismatch on one pair core in one voter lane, from the next fitting op
   task automatic inject_mismatch(int core, string lane, int ahead, output bit ok);
     inject(core, lane, ahead, 1, ok);
@@ -1157,6 +1177,11 @@
         fault.bit_index = 6;
         at = find_op(from, 2);
       end
+      "fill": begin
+        fault.kind = FLT_WRONG_ADDR;
+        fault.bit_index = 6;
+        at = deep_fill(from, 1500);
+      end
       "iack": begin
         iack_flip_core = core;
         iack_flip_armed = 1;
@@ -1179,34 +1204,38 @@
     watch_fault = fault;
     watch_mismatch = is_mismatch;
     watch_fired = 0;
-    watch_on_record = lane != "ar";
+    watch_on_record = !(lane inside {"ar", "fill"});
     if (is_mismatch) dm.mismatch(fault, 1);
     else dm.tmr_charge(fault);
     hit($sformatf("dual.mismatch.c%0d.%s", core, lane));
     $display("INFO cycle=%0d mismatch armed on core %0d lane %s op %0d", cycle, core, lane, at);
   endtask
 
-  // Mismatch on a record that the pair still retires after the halt: when
-  // the halt meets core 0 with a load in flight, that load's record is
-  // flipped on the given core, which halts at the same op
+  // Mismatch on a record that the pair still retires after the rejoin
+  // halt. The halt command is sampled in the cycle before core 0 takes it,
+  // and when it meets a load of core 0 in flight, that load's record is
+  // flipped on the given core, which halts at the same op. Halts during the
+  // Q-Channel phase are epoch closes and are passed over.
   task automatic inject_in_halt(int core, int limit, output bit ok);
     int start;
+    int halts;
     tb_fault_t fault;
     start = cycle;
-    ok = 1;
-    while (cores[0].state != CORE_HALTING && int'(cycle) - start < limit) begin
+    halts = 0;
+    ok = 0;
+    while (int'(cycle) - start < limit && mode == OPK_MODE_DUAL) begin
       @(posedge clk);
       #1;
+      if (!core_halt[0] || qch_state(2) != OPK_Q_RUN) continue;
+      halts++;
+      if (cores[0].halting_may_retire()) begin
+        ok = 1;
+        break;
+      end
     end
-    if (cores[0].state != CORE_HALTING) begin
-      fail("setup", $sformatf("a halt of core 0 within %0d cycles", limit), "none");
-      ok = 0;
-      return;
-    end
-    if (!cores[0].halting_may_retire()) begin
-      fail("setup", "the halt meets a load of core 0 in flight", $sformatf(
-           "op %0d retires nothing after the halt", cores[0].op_index));
-      ok = 0;
+    if (!ok) begin
+      fail("setup", "a rejoin halt that meets a load of core 0 in flight", $sformatf(
+           "%0d halts without one", halts));
       return;
     end
     fault.core = core;
@@ -1225,8 +1254,9 @@
     watch_on_record = 1;
     dm.mismatch(fault, 1);
     mark_event();
-    hit($sformatf("dual.mismatch_in_halt.%s", (dm.mode == OPK_MODE_DUAL) ? "dual" : "other"));
-    $display("INFO cycle=%0d mismatch armed in the halt on core %0d op %0d", cycle, core, fault.at_op);
+    hit("pc8.mismatch_in_rejoin_halt");
+    $display("INFO cycle=%0d mismatch armed in the rejoin halt on core %0d op %0d", cycle, core,
+             fault.at_op);
   endtask
 
   task automatic wait_rollback(int limit, output bit ok);
@@ -1415,8 +1445,6 @@
           dm.rejoin();
           mark_event();
           mode_write(0);
-          start = cycle;
-          while (qch_state(2) != OPK_Q_RUN && int'(cycle) - start < 4000) @(posedge clk);
           inject_in_halt(1, 4000, ok);
         end
         if (ok) wait_rollback(3000, ok);
@@ -1466,21 +1494,15 @@
         if (ok && dual_test == "dual_bus_error") dm.need(OPK_FAULT_BUS_ERROR, -1);
       end
 
-      // The mismatch is a read address of the leading core, taken from the
-      // next load once half the outstanding limit of fills is in flight, so
-      // the drain starts with those reads at the plant's 40-cycle latency
+      // The mismatch is the read address of the leading core's line fill
+      // that follows the longest run of fills ahead, so the drain starts
+      // with those reads at the plant's 40-cycle latency
       "rollback_latency", "rollback_latency_no_bp": begin
         set_policy(2, PolicyAccept, 30, 10);
         enter_by_register(150, ok);
         for (int round = 0; round < 3 && ok; round++) begin
-          start = cycle;
-          while (dplant.reads_open() < RollbackLoad && int'(cycle) - start < 20000)
-            @(posedge clk);
-          if (dplant.reads_open() < RollbackLoad)
-            fail("rollback load", $sformatf("%0d reads in flight before the mismatch", RollbackLoad),
-                 $sformatf("%0d", dplant.reads_open()));
-          inject_mismatch(dm.lead(), "ar", 0, ok);
-          if (ok) wait_rollback(3000, ok);
+          inject_mismatch(dm.lead(), "fill", 1, ok);
+          if (ok) wait_rollback(20000, ok);
           if (ok) wait_records(int'(mon_count) + 150, 40000, ok);
         end
       end

@@ -770,22 +770,31 @@ module opk_tb_top;
                 int'($urandom % (8 * prog.ops[at].size)));
       add_fault(1, FLT_FLIP_PC, at, 2 + int'($urandom % 20));
       same_cycle_op = at;
-    end else if (test == "common_lane") begin
-      // One store: core 0 flips a PC bit of its retire record, cores 1 and 2
-      // different bits of its W data, so RET0 charges one core and W two in
-      // the cycle that core 2's copies arrive
+    end else if (test == "common_lane" || test == "common_lane_low") begin
+      // One store: core 0 flips a bit of one of its copies, cores 1 and 2
+      // different bits of the other, so one lane charges one core and the
+      // other two in the cycle that core 2's copies arrive. Two cores are
+      // charged on W in common_lane and on RET0 in common_lane_low.
       int at;
       int low;
       int width;
       int first;
+      int pc_first;
       prog = make_random(length, "", 0);
       at = find_op(prog.ops.size() / 3, 1);
       low = 8 * int'(prog.ops[at].addr % cfg.bus_bytes);
       width = 8 * int'(prog.ops[at].size);
       first = int'($urandom % width);
-      add_fault(0, FLT_FLIP_PC, at, 2 + int'($urandom % 20));
-      add_fault(1, FLT_FLIP_W, at, low + first);
-      add_fault(2, FLT_FLIP_W, at, low + (first + 1 + int'($urandom % (width - 1))) % width);
+      pc_first = int'($urandom % 20);
+      if (test == "common_lane") begin
+        add_fault(0, FLT_FLIP_PC, at, 2 + pc_first);
+        add_fault(1, FLT_FLIP_W, at, low + first);
+        add_fault(2, FLT_FLIP_W, at, low + (first + 1 + int'($urandom % (width - 1))) % width);
+      end else begin
+        add_fault(0, FLT_FLIP_W, at, low + first);
+        add_fault(1, FLT_FLIP_PC, at, 2 + pc_first);
+        add_fault(2, FLT_FLIP_PC, at, 2 + (pc_first + 1 + int'($urandom % 19)) % 20);
+      end
       same_cycle_op = at;
     end else if (test == "rready_window_in" || test == "rready_window_out") begin
       // Core 1 takes a read beat 8 (in) or 9 (out) cycles after the others
