@@ -532,7 +532,6 @@
         knob_aw_open = 4;
       end
       "pc12": knob_b_latency = 50;
-      "pc8": knob_r_latency = 80;
       "pc12b": static_fault(1, FLT_FLIP_WB, piece_op(special_op, 1), int'($urandom % Xlen), 1);
       "pc14": static_fault(1, FLT_FLIP_W, piece_op(special_op, 0), 3, 1);
       "pc4": static_fault(1, FLT_FLIP_WB, piece_op(special_op, 2), int'($urandom % Xlen), 1);
@@ -949,7 +948,7 @@
     if (mismatch_pending && mismatch_cycle >= 0 && !load_sampled && int'(cycle) >= mismatch_cycle &&
         dplant != null) begin
       load_sampled = 1;
-      load_reads = int'(dplant.reads_open());
+      load_reads = reads_in_flight();
     end
     if (mismatch_pending && mismatch_cycle < 0 && mismatch_record >= 0) begin
       int other;
@@ -1182,6 +1181,11 @@
         fault.bit_index = 6;
         at = deep_fill(from, 1500);
       end
+      "fill_now": begin
+        fault.kind = FLT_WRONG_ADDR;
+        fault.bit_index = 6;
+        at = (from < prog.ops.size() && prog.ops[from].kind == OP_FILL) ? from : -1;
+      end
       "iack": begin
         iack_flip_core = core;
         iack_flip_armed = 1;
@@ -1204,59 +1208,63 @@
     watch_fault = fault;
     watch_mismatch = is_mismatch;
     watch_fired = 0;
-    watch_on_record = !(lane inside {"ar", "fill"});
+    watch_on_record = !(lane inside {"ar", "fill", "fill_now"});
     if (is_mismatch) dm.mismatch(fault, 1);
     else dm.tmr_charge(fault);
     hit($sformatf("dual.mismatch.c%0d.%s", core, lane));
     $display("INFO cycle=%0d mismatch armed on core %0d lane %s op %0d", cycle, core, lane, at);
   endtask
 
-  // Mismatch on a record that the pair still retires after the rejoin
-  // halt. The halt command is sampled in the cycle before core 0 takes it,
-  // and when it meets a load of core 0 in flight, that load's record is
-  // flipped on the given core, which halts at the same op. Halts during the
-  // Q-Channel phase are epoch closes and are passed over.
+  // Mismatch in the rejoin halt. The rejoin drains the pair before it
+  // halts, so no record retires after the halt, and the mismatch is the
+  // resume PC of the given core at the close. Halts during the Q-Channel
+  // phase are epoch closes and are passed over.
   task automatic inject_in_halt(int core, int limit, output bit ok);
     int start;
-    int halts;
-    tb_fault_t fault;
+    tb_fault_t none;
     start = cycle;
-    halts = 0;
     ok = 0;
     while (int'(cycle) - start < limit && mode == OPK_MODE_DUAL) begin
       @(posedge clk);
-      #1;
-      if (!core_halt[0] || qch_state(2) != OPK_Q_RUN) continue;
-      halts++;
-      if (cores[0].halting_may_retire()) begin
+      if (core_halt[0] && qch_state(2) == OPK_Q_RUN) begin
         ok = 1;
         break;
       end
     end
     if (!ok) begin
-      fail("setup", "a rejoin halt that meets a load of core 0 in flight", $sformatf(
-           "%0d halts without one", halts));
+      fail("setup", "a rejoin halt in dual mode", "none");
       return;
     end
-    fault.core = core;
-    fault.kind = FLT_FLIP_PC;
-    fault.at_op = cores[0].op_index;
-    fault.bit_index = 2 + int'($urandom % 20);
-    fault.reg_index = 0;
-    fault.delay = 20;
-    cores[core].faults.push_back(fault);
-    watch_core = core;
-    watch_count = cores[core].fault_done.size();
-    watch_op = fault.at_op;
-    watch_fault = fault;
-    watch_mismatch = 1;
-    watch_fired = 0;
-    watch_on_record = 1;
-    dm.mismatch(fault, 1);
+    none.core = core;
+    none.kind = FLT_FLIP_PC;
+    none.at_op = -1;
+    none.bit_index = 4;
+    none.reg_index = 0;
+    none.delay = 0;
+    pc_flip_core = core;
+    pc_flip_armed = 1;
+    mismatch_pending = 1;
+    mismatch_core = core;
+    mismatch_fire = cycle;
+    mismatch_cycle = -1;
+    mismatch_record = -1;
+    dm.mismatch(none, 0);
     mark_event();
     hit("pc8.mismatch_in_rejoin_halt");
-    $display("INFO cycle=%0d mismatch armed in the rejoin halt on core %0d op %0d", cycle, core,
-             fault.at_op);
+    $display("INFO cycle=%0d resume PC of core %0d flipped in the rejoin halt", cycle, core);
+
+    // The mismatch is complete once both acknowledges are up
+    start = cycle;
+    while (!(core_halted[0] && core_halted[core]) && int'(cycle) - start < limit) @(posedge clk);
+    if (!(core_halted[0] && core_halted[core])) begin
+      fail("PC-8", "both pair cores acknowledging the rejoin halt", "none");
+      pc_flip_armed = 0;
+      ok = 0;
+      return;
+    end
+    mismatch_cycle = cycle;
+    while (core_halted[core] && int'(cycle) - start < limit) @(posedge clk);
+    pc_flip_armed = 0;
   endtask
 
   task automatic wait_rollback(int limit, output bit ok);
@@ -1494,14 +1502,26 @@
         if (ok && dual_test == "dual_bus_error") dm.need(OPK_FAULT_BUS_ERROR, -1);
       end
 
-      // The mismatch is the read address of the leading core's line fill
-      // that follows the longest run of fills ahead, so the drain starts
-      // with those reads at the plant's 40-cycle latency
+      // The mismatch is the read address of a line fill that the leading
+      // core issues while half the outstanding limit of reads is in flight,
+      // so the drain starts with those reads at the plant's 40-cycle
+      // latency. Without such a cycle the fill after the longest run of
+      // fills is taken, and the load check at the mismatch reports it.
       "rollback_latency", "rollback_latency_no_bp": begin
         set_policy(2, PolicyAccept, 30, 10);
         enter_by_register(150, ok);
         for (int round = 0; round < 3 && ok; round++) begin
-          inject_mismatch(dm.lead(), "fill", 1, ok);
+          bit found;
+          found = 0;
+          start = cycle;
+          while (!found && int'(cycle) - start < 20000) begin
+            @(posedge clk);
+            #1;
+            found = reads_in_flight() >= RollbackLoad && cores[dm.lead()].op_index < prog.ops.size() &&
+                prog.ops[cores[dm.lead()].op_index].kind == OP_FILL;
+          end
+          if (found) inject_mismatch(dm.lead(), "fill_now", 0, ok);
+          else inject_mismatch(dm.lead(), "fill", 1, ok);
           if (ok) wait_rollback(20000, ok);
           if (ok) wait_records(int'(mon_count) + 150, 40000, ok);
         end
@@ -1989,6 +2009,11 @@
       apb_result = "";
     end
   endtask
+
+  // Voted reads issued to the plant or waiting at its ready
+  function automatic int reads_in_flight();
+    return int'(dplant.reads_open()) + ((m_ar_valid && !m_ar_ready) ? 1 : 0);
+  endfunction
 
   function automatic bit rollback_measure_test();
     return dual_test inside {"rollback_latency", "rollback_latency_no_bp"};
