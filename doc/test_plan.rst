@@ -317,14 +317,14 @@ rollback_*, pcN_sS     mismatches on each pair core and lane, rollback latency a
                        stores, a bus error, mode writes during sequences, block resets
                        in every mode, and protocol cases PC-2, PC-4, PC-5 and PC-7 to
                        PC-14 at stagger 0 and 3
-rollback_latency_*     Three rollbacks, each on a read address of the leading core
-                       issued once half the outstanding limit of line fills (8 in the
-                       large build, 2 in the small) is in flight at the plant's
-                       40-cycle latency; rollback_latency with backpressure on every
-                       channel, rollback_latency_no_bp without
-pc8_sS                 The mismatch is placed on the record of a load that is in
-                       flight when the rejoin halt reaches core 0, so it retires
-                       after the halt and the rollback preempts the rejoin
+rollback_latency_*     Three rollbacks, each on the read address of a line fill that
+                       the leading core issues while half the outstanding limit of
+                       reads (8 in the large build, 2 in the small) is in flight at
+                       the plant's 40-cycle latency; rollback_latency with
+                       backpressure on every channel, rollback_latency_no_bp without
+pc8_sS                 The resume PC of core 1 is flipped at the first halt of the
+                       pair after core 2's Q-Channel is back in run, so the rejoin
+                       close meets a mismatch and the rollback preempts the rejoin
 =====================  ==================================================================
 
 5. Cover points
@@ -374,7 +374,9 @@ the plant in the cycle of the mismatch, the read latency and whether the plant
 applies backpressure. A run fails when a rollback exceeds the 400 cycles of the
 interface specification (section 9.4), and the rollback_latency runs also
 fail when fewer than half the outstanding limit of reads was in flight at the
-mismatch.
+mismatch. Their mismatch is a read address, so no pair copy of it shows at the
+ports, and its cycle is taken as S + 1 cycles after the leading core built the
+request, when the partner's copy can first be at the voter.
 
 7. Results
 ==========

@@ -2024,7 +2024,7 @@
     foreach (rollback_cycles[i]) begin
       $display("MEASURE rollback_cycles build=%s value=%0d target=<=%0d S=%0d reads_open=%0d latency=%0d backpressure=%s",
                cfg.build_name, rollback_cycles[i], RollbackBound, dual_s, rollback_reads[i],
-               knob_r_latency, (cfg.mem_ready_off > 0) ? "on" : "off");
+               knob_r_latency, (cfg.mem_ready_off > 0) ? string'("on") : string'("off"));
       if (rollback_cycles[i] > RollbackBound)
         fail("rollback latency", $sformatf(
              "at most %0d cycles from the mismatch to both cores restarted", RollbackBound),
