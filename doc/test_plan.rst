@@ -414,6 +414,22 @@ S      Core to chip     R or B to  Release offset    Input shift       R stall
 3      5                8          3, 6              0                 0
 =====  ===============  =========  ================  ================  ===========
 
+The rollback figures below come from the rollback_latency and
+rollback_latency_no_bp runs of ``top_dual_tests`` (seeds 1 and 2) at S = 2 and
+a read latency of 40 cycles. Each is the largest ``rollback_cycles`` figure
+among the rollbacks that had at least half the outstanding limit of reads in
+flight at the mismatch. No small-build rollback met that load, so the small
+build has no figure.
+
+=====  ======================  ==============  ================  ==========
+Build  Backpressure            Rollbacks       Reads in flight   Cycles
+                                  measured     at the mismatch   (<= 400)
+=====  ======================  ==============  ================  ==========
+large  on (rollback_latency)   1               12                212
+large  off (_no_bp)            4               12                178
+small  on and off              0               --                --
+=====  ======================  ==============  ================  ==========
+
 Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 ``top_tests`` reports them as KNOWN and does not fail on them. A failure that
 is not listed fails the run.
