@@ -58,6 +58,8 @@
   bit              qch_error_reported [NumCores];
 
   // Injected mismatch and rollback measurement
+  localparam int   RollbackBound = 400;
+  localparam int   RollbackLoad = int'(Cfg.outstanding) / 2;
   int              watch_core;
   int unsigned     watch_count;
   int              watch_op;
@@ -73,6 +75,10 @@
   int              rollback_resets;
   int              rollback_releases;
   int              rollback_cycles    [$];
+  int              rollback_reads     [$];
+  int              load_reads;
+  bit              load_sampled;
+  int              load_peak;
   int              ret_rewind;
   bit              iack_flip_armed;
   int              iack_flip_core;
@@ -299,6 +305,8 @@
     iack_flip_armed = 0;
     pc_flip_armed = 0;
     rollback_cycles.delete();
+    rollback_reads.delete();
+    load_peak = 0;
     dual_events = 0;
     lat_ret_max = -1;
     lat_ar_max = -1;
@@ -450,7 +458,8 @@
       "pc12b": prog = dual_program("stores_device_load", length);
       "pc13": prog = dual_program("store_run", length);
       "pc14", "pc4", "dual_bus_error": prog = dual_program("store_close", length);
-      "rollback_latency", "rollback_watchdog": prog = make_random(length, "fills", 0);
+      "rollback_latency", "rollback_latency_no_bp", "rollback_watchdog":
+        prog = make_random(length, "fills", 0);
       default: begin
         if (base == "perm" || base == "dual" || base == "mode" || base == "reset" ||
             base == "pc2" || base == "pc5" || base == "pc8" || base == "pc8b")
@@ -505,6 +514,7 @@
         bursty = 1;
         dual_measure_run = 1;
       end
+      "rollback_latency_no_bp": dual_measure_run = 1;
       "pc9": begin
         knob_defer = 1;
         knob_slow_word = StoreBase + 64'h8000;
@@ -574,6 +584,7 @@
     port_trace = $test$plusargs("port_trace");
     mismatch_pending = 0;
     mismatch_cycle = -1;
+    load_sampled = 0;
     rollback_resets = 0;
     rollback_releases = 0;
     ret_rewind = -1;
@@ -836,10 +847,12 @@
             ret_rewind = position;
             if (mismatch_cycle >= 0) begin
               rollback_cycles.push_back(int'(cycle) - mismatch_cycle);
+              rollback_reads.push_back(load_sampled ? load_reads : -1);
               $display("INFO cycle=%0d rollback restart %0d cycles after the mismatch", cycle,
                        int'(cycle) - mismatch_cycle);
             end
             mismatch_pending = 0;
+            load_sampled = 0;
             rollback_releases = 0;
             hit("dual.rollback");
           end
@@ -929,6 +942,13 @@
         lat_on = 0;
       end
       mark_event();
+    end
+    // Voted reads in flight at the cycle the mismatch is complete
+    if (dplant != null && dplant.reads_open() > load_peak) load_peak = dplant.reads_open();
+    if (mismatch_pending && mismatch_cycle >= 0 && !load_sampled && int'(cycle) >= mismatch_cycle &&
+        dplant != null) begin
+      load_sampled = 1;
+      load_reads = reads_in_flight();
     end
     if (mismatch_pending && mismatch_cycle < 0 && mismatch_record >= 0) begin
       int other;
@@ -1091,6 +1111,26 @@
   localparam int PolicyDeny = 2;
   localparam int PolicyRandom = 4;
 
+  // Line fill with the most fills issued right before it, the earliest of
+  // those within the window, so that they are in flight when it issues
+  function automatic int deep_fill(int from, int window);
+    int best;
+    int best_run;
+    best = -1;
+    best_run = -1;
+    for (int i = from; i < prog.ops.size() && i < from + window; i++) begin
+      int run;
+      if (prog.ops[i].kind != OP_FILL) continue;
+      run = 0;
+      while (i - run - 1 >= 0 && prog.ops[i-run-1].kind == OP_FILL) run++;
+      if (run > best_run) begin
+        best = i;
+        best_run = run;
+      end
+    end
+    return best;
+  endfunction
+
   // Mismatch on one pair core in one voter lane, from the next fitting op
   task automatic inject_mismatch(int core, string lane, int ahead, output bit ok);
     inject(core, lane, ahead, 1, ok);
@@ -1136,6 +1176,16 @@
         fault.bit_index = 6;
         at = find_op(from, 2);
       end
+      "fill": begin
+        fault.kind = FLT_WRONG_ADDR;
+        fault.bit_index = 6;
+        at = deep_fill(from, 1500);
+      end
+      "fill_now": begin
+        fault.kind = FLT_WRONG_ADDR;
+        fault.bit_index = 6;
+        at = (from < prog.ops.size() && prog.ops[from].kind == OP_FILL) ? from : -1;
+      end
       "iack": begin
         iack_flip_core = core;
         iack_flip_armed = 1;
@@ -1158,11 +1208,63 @@
     watch_fault = fault;
     watch_mismatch = is_mismatch;
     watch_fired = 0;
-    watch_on_record = lane != "ar";
+    watch_on_record = !(lane inside {"ar", "fill", "fill_now"});
     if (is_mismatch) dm.mismatch(fault, 1);
     else dm.tmr_charge(fault);
     hit($sformatf("dual.mismatch.c%0d.%s", core, lane));
     $display("INFO cycle=%0d mismatch armed on core %0d lane %s op %0d", cycle, core, lane, at);
+  endtask
+
+  // Mismatch in the rejoin halt. The rejoin drains the pair before it
+  // halts, so no record retires after the halt, and the mismatch is the
+  // resume PC of the given core at the close. Halts during the Q-Channel
+  // phase are epoch closes and are passed over.
+  task automatic inject_in_halt(int core, int limit, output bit ok);
+    int start;
+    tb_fault_t none;
+    start = cycle;
+    ok = 0;
+    while (int'(cycle) - start < limit && mode == OPK_MODE_DUAL) begin
+      @(posedge clk);
+      if (core_halt[0] && qch_state(2) == OPK_Q_RUN) begin
+        ok = 1;
+        break;
+      end
+    end
+    if (!ok) begin
+      fail("setup", "a rejoin halt in dual mode", "none");
+      return;
+    end
+    none.core = core;
+    none.kind = FLT_FLIP_PC;
+    none.at_op = -1;
+    none.bit_index = 4;
+    none.reg_index = 0;
+    none.delay = 0;
+    pc_flip_core = core;
+    pc_flip_armed = 1;
+    mismatch_pending = 1;
+    mismatch_core = core;
+    mismatch_fire = cycle;
+    mismatch_cycle = -1;
+    mismatch_record = -1;
+    dm.mismatch(none, 0);
+    mark_event();
+    hit("pc8.mismatch_in_rejoin_halt");
+    $display("INFO cycle=%0d resume PC of core %0d flipped in the rejoin halt", cycle, core);
+
+    // The mismatch is complete once both acknowledges are up
+    start = cycle;
+    while (!(core_halted[0] && core_halted[core]) && int'(cycle) - start < limit) @(posedge clk);
+    if (!(core_halted[0] && core_halted[core])) begin
+      fail("PC-8", "both pair cores acknowledging the rejoin halt", "none");
+      pc_flip_armed = 0;
+      ok = 0;
+      return;
+    end
+    mismatch_cycle = cycle;
+    while (core_halted[core] && int'(cycle) - start < limit) @(posedge clk);
+    pc_flip_armed = 0;
   endtask
 
   task automatic wait_rollback(int limit, output bit ok);
@@ -1351,9 +1453,7 @@
           dm.rejoin();
           mark_event();
           mode_write(0);
-          start = cycle;
-          while (qch_state(2) != OPK_Q_RUN && int'(cycle) - start < 4000) @(posedge clk);
-          inject_mismatch(1, "ret0", 3, ok);
+          inject_in_halt(1, 4000, ok);
         end
         if (ok) wait_rollback(3000, ok);
         if (ok) wait_mode(OPK_MODE_TMR, 6000, "rejoin after the rollback", ok);
@@ -1402,16 +1502,27 @@
         if (ok && dual_test == "dual_bus_error") dm.need(OPK_FAULT_BUS_ERROR, -1);
       end
 
-      "rollback_latency": begin
+      // The mismatch is the read address of a line fill that the leading
+      // core issues while half the outstanding limit of reads is in flight,
+      // so the drain starts with those reads at the plant's 40-cycle
+      // latency. Without such a cycle the fill after the longest run of
+      // fills is taken, and the load check at the mismatch reports it.
+      "rollback_latency", "rollback_latency_no_bp": begin
         set_policy(2, PolicyAccept, 30, 10);
         enter_by_register(150, ok);
         for (int round = 0; round < 3 && ok; round++) begin
+          bit found;
+          found = 0;
           start = cycle;
-          while (dplant.read_beats_open() < ((Cfg.outstanding > 8) ? 32 : 16) &&
-                 int'(cycle) - start < 20000)
+          while (!found && int'(cycle) - start < 20000) begin
             @(posedge clk);
-          inject_mismatch(dm.lead(), "ret0", 1, ok);
-          if (ok) wait_rollback(3000, ok);
+            #1;
+            found = reads_in_flight() >= RollbackLoad && cores[dm.lead()].op_index < prog.ops.size() &&
+                prog.ops[cores[dm.lead()].op_index].kind == OP_FILL;
+          end
+          if (found) inject_mismatch(dm.lead(), "fill_now", 0, ok);
+          else inject_mismatch(dm.lead(), "fill", 1, ok);
+          if (ok) wait_rollback(20000, ok);
           if (ok) wait_records(int'(mon_count) + 150, 40000, ok);
         end
       end
@@ -1899,20 +2010,33 @@
     end
   endtask
 
-  // Figures of the run, printed whether or not the end checks completed
-  localparam int RollbackBound = 400;
+  // Voted reads issued to the plant or waiting at its ready
+  function automatic int reads_in_flight();
+    return int'(dplant.reads_open()) + ((m_ar_valid && !m_ar_ready) ? 1 : 0);
+  endfunction
 
+  function automatic bit rollback_measure_test();
+    return dual_test inside {"rollback_latency", "rollback_latency_no_bp"};
+  endfunction
+
+  // Figures of the run, printed whether or not the end checks completed
   function automatic void dual_report_measures();
     foreach (rollback_cycles[i]) begin
-      $display("MEASURE rollback_cycles build=%s value=%0d target=<=%0d S=%0d", cfg.build_name,
-               rollback_cycles[i], RollbackBound, dual_s);
+      $display("MEASURE rollback_cycles build=%s value=%0d target=<=%0d S=%0d reads_open=%0d latency=%0d backpressure=%s",
+               cfg.build_name, rollback_cycles[i], RollbackBound, dual_s, rollback_reads[i],
+               knob_r_latency, (cfg.mem_ready_off > 0) ? string'("on") : string'("off"));
       if (rollback_cycles[i] > RollbackBound)
         fail("rollback latency", $sformatf(
              "at most %0d cycles from the mismatch to both cores restarted", RollbackBound),
              $sformatf("%0d", rollback_cycles[i]));
+      if (rollback_measure_test() && rollback_reads[i] < RollbackLoad)
+        fail("rollback load", $sformatf("at least %0d reads in flight at the mismatch", RollbackLoad),
+             $sformatf("%0d", rollback_reads[i]));
     end
+    if (rollback_measure_test())
+      $display("INFO most reads in flight at the plant %0d of %0d", load_peak, Cfg.outstanding);
     if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test &&
-        (!dm.safe || dual_test == "rollback_latency")) begin
+        (!dm.safe || rollback_measure_test())) begin
       $display("MEASURE rollback_cycles build=%s value=none target=<=%0d S=%0d", cfg.build_name,
                RollbackBound, dual_s);
       fail("rollback latency", "measured", "no rollback restart seen");
