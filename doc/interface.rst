@@ -720,6 +720,9 @@ halted, its epoch closed and the held writes drained. All three cores are reset,
 invalidated and written from the shadow state, released with offsets 0, S and
 2S, and REJOIN_DONE is reported. A permanently faulty core does not rejoin
 before the next reset. With one good core left the safe state is requested.
+The rejoin bit of STATUS is set from the rejoin request until the release that
+returns the block to TMR mode, so it clears in the same cycle as the mode
+field.
 
 A power domain can leave its run state without a request from the block, for
 example when QACCEPTn falls or QDENY rises while QREQn is high. In TMR mode the

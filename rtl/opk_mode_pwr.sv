@@ -712,8 +712,11 @@ module opk_mode_pwr
   assign offset_o          = offset_q;
   assign resync_active_o   = job_q == JOB_RESYNC;
   assign rollback_active_o = rollback_pend_q || rb_held || rb_running;
-  assign rejoin_active_o   = !rejoin_idle;
   assign seq_safe_o        = safe_req_q;
+
+  // The rejoin status ends with dual mode at the release, a few cycles
+  // before the engine reports the rejoin done
+  assign rejoin_active_o   = !rejoin_idle && dual_q;
 
   // ==========================================================================
   // Assertions

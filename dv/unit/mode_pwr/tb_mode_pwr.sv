@@ -884,7 +884,7 @@ module tb_mode_pwr
       // Status bits follow requests that the manager registers first
       if (cycle - last_event >= 3 && !safe && !m.safe_req) begin
         if (deny != m.deny) fail("deny status", $sformatf("%b", m.deny), $sformatf("%b", deny));
-        if (rejoin_active != (m.rejoin != M_REJOIN_IDLE))
+        if (rejoin_active != (m.rejoin != M_REJOIN_IDLE && m.dual))
           fail("rejoin status", $sformatf("%0d", m.rejoin), $sformatf("%b", rejoin_active));
         if (resync_active != (m.job == M_JOB_RESYNC))
           fail("resync status", $sformatf("%0d", m.job), $sformatf("%b", resync_active));
