@@ -665,8 +665,11 @@ released with their epoch, so a rollback discards them and the replay issues
 them again. A device read cannot be replayed. It is held until every slot
 before it is decided without mismatch. The older held writes and acknowledges
 are then released and written, without a close, and the read is issued after
-their write responses. The cores are halted after its instruction retires and
-the epoch closes there. A mismatch between the release and that close requests
+their write responses. The close is requested at that release, so the halt
+reaches the cores while the read is still out. They halt right after its
+instruction retires and the epoch closes there. A close requested only at the
+response would let a core issue the next device read, which is held back until
+that close passes, and the halt could then never be acknowledged. A mismatch between the release and that close requests
 the safe state. A device read that follows held writes to the same address
 therefore reads the written value from the device.
 

@@ -250,7 +250,11 @@ module opk_epoch
 
   assign trigger_length     = (ret_count_d != '0) && ((ret_count_d + Margin) >= RetCountW'(epoch_len_i));
   assign trigger_high_water = held_count_i >= HighWater;
-  assign trigger_event = device_write_i || ack_enter_i || dev_done_i;
+  // A device read requests its close at its release, so the halt reaches the
+  // cores while the read is still out and they stop right after it retires.
+  // A close requested at its response would let the next device read in, which
+  // the bracket holds back until the close passes, and no core could halt.
+  assign trigger_event = device_write_i || ack_enter_i || dev_release_o || dev_done_i;
   assign trigger_idle = idle_q == IdleLast;
   assign trigger = trigger_length || trigger_high_water || trigger_event || trigger_idle;
 
