@@ -671,8 +671,12 @@ released with their epoch, so a rollback discards them and the replay issues
 them again. A device read cannot be replayed. It is held until every slot
 before it is decided without mismatch. The older held writes and acknowledges
 are then released and written, without a close, and the read is issued after
-their write responses. The cores are halted after its instruction retires and
-the epoch closes there. A mismatch between the release and that close requests
+their write responses. The close is requested when the read enters this
+bracket, so the halt reaches the cores while the read is still out. They halt right after its
+instruction retires and the epoch closes there. A close requested only at the
+response would let a core issue the next device read, which is held back until
+that close passes, and the halt could then never be acknowledged. A mismatch
+between the release and that close requests
 the safe state. A device read that follows held writes to the same address
 therefore reads the written value from the device.
 
@@ -729,6 +733,9 @@ halted, its epoch closed and the held writes drained. All three cores are reset,
 invalidated and written from the shadow state, released with offsets 0, S and
 2S, and REJOIN_DONE is reported. A permanently faulty core does not rejoin
 before the next reset. With one good core left the safe state is requested.
+The rejoin bit of STATUS is set from the rejoin request until the release that
+returns the block to TMR mode, so it clears in the same cycle as the mode
+field.
 
 A power domain can leave its run state without a request from the block, for
 example when QACCEPTn falls or QDENY rises while QREQn is high. In TMR mode the
