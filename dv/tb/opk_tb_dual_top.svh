@@ -904,8 +904,12 @@
             !is_device(64'(core_ar_addr[c])))
           lat_ar_time.push_back(cycle);
       end
+      // No close can be made from the mismatch that starts a rollback until
+      // the restart, so the idle count starts over there and in reset
       if (c == lead && in_dual()) begin
-        if (lanes > 0) ep_idle = 0;
+        if (lanes > 0 || !core_rst_n[c] ||
+            (mismatch_pending && mismatch_cycle >= 0 && int'(cycle) >= mismatch_cycle))
+          ep_idle = 0;
         else if (ep_writes > 0 && !ep_halt_sent) begin
           ep_idle++;
           if (ep_idle == 64 + 2 * dual_s + 16)
