@@ -111,6 +111,15 @@
       prologue(RegSelfTestRate, 32'd1);
       hold_domains(30, 30, 30);
       regs_kind = "walk_traffic";
+    end else if (test == "ecc_corr" || test == "ecc_uncorr") begin
+      prog = make_random(length, "", 0);
+      regs_kind = test;
+      regs_codes_own = 1;
+    end else if (test == "walk_miss_iack") begin
+      prog = make_random(length, "", 0);
+      hold_domains(32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
+      regs_kind = "walk_miss";
+      regs_codes_own = 1;
     end else if (test == "perm_code") begin
       prog = make_random(length, "", 0);
       single_fault("flip_wb", 1, prog.ops.size() / 3);
@@ -127,12 +136,12 @@
   function automatic void regs_start_run();
     model.predict_code_fields();
     case (regs_kind)
-      "parity", "walk": begin
+      "parity", "walk", "ecc_uncorr", "walk_miss": begin
         model.safe_expected = 1;
         model.min_records = 0;
         check_counters = 0;
       end
-      "rules", "same", "walk_traffic": check_counters = 0;
+      "rules", "same", "walk_traffic", "ecc_corr": check_counters = 0;
       "perm": begin
         model.transient_expected = 0;
         model.status_must[OPK_FAULT_TRANSIENT] = 1'b0;
@@ -145,7 +154,15 @@
   endfunction
 
   function automatic bit regs_forks();
-    return regs_kind inside {"parity", "rules", "same", "walk", "walk_traffic", "perm"};
+    return regs_kind inside {"parity", "rules", "same", "walk", "walk_traffic", "perm", "ecc_corr",
+                             "ecc_uncorr", "walk_miss"};
+  endfunction
+
+  // A corrected shadow-state error drives the pair without a safe state
+  function automatic bit regs_pair_falls();
+    logic [31:0] mask;
+    mask = signal_mask();
+    return regs_kind == "ecc_corr" && mask[OPK_FAULT_ECC_CORR];
   endfunction
 
   function automatic bit regs_finished();
@@ -776,6 +793,165 @@
   endtask
 
   // ==========================================================================
+  // Shadow-state SEC-DED
+  // ==========================================================================
+
+  // Code width of one mcycle slot, implementation description section 8.2
+  localparam int unsigned EccCodeW = (Xlen == 64) ? 72 : 39;
+
+  // Upsets one bit (or two) of the mcycle word in both slots while the cores
+  // run. Both slots are hit because only the live one is read in TMR mode.
+  task automatic ecc_sequence(bit double_error);
+    opk_fault_e kind;
+    opk_fault_code_t expected;
+    int unsigned first;
+    int unsigned second;
+    int unsigned start;
+    int found;
+    logic [31:0] rdata;
+    string what;
+
+    // Cores released and retiring, block healthy
+    start = cycle;
+    while (mon_count < 100 && cycle - start < 20000) @(posedge clk);
+    #1;
+    if (mon_count < 100) begin
+      fail("ECC setup", "100 records retired", $sformatf("%0d", mon_count));
+      return;
+    end
+    if (safe_state || codes.size() != 0 || fcu_valid || !err_p == !err_n)
+      fail("before the ECC upset", "healthy block", $sformatf(
+           "safe %b codes %0d fcu_valid %b pair %b%b", safe_state, codes.size(), fcu_valid, err_p,
+           err_n));
+
+    // Upset
+    kind = double_error ? OPK_FAULT_ECC_UNCORR : OPK_FAULT_ECC_CORR;
+    expected = make_code(kind, OpkCoreNone, 0, 0);
+    first = $urandom % EccCodeW;
+    second = (first + 1 + $urandom % (EccCodeW - 1)) % EccCodeW;
+    what = double_error ? $sformatf("mcycle slot bits %0d and %0d", first, second) : $sformatf(
+        "mcycle slot bit %0d", first);
+    $display("INFO cycle=%0d upset of %s at record %0d", cycle, what, mon_count);
+    fault_inject_cycle = cycle;
+    for (int slot = 0; slot < 2; slot++) begin
+      logic [EccCodeW-1:0] word;
+      word = dut.u_shadow_state.u_csr.g_word[8].g_on.u_word.slot_q[slot];
+      word[first] = !word[first];
+      if (double_error) word[second] = !word[second];
+      dut.u_shadow_state.u_csr.g_word[8].g_on.u_word.slot_q[slot] <= word;
+    end
+    hit($sformatf("ecc.%s", kind.name()));
+
+    // Code on the collection port
+    found = -1;
+    start = cycle;
+    while (found < 0 && cycle - start < 200) begin
+      @(posedge clk);
+      #1;
+      foreach (codes[i]) if (found < 0 && codes[i].kind == kind) found = i;
+    end
+    if (found < 0) begin
+      fail($sformatf("after the upset of %s", what), code_text(expected), "no code");
+      regs_done = double_error;
+      return;
+    end
+    $display("INFO cycle=%0d %s code %0d cycles after the upset", cycle, kind.name(),
+             cycle - start);
+    if (codes[found] != expected)
+      fail($sformatf("code after the upset of %s", what), code_text(expected), code_text(codes[found]));
+
+    // Safe state only for an uncorrectable error
+    repeat (100) @(posedge clk);
+    #1;
+    if (double_error) begin
+      if (!safe_state || err_p || err_n || mode != OPK_MODE_SAFE)
+        fail($sformatf("after the upset of %s", what), "safe state, pair low, mode 2", $sformatf(
+             "safe %b pair %b%b mode %0d", safe_state, err_p, err_n, mode));
+    end else begin
+      if (safe_state || mode != OPK_MODE_TMR)
+        fail($sformatf("after the upset of %s", what), "no safe state, mode 0", $sformatf(
+             "safe %b mode %0d", safe_state, mode));
+      if (regs_pair_falls() && (err_p || err_n))
+        fail($sformatf("after the upset of %s", what), "pair low", $sformatf("pair %b%b", err_p,
+             err_n));
+    end
+
+    // Registers
+    reg_read(RegFaultStatus, rdata);
+    if (rdata != (32'd1 << kind))
+      fail($sformatf("FAULT_STATUS after the upset of %s", what), $sformatf("%h", 32'd1 << kind),
+           $sformatf("%h", rdata));
+    reg_read(RegStatus, rdata);
+    if (double_error ? (rdata[1:0] != 2'd2 || !rdata[14]) : (rdata != StatusRunning))
+      fail($sformatf("STATUS after the upset of %s", what), double_error ? "mode 2 and the safe bit" :
+           $sformatf("%h", StatusRunning), $sformatf("%h", rdata));
+    if (double_error) regs_done = 1;
+  endtask
+
+  // ==========================================================================
+  // Self-test miss
+  // ==========================================================================
+
+  // The IACK compare is forced to fail before the walk starts, so the first
+  // IACK test misses at the position held after reset
+  task automatic walk_miss_sequence();
+    opk_fault_code_t expected;
+    logic [31:0] position;
+    logic [31:0] rdata;
+    int unsigned start;
+    int found;
+    position = walk_expected(int'(OPK_LANE_IACK), 0);
+    expected = make_code(OPK_FAULT_SELF_TEST, int'(position[9:8]), int'(OPK_LANE_IACK),
+                         int'(position[7:0]));
+
+    reg_expect(self_test_addr(int'(OPK_LANE_IACK)), position, 1);
+    force dut.u_bus_voter.u_iack_lane.capture_test_ok_q = 1'b0;
+    if (safe_state || codes.size() != 0 || fcu_valid || !err_p == !err_n)
+      fail("before the self-test miss", "healthy block", $sformatf(
+           "safe %b codes %0d fcu_valid %b pair %b%b", safe_state, codes.size(), fcu_valid, err_p,
+           err_n));
+    fault_inject_cycle = cycle;
+    reg_write(RegSelfTestRate, 32'd4);
+    hit("walk.miss_iack");
+
+    // Code, safe state and pair
+    found = -1;
+    start = cycle;
+    while (found < 0 && cycle - start < 2000) begin
+      @(posedge clk);
+      #1;
+      foreach (codes[i]) if (found < 0 && codes[i].kind == OPK_FAULT_SELF_TEST) found = i;
+    end
+    if (found < 0) begin
+      fail("after the forced IACK miss", code_text(expected), "no code");
+      release dut.u_bus_voter.u_iack_lane.capture_test_ok_q;
+      regs_done = 1;
+      return;
+    end
+    $display("INFO cycle=%0d SELF_TEST code %0d cycles after the rate write", cycle, cycle - start);
+    if (codes[found] != expected)
+      fail("code after the forced IACK miss", code_text(expected), code_text(codes[found]));
+    repeat (4) @(posedge clk);
+    #1;
+    if (!safe_state || err_p || err_n || mode != OPK_MODE_SAFE)
+      fail("after the forced IACK miss", "safe state, pair low, mode 2", $sformatf(
+           "safe %b pair %b%b mode %0d", safe_state, err_p, err_n, mode));
+
+    // Registers, and the walk held in the safe state
+    reg_read(RegFaultStatus, rdata);
+    if (rdata != (32'd1 << OPK_FAULT_SELF_TEST))
+      fail("FAULT_STATUS after the forced IACK miss", $sformatf("%h", 32'd1 << OPK_FAULT_SELF_TEST),
+           $sformatf("%h", rdata));
+    reg_read(RegStatus, rdata);
+    if (rdata[1:0] != 2'd2 || !rdata[14])
+      fail("STATUS after the forced IACK miss", "mode 2 and the safe bit", $sformatf("%h", rdata));
+    reg_expect(self_test_addr(int'(OPK_LANE_IACK)), position);
+    check_walk_held("in the safe state after the miss");
+    release dut.u_bus_voter.u_iack_lane.capture_test_ok_q;
+    regs_done = 1;
+  endtask
+
+  // ==========================================================================
   // Sequence and end checks
   // ==========================================================================
 
@@ -788,6 +964,9 @@
       "parity":       parity_sequence();
       "walk":         walk_sequence();
       "walk_traffic": walk_traffic_sequence();
+      "ecc_corr":     ecc_sequence(0);
+      "ecc_uncorr":   ecc_sequence(1);
+      "walk_miss":    walk_miss_sequence();
       "perm":         ;
       default:        ;
     endcase
@@ -900,6 +1079,26 @@
         foreach (codes[i])
           if (!(codes[i].kind inside {OPK_FAULT_CFG_PARITY, OPK_FAULT_COMMON_CAUSE}))
             code_fail("CFG_PARITY and COMMON_CAUSE codes only", code_text(codes[i]));
+      end
+      "ecc_corr", "ecc_uncorr": begin
+        opk_fault_e kind;
+        kind = (regs_kind == "ecc_corr") ? OPK_FAULT_ECC_CORR : OPK_FAULT_ECC_UNCORR;
+        if (codes.size() != 1 || codes[0].kind != kind)
+          code_fail($sformatf("exactly one %s code", kind.name()), codes.size() == 0 ? "none" :
+                    $sformatf("%0d codes, first %s", codes.size(), code_text(codes[0])));
+      end
+      // The miss is reported again each cycle the held request is served
+      // before the safe state stops the walk, so the count of codes is open
+      "walk_miss": begin
+        opk_fault_code_t expected;
+        logic [31:0] position;
+        position = walk_expected(int'(OPK_LANE_IACK), 0);
+        expected = make_code(OPK_FAULT_SELF_TEST, int'(position[9:8]), int'(OPK_LANE_IACK),
+                             int'(position[7:0]));
+        if (codes.size() == 0) code_fail(code_text(expected), "none");
+        foreach (codes[i])
+          if (codes[i] != expected) code_fail(code_text(expected), code_text(codes[i]));
+        $display("INFO %0d SELF_TEST codes after the forced IACK miss", codes.size());
       end
       "perm": begin
         check_first_charge(first_charge_code());

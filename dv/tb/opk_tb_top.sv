@@ -1584,14 +1584,14 @@ module opk_tb_top;
 
   function automatic bit pair_must_fall();
     if (dual_active()) return dual_pair_must_fall();
-    if (model.safe_expected) return 1;
+    if (model.safe_expected || regs_pair_falls()) return 1;
     if (model.faults.size() == 0) return 0;
     return (model.status_must & signal_mask()) != 0;
   endfunction
 
   function automatic bit pair_may_fall();
     if (dual_active()) return dual_pair_may_fall();
-    if (model.safe_expected) return 1;
+    if (model.safe_expected || regs_pair_falls()) return 1;
     if (model.faults.size() == 0) return 0;
     return ((model.status_may | model.status_must) & signal_mask()) != 0;
   endfunction

@@ -7,3 +7,7 @@
 // Parity tests deposit upsets on the configuration flops
 lint_off -rule MULTIDRIVEN -file "*opk_cfg_regs.sv" -match "*ctrl_q*"
 lint_off -rule MULTIDRIVEN -file "*opk_cfg_regs.sv" -match "*parity_q*"
+
+// Upset tests deposit on the shadow mcycle word and force the IACK self-test compare
+lint_off -rule MULTIDRIVEN -file "*opk_shadow_word.sv" -match "*slot_q*"
+lint_off -rule MULTIDRIVEN -file "*opk_bus_lane.sv" -match "*capture_test_ok_q*"

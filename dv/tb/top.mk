@@ -57,11 +57,11 @@ TOP_TESTS_RESYNC := $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,resyn
   seq_pc6_s3 seq_reset_copy
 
 # Register rules, same-cycle set and clear, parity upset of each configuration
-# register, self-test walk and permanent decision
+# register, self-test walk and miss, shadow-state upsets and permanent decision
 TOP_PARITY_REGS := mode stagger bucket_inc leak_period bucket_threshold pair_threshold \
   hang_time epoch_len self_test_rate signal_mask control lock
 TOP_TESTS_ONE_SEED += regs_rules regs_same_w1c regs_same_clear walk_order walk_traffic \
-  perm_code $(foreach reg,$(TOP_PARITY_REGS),parity_$(reg))
+  walk_miss_iack ecc_corr ecc_uncorr perm_code $(foreach reg,$(TOP_PARITY_REGS),parity_$(reg))
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
