@@ -690,7 +690,12 @@ before the drain, because a core reset in the middle of a write burst would
 leave W beats unsent. From the mismatch to the discard nothing of the epoch is
 released and no close is requested. A device read still held in its bracket is
 dropped at the mismatch, because it would stay outstanding and keep the drain
-from ending, and the replay issues it again. Every unreleased entry and
+from ending, and the replay issues it again. The drain lowers only the address
+readies, so a core can still transfer a W beat whose AW it could not send.
+Such a beat belongs to the discarded epoch and never enters the buffer. When
+both cores leave the vote mask at their reset, the bus voter drops their slots
+and also a voted W beat that still waits for its AW while no W burst is open,
+so the W lane restarts in step with the AW lane. Every unreleased entry and
 acknowledge is then discarded, both cores are reset and invalidated, and their registers, tracked
 CSRs, counters and PC are written from the verified copy. The shadow flags are
 flipped back when the rollback starts and again at the release, because
@@ -1453,7 +1458,8 @@ set or flag is empty.
 6. Reset (``reset_set``): the cores of the set are reset and stay held.
    A core of this set or of ``restore_set`` leaves the vote mask when its
    reset is sent, which drops its place in every slot of the aligner and the
-   bus voter (section 5.1).
+   bus voter (section 5.1). While no core is in the vote mask and no W burst
+   is open, a voted W beat that waits for its AW is dropped too (section 9.4).
 7. Release (``release_set``): the engine pulses ``rel`` and in the next cycle
    raises the run bit (for cores that were reset) or sends resume (for halted
    cores) of every core of the set. The manager loads ``mask`` and ``offset``

@@ -24,6 +24,7 @@ module opk_bus_lane
     output logic                lead_ready_o,
 
     input  logic allow_i,
+    input  logic flush_i,
     output logic out_valid_o,
     output logic out_forward_o,
     output rec_t out_rec_o,
@@ -255,7 +256,7 @@ module opk_bus_lane
   assign decide_ready = decide_exists && (agree || decide_complete);
   assign decide_forward = agree || (decide_complete && (decide_present == '1));
   assign decide_go = decide_ready && allow_i && (!out_valid_q || out_ready_i);
-  assign load_out = decide_go && (decide_forward || KeepDropped);
+  assign load_out = decide_go && (decide_forward || KeepDropped) && !flush_i;
 
   assign dec_valid_o = decide_go;
   assign dec_forward_o = decide_forward;
@@ -400,6 +401,8 @@ module opk_bus_lane
     if (!rst_ni) begin
       out_valid_q   <= 1'b0;
       out_forward_q <= 1'b0;
+    end else if (flush_i) begin
+      out_valid_q <= 1'b0;
     end else if (load_out) begin
       out_valid_q   <= 1'b1;
       out_forward_q <= decide_forward;
@@ -679,12 +682,15 @@ module opk_bus_lane
 
   // Voted output holds until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_q && !out_ready_i |=> out_valid_q && $stable(
+      out_valid_q && !out_ready_i && !flush_i |=> out_valid_q && $stable(
       out_rec_q
   ) && $stable(
       out_forward_q
   ))
   else $error("opk_bus_lane: voted beat changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !out_valid_q)
+  else $error("opk_bus_lane: voted beat kept over a flush");
 
   // Every close and self test reaches the report two cycles later
   assert property (@(posedge clk_i) disable iff (!rst_ni) (close_go || test_go) |-> ##2 rpt_o.valid)

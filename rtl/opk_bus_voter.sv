@@ -121,6 +121,7 @@ module opk_bus_voter
       .core_ready_i (core_aw_ready_i),
       .lead_ready_o (lead_aw_ready_raw),
       .allow_i      (aw_allow),
+      .flush_i      (1'b0),
       .out_valid_o  (m_aw_valid_o),
       .out_forward_o(aw_forward_unused),
       .out_rec_o    (m_aw_o),
@@ -163,6 +164,7 @@ module opk_bus_voter
       .core_ready_i (core_ar_ready_i),
       .lead_ready_o (lead_ar_ready_raw),
       .allow_i      (ar_allow),
+      .flush_i      (1'b0),
       .out_valid_o  (m_ar_valid_o),
       .out_forward_o(ar_forward_unused),
       .out_rec_o    (m_ar_o),
@@ -202,6 +204,7 @@ module opk_bus_voter
       .core_ready_i ({NumCores{1'b1}}),
       .lead_ready_o (lead_iack_ready_unused),
       .allow_i      (1'b1),
+      .flush_i      (1'b0),
       .out_valid_o  (iack_valid_o),
       .out_forward_o(iack_forward_unused),
       .out_rec_o    (iack_o),
@@ -219,6 +222,7 @@ module opk_bus_voter
   // ==========================================================================
 
   logic w_valid;
+  logic w_flush;
   logic w_forward;
   w_t   w_rec;
   logic w_ready;
@@ -241,6 +245,7 @@ module opk_bus_voter
       .core_ready_i (core_w_ready_i),
       .lead_ready_o (lead_w_ready_o),
       .allow_i      (1'b1),
+      .flush_i      (w_flush),
       .out_valid_o  (w_valid),
       .out_forward_o(w_forward),
       .out_rec_o    (w_rec),
@@ -296,6 +301,12 @@ module opk_bus_voter
       burst_count_q <= burst_count_q + BurstCountW'(burst_push) - BurstCountW'(burst_pop);
     end
   end
+
+  // Once no core votes, a voted W beat without an open burst belongs to a
+  // write whose address was never taken, as when the AW ready was stopped
+  // before a rollback or resynchronization. It is dropped so that the W lane
+  // restarts aligned with the AW lane.
+  assign w_flush = (vote_mask_i == '0) && !burst_valid;
 
   // ==========================================================================
   // Write data toward the port
@@ -397,6 +408,11 @@ module opk_bus_voter
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_w_valid_o |-> burst_valid && burst_head.forward && beat_q <= burst_head.len)
   else $error("opk_bus_voter: W beat outside a forwarded burst");
+
+  // No W beat waits for an address once no core votes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      vote_mask_i == '0 && !burst_valid |=> !w_valid)
+  else $error("opk_bus_voter: W beat kept without address or voting core");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_count_q <= BurstCountW'(BurstDepth))
   else $error("opk_bus_voter: burst queue overflow");

@@ -1125,6 +1125,72 @@ module tb_bus_voter
     finish_case();
   endtask
 
+  // A dual-mode pair sends a W beat while its AW is stopped, then both cores
+  // leave the vote for a rollback and return. The replayed write must reach
+  // the port as one AW with its own W beat, and the voter must end idle.
+  task automatic run_w_ahead_rollback();
+    opk_ax_t address;
+    opk_w_t  stale;
+    opk_w_t  replay;
+    int      aw_seen;
+    int      w_seen;
+    address      = '0;
+    address.addr = 'h40;
+    stale        = '0;
+    stale.data   = 'h1111;
+    stale.strb   = '1;
+    stale.last   = 1'b1;
+    replay       = stale;
+    replay.data  = 'h2222;
+    apply_reset();
+    vote_mask = 3'b011;
+    dual_mode = 1'b1;
+    aw_seen   = 0;
+    w_seen    = 0;
+
+    for (int i = 0; i < 120; i++) begin
+      @(posedge clk_i);
+      #1;
+      core_aw_valid = '0;
+      core_w_valid  = '0;
+      stop_aw       = i < 60;
+      vote_mask     = ((i >= 40) && (i < 50)) ? 3'b000 : 3'b011;
+      core_aw_ready = {NumCores{lead_aw_ready}};
+      core_w_ready  = {NumCores{lead_w_ready}};
+      m_aw_ready    = 1'b1;
+      m_w_ready     = 1'b1;
+
+      // Stale beat ahead of its address, then the replayed write
+      if (i == 10 || i == 12) begin
+        core_w_valid[(i-10)/2] = 1'b1;
+        core_w[(i-10)/2]       = stale;
+      end
+      if (i == 70 || i == 72) begin
+        core_aw_valid[(i-70)/2] = 1'b1;
+        core_aw[(i-70)/2]       = address;
+      end
+      if (i == 74 || i == 76) begin
+        core_w_valid[(i-74)/2] = 1'b1;
+        core_w[(i-74)/2]       = replay;
+      end
+      @(negedge clk_i);
+      if (m_aw_valid && m_aw_ready) aw_seen++;
+      if (m_w_valid && m_w_ready) begin
+        w_seen++;
+        if (m_w.data != replay.data) begin
+          fail(cycle, $sformatf("W data %h", replay.data), $sformatf("%h", m_w.data));
+        end
+      end
+      cycle++;
+    end
+    if (aw_seen != 1 || w_seen != 1) begin
+      fail(cycle, "one AW and one W", $sformatf("%0d AW %0d W", aw_seen, w_seen));
+    end
+    if (!idle) fail(cycle, "idle voter", "busy");
+    drive_idle();
+    finish_case();
+  endtask
+
   // ==========================================================================
   // Case list
   // ==========================================================================
@@ -1141,7 +1207,8 @@ module tb_bus_voter
     RunSelfTest,
     RunSelfTestStuck,
     RunAhead,
-    RunLoneReturn
+    RunLoneReturn,
+    RunWAheadRollback
   } run_kind_e;
 
   // Sets up case number index and returns how it runs
@@ -1287,6 +1354,10 @@ module tb_bus_voter
         default_case("lone_return");
         return RunLoneReturn;
       end
+      21: begin
+        default_case("w_ahead_rollback");
+        return RunWAheadRollback;
+      end
       default: begin
         default_case("random_long");
         stagger = 3;
@@ -1356,6 +1427,7 @@ module tb_bus_voter
         RunSelfTestStuck: run_self_test_stuck();
         RunAhead: run_ahead();
         RunLoneReturn: run_lone_return();
+        RunWAheadRollback: run_w_ahead_rollback();
         default: run_case();
       endcase
       post_case(index);
