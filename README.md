@@ -52,8 +52,8 @@ Q-Channel. The specification is `doc/interface.rst`.
 | APB4 configuration registers with parity and lock | Built |
 | Error pair, fault-code FIFO and voter self test | Built |
 | Sequence engine: resynchronization by state copy, with halt, drain, reset, invalidate, copy and release | Built, tested at the top level |
-| Mode and power manager with one Q-Channel controller per core, dual-mode entry and rejoin | Built, unit-tested; dual-mode top-level tests fail (known issues) |
-| Rollback unit: 32-entry store-hold buffer, read merge, device-read bracket, epoch closes | Built, unit-tested; dual-mode top-level tests fail (known issues) |
+| Mode and power manager with one Q-Channel controller per core, dual-mode entry and rejoin | Built, tested at the top level (known issues list the failing cases) |
+| Rollback unit: 32-entry store-hold buffer, read merge, device-read bracket, epoch closes | Built, tested at the top level (known issues list the failing cases) |
 
 ## Use
 
@@ -109,6 +109,9 @@ buckets.
 | The same, small build (4 outstanding) | `make test` | 138 / 150 cycles | |
 | Resynchronization watchdog, a core that never acknowledges | `make test` (`seq_no_ack`) | safe state 3,008 cycles after the charging slot | 3,000 cycles after the fault |
 | Added R latency through the rollback unit, TMR and dual mode | `make test` (`unit_rollback`) | 0 cycles | |
+| Added latency in dual mode after a permanent fault, pair re-staggered to 0 and S, retire and normal reads, S = 0, 1, 2, 3, both builds | `make test` (`perm_cN_sS`, `dual_retire_latency`, `dual_ar_latency`) | 2, 3, 4, 5 cycles | at most S + 2 |
+| Rollback, mismatch to both cores restarted, large build, 40-cycle memory latency, with / without backpressure | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 212 cycles with 12 reads outstanding at the mismatch / 192 cycles with 12 | at most 400 |
+| Rollback, other dual-mode runs (one mismatch per lane, both cores), large build | `make test` (`dual_mismatch_cN_LANE`) | 112 to 116 cycles, no read outstanding | at most 400 |
 | Top-level results, both builds, 556 runs | `make test` (`top_tests`) | 2,080 results passed, 0 unexpected failures, 156 listed known failures (`dv/tb/known_issues.txt`); the six unit testbenches pass | |
 | Deliberate test bugs caught | `make mutants`, `make mutant_proofs` | not rerun on the final state; earlier in the session 22 killed, M22, M23 and M31 proved equivalent, 2 waived, M20 and M21 surviving, and M26 killed by `walk_order` on a copy | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone, 8 cores shared with other jobs | `.ci/run` | 48 minutes for lint, unit tests and the top-level tests (the top-level testbench build took about 35 of them); elab and mutants not reached, because the bus-voter unit testbench failed to build, fixed after the run | 10 minutes aimed |
@@ -133,10 +136,12 @@ with its reason. The failing tests stay in the suite and are listed in
 
 | Item | Kind | Reason |
 |---|---|---|
-| Dual mode at the top level | Failing tests | Most dual-mode, rejoin, rollback and protocol-case tests fail (`dv/tb/known_issues.txt` gives the first failure of each). The leading cause: the epoch close that follows a device read is requested when the read data returns, so the cores retire up to two more records before the halt reaches them, where the specification closes right after the read. Behind it: no idle close was seen with writes held, one wrong voted AR, the error pair and STATUS rollback bit in two reset cases, and the core models of the testbench reject a restore to a checkpoint that is not their own last halt. |
-| Rollback bound of 400 cycles | Not measured | The rollback latency runs stop on the dual-mode failures above, so no worst-case figure is reported. |
-| High-water mark of the store-hold buffer | Changed | The mark is 4 of 32 entries, not 24, because up to 28 stores can still need an entry between the close trigger and the halt acknowledge (specification rule D12). Dual mode therefore closes an epoch after every 4 held stores. A higher mark needs a deeper buffer or a shorter trigger-to-halt path. |
-| Mutants of the sequence units | Not drawn | The sequence engine, the mode and power manager and the rollback unit have no rows in `dv/mutants/mutants.tsv` yet. Rows M29 and M30 left the table with their lines, so it holds 28 rows. |
+| Close hang after a retire-lane rollback | Failing tests | In the small build, after a rollback caused by a retire-lane mismatch (`dual_mismatch_c0_ret0`, `dual_mismatch_c1_ret0`), a W beat that entered the bus voter before its AW during the stop step leaves the W lane one decided beat ahead of the AW lane. The store-hold buffer never accepts that beat, the voter lanes never settle, and the next epoch close waits until the testbench's cycle watchdog. A close has no watchdog of its own, so the block does not reach the safe state either. |
+| Rollback bound in the small build | Not measured under load | The small-build rollback-load runs never find a line fill issued with two reads in flight, so they are listed as a stimulus gap. Small-build rollbacks in the other dual-mode runs take 79 to 85 cycles with no read outstanding (`make test`). One large-build seed of each load variant also misses its armed fault. |
+| Idle-close check through a rollback | Testbench | The dual-mode bench keeps counting idle retire cycles between a mismatch and the restart of the pair, when no close can be made, so the `_epoch` results of a few rollback runs fail. |
+| COMMON_CAUSE lane of `same_cycle` | Open | The code names lane W where the model expects RET0. The record and the W beat leave the block in one cycle, but the specification does not say in which cycle each lane's report reaches the classifier, so it is open whether the design or the model is wrong. |
+| Device read and a resume-PC difference | Open | A resume-PC difference found at the close that follows an issued device read rolls the epoch back, although the read cannot be replayed. The device-read rule of the specification (section 9.3) suggests the safe state there. Not tested. |
+| Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
 | Idle power below 10 % of full-rate TMR | Missed target | Idle dynamic power is 38.7 % of full-rate TMR on the small build (`make power`, gate-level activity of `fault_free`, with the sequence units in the netlist). Sequential power takes 85 % of the idle figure, most of it in the bus-voter lane state (`doc/implementation.rst` section 10). The large build was not measured. |
 | Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner keeps 21,120 bits of copies in flops (large build) and the W, AW and AR slots of the bus voter 9,280 and 4,416 bits each, above the 4,096-bit threshold for a RAM macro, because each slot array is read at two places every cycle (`make synth`). |
 | File length | Missed rule | `rtl/opk_resync.sv` holds about 930 lines, above the split guideline of about 600 lines of logic. |
@@ -144,8 +149,9 @@ with its reason. The failing tests stay in the suite and are listed in
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. Coverage and formal are not in CI yet. |
 | Protocol model and dual entry | Differs | The rumur mode model drops a core that faults during the halt of a software-requested dual entry, while the RTL and specification section 10 request the safe state once the entry command is issued. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
-| Mutants M20, M21 | Surviving | M22, M23 and M31 are proved equivalent by eqy on both builds (`make mutant_proofs`), M09 and M11 are waived, and M26 is killed by the `walk_order` test. M20 is not equivalent: it changes the lane that a COMMON_CAUSE code names when one core is charged on a lower lane and two cores on a higher lane in the same cycle, which no test raises. M21 is proved on the large build only. |
-| Fault codes not raised | Untested | No top-level test raises ECC_CORR, ECC_UNCORR or SELF_TEST, because neither the ports nor a documented upset point can cause them. |
+| Mutants M19, M20, M21 | Surviving | Deliberate test bugs of `dv/mutants/mutants.tsv`. M19 and M20 are not equivalent: M19 drops the COMMON_CAUSE of a second core charged in the same cycle on another lane or while one core is out, and M20 names the lower lane when a higher lane charged two cores in the same classifier cycle. No top-level test raises either cycle (`common_lane`, `common_lane_low`, `same_cycle` and the sequence tests pass on both mutants). M21 is proved equivalent on the large build only. M22, M23, M31 and M39 are proved equivalent by eqy (`make mutant_proofs`), and M09 and M11 are waived. |
+| Safe state after an uncorrectable shadow-state error | Failing test | In `ecc_uncorr` with seed 4 (large build), two new voted ARs leave the block 2 and 3 cycles after `safe_state_o` rises, where the safe state stops new voted transactions. Seed 4 is outside the CI run list; it is listed in `dv/tb/known_issues.txt` and was not traced. |
+| Repeated SELF_TEST codes | Open | With the self-test compare of a lane forced to miss, the block reports four SELF_TEST codes, three after the safe state, because the walk keeps testing the lane. The specification does not bound the number of misses reported. |
+| Epoch close without a watchdog | Open | The specification gives watchdogs for resynchronization, dual entry, rejoin and rollback, none for start and close, so a close that never passes would not reach the safe state. |
 | Place and route | Not run | `make pnr` is not set up. |
 | CI run time | Missed aim | The last clean-clone run needed 48 minutes up to the end of the top-level tests on a shared machine, most of it the Verilator build of the top-level testbench at -O0 (chosen so that mutant copies hit the compiler cache). The full run with elab and mutants was not timed on the final state. |
-| `regs_same_w1c_small_s1` | Failing test | Testbench: the test reads STATUS expecting a core excluded in TMR mode, written before resynchronization existed. |
