@@ -110,7 +110,7 @@ buckets.
 | Resynchronization watchdog, a core that never acknowledges | `make test` (`seq_no_ack`) | safe state 3,008 cycles after the charging slot | 3,000 cycles after the fault |
 | Added R latency through the rollback unit, TMR and dual mode | `make test` (`unit_rollback`) | 0 cycles | |
 | Added latency in dual mode after a permanent fault, pair re-staggered to 0 and S, retire and normal reads, S = 0, 1, 2, 3, both builds | `make test` (`perm_cN_sS`, `dual_retire_latency`, `dual_ar_latency`) | 2, 3, 4, 5 cycles | at most S + 2 |
-| Rollback, mismatch to both cores restarted, large build, 40-cycle memory latency, with / without backpressure | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 212 cycles with 12 reads outstanding at the mismatch / 192 cycles with 12 | at most 400 |
+| Rollback, mismatch to both cores restarted, large build, 40-cycle memory latency, with / without backpressure | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 212 cycles with 12 reads outstanding at the mismatch / 192 cycles with 12 (both runs fail later on a stimulus gap, see known issues) | at most 400 |
 | Rollback, other dual-mode runs (one mismatch per lane, both cores), large build | `make test` (`dual_mismatch_cN_LANE`) | 112 to 116 cycles, no read outstanding | at most 400 |
 | Top-level results, both builds, 556 runs | `make test` (`top_tests`) | 2,080 results passed, 0 unexpected failures, 156 listed known failures (`dv/tb/known_issues.txt`); the six unit testbenches pass | |
 | Deliberate test bugs caught | `make mutants`, `make mutant_proofs` | not rerun on the final state; earlier in the session 22 killed, M22, M23 and M31 proved equivalent, 2 waived, M20 and M21 surviving, and M26 killed by `walk_order` on a copy | every survivor tested or proved, at most two waived |
@@ -136,9 +136,7 @@ with its reason. The failing tests stay in the suite and are listed in
 
 | Item | Kind | Reason |
 |---|---|---|
-| Close hang after a retire-lane rollback | Failing tests | In the small build, after a rollback caused by a retire-lane mismatch (`dual_mismatch_c0_ret0`, `dual_mismatch_c1_ret0`), a W beat that entered the bus voter before its AW during the stop step leaves the W lane one decided beat ahead of the AW lane. The store-hold buffer never accepts that beat, the voter lanes never settle, and the next epoch close waits until the testbench's cycle watchdog. A close has no watchdog of its own, so the block does not reach the safe state either. |
 | Rollback bound in the small build | Not measured under load | The small-build rollback-load runs never find a line fill issued with two reads in flight, so they are listed as a stimulus gap. Small-build rollbacks in the other dual-mode runs take 79 to 85 cycles with no read outstanding (`make test`). One large-build seed of each load variant also misses its armed fault. |
-| Idle-close check through a rollback | Testbench | The dual-mode bench keeps counting idle retire cycles between a mismatch and the restart of the pair, when no close can be made, so the `_epoch` results of a few rollback runs fail. |
 | COMMON_CAUSE lane of `same_cycle` | Open | The code names lane W where the model expects RET0. The record and the W beat leave the block in one cycle, but the specification does not say in which cycle each lane's report reaches the classifier, so it is open whether the design or the model is wrong. |
 | Device read and a resume-PC difference | Open | A resume-PC difference found at the close that follows an issued device read rolls the epoch back, although the read cannot be replayed. The device-read rule of the specification (section 9.3) suggests the safe state there. Not tested. |
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
