@@ -112,9 +112,9 @@ buckets.
 | Added latency in dual mode after a permanent fault, pair re-staggered to 0 and S, retire and normal reads, S = 0, 1, 2, 3, both builds | `make test` (`perm_cN_sS`, `dual_retire_latency`, `dual_ar_latency`) | 2, 3, 4, 5 cycles | at most S + 2 |
 | Rollback, mismatch to both cores restarted, large build, 40-cycle memory latency, with / without backpressure | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 212 cycles with 12 reads outstanding at the mismatch / 192 cycles with 12 (both runs fail later on a stimulus gap, see known issues) | at most 400 |
 | Rollback, other dual-mode runs (one mismatch per lane, both cores), large build | `make test` (`dual_mismatch_cN_LANE`) | 112 to 116 cycles, no read outstanding | at most 400 |
-| Top-level results, both builds, 556 runs | `make test` (`top_tests`) | 2,080 results passed, 0 unexpected failures, 156 listed known failures (`dv/tb/known_issues.txt`); the six unit testbenches pass | |
-| Deliberate test bugs caught | `make mutants`, `make mutant_proofs` | not rerun on the final state; earlier in the session 22 killed, M22, M23 and M31 proved equivalent, 2 waived, M20 and M21 surviving, and M26 killed by `walk_order` on a copy | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone, 8 cores shared with other jobs | `.ci/run` | 48 minutes for lint, unit tests and the top-level tests (the top-level testbench build took about 35 of them); elab and mutants not reached, because the bus-voter unit testbench failed to build, fixed after the run | 10 minutes aimed |
+| Top-level results, both builds, 574 runs | `make test` (`top_tests`) | 2,453 results passed, 0 unexpected failures, 11 listed known failures (`dv/tb/known_issues.txt`); the six unit testbenches pass | |
+| Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 31 killed; M22, M23, M31 and M39 proved equivalent by eqy (M39 in the last proof run, the others earlier); M09 and M11 waived; M19, M20 and M21 surviving and listed | every survivor tested or proved, at most two waived |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, no other load | `.ci/run` | 1,035 s (17 minutes) for lint, unit and top-level tests, elab and the mutant run | 10 minutes aimed while coverage and formal are outside CI, 30 with them |
 | Idle dynamic power against full-rate TMR, small build | `make power` | 38.7 % (0.708 mW against 1.831 mW) | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +162.6 ps / +389.9 ps | no negative slack |
 | Hold slack, slow corner, before layout, large / small | `make synth` | +51.3 ps / +56.8 ps | no negative slack |
@@ -152,4 +152,4 @@ with its reason. The failing tests stay in the suite and are listed in
 | Repeated SELF_TEST codes | Open | With the self-test compare of a lane forced to miss, the block reports four SELF_TEST codes, three after the safe state, because the walk keeps testing the lane. The specification does not bound the number of misses reported. |
 | Epoch close without a watchdog | Open | The specification gives watchdogs for resynchronization, dual entry, rejoin and rollback, none for start and close, so a close that never passes would not reach the safe state. |
 | Place and route | Not run | `make pnr` is not set up. |
-| CI run time | Missed aim | The last clean-clone run needed 48 minutes up to the end of the top-level tests on a shared machine, most of it the Verilator build of the top-level testbench at -O0 (chosen so that mutant copies hit the compiler cache). The full run with elab and mutants was not timed on the final state. |
+| CI run time | Missed aim | A clean-clone `.ci/run` takes 17 minutes on 8 cores (33 minutes with other jobs on the machine), above the 10 minutes aimed while coverage and formal are outside CI. The largest single step is the serial compile of the top-level testbench's test-setup function, which Verilator inlines into one C++ file of several MB. |
