@@ -429,6 +429,7 @@
       return 0;
     dual_defaults();
     dual_s = stagger_of(words);
+    if (rollback_test_name(test)) dual_s = RollbackStagger;
     dual_test = test;
     if (words.size() > 1 && words[words.size()-1].len() == 2 && words[words.size()-1][0] == "s" &&
         words[words.size()-1][1] >= "0" && words[words.size()-1][1] <= "3")
@@ -458,8 +459,8 @@
       "pc12b": prog = dual_program("stores_device_load", length);
       "pc13": prog = dual_program("store_run", length);
       "pc14", "pc4", "dual_bus_error": prog = dual_program("store_close", length);
-      "rollback_latency", "rollback_latency_no_bp", "rollback_watchdog":
-        prog = make_random(length, "fills", 0);
+      "rollback_latency", "rollback_latency_no_bp": prog = rollback_program(RollbackLength);
+      "rollback_watchdog": prog = make_random(length, "fills", 0);
       default: begin
         if (base == "perm" || base == "dual" || base == "mode" || base == "reset" ||
             base == "pc2" || base == "pc5" || base == "pc8" || base == "pc8b")
@@ -602,6 +603,7 @@
     lat_ret_time.delete();
     lat_ar_time.delete();
     lat_ar_shown = 0;
+    epoch_rate_start();
     mode_prev = OPK_MODE_TMR;
     if (dm != null) dm.reset();
   endfunction
@@ -931,6 +933,7 @@
     if (in_dual() && core_halted[dm.lead()] && core_halted[dm.partner()] &&
         obs_pos[dm.lead()] == obs_pos[dm.partner()])
       obs_candidate = obs_pos[dm.lead()];
+    epoch_rate_observe();
 
     // Injected fault fired on its core: the mismatch is complete once both
     // pair copies of the record are at the ports
@@ -1115,26 +1118,6 @@
   localparam int PolicyDeny = 2;
   localparam int PolicyRandom = 4;
 
-  // Line fill with the most fills issued right before it, the earliest of
-  // those within the window, so that they are in flight when it issues
-  function automatic int deep_fill(int from, int window);
-    int best;
-    int best_run;
-    best = -1;
-    best_run = -1;
-    for (int i = from; i < prog.ops.size() && i < from + window; i++) begin
-      int run;
-      if (prog.ops[i].kind != OP_FILL) continue;
-      run = 0;
-      while (i - run - 1 >= 0 && prog.ops[i-run-1].kind == OP_FILL) run++;
-      if (run > best_run) begin
-        best = i;
-        best_run = run;
-      end
-    end
-    return best;
-  endfunction
-
   // Mismatch on one pair core in one voter lane, from the next fitting op
   task automatic inject_mismatch(int core, string lane, int ahead, output bit ok);
     inject(core, lane, ahead, 1, ok);
@@ -1180,16 +1163,6 @@
         fault.bit_index = 6;
         at = find_op(from, 2);
       end
-      "fill": begin
-        fault.kind = FLT_WRONG_ADDR;
-        fault.bit_index = 6;
-        at = deep_fill(from, 1500);
-      end
-      "fill_now": begin
-        fault.kind = FLT_WRONG_ADDR;
-        fault.bit_index = 6;
-        at = (from < prog.ops.size() && prog.ops[from].kind == OP_FILL) ? from : -1;
-      end
       "iack": begin
         iack_flip_core = core;
         iack_flip_armed = 1;
@@ -1212,7 +1185,7 @@
     watch_fault = fault;
     watch_mismatch = is_mismatch;
     watch_fired = 0;
-    watch_on_record = !(lane inside {"ar", "fill", "fill_now"});
+    watch_on_record = lane != "ar";
     if (is_mismatch) dm.mismatch(fault, 1);
     else dm.tmr_charge(fault);
     hit($sformatf("dual.mismatch.c%0d.%s", core, lane));
@@ -1506,30 +1479,8 @@
         if (ok && dual_test == "dual_bus_error") dm.need(OPK_FAULT_BUS_ERROR, -1);
       end
 
-      // The mismatch is the read address of a line fill that the leading
-      // core issues while half the outstanding limit of reads is in flight,
-      // so the drain starts with those reads at the plant's 40-cycle
-      // latency. Without such a cycle the fill after the longest run of
-      // fills is taken, and the load check at the mismatch reports it.
-      "rollback_latency", "rollback_latency_no_bp": begin
-        set_policy(2, PolicyAccept, 30, 10);
-        enter_by_register(150, ok);
-        for (int round = 0; round < 3 && ok; round++) begin
-          bit found;
-          found = 0;
-          start = cycle;
-          while (!found && int'(cycle) - start < 20000) begin
-            @(posedge clk);
-            #1;
-            found = reads_in_flight() >= RollbackLoad && cores[dm.lead()].op_index < prog.ops.size() &&
-                prog.ops[cores[dm.lead()].op_index].kind == OP_FILL;
-          end
-          if (found) inject_mismatch(dm.lead(), "fill_now", 0, ok);
-          else inject_mismatch(dm.lead(), "fill", 1, ok);
-          if (ok) wait_rollback(20000, ok);
-          if (ok) wait_records(int'(mon_count) + 150, 40000, ok);
-        end
-      end
+      // Mismatches with reads in flight at the plant's 40-cycle latency
+      "rollback_latency", "rollback_latency_no_bp": rollback_sequence(ok);
 
       "rollback_watchdog": begin
         set_policy(2, PolicyAccept, 30, 10);
@@ -2039,12 +1990,14 @@
     end
     if (rollback_measure_test())
       $display("INFO most reads in flight at the plant %0d of %0d", load_peak, Cfg.outstanding);
+    rollback_report();
     if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test &&
         (!dm.safe || rollback_measure_test())) begin
       $display("MEASURE rollback_cycles build=%s value=none target=<=%0d S=%0d", cfg.build_name,
                RollbackBound, dual_s);
       fail("rollback latency", "measured", "no rollback restart seen");
     end
+    epoch_open_check();
     $display("MEASURE epoch_retires build=%s max=%0d target=<=%0d closes=%0d", cfg.build_name,
              ep_max_retires, regs.read(RegEpochLen), ep_closes);
     $display("MEASURE epoch_held_writes build=%s max=%0d target=<=%0d", cfg.build_name,
