@@ -958,10 +958,8 @@ request stays high until the close or a rollback.
      - A device write or an acknowledge enters the buffer.
    * - Idle
      - 64 cycles in a row without a retire while a write is held.
-   * - Device read
-     - A device read enters the bracket, and every cycle it stays there. The
-       halt then reaches the leading core before the read data, so the core
-       halts right after the read retires.
+      * - Device read
+     - A device read enters the bracket, and every cycle it stays there.
 
 The device read is released when ``settled_i`` has been high and
 ``mismatch_i`` low in this and the previous cycle, so that a slot decided in
@@ -969,6 +967,23 @@ the cycle of the check counts as undecided. The classifier pulses
 ``mismatch_i`` once per rollback, so the epoch unit keeps the epoch marked as
 lost from the pulse to the discard. A lost epoch holds the close request low
 and drops a device read that waits for its release.
+
+The epoch unit takes the halt and resume pulses of the sequence engine
+(``halt_i``, ``resume_i``, any core) and keeps a halt-open flag from a halt to
+the next resume, checkpoint release or discard. A released device read is
+presented on the voted master only while the flag is set. The engine may be
+busy with the release of the previous close when the read arrives, and then
+takes the new close some cycles later, so a read issued at once could return
+to the leading core before its halt. With the engine free, the halt is sent
+three cycles after the close request and the flag is set one cycle later, so
+the wait delays a read whose bracket releases at once by at most two cycles.
+
+The same flag runs the close watchdog, a counter that is cleared whenever the
+flag is low, in a lost epoch and in the safe state. It pulses ``safe_req_o``
+3,000 cycles after the halt, once per halt, and the unit then queues a
+WATCHDOG code. A mismatch in the bracket queues a COMMON_CAUSE code. Both
+share the code port of the unit with BUS_ERROR, which goes first when they
+meet in one cycle.
 
 9.4 Unit test
 -------------

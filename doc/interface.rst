@@ -487,7 +487,10 @@ define:
 * a slot has no majority in TMR mode,
 * a core is charged in the same cycle as another core, in any lanes,
 * a core is charged while another core is excluded in TMR mode,
-* an uncorrectable error in the shadow state or a configuration parity error.
+* an uncorrectable error in the shadow state or a configuration parity error,
+* a mismatch in dual mode between the release of a device-read bracket and
+  the close after the read, including differing resume PCs or privileges at
+  that close (section 9.3).
 
 In dual mode a mismatch requests a rollback and adds BUCKET_INC to a pair bucket
 that drains like the core buckets. When the pair bucket reaches PAIR_THRESHOLD,
@@ -533,8 +536,8 @@ Kind  Name               Meaning                                     Core       
 7     PERMANENT          Permanent decision on a core                Decided    Cause, below    0
 8     RESYNC_DONE        Resynchronization completed                 Repaired   0               0
 9     ROLLBACK           Rollback performed in dual mode             3          Cause, below    0
-10    WATCHDOG           Resynchronization or rollback watchdog      3          0               0
-                         expired
+10    WATCHDOG           Resynchronization, rollback or close        3          0               0
+                         watchdog expired
 11    ECC_CORR           Corrected error in the shadow state         3          0               0
 12    ECC_UNCORR         Uncorrectable error in the shadow state     3          0               0
 13    CFG_PARITY         Configuration parity error                  3          0               0
@@ -555,7 +558,8 @@ charged in the cycle of the decision, and for ROLLBACK the lowest lane with a
 mismatch in that cycle. For a COMMON_CAUSE code of the classifier it is the
 lowest lane whose report, with a late pulse on the same lane, charged two cores
 or had no majority, or else the lowest lane charged in that cycle. For the pair bucket it is the lane of the
-mismatch, and a COMMON_CAUSE code of a sequence carries lane 0. Differing
+mismatch, and a COMMON_CAUSE code of a sequence or of a device-read bracket
+carries lane 0. Differing
 resume PCs have no lane, so their ROLLBACK code and a COMMON_CAUSE code of the
 pair bucket that they cause carry lane 0. A decision code
 carries no bit, because its disagreement code carries it. A SELF_TEST code
@@ -626,14 +630,28 @@ cores' ports count EPOCH_LEN retires, at the store-hold high-water mark (4 held
 entries of 32), on a device write or interrupt acknowledge, after 64 idle retire
 cycles with anything held, and after every device read. A close halts both
 cores at one retire boundary. The close of a device read is requested when the
-read reaches the rollback unit, while the leading core still waits for its
-data, so the halt takes effect at the read's retire boundary (section 4, rule
-5). It proceeds only when every slot of every voter
-lane before that boundary is decided without mismatch, no mismatch is still in
-flight and the resume PCs and privileges of both cores are equal. A difference
-in resume PC is a mismatch and rolls back to the previous checkpoint. The close
-then flips the shadow flags, takes the checkpoint PC, marks the held writes and
-acknowledges released and resumes both cores.
+read reaches the rollback unit, while the leading core still waits for its data,
+and the read is issued on the voted master only after the halt of that close
+has been sent. The data then reaches each core after its halt, so the halt
+takes effect at the read's retire boundary (section 4, rule 5). The close
+proceeds only when every slot of every voter lane before that boundary is
+decided without mismatch, no mismatch is still in flight and the resume PCs and
+privileges of both cores are equal. A difference in resume PC or privilege is a
+mismatch and rolls back to the previous checkpoint, except after an issued
+device read (section 9.3). The close then flips the shadow flags, takes the
+checkpoint PC, marks the held writes and acknowledges released and resumes both
+cores.
+
+A close watchdog starts when a halt is sent to the pair and stops when the
+epoch is released at the checkpoint, discarded by a rollback or the pair is
+resumed. It requests the safe state and reports WATCHDOG 3,000 cycles after the
+halt was sent, for example when a core never reaches its halt boundary. The
+halt of a rejoin is watched in the same way up to its checkpoint. The limit is
+that of the resynchronization watchdog rather than the 400 cycles of the
+rollback watchdog, because a device-read bracket can drain 32 released writes
+to one word before its read, each after the response of the one before, which
+takes about 1,400 cycles at a chip latency of 40 cycles. The watchdog does not
+count from a mismatch to the discard or in the safe state.
 
 The high-water mark leaves room for every store that can still need an entry
 after the mark is reached in cycle t. The close request follows at t + 1, the
@@ -672,13 +690,20 @@ them again. A device read cannot be replayed. It is held until every slot
 before it is decided without mismatch. The older held writes and acknowledges
 are then released and written, without a close, and the read is issued after
 their write responses. The close is requested when the read enters this
-bracket, so the halt reaches the cores while the read is still out. They halt right after its
-instruction retires and the epoch closes there. A close requested only at the
-response would let a core issue the next device read, which is held back until
-that close passes, and the halt could then never be acknowledged. A mismatch
-between the release and that close requests
-the safe state. A device read that follows held writes to the same address
+bracket, and the read is issued only after the halt of that close has been
+sent, so the halt reaches the cores while the read is still out. They halt
+right after its instruction retires and the epoch closes there. A close
+requested only at the response would let a core issue the next device read,
+which is held back until that close passes, and the halt could then never be
+acknowledged. A device read that follows held writes to the same address
 therefore reads the written value from the device.
+
+A mismatch between the release and that close, including a resume PC or
+privilege difference found at the close, requests the safe state, because the
+read cannot be replayed. The rollback unit reports it with a COMMON_CAUSE code
+(core 3, lane 0). The classifier still charges the mismatch and reports it
+with its ROLLBACK code, and the safe state ends the rollback that the mismatch
+starts before anything is discarded.
 
 9.4 Rollback
 ------------
@@ -1085,7 +1110,11 @@ mismatch in flight. It then compares the two resume PCs. Equal PCs flip
 the shadow flags and the checkpoint PC is taken from them. Differing
 PCs block the close, and the pair is rolled back to the previous
 checkpoint, so a resume PC from a faulty core never enters the verified
-copy. The rejoin close applies the same compare.
+copy. The rejoin close applies the same compare. After an issued device
+read the pair cannot roll back, so a difference at the close that follows
+the read requests the safe state (section 9.3). A close watchdog requests
+the safe state when a close has not passed 3,000 cycles after its halt
+(section 9.1).
 
 Rollback discards the unreleased entries, lowers the leading readies,
 restores both cores from the verified copy, drains outstanding voted
@@ -1209,10 +1238,12 @@ registers do not behave as memory.
 A device read is held until every slot before it is decided without
 mismatch. A mismatch before that drops the read (section 9.4). Otherwise
 the older held entries are released and drained, and the
-read is issued only when every older write has its response, so a device
-read that follows writes to the same device register observes them. The
-cores halt after the read retires and the epoch closes there. A mismatch
-between the release and that close requests the safe state. Device
+read is issued only when every older write has its response and the halt
+of the close has been sent, so a device read that follows writes to the
+same device register observes them. The cores halt after the read retires
+and the epoch closes there. A mismatch between the release and that close,
+a resume PC difference at the close included, requests the safe state.
+Device
 writes and interrupt acknowledges are held with their epoch and start a
 close when they enter the buffer.
 
@@ -1231,7 +1262,8 @@ D1    A lone request copy past the hang time is charged to its own core,
 D2    The AW ready is raised again once halt is sent in resynchronization.
       Only reads are abandoned at a halt.
 D3    Every dual-mode close compares both resume PCs, and a difference
-      rolls back to the previous checkpoint.
+      rolls back to the previous checkpoint, or requests the safe state
+      after an issued device read.
 D4    The dual-mode entry checkpoint waits for no classifier decision in
       flight.
 D5    A second fault during the entry halt requests the safe state.
@@ -1608,6 +1640,9 @@ hold_release_i          in    Release every held entry (engine)
 hold_discard_i          in    Discard every unreleased entry (engine)
 settled_i               in    Every voter lane decided, no decision in flight
 mismatch_i              in    Dual-mode mismatch (classifier rollback request)
+halt_i                  in    Halt sent to any core (engine, leading timeline)
+resume_i                in    Resume sent to any core (engine, leading timeline)
+safe_i                  in    Safe state (sticky)
 close_req_o             out   Epoch close requested (length, high-water mark, device
                               write, acknowledge, idle, device read in its bracket),
                               held until ``hold_release_i`` or ``hold_discard_i``,
@@ -1615,9 +1650,9 @@ close_req_o             out   Epoch close requested (length, high-water mark, de
 hold_empty_o            out   Nothing held or draining
 drain_outstanding_o     out   Released writes in flight on the voted master
 safe_req_o              out   One-cycle pulse on a mismatch between a device-read
-                              release and its close
-bus_err_valid_o,        out   BUS_ERROR code of a released write
-bus_err_code_o
+                              release and its close, or on the close watchdog
+code_valid_o,           out   Fault code of the unit: BUS_ERROR of a released write,
+code_o                        COMMON_CAUSE of a bracket mismatch, WATCHDOG of a close
 ======================  ====  =======================================================
 
 The request and response ports carry the structs of the build as type

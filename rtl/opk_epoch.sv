@@ -26,6 +26,9 @@ module opk_epoch
     input logic hold_discard_i,
     input logic settled_i,
     input logic mismatch_i,
+    input logic halt_i,
+    input logic resume_i,
+    input logic safe_i,
 
     // Device read at the head of the read channel
     input  logic dev_request_i,
@@ -37,7 +40,8 @@ module opk_epoch
     output logic dev_busy_o,
 
     output logic close_req_o,
-    output logic safe_req_o
+    output logic safe_req_o,
+    output logic watchdog_o
 );
 
   // ==========================================================================
@@ -55,6 +59,12 @@ module opk_epoch
   localparam int unsigned EpochMargin = HaltRetires + RequestCycles * Cfg.ret_lanes;
   localparam int unsigned IdleLimit = 64;
 
+  // Cycles from the halt of a close to its checkpoint. A device-read bracket
+  // can drain 32 released writes to one word, each after the response of the
+  // one before, which takes about 1,400 cycles at 40 cycles of chip latency,
+  // so the rollback watchdog of 400 would end a legal close.
+  localparam int unsigned CloseWatchdog = 3000;
+
   // Stores that can still need an entry once the mark is reached, one per
   // cycle: those handed over by the leading core from S + 2 cycles before the
   // mark until the halt reaches it, the two retired stores a core may hold
@@ -67,10 +77,15 @@ module opk_epoch
   localparam int unsigned RetCountW = EpochLenW + 1;
   localparam int unsigned IdleW = $clog2(IdleLimit + 1);
   localparam int unsigned LaneCountW = $clog2(Cfg.ret_lanes + 1);
+  localparam int unsigned WatchW = $clog2(CloseWatchdog + 1);
 
   localparam logic [HeldW-1:0] HighWater = HeldW'(Cfg.hold_high_water);
   localparam logic [RetCountW-1:0] Margin = RetCountW'(EpochMargin);
   localparam logic [IdleW-1:0] IdleLast = IdleW'(IdleLimit);
+
+  // The count starts in the cycle after the halt and the request is
+  // registered, so the request rises exactly CloseWatchdog cycles after it
+  localparam logic [WatchW-1:0] WatchLast = WatchW'(CloseWatchdog - 2);
 
   typedef enum logic [2:0] {
     DevIdle  = 3'd0,
@@ -136,6 +151,26 @@ module opk_epoch
       end
     end else if (idle_q != IdleLast) begin
       idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Halt of the pair
+  // ==========================================================================
+
+  // Open from a halt sent to the pair until its checkpoint, resume or
+  // rollback. The cores stand in reset after a rollback and need no resume.
+  logic halt_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_open_q <= 1'b0;
+    end else if (resume_i || hold_release_i || hold_discard_i || !dual_mode_i) begin
+      if (halt_open_q) begin
+        halt_open_q <= 1'b0;
+      end
+    end else if (halt_i && !halt_open_q) begin
+      halt_open_q <= 1'b1;
     end
   end
 
@@ -243,7 +278,10 @@ module opk_epoch
   assign dev_drop_o = ((dev_state_q == DevWait) && (hold_discard_i || lost))
                    || ((dev_state_q == DevDrain) && hold_discard_i);
   assign dev_release_o = (dev_state_q == DevWait) && !hold_discard_i && !lost && clear_ok;
-  assign dev_issue_o = dev_state_q == DevIssue;
+  // The read goes out only once the halt of its close has been sent. Its data
+  // then reaches each core after the halt, so the halt lands at the read's
+  // retire boundary whenever the close command was taken.
+  assign dev_issue_o = (dev_state_q == DevIssue) && halt_open_q;
   assign dev_busy_o = (dev_state_q != DevIdle) && (dev_state_q != DevClose);
 
   // From the release to the close the read cannot be replayed
@@ -297,6 +335,43 @@ module opk_epoch
       end
     end else if (trigger && !close_req_o) begin
       close_req_o <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Close watchdog
+  // ==========================================================================
+
+  logic [WatchW-1:0] watch_q;
+  logic              watch_run;
+  logic              watch_fired_q;
+
+  assign watch_run = dual_mode_i && halt_open_q && !lost && !safe_i && !watch_fired_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q <= '0;
+    end else if (!watch_run) begin
+      if (watch_q != '0) begin
+        watch_q <= '0;
+      end
+    end else if (watch_q != WatchLast) begin
+      watch_q <= watch_q + 1'b1;
+    end
+  end
+
+  // One expiry per halt. The safe state that it requests is sticky.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_fired_q <= 1'b0;
+      watchdog_o    <= 1'b0;
+    end else begin
+      watchdog_o <= watch_run && (watch_q == WatchLast);
+      if (watch_run && (watch_q == WatchLast)) begin
+        watch_fired_q <= 1'b1;
+      end else if (!halt_open_q && watch_fired_q) begin
+        watch_fired_q <= 1'b0;
+      end
     end
   end
 

@@ -84,13 +84,16 @@ module opk_rollback
     input logic hold_discard_i,
     input logic settled_i,
     input logic mismatch_i,
+    input logic halt_i,
+    input logic resume_i,
+    input logic safe_i,
 
     output logic            close_req_o,
     output logic            hold_empty_o,
     output logic            drain_outstanding_o,
     output logic            safe_req_o,
-    output logic            bus_err_valid_o,
-    output opk_fault_code_t bus_err_code_o
+    output logic            code_valid_o,
+    output opk_fault_code_t code_o
 );
 
   // ==========================================================================
@@ -153,6 +156,9 @@ module opk_rollback
                       && !dev_busy && !hold_discard_i;
   assign hold_release = hold_release_i || dev_release;
 
+  logic            bus_err_valid;
+  opk_fault_code_t bus_err_code;
+
   opk_store_hold #(
       .Cfg (Cfg),
       .ax_t(ax_t),
@@ -192,8 +198,8 @@ module opk_rollback
       .drain_idle_o       (drain_idle),
       .released_done_o    (released_done),
       .drain_outstanding_o(drain_outstanding_o),
-      .bus_err_valid_o    (bus_err_valid_o),
-      .bus_err_code_o     (bus_err_code_o)
+      .bus_err_valid_o    (bus_err_valid),
+      .bus_err_code_o     (bus_err_code)
   );
 
   // ==========================================================================
@@ -308,6 +314,8 @@ module opk_rollback
   // ==========================================================================
 
   logic ack_enter;
+  logic bracket_safe;
+  logic close_watchdog;
 
   opk_epoch #(
       .Cfg(Cfg)
@@ -325,6 +333,9 @@ module opk_rollback
       .hold_discard_i (hold_discard_i),
       .settled_i      (settled_i),
       .mismatch_i     (mismatch_i),
+      .halt_i         (halt_i),
+      .resume_i       (resume_i),
+      .safe_i         (safe_i),
       .dev_request_i  (dev_request),
       .dev_take_i     (ar_take && dev_issue),
       .dev_done_i     (dev_done),
@@ -333,7 +344,8 @@ module opk_rollback
       .dev_drop_o     (dev_drop),
       .dev_busy_o     (dev_busy),
       .close_req_o    (close_req_o),
-      .safe_req_o     (safe_req_o)
+      .safe_req_o     (bracket_safe),
+      .watchdog_o     (close_watchdog)
   );
 
   // ==========================================================================
@@ -405,6 +417,39 @@ module opk_rollback
 
   assign irq_ack_valid_o = hold_route ? ack_out_valid_q : s_iack_valid_i;
   assign irq_ack_cause_o = hold_route ? ack_out_cause_q : s_iack_i.cause;
+
+  // ==========================================================================
+  // Safe requests and fault codes
+  // ==========================================================================
+
+  // A safe code waits for a cycle without a bus error. Only one can come,
+  // because the safe state ends every close and rollback.
+  logic       safe_code_q;
+  opk_fault_e safe_kind_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_code_q <= 1'b0;
+      safe_kind_q <= OPK_FAULT_COMMON_CAUSE;
+    end else if (bracket_safe || close_watchdog) begin
+      safe_code_q <= 1'b1;
+      safe_kind_q <= close_watchdog ? OPK_FAULT_WATCHDOG : OPK_FAULT_COMMON_CAUSE;
+    end else if (safe_code_q && !bus_err_valid) begin
+      safe_code_q <= 1'b0;
+    end
+  end
+
+  assign safe_req_o = bracket_safe || close_watchdog;
+
+  always_comb begin
+    code_valid_o = bus_err_valid || safe_code_q;
+    code_o       = bus_err_code;
+    if (!bus_err_valid) begin
+      code_o      = '0;
+      code_o.kind = safe_kind_q;
+      code_o.core = OpkCoreNone;
+    end
+  end
 
   // ==========================================================================
   // Status

@@ -311,8 +311,8 @@ module opk_tmr_top
   logic                               hold_draining;
   logic                               hold_safe;
   logic                               close_req;
-  logic                               bus_err_valid;
-  opk_fault_code_t                    bus_err_code;
+  logic                               hold_code_valid;
+  opk_fault_code_t                    hold_code;
   logic                               stop_aw;
   logic                               stop_ar;
   logic         [NumCores-1:0]        seq_halt;
@@ -769,12 +769,15 @@ module opk_tmr_top
       .hold_discard_i     (hold_discard),
       .settled_i          (read_settled),
       .mismatch_i         (rollback_req),
+      .halt_i             (|seq_halt),
+      .resume_i           (|seq_resume),
+      .safe_i             (safe_state),
       .close_req_o        (close_req),
       .hold_empty_o       (hold_empty),
       .drain_outstanding_o(hold_draining),
       .safe_req_o         (hold_safe),
-      .bus_err_valid_o    (bus_err_valid),
-      .bus_err_code_o     (bus_err_code)
+      .code_valid_o       (hold_code_valid),
+      .code_o             (hold_code)
   );
 
   assign m_aw_id_o       = m_aw.id;
@@ -930,8 +933,8 @@ module opk_tmr_top
       .ecc_uncorr_i      (ecc_uncorr),
       .seq_fault_valid_i (seq_fault_valid),
       .seq_fault_code_i  (seq_fault_code),
-      .bus_fault_valid_i (bus_err_valid),
-      .bus_fault_code_i  (bus_err_code),
+      .bus_fault_valid_i (hold_code_valid),
+      .bus_fault_code_i  (hold_code),
       .pc_mismatch_i     (pc_mismatch),
       .bucket_inc_i      (ctrl.bucket_inc),
       .leak_period_i     (ctrl.leak_period),

@@ -64,12 +64,15 @@ module lint_rollback
     input  logic            hold_discard_i,
     input  logic            settled_i,
     input  logic            mismatch_i,
+    input  logic            halt_i,
+    input  logic            resume_i,
+    input  logic            safe_i,
     output logic            close_req_o,
     output logic            hold_empty_o,
     output logic            drain_outstanding_o,
     output logic            safe_req_o,
-    output logic            bus_err_valid_o,
-    output opk_fault_code_t bus_err_code_o
+    output logic            code_valid_o,
+    output opk_fault_code_t code_o
 );
 
   `OPK_TYPEDEF_ALL(Cfg)
@@ -139,12 +142,15 @@ module lint_rollback
       .hold_discard_i     (hold_discard_i),
       .settled_i          (settled_i),
       .mismatch_i         (mismatch_i),
+      .halt_i             (halt_i),
+      .resume_i           (resume_i),
+      .safe_i             (safe_i),
       .close_req_o        (close_req_o),
       .hold_empty_o       (hold_empty_o),
       .drain_outstanding_o(drain_outstanding_o),
       .safe_req_o         (safe_req_o),
-      .bus_err_valid_o    (bus_err_valid_o),
-      .bus_err_code_o     (bus_err_code_o)
+      .code_valid_o       (code_valid_o),
+      .code_o             (code_o)
   );
 
 endmodule

@@ -34,6 +34,7 @@ module tb_rollback
   localparam int unsigned HighWater = Cfg.hold_high_water;
   localparam int unsigned EpochMargin = 16 + 8 * Cfg.ret_lanes;
   localparam int unsigned IdleLimit = 64;
+  localparam int unsigned CloseWatchdog = 3000;
 
   // Entries that stores can still need once the high-water mark is reached,
   // on the leading core's timeline at the largest stagger: the handshakes
@@ -84,9 +85,9 @@ module tb_rollback
   logic irq_ack_valid_o;
   logic [IrqCauseW-1:0] irq_ack_cause_o;
   logic c_r_valid_o, c_r_ready_i, c_b_valid_o, c_b_ready_i;
-  logic hold_release_i, hold_discard_i, settled_i, mismatch_i;
-  logic close_req_o, hold_empty_o, drain_outstanding_o, safe_req_o, bus_err_valid_o;
-  opk_fault_code_t bus_err_code_o;
+  logic hold_release_i, hold_discard_i, settled_i, mismatch_i, halt_i, resume_i, safe_i;
+  logic close_req_o, hold_empty_o, drain_outstanding_o, safe_req_o, code_valid_o;
+  opk_fault_code_t code_o;
 
   opk_rollback #(
       .Cfg   (Cfg),
@@ -141,12 +142,15 @@ module tb_rollback
       .hold_discard_i     (hold_discard_i),
       .settled_i          (settled_i),
       .mismatch_i         (mismatch_i),
+      .halt_i             (halt_i),
+      .resume_i           (resume_i),
+      .safe_i             (safe_i),
       .close_req_o        (close_req_o),
       .hold_empty_o       (hold_empty_o),
       .drain_outstanding_o(drain_outstanding_o),
       .safe_req_o         (safe_req_o),
-      .bus_err_valid_o    (bus_err_valid_o),
-      .bus_err_code_o     (bus_err_code_o)
+      .code_valid_o       (code_valid_o),
+      .code_o             (code_o)
   );
 
   always #5 clk_i = ~clk_i;
@@ -210,6 +214,9 @@ module tb_rollback
     ChkEpochLength,
     ChkWatchdog,
     ChkCloseFill,
+    ChkDevHalt,
+    ChkBracketSafe,
+    ChkCloseWatchdog,
     NumChecks
   } check_e;
 
@@ -230,7 +237,10 @@ module tb_rollback
       "safe_request",
       "epoch_length",
       "watchdog",
-      "close_fill"
+      "close_fill",
+      "device_read_after_halt",
+      "bracket_safe_code",
+      "close_watchdog"
   };
 
   int checks[NumChecks];
@@ -354,17 +364,20 @@ module tb_rollback
   bit      stop_gen;
   bit      force_close;
   bit want_mismatch, want_hold_release, want_hold_discard, want_dual_mode;
-  logic [EpochLenW-1:0] want_epoch_len;
-  bit                   dev_read_started;
-  int                   drain_check_timer;
+  bit want_halt, want_resume, want_safe, resume_next;
+  bit                              m_halt_open;
+  opk_fault_code_t                 safe_codes        [$];
+  logic            [EpochLenW-1:0] want_epoch_len;
+  bit                              dev_read_started;
+  int                              drain_check_timer;
 
   // Close trigger mirror
-  int                   m_ret_count;
-  int                   m_idle;
-  bit                   m_close_req;
-  bit                   m_lost;
-  int                   held_count;
-  int                   epoch_retires;
+  int                              m_ret_count;
+  int                              m_idle;
+  bit                              m_close_req;
+  bit                              m_lost;
+  int                              held_count;
+  int                              epoch_retires;
   bit settled_prev, mismatch_prev;
 
   // Latency measurement
@@ -564,6 +577,9 @@ module tb_rollback
     mismatch_i = want_mismatch;
     hold_release_i = want_hold_release;
     hold_discard_i = want_hold_discard;
+    halt_i = want_halt;
+    resume_i = want_resume;
+    safe_i = want_safe;
     dual_mode_i = want_dual_mode;
     epoch_len_i = want_epoch_len;
   endfunction
@@ -826,6 +842,9 @@ module tb_rollback
         dropped_reads++;
       end else if (!tmr_phase) begin
         expect_that(ChkDevDrop, m_ar_o == cur_read.ar, "read reached the master changed");
+        if (cur_read.device) begin
+          expect_that(ChkDevHalt, m_halt_open, "device read issued before the halt of its close");
+        end
       end
       if (m_ar_fire) begin
         reads_by_id[int'(cur_read.ar.id)].push_back(cur_read);
@@ -916,9 +935,16 @@ module tb_rollback
       if (sr.sent == sr.beats) void'(slave_reads[r_id_cur].pop_front());
       r_present = 1'b0;
     end
-    if (bus_err_valid_o) begin
-      errors_seen++;
-      expect_that(ChkBusError, bus_err_code_o.kind == OPK_FAULT_BUS_ERROR, "bus error code kind");
+    if (code_valid_o) begin
+      if (code_o.kind == OPK_FAULT_BUS_ERROR) begin
+        errors_seen++;
+        expect_that(ChkBusError, code_o.core == OpkCoreNone && code_o.lane == OPK_LANE_AW,
+                    "bus error code fields");
+      end else begin
+        safe_codes.push_back(code_o);
+        expect_that(ChkBusError, engine == EngDirected, $sformatf(
+                    "code kind %0d outside a directed case", code_o.kind));
+      end
     end
     if (irq_ack_valid_o && !tmr_phase) begin
       expect_that(ChkAck, released_acks.size() != 0 && released_acks[0] == int'(irq_ack_cause_o),
@@ -973,6 +999,8 @@ module tb_rollback
       dev_read_started = 1'b1;
     end
     if (!tmr_phase) mirror_close(held_before);
+    if (resume_i || hold_release_i || hold_discard_i || !dual_mode_i) m_halt_open = 1'b0;
+    else if (halt_i) m_halt_open = 1'b1;
     update_lost();
     settled_prev  = settled_i;
     mismatch_prev = mismatch_i;
@@ -1037,6 +1065,9 @@ module tb_rollback
     want_mismatch = 1'b0;
     want_hold_release = 1'b0;
     want_hold_discard = 1'b0;
+    want_halt = 1'b0;
+    want_resume = resume_next;
+    resume_next = 1'b0;
     case (engine)
       EngRun: begin
         if (!tmr_phase) begin
@@ -1045,6 +1076,8 @@ module tb_rollback
           if (close_req_o || force_close || chance(2) || (chance(3) && !epoch_dev_read)) begin
             engine = EngHalt;
             engine_rollback = !force_close && !epoch_dev_read && chance(300);
+            // A rollback has no halt step
+            want_halt = !engine_rollback;
             force_close = 1'b0;
             engine_wait = rand_range(0, 4);
             halt_retire_cycles = rand_range(0, 8);
@@ -1069,6 +1102,7 @@ module tb_rollback
           expect_that(ChkEpochLength, epoch_retires <= int'(epoch_len_i), $sformatf(
                       "epoch ran %0d retires, length %0d", epoch_retires, epoch_len_i));
           want_hold_release = 1'b1;
+          resume_next = 1'b1;
           engine = chance(500) ? EngDrain : EngRun;
           drain_check_timer = 0;
         end else begin
@@ -1149,7 +1183,7 @@ module tb_rollback
     waited   = 0;
     while ((aw_present || ar_present || reads_out != 0 || slave_has_pending() || okay_expect.size() != 0
             || !hold_empty_o || r_present || engine != EngRun || want_hold_release || want_hold_discard
-            || want_mismatch) && waited < limit) begin
+            || want_mismatch || want_resume || resume_next) && waited < limit) begin
       if (engine == EngRun && held_writes.size() + held_acks.size() != 0 && !tmr_phase)
         force_close = 1'b1;
       step();
@@ -1278,6 +1312,7 @@ module tb_rollback
     engine_rollback = 1'b0;
     engine_wait = 0;
     halt_retire_cycles = 0;
+    want_halt = 1'b1;
     waited = 0;
     while (held_count != 0 && waited < 1000) begin
       step();
@@ -1287,19 +1322,161 @@ module tb_rollback
     wait_quiet(20000);
   endtask
 
-  task automatic directed_safe();
-    // A mismatch after the bracket released the older writes asks for the
-    // safe state
-    int seen;
-    wait_quiet(5000);
-    engine = EngDirected;
-    for (int i = 0; i < 3; i++) begin
+  task automatic hold_writes(int count);
+    for (int i = 0; i < count; i++) begin
       cur_write = make_write(1'b0);
       aw_present = 1'b1;
       aw_taken = 1'b0;
       w_taken = 1'b0;
       while (aw_present) step();
     end
+  endtask
+
+  function automatic bit safe_code_is(opk_fault_e kind, int index);
+    if (index >= safe_codes.size()) return 1'b0;
+    return safe_codes[index].kind == kind && safe_codes[index].core == OpkCoreNone
+        && safe_codes[index].lane == '0 && safe_codes[index].first_bit == '0;
+  endfunction
+
+  task automatic directed_close_watchdog();
+    // A close that passes its checkpoint a little before the limit asks for
+    // nothing. One that never passes asks for the safe state exactly
+    // CloseWatchdog cycles after its halt and reports WATCHDOG.
+    int waited;
+    int halt_cycle;
+    int fire_cycle;
+    int seen;
+    int codes_before;
+    for (int round = 0; round < 2; round++) begin
+      wait_quiet(5000);
+      engine = EngDirected;
+      hold_writes(2);
+      waited = 0;
+      while (!close_req_o && waited < 200) begin
+        step();
+        waited++;
+      end
+      expect_that(ChkCloseWatchdog, close_req_o, "no idle close with writes held");
+      codes_before = safe_codes.size();
+      want_halt = 1'b1;
+      step();
+      halt_cycle = cycle - 1;
+      want_halt = 1'b0;
+      seen = 0;
+      fire_cycle = -1;
+      waited = 0;
+      while (waited < int'(CloseWatchdog) + 20 && !(round == 0 && waited == int'(CloseWatchdog) - 12))
+      begin
+        step();
+        waited++;
+        if (safe_req_o) begin
+          seen++;
+          if (fire_cycle < 0) fire_cycle = cycle - 1;
+        end
+      end
+      if (round == 0) begin
+        expect_that(
+            ChkCloseWatchdog, seen == 0, $sformatf(
+            "safe request %0d cycles after the halt, before the limit", fire_cycle - halt_cycle));
+      end else begin
+        expect_that(
+            ChkCloseWatchdog, seen == 1 && fire_cycle - halt_cycle == int'(CloseWatchdog),
+            $sformatf(
+            "%0d safe requests, first %0d cycles after the halt", seen, fire_cycle - halt_cycle));
+        expect_that(ChkCloseWatchdog, safe_codes.size() == codes_before + 1 && safe_code_is(
+                    OPK_FAULT_WATCHDOG, codes_before), $sformatf(
+                    "%0d codes after the expiry", safe_codes.size() - codes_before));
+      end
+      want_hold_release = 1'b1;
+      step();
+      want_hold_release = 1'b0;
+      want_resume = 1'b1;
+      step();
+      want_resume = 1'b0;
+      for (int i = 0; i < 8; i++) begin
+        step();
+        expect_that(ChkCloseWatchdog, !safe_req_o, "safe request after the close passed");
+      end
+      engine = EngRun;
+    end
+  endtask
+
+  task automatic directed_bracket_close_safe();
+    // A mismatch after the bracket's read returned and before its close
+    // passes, such as a resume PC difference at that close, asks for the
+    // safe state with a COMMON_CAUSE code
+    int waited;
+    int seen;
+    int codes_before;
+    wait_quiet(5000);
+    engine = EngDirected;
+    hold_writes(3);
+    cur_read = make_read(1'b1);
+    ar_present = 1'b1;
+    dev_read_pending = 1'b1;
+    dev_read_started = 1'b0;
+    epoch_dev_read = 1'b1;
+    waited = 0;
+    while (!close_req_o && waited < 100) begin
+      step();
+      waited++;
+    end
+    expect_that(ChkBracketSafe, close_req_o, "no close requested for the device read");
+
+    // The read stays held until the halt of its close is sent
+    for (int i = 0; i < 30; i++) begin
+      step();
+      expect_that(ChkBracketSafe, !(m_ar_valid_o && !m_ar_o.cache[1]),
+                  "device read issued before the halt");
+    end
+    want_halt = 1'b1;
+    step();
+    want_halt = 1'b0;
+    waited = 0;
+    while (dev_read_pending && waited < 5000) begin
+      step();
+      waited++;
+    end
+    expect_that(ChkBracketSafe, !dev_read_pending && held_writes.size() == 0,
+                "device read did not return after the halt");
+    codes_before = safe_codes.size();
+    for (int i = 0; i < 6; i++) begin
+      step();
+      expect_that(ChkBracketSafe, !safe_req_o, "safe request without a mismatch");
+    end
+    want_mismatch = 1'b1;
+    step();
+    want_mismatch = 1'b0;
+    seen = safe_req_o ? 1 : 0;
+    for (int i = 0; i < 4; i++) begin
+      step();
+      if (safe_req_o) seen++;
+    end
+    expect_that(ChkBracketSafe, seen == 1, $sformatf(
+                "safe request seen %0d times after the mismatch", seen));
+    expect_that(ChkBracketSafe, safe_codes.size() == codes_before + 1 && safe_code_is(
+                OPK_FAULT_COMMON_CAUSE, codes_before), $sformatf(
+                "%0d codes after the mismatch", safe_codes.size() - codes_before));
+
+    // The writes that the bracket released are verified, so the discard
+    // that clears the unit here keeps them
+    ckpt_mem = ref_mem;
+    want_hold_discard = 1'b1;
+    step();
+    want_hold_discard = 1'b0;
+    step();
+    epoch_dev_read = 1'b0;
+    engine = EngRun;
+  endtask
+
+  task automatic directed_safe();
+    // A mismatch after the bracket released the older writes asks for the
+    // safe state
+    int seen;
+    int codes_before;
+    wait_quiet(5000);
+    engine = EngDirected;
+    hold_writes(3);
     cur_read = make_read(1'b1);
     ar_present = 1'b1;
     dev_read_pending = 1'b1;
@@ -1308,6 +1485,7 @@ module tb_rollback
     while (held_writes.size() != 0) step();
     step();
     seen = 0;
+    codes_before = safe_codes.size();
     want_mismatch = 1'b1;
     for (int i = 0; i < 4; i++) begin
       step();
@@ -1315,6 +1493,9 @@ module tb_rollback
     end
     expect_that(ChkSafe, seen == 1, $sformatf("safe request seen %0d times after the mismatch", seen
                 ));
+    expect_that(ChkSafe, safe_codes.size() == codes_before + 1 && safe_code_is(
+                OPK_FAULT_COMMON_CAUSE, codes_before), $sformatf(
+                "%0d codes after the mismatch", safe_codes.size() - codes_before));
   endtask
 
   initial begin
@@ -1329,6 +1510,11 @@ module tb_rollback
     want_hold_release = 1'b0;
     want_hold_discard = 1'b0;
     want_mismatch = 1'b0;
+    want_halt = 1'b0;
+    want_resume = 1'b0;
+    want_safe = 1'b0;
+    resume_next = 1'b0;
+    m_halt_open = 1'b0;
     settled_i = 1'b1;
     drive_inputs();
     repeat (3) @(posedge clk_i);
@@ -1359,6 +1545,8 @@ module tb_rollback
     end
 
     directed_close_fill();
+    directed_close_watchdog();
+    directed_bracket_close_safe();
 
     // Every completion reported to the bus voter
     wait_quiet(20000);
