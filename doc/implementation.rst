@@ -998,7 +998,21 @@ offered and that the close then releases them. A second directed case
 (``device_read_drop``) holds a device read with slots undecided and pulses
 ``mismatch_i`` once. It requires the read to be dropped in the cycle after the
 pulse, and neither a device read on the master nor a close request until the
-discard. Every check listed in the
+discard.
+
+Three further cases cover the halt, the bracket mismatch and the close
+watchdog. In the random closes, every device read that reaches the master is
+checked against the halt-open flag of the reference (``device_read_after_halt``).
+``bracket_safe_code`` holds a device read with its close requested, requires it
+to stay off the master for 30 cycles without a halt, sends the halt, lets the
+read return and then pulses ``mismatch_i`` before the close passes, as a resume
+PC difference at that close would. It requires one ``safe_req_o`` pulse and one
+COMMON_CAUSE code with core 3 and lane 0. ``close_watchdog`` sends a halt over
+an idle close and passes the close 12 cycles before the limit, which must raise
+nothing, and then sends a halt that is never passed, which must give one
+``safe_req_o`` pulse exactly 3,000 cycles after the halt and one WATCHDOG code.
+The earlier case of a mismatch after the bracket release (``safe_request``)
+also requires the COMMON_CAUSE code. Every check listed in the
 RESULT lines passed with seed 1 in both builds. With the earlier mark of 24
 the same case took 8 of the 28 stores, stalled and never closed. The MEASURE
 lines give an added R latency of 0 cycles in dual and in TMR mode, so the bound
