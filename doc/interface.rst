@@ -559,8 +559,7 @@ mismatch in that cycle. For a COMMON_CAUSE code of the classifier it is the
 lowest lane whose report, with a late pulse on the same lane, charged two cores
 or had no majority, or else the lowest lane charged in that cycle. For the pair bucket it is the lane of the
 mismatch, and a COMMON_CAUSE code of a sequence or of a device-read bracket
-carries lane 0. Differing
-resume PCs have no lane, so their ROLLBACK code and a COMMON_CAUSE code of the
+carries lane 0. Differing resume PCs have no lane, so their ROLLBACK code and a COMMON_CAUSE code of the
 pair bucket that they cause carry lane 0. A decision code
 carries no bit, because its disagreement code carries it. A SELF_TEST code
 carries the walk position of its lane (section 11) as core and first_bit.
@@ -1243,9 +1242,8 @@ of the close has been sent, so a device read that follows writes to the
 same device register observes them. The cores halt after the read retires
 and the epoch closes there. A mismatch between the release and that close,
 a resume PC difference at the close included, requests the safe state.
-Device
-writes and interrupt acknowledges are held with their epoch and start a
-close when they enter the buffer.
+Device writes and interrupt acknowledges are held with their epoch and
+start a close when they enter the buffer.
 
 15.4 Decisions
 --------------
