@@ -958,7 +958,7 @@ request stays high until the close or a rollback.
      - A device write or an acknowledge enters the buffer.
    * - Idle
      - 64 cycles in a row without a retire while a write is held.
-      * - Device read
+   * - Device read
      - A device read enters the bracket, and every cycle it stays there.
 
 The device read is released when ``settled_i`` has been high and
