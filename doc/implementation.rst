@@ -971,7 +971,8 @@ and drops a device read that waits for its release.
 The epoch unit takes the halt and resume pulses of the sequence engine
 (``halt_i``, ``resume_i``, any core) and keeps a halt-open flag from a halt to
 the next resume, checkpoint release or discard. A released device read is
-presented on the voted master only while the flag is set. The engine may be
+presented on the voted master only while the flag is set and the safe state is
+low. The engine may be
 busy with the release of the previous close when the read arrives, and then
 takes the new close some cycles later, so a read issued at once could return
 to the leading core before its halt. With the engine free, the halt is sent
@@ -1012,7 +1013,8 @@ an idle close and passes the close 12 cycles before the limit, which must raise
 nothing, and then sends a halt that is never passed, which must give one
 ``safe_req_o`` pulse exactly 3,000 cycles after the halt and one WATCHDOG code.
 The earlier case of a mismatch after the bracket release (``safe_request``)
-also requires the COMMON_CAUSE code. Every check listed in the
+also requires the COMMON_CAUSE code, and that a halt sent once ``safe_i`` is
+high does not send the held read. Every check listed in the
 RESULT lines passed with seed 1 in both builds. With the earlier mark of 24
 the same case took 8 of the 28 stores, stalled and never closed. The MEASURE
 lines give an added R latency of 0 cycles in dual and in TMR mode, so the bound

@@ -702,7 +702,9 @@ privilege difference found at the close, requests the safe state, because the
 read cannot be replayed. The rollback unit reports it with a COMMON_CAUSE code
 (core 3, lane 0). The classifier still charges the mismatch and reports it
 with its ROLLBACK code, and the safe state ends the rollback that the mismatch
-starts before anything is discarded.
+starts before anything is discarded. A device read that is still held when the
+safe state starts is never issued, because the safe state starts no new voted
+transaction (section 10).
 
 9.4 Rollback
 ------------

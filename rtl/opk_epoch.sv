@@ -280,8 +280,9 @@ module opk_epoch
   assign dev_release_o = (dev_state_q == DevWait) && !hold_discard_i && !lost && clear_ok;
   // The read goes out only once the halt of its close has been sent. Its data
   // then reaches each core after the halt, so the halt lands at the read's
-  // retire boundary whenever the close command was taken.
-  assign dev_issue_o = (dev_state_q == DevIssue) && halt_open_q;
+  // retire boundary whenever the close command was taken. The halt of the
+  // safe state opens no read, because that state starts no new transaction.
+  assign dev_issue_o = (dev_state_q == DevIssue) && halt_open_q && !safe_i;
   assign dev_busy_o = (dev_state_q != DevIdle) && (dev_state_q != DevClose);
 
   // From the release to the close the read cannot be replayed

@@ -1496,6 +1496,19 @@ module tb_rollback
     expect_that(ChkSafe, safe_codes.size() == codes_before + 1 && safe_code_is(
                 OPK_FAULT_COMMON_CAUSE, codes_before), $sformatf(
                 "%0d codes after the mismatch", safe_codes.size() - codes_before));
+
+    // The safe state halts the cores, and that halt must not send the read
+    want_mismatch = 1'b0;
+    want_safe = 1'b1;
+    step();
+    want_halt = 1'b1;
+    step();
+    want_halt = 1'b0;
+    for (int i = 0; i < 20; i++) begin
+      step();
+      expect_that(ChkSafe, !(m_ar_valid_o && !m_ar_o.cache[1]),
+                  "device read issued in the safe state");
+    end
   endtask
 
   initial begin
