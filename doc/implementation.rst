@@ -1014,7 +1014,10 @@ nothing, and then sends a halt that is never passed, which must give one
 ``safe_req_o`` pulse exactly 3,000 cycles after the halt and one WATCHDOG code.
 The earlier case of a mismatch after the bracket release (``safe_request``)
 also requires the COMMON_CAUSE code, and that a halt sent once ``safe_i`` is
-high does not send the held read. Every check listed in the
+high does not send the held read. In the random closes the reference sends
+the halt in the cycle after the close request, before any bracket releases,
+so a copy of the unit without the halt condition on the read failed only the
+directed ``bracket_safe_code`` case and its ``device_read_after_halt`` check. Every check listed in the
 RESULT lines passed with seed 1 in both builds. With the earlier mark of 24
 the same case took 8 of the 28 stores, stalled and never closed. The MEASURE
 lines give an added R latency of 0 cycles in dual and in TMR mode, so the bound
