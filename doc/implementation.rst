@@ -959,9 +959,7 @@ request stays high until the close or a rollback.
    * - Idle
      - 64 cycles in a row without a retire while a write is held.
    * - Device read
-     - A device read enters the bracket, and every cycle it stays there. The
-       halt then reaches the leading core before the read data, so the core
-       halts right after the read retires.
+     - A device read enters the bracket, and every cycle it stays there.
 
 The device read is released when ``settled_i`` has been high and
 ``mismatch_i`` low in this and the previous cycle, so that a slot decided in
@@ -969,6 +967,24 @@ the cycle of the check counts as undecided. The classifier pulses
 ``mismatch_i`` once per rollback, so the epoch unit keeps the epoch marked as
 lost from the pulse to the discard. A lost epoch holds the close request low
 and drops a device read that waits for its release.
+
+The epoch unit takes the halt and resume pulses of the sequence engine
+(``halt_i``, ``resume_i``, any core) and keeps a halt-open flag from a halt to
+the next resume, checkpoint release or discard. A released device read is
+presented on the voted master only while the flag is set and the safe state is
+low. The engine may be
+busy with the release of the previous close when the read arrives, and then
+takes the new close some cycles later, so a read issued at once could return
+to the leading core before its halt. With the engine free, the halt is sent
+three cycles after the close request and the flag is set one cycle later, so
+the wait delays a read whose bracket releases at once by at most two cycles.
+
+The same flag runs the close watchdog, a counter that is cleared whenever the
+flag is low, in a lost epoch and in the safe state. It pulses ``safe_req_o``
+3,000 cycles after the halt, once per halt, and the unit then queues a
+WATCHDOG code. A mismatch in the bracket queues a COMMON_CAUSE code. Both
+share the code port of the unit with BUS_ERROR, which goes first when they
+meet in one cycle.
 
 9.4 Unit test
 -------------
@@ -983,7 +999,25 @@ offered and that the close then releases them. A second directed case
 (``device_read_drop``) holds a device read with slots undecided and pulses
 ``mismatch_i`` once. It requires the read to be dropped in the cycle after the
 pulse, and neither a device read on the master nor a close request until the
-discard. Every check listed in the
+discard.
+
+Three further cases cover the halt, the bracket mismatch and the close
+watchdog. In the random closes, every device read that reaches the master is
+checked against the halt-open flag of the reference (``device_read_after_halt``).
+``bracket_safe_code`` holds a device read with its close requested, requires it
+to stay off the master for 30 cycles without a halt, sends the halt, lets the
+read return and then pulses ``mismatch_i`` before the close passes, as a resume
+PC difference at that close would. It requires one ``safe_req_o`` pulse and one
+COMMON_CAUSE code with core 3 and lane 0. ``close_watchdog`` sends a halt over
+an idle close and passes the close 12 cycles before the limit, which must raise
+nothing, and then sends a halt that is never passed, which must give one
+``safe_req_o`` pulse exactly 3,000 cycles after the halt and one WATCHDOG code.
+The earlier case of a mismatch after the bracket release (``safe_request``)
+also requires the COMMON_CAUSE code, and that a halt sent once ``safe_i`` is
+high does not send the held read. In the random closes the reference sends
+the halt in the cycle after the close request, before any bracket releases,
+so a copy of the unit without the halt condition on the read failed only the
+directed ``bracket_safe_code`` case and its ``device_read_after_halt`` check. Every check listed in the
 RESULT lines passed with seed 1 in both builds. With the earlier mark of 24
 the same case took 8 of the 28 stores, stalled and never closed. The MEASURE
 lines give an added R latency of 0 cycles in dual and in TMR mode, so the bound
