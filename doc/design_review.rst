@@ -46,9 +46,13 @@ The following table lists the findings, one per row.
      - High
      - Resynchronization and rejoin reset and invalidate all three cores and
        write the shadow state to all three in parallel (section 8).
-     - Bit flip on one core with warm caches, three cores voting again and in
-       agreement for 10,000 cycles after release.
-     - Planned
+     - Top-level ``resync_flip_wb_c0`` to ``c2`` and ``seq_counter_read``,
+       both builds. Four lines are filled and used before the bit flip and
+       again after the release, every core is halted and invalidated once,
+       and the three cores vote again for at least 10,000 cycles after the
+       release with the voted streams equal to the reference model and no
+       further code.
+     - Exists, passes
    * - A faulty core that runs ahead opened the window with the first copy and
        timed out the two correct cores, which read as common cause.
      - High
@@ -111,9 +115,12 @@ The following table lists the findings, one per row.
      - A self-test cycle uses all three core inputs whatever the vote mask
        (section 11).
      - Self test enabled through a resynchronization and a dual-mode session,
-       no self-test miss. Until those sequences exist, the aligner and
-       bus-voter unit tests drive self-test requests with a reduced vote mask.
-     - Unit part exists and passes, sequence part planned
+       no self-test miss. The aligner and bus-voter unit tests drive self-test
+       requests with a reduced vote mask. Top-level ``self_test_r1_flip_wb_c1``
+       and ``self_test_r4_wrong_aw_c2`` run the self test through a
+       resynchronization in both builds.
+     - Unit and resynchronization parts exist and pass, dual-mode part
+       planned
    * - A mismatch during a slow power-up queued the rollback behind the rejoin,
        which timed out or deadlocked a held device read.
      - High
@@ -127,16 +134,20 @@ The following table lists the findings, one per row.
      - High
      - 12 entries per channel (section 5.3).
      - S = 3, back-to-back read bursts, one R beat per cycle on the voted
-       master. Top-level stagger sweep measures it.
-     - See the README results
+       master. Top-level ``stagger_s3`` fails on any R stall cycle and on fewer
+       than two whole line fills back to back, both builds.
+     - Exists, passes
    * - 32 store-hold entries of 128 data and 16 strobe bits were 4,608 bits in
        flops, over the RAM threshold, and a RAM macro cannot serve the merge.
      - High
      - An entry holds one XLEN/8-byte word with strobes and address, 2,336 bits
        in flops (section 9.2 and core contract rule 3).
      - Synthesis report shows the buffer in flops and no array over 4,096 bits
-       left as flops.
-     - Planned
+       left as flops. The synthesis results (section 5) list the entry words
+       of the buffer in flops at 2,304 bits in the large build, and also list
+       the copy storage of the retire aligner and the W, AW and AR slots of
+       the bus voter left as flops above 4,096 bits.
+     - Buffer met, array limit not met
    * - With the middle core excluded the two voting cores stayed 2S apart, so
        latency rose to 2S + 2.
      - Medium
@@ -196,9 +207,12 @@ The following table lists the cases of the second reading of the plan.
      - After the halt is sent the AW ready is raised again until every voting
        core acknowledges. Only reads may be abandoned at a halt (section 8 and
        core contract rule 5).
-     - Mode model of ``make model`` and a resynchronization test with a
-       retired store not yet accepted.
-     - Planned
+     - Mode model of ``make model`` and top-level ``seq_pc6_s0`` and
+       ``seq_pc6_s3``, both builds. The chip side holds AWREADY low from a few
+       stores before the fault for 160 cycles, stores retire behind the fault,
+       and the test fails unless a voting core still holds a retired store
+       waiting for AW when its halt arrives.
+     - Top-level part exists and passes, model part not rerun
    * - Three healthy cores holding RREADY low for 10 cycles were all declared
        late, read as common cause, and the beat could be overwritten.
      - High
@@ -300,8 +314,13 @@ failures of the first top-level runs. The following table lists the findings.
      - Medium
      - A voted beat waiting on the master counts as outstanding for the
        drain.
-     - No test holds the chip's ready low across a sequence start.
-     - Not covered
+     - Top-level ``drain_hold_s0`` and ``drain_hold_s3``, both builds. The
+       chip side holds AWREADY and ARREADY low for 150 cycles around a
+       transient fault, so that a voted AW and a voted AR wait on the master
+       from the charge on. Both must be accepted and answered before the
+       first halt, and the voted streams must equal the reference model. No
+       rollback variant exists.
+     - Exists, passes for resynchronization
    * - Codes dropped in the classifier's one-per-source queue were not
        counted as lost.
      - Low

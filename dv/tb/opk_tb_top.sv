@@ -527,6 +527,7 @@ module opk_tb_top;
   endfunction
 
 `include "opk_tb_seq.svh"
+`include "opk_tb_review.svh"
 
   // ==========================================================================
   // Test selection
@@ -692,6 +693,7 @@ module opk_tb_top;
     window_core = -1;
     window_lag = 0;
     seq_clear();
+    review_clear();
     check_first_cycle = (test == "reset_ready");
     present_stale = (test == "reset_stale");
     reset_at = -1;
@@ -864,6 +866,8 @@ module opk_tb_top;
       first_bit = int'($urandom % Xlen);
       add_fault(0, FLT_FLIP_WB, at, first_bit);
       add_fault(1, FLT_FLIP_WB, at, (first_bit + 1 + int'($urandom % (Xlen - 1))) % Xlen);
+    end else if (review_setup(test, words)) begin
+      // Resynchronization with the voted master held off
     end else if (seq_setup(test, words)) begin
       // Resynchronization tests
     end else if (dual_setup(test, words)) begin
@@ -1095,6 +1099,7 @@ module opk_tb_top;
         core_iack_cause[c] <= core.iack_cause ^ dual_iack_flip(c, core.iack_valid);
       end
       seq_after_cores();
+      review_after_cores();
 
       // Plant
       begin
@@ -1118,6 +1123,7 @@ module opk_tb_top;
         m_b_id <= IdW'(plant.b_beat.id);
         m_b_resp <= plant.b_beat.data[1:0];
         irq <= {1'b0, plant.irq};
+        review_after_plant();
       end
       fcu_ready <= !fcu_hold && ($urandom % 100) >= cfg.fcu_ready_off;
       if (fault_inject_cycle < 0)
@@ -2192,6 +2198,7 @@ module opk_tb_top;
     apb_result = "";
     seq_settle();
     if (seq_test) seq_end_checks();
+    review_end_checks();
     apb_result = "counters";
     if (check_counters && model.counters_known) check_counter_registers();
     if (cfg.test == "counter_clear") check_counter_clear();

@@ -9,8 +9,8 @@ TOP_RTL_LIST_small ?= rtl/opk_small.f
 TOP_RTL_WAIVERS    := $(wildcard rtl/lint/waivers.vlt)
 TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/tb/opk_tb_apb.sv \
   dv/tb/opk_tb_top.sv
-TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_dual_top.svh \
-  dv/tb/opk_tb_rollback.svh
+TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_review.svh \
+  dv/tb/opk_tb_dual_top.svh dv/tb/opk_tb_rollback.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_waivers.vlt
 TOP_BUILDS   := large small
 TOP_JOBS       ?= $(or $(JOBS),2)
@@ -56,6 +56,9 @@ TOP_TESTS_RESYNC := $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,resyn
   seq_counter_read seq_second_fault seq_further_fault seq_pc_diff seq_no_ack seq_measure \
   seq_measure_bp seq_pc1_s0 seq_pc1_s3 seq_pc1b_s0 seq_pc1b_s3 seq_pc3_s0 seq_pc3_s3 seq_pc6_s0 \
   seq_pc6_s3 seq_reset_copy
+
+# Resynchronization started while a voted AW and AR wait on the master
+TOP_TESTS_RESYNC += drain_hold_s0 drain_hold_s3
 
 # Register rules, same-cycle set and clear, parity upset of each configuration
 # register, self-test walk and miss, shadow-state upsets and permanent decision
