@@ -212,7 +212,7 @@ The following table lists the cases of the second reading of the plan.
        stores before the fault for 160 cycles, stores retire behind the fault,
        and the test fails unless a voting core still holds a retired store
        waiting for AW when its halt arrives.
-     - Top-level part exists and passes, model part not rerun
+     - Exists, passes
    * - Three healthy cores holding RREADY low for 10 cycles were all declared
        late, read as common cause, and the beat could be overwritten.
      - High
@@ -326,5 +326,13 @@ failures of the first top-level runs. The following table lists the findings.
      - Low
      - The classifier's drops add to FAULT_LOST and queue OVERFLOW (section
        11).
-     - Top-level ``fcu_overflow`` counts FIFO losses only.
+     - Top-level ``fcu_overflow`` counts FIFO losses only. A full FIFO drops
+       codes without holding the classifier (section 11), so backpressure on
+       the collection unit cannot fill the classifier's queue. At the ports a
+       drop needs a second report on a lane whose code still waits, which only
+       a second fault during the first one's codes can give. How many codes
+       such a burst raises depends on the cycle in which each lane's report
+       reaches the classifier, which section 6.4 leaves open, so the reference
+       model cannot predict FAULT_LOST for it. No top-level test exists, and
+       the drop is left to a classifier unit test.
      - Partly covered

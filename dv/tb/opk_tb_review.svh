@@ -6,7 +6,7 @@
   // Test state
   // ==========================================================================
 
-  localparam int unsigned MasterHoldCycles = 150;
+  localparam int unsigned MasterHoldCycles   = 150;
   localparam int unsigned WaitingAfterCharge = 4;
 
   bit review_test;
@@ -20,10 +20,10 @@
   int review_r_last_at_halt;
   bit review_ar_valid_at_halt;
   int review_r_last;
-  bit review_aw_waiting[int];
-  bit review_ar_waiting[int];
-  int review_aw_index[int];
-  int review_ar_index[int];
+  bit review_aw_waiting       [int];
+  bit review_ar_waiting       [int];
+  int review_aw_index         [int];
+  int review_ar_index         [int];
 
   function automatic void review_clear();
     review_test = 0;
