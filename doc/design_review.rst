@@ -143,10 +143,10 @@ The following table lists the findings, one per row.
      - An entry holds one XLEN/8-byte word with strobes and address, 2,336 bits
        in flops (section 9.2 and core contract rule 3).
      - Synthesis report shows the buffer in flops and no array over 4,096 bits
-       left as flops. The synthesis results (section 5) list the entry words
-       of the buffer in flops at 2,304 bits in the large build, and also list
-       the copy storage of the retire aligner and the W, AW and AR slots of
-       the bus voter left as flops above 4,096 bits.
+       left as flops. Section 5 of the synthesis and timing results lists
+       the entry words of the buffer in flops at 2,304 bits in the large
+       build, and also lists the copy storage of the retire aligner and the
+       W, AW and AR slots of the bus voter left as flops above 4,096 bits.
      - Buffer met, array limit not met
    * - With the middle core excluded the two voting cores stayed 2S apart, so
        latency rose to 2S + 2.
