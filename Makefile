@@ -37,10 +37,12 @@ all: ci
 
 # Lint and elab run beside make test, whose top-level testbench build leaves
 # cores idle while its largest files compile. Mutants run after the tests,
-# because the copies start from the objects that make test built. A failing
+# because the copies start from the objects that make test built. The formal
+# proofs run two at a time, as each solver is single-threaded. A failing
 # stage fails the run.
 ci:
 	@$(MAKE) --no-print-directory -j 3 lint elab test
+	@$(MAKE) --no-print-directory -j 2 formal
 	@$(MAKE) --no-print-directory mutants
 
 # ----------------------------------------------------------------------------
@@ -98,6 +100,7 @@ $(BUILDS:%=elab_%): elab_%:
 # Formal, mutants, protocol models
 # ----------------------------------------------------------------------------
 
+# Every proof of dv/formal, two solver jobs at a time when run with -j 2
 formal: $(FORMAL_TARGETS)
 
 mutants:

@@ -1314,7 +1314,9 @@ always has its Q-Channel in run and is powered, that at most one halt
 sequence is active, that rollback never waits behind a rejoin halt,
 that two or more cores always vote outside the safe state, that the
 checkpoint PC is always the correct one, and that the safe state is
-requested only with two faulty cores. Liveness checks that from every
+requested only with two cores lost. The core that an issued entry
+command drops counts as lost, so a fault on a pair core during the entry
+halt requests the safe state (section 10). Liveness checks that from every
 state each sequence and each rejoin can end or the safe state is
 reached, which together with the stuck-state check shows that no
 sequence can hang. The watchdogs are not timed. The resynchronization
@@ -1324,7 +1326,10 @@ voting core, so every other wait is proved to end by the liveness check.
 The model leaves out timing (stagger, window, the 3,000 and 400 cycle
 bounds, which simulation measures), the retire and bus voters, the
 store-hold buffer, the pair bucket, register writes during a sequence,
-and permanent decisions in dual mode.
+and permanent decisions in dual mode. A MODE write is taken only with no
+decision pending and all three cores voting, so a TMR decision that
+arrives between the write and the entry command, which makes its core
+the dropped core, is not modelled.
 
 15.6.2 Store-hold pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1359,19 +1364,21 @@ per word only.
 ~~~~~~~~~~~~~~
 
 The table below gives the results of ``make model``, each verifier
-running on one thread. The target fails when a verifier reports an
-error, leaves a cover point unreached or runs past 300 s.
+running on one thread on a machine shared with other jobs. The target
+fails when a verifier reports an error, leaves a cover point unreached
+or runs past 300 s.
 
 =====================  ============  ==============  ==========  ========
 Model                  States        Rules fired     Time        Result
 =====================  ============  ==============  ==========  ========
-opk_mode_protocol      452,984       2,360,981       21 s        No error
-opk_store_hold         1,538,625     7,326,497       174 s       No error
+opk_mode_protocol      321,008       1,659,049       28 s        No error
+opk_store_hold         1,538,625     7,326,497       256 s       No error
 =====================  ============  ==============  ==========  ========
 
 Both models list cover points for the cases above (second fault during
-resynchronization, deny and power-up during rejoin, rollback during the
-Q-Channel phase and preempting a close or a rejoin halt, differing
+resynchronization, a fault on the dropped core and the safe state on a
+pair-core fault during the entry halt, deny and power-up during rejoin,
+rollback during the Q-Channel phase and preempting a close or a rejoin halt, differing
 resume PCs, two writes to one word issued with different IDs, a read
 snapshot of a held write, a device load after a store to its register
 still in the buffer, a store stalled at a close). Every cover point was

@@ -460,3 +460,125 @@ rready_window_in and rready_window_out, for read data only. Where the lane of
 a first disagreement depends on timing (a load or store that differs first
 after a register corruption, or a hung core with a request waiting), the
 counter check falls back to the codes seen.
+
+9. Formal proofs
+================
+
+``make formal`` runs SymbiYosys on harnesses in ``dv/formal`` that drive one
+unit from reset at reduced sizes. Each harness keeps a reference of its own,
+the sequence numbers of the held writes or the reads in flight per ID, and
+states the rest of the block as assumptions. The rollback unit allocates a
+single-beat write only with room and never in a discard, and a discard never
+meets a release. The voted master answers only a write whose AW and W it has
+taken, in order per ID, and returns read beats in order per ID. A full proof
+(``abc pdr`` or k-induction) holds at every depth, and a bounded proof holds
+up to its depth in cycles from reset. A failed or undecided proof fails the
+target.
+
+Each harness also has a cover task, which must reach a free, a head held by a
+snapshot, a full buffer, a discard of held entries and two open writes of one
+ID in the store-hold buffer, and merged beats of a burst, of a read behind
+another read of its ID and of a wrap burst in the read merge. The harnesses
+were run on copies of the RTL with a planted fault, and each copy failed. In
+the store-hold buffer a bounded run of depth 14 caught a drain of unreleased
+entries, a free under a snapshot, an early response without a handshake, a W
+beat sent twice, a response search that starts at entry 0 and a write that
+does not wait for older writes to its word, and the progress proof caught
+responses of one ID that are never marked. In the read merge a bounded
+run caught a slot that takes a beat without waiting for older reads of its ID
+and one that starts with no older read counted (depth 6), and a slot freed at
+its first beat (depth 8). A classifier that
+counts the absent lane failed ``formal_fault_class``.
+
+The proofs are listed below. Each property of the store-hold buffer, the read
+merge and the classifier is also a concurrent assertion of the unit, which
+runs in Verilator with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 12 8 26
+
+   * - Property
+     - Unit and sizes
+     - Proof
+     - Time
+     - Target and assertions
+   * - Nothing from an unreleased entry reaches the voted master. Every
+       released write leaves once, in program order, with its own address,
+       ID and data.
+     - ``opk_store_hold``, 4 entries, 1-bit ID, 4-bit address, 8-bit word on
+       a 16-bit bus
+     - Full
+     - @SAFETY@
+     - ``formal_store_hold_safety``; ``a_drain_released``,
+       ``a_out_released``, ``a_aw_once``, ``a_w_once``
+   * - A write leaves only when every older write to its word has its
+       response, and a device write when every older write has.
+     - As above
+     - Full
+     - (same run)
+     - ``a_word_order``, ``a_device_order``
+   * - Entries free in order from the head, only after their response and
+       early response, and a discard cuts the buffer at its tail.
+     - As above
+     - Full
+     - (same run)
+     - ``a_free_in_order``, ``a_pointer_order``
+   * - An entry under a read snapshot is never freed.
+     - As above, snapshot mask free
+     - Full
+     - (same run)
+     - ``a_free_not_pinned``, ``a_pin_kept`` of ``opk_rollback``
+   * - Early write responses reach the cores in allocation order, so in order
+       per ID, one per entry and with the entry's ID.
+     - As above
+     - Full
+     - (same run)
+     - ``a_okay_order``
+   * - While a released write has no response, the drain makes an AW, W or B
+       handshake within 6 cycles, so every released write has its response
+       within 3 x 2 x 6 = 36 cycles. The master takes a handshake after at
+       most 2 stall cycles and answers within 3.
+     - ``opk_store_hold``, 2 entries, other sizes as above
+     - Full
+     - @PROGRESS@
+     - ``formal_store_hold_progress``; ``a_drain_unblocked`` (one step)
+   * - Every entry under the snapshot of a read in flight is pinned until the
+       read's last beat.
+     - ``opk_read_merge``, 4 entries, 2 IDs, 2 reads per ID, 64-bit bus,
+       16-bit word, 14-bit address
+     - Full
+     - @PIN@
+     - ``formal_read_merge_pin``; ``a_pin_kept`` of ``opk_rollback``
+   * - Each beat is merged only from the snapshot of the oldest read of its
+       ID, on the lanes of the snapshot entry's word.
+     - As above, addresses in one line of two pages
+     - Bounded, depth 6
+     - @MERGE@
+     - ``formal_read_merge_merge``; ``a_one_slot``, ``a_skip_distinct``,
+       ``a_overlay_ready``
+   * - The counters of the absent lane RET1 stay at zero.
+     - ``opk_fault_class``, small build
+     - Full
+     - @FC@
+     - ``formal_fault_class``; ``a_absent_lane_quiet``
+   * - A single faulty core is masked in TMR mode.
+     - ``opk_retire_align`` and ``opk_wb_voter``, 8-bit records, 8-deep
+       ring, 4-cycle window, stagger 0 or 1
+     - Bounded, depth 12
+     - @AV@
+     - ``formal_align_voter``
+
+The times are wall times of ``make formal`` with two proofs at a time on a
+machine shared with other jobs. The merge proof checks that each byte comes
+from memory or from the right snapshot, not that it is the newest snapshot
+entry's byte, because the full comparison did not pass depth 4 within
+minutes. The read values themselves are checked by the rollback unit test
+(rollback_read_value). The progress bound holds for a master that answers in
+bounded time and is proved on two entries only, because the proof on four
+entries was still open after a 10-minute run. The bus voter lanes have no
+proof.
+
+The equivalence proof of mutant M21 on the small build ties the counter
+inputs of the absent lane to zero, which ``formal_fault_class`` shows that
+``opk_fault_class`` does from reset on.

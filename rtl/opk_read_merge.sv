@@ -495,6 +495,16 @@ module opk_read_merge
   a_one_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot_select));
 
+  // Slots of one ID wait for different numbers of older reads
+  for (genvar a = 0; a < Slots; a++) begin : g_skip_order
+    for (genvar b = a + 1; b < Slots; b++) begin : g_pair
+      a_skip_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          slot_active_q[a] && slot_active_q[b] && slot_id_q[a] == slot_id_q[b]
+          |-> slot_skip_q[a] != slot_skip_q[b]);
+    end
+  end
+
   // A beat is never merged before the engine wrote its overlay
   a_overlay_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -467,6 +467,13 @@ module opk_rollback
 
   a_drop_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dev_drop |-> !drop_owed_q);
+
+  // An entry under the snapshot of a read in flight is never freed
+  for (genvar e = 0; e < Entries; e++) begin : g_pin_kept
+    a_pin_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pin[e] && entry_valid[e] && !hold_discard_i |=> entry_valid[e]);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

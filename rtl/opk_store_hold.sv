@@ -570,6 +570,27 @@ module opk_store_hold
 
   a_owed_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q <= EntriesCount);
+
+  // Early responses leave in allocation order, one per entry
+  a_okay_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !discard_i |=> ans_q == $past(ans_next));
+
+  // A drained write leaves once, and one with no older write open leaves at once
+  a_aw_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_aw_fire |=> !m_aw_valid_o || out_idx_q != $past(
+      out_idx_q
+  ));
+
+  a_w_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_w_fire |=> !m_w_valid_o || out_idx_q != $past(
+      out_idx_q
+  ));
+
+  a_drain_unblocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_valid && open_writes == '0 && out_free |-> out_load);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

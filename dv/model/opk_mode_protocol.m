@@ -90,6 +90,9 @@ var
   dropped   : core_t;
   fault_msg : fault_msg_r;
 
+  -- core the entry command drops, fixed when the command is issued
+  entry_drop : core_t;
+
   -- halt bookkeeping shared by the sequencers
   halt_open : array [core_t] of boolean;
   halt_done : array [core_t] of boolean;
@@ -143,6 +146,16 @@ begin
   for c : core_t do
     if bad[c] then n := n + 1; endif;
   endfor;
+  return n;
+end;
+
+function lost_cores() : count_t;
+var n : count_t;
+begin
+  n := bad_cores();
+  if entry_ph = E_HALT then
+    if !bad[entry_drop] then n := n + 1; endif;
+  endif;
   return n;
 end;
 
@@ -263,11 +276,12 @@ begin
   in_reset[c] := false;
 end;
 
--- Sticky until reset. A request on fewer than two faulty cores is a
--- protocol error, because a single fault must always be masked.
+-- Sticky until reset. A request on fewer than two lost cores is a
+-- protocol error, because a single fault must always be masked. The core
+-- an issued entry command drops counts as lost.
 procedure go_safe();
 begin
-  assert bad_cores() >= 2 "safe state requested on a single fault";
+  assert lost_cores() >= 2 "safe state requested on a single fault";
   mode := SAFE;
   for c : core_t do
     vote[c] := false;
@@ -275,6 +289,7 @@ begin
   resync_ph := R_IDLE;
   undefine resync_core;
   entry_ph := E_IDLE;
+  undefine entry_drop;
   rollback_ph := B_IDLE;
   rejoin_ph := J_IDLE;
   clear_halts();
@@ -347,6 +362,7 @@ begin
   resync_ph := R_IDLE;
   undefine resync_core;
   entry_ph := E_IDLE;
+  undefine entry_drop;
   rollback_ph := B_IDLE;
   rejoin_ph := J_IDLE;
   checkpoint_pc := GOOD_PC;
@@ -629,14 +645,16 @@ begin
         go_safe();
       endif;
     elsif entry_ph = E_HALT then
-      -- one good core left
-      if vote[c] & voters() < CORES then
-        go_safe();
-      elsif vote[c] then
+      -- The dropped core is fixed by the entry command. A fault on it
+      -- only takes it out of the vote early, and a fault on a pair core
+      -- leaves one good core.
+      if c = entry_drop then
         vote[c] := false;
         if kind = PERMANENT then
           permanent[c] := true;
         endif;
+      elsif vote[c] then
+        go_safe();
       endif;
     elsif entry_ph = E_QUIESCE then
       error "TMR fault after dual entry released the pair";
@@ -651,6 +669,7 @@ begin
         vote[c] := false;
         permanent[c] := true;
         entry_ph := E_HALT;
+        entry_drop := c;
       endswitch;
     endif;
   case DUAL:
@@ -761,6 +780,7 @@ rule "register write requests dual mode"
 ==>
 begin
   entry_ph := E_HALT;
+  entry_drop := CORES - 1;
 endrule;
 
 rule "entry halts all cores"
@@ -787,13 +807,7 @@ begin
   elsif !voter_pcs_equal() then
     go_safe();
   else
-    if voters() = CORES then
-      drop := CORES - 1;
-    else
-      for c : core_t do
-        if !vote[c] then drop := c; endif;
-      endfor;
-    endif;
+    drop := entry_drop;
     checkpoint_pc := leader_pc();
     vote[drop] := false;
     dropped := drop;
@@ -807,6 +821,7 @@ begin
       endif;
     endfor;
     entry_ph := E_QUIESCE;
+    undefine entry_drop;
   endif;
 endrule;
 
@@ -1028,6 +1043,9 @@ cover "dual entry on a permanent fault"
 cover "fault during dual entry"
   entry_ph = E_HALT & voters() = CORES - 1 & !permanent[0] & !permanent[1] &
   !permanent[2];
+
+cover "safe state on a pair core fault after the entry command"
+  mode = SAFE & bad_cores() = 1;
 
 cover "rollback preempts an epoch close"
   rollback_ph = B_RESTORE &

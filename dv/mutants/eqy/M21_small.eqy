@@ -2,27 +2,23 @@
 # M21_small.eqy  Equivalence of mutant M21, small build
 # ============================================================================
 
-# The changed condition also selects the counters of the absent lane RET1,
-# which opk_fault_class holds at zero, so the proof runs on the top level with
-# both units. opt_dff -sat turns those counters into constants. The other
-# units are black boxes: their outputs are free inputs and their inputs are
-# compared, which covers every behaviour of the real units. read_word and the
+# The changed condition also selects the counters of the absent lane RET1.
+# eqy does not assume reset, so the proof runs on a wrapper that ties those
+# counter inputs to zero. opk_fault_class drives them that way from reset on,
+# which the formal_fault_class proof of make formal shows by induction and
+# the assertion a_absent_lane_quiet checks in simulation. read_word and the
 # decode terms that mask it are not match points.
 
 [gold]
-read_slang -D SYNTHESIS -f @GOLD@ --top opk_tmr_top --keep-hierarchy
-blackbox opk_input_dist* opk_retire_align* opk_wb_voter* opk_bus_voter* opk_shadow_state* opk_err_sig* opk_sync*
-prep -top opk_tmr_top -flatten
-opt_dff -sat
+read_slang -D SYNTHESIS -f @GOLD@ dv/mutants/eqy/opk_cfg_regs_tied.sv --top opk_cfg_regs_tied
+prep -top opk_cfg_regs_tied -flatten
 
 [gate]
-read_slang -D SYNTHESIS -f @GATE@ --top opk_tmr_top --keep-hierarchy
-blackbox opk_input_dist* opk_retire_align* opk_wb_voter* opk_bus_voter* opk_shadow_state* opk_err_sig* opk_sync*
-prep -top opk_tmr_top -flatten
-opt_dff -sat
+read_slang -D SYNTHESIS -f @GATE@ dv/mutants/eqy/opk_cfg_regs_tied.sv --top opk_cfg_regs_tied
+prep -top opk_cfg_regs_tied -flatten
 
-[match opk_tmr_top]
-gold-nomatch u_cfg_regs.read_word,u_cfg_regs.slave_error,u_cfg_regs.mapped
+[match opk_cfg_regs_tied]
+gold-nomatch u_regs.read_word,u_regs.slave_error,u_regs.mapped
 
 [strategy sat]
 use sat

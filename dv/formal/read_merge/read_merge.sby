@@ -1,0 +1,28 @@
+[tasks]
+pin
+merge
+cover
+
+[options]
+timeout 1800
+pin: mode prove
+merge: mode bmc
+merge: depth 6
+cover: mode cover
+cover: depth 6
+
+[engines]
+pin: abc pdr
+merge: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+pin: read_slang -D SYNTHESIS opk_pkg.sv opk_read_merge.sv opk_rm_formal.sv --top opk_rm_formal
+merge: read_slang -D SYNTHESIS -D MERGE_DATA opk_pkg.sv opk_read_merge.sv opk_rm_formal.sv --top opk_rm_formal
+cover: read_slang -D SYNTHESIS -D MERGE_DATA opk_pkg.sv opk_read_merge.sv opk_rm_formal.sv --top opk_rm_formal
+prep -top opk_rm_formal
+
+[files]
+rtl/opk_pkg.sv
+rtl/opk_read_merge.sv
+dv/formal/read_merge/opk_rm_formal.sv

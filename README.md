@@ -67,7 +67,7 @@ elaboration and the mutant run). CI calls it through `.ci/run`.
 | `make elab` | Yosys `read_slang` of both builds, fails on a latch, logic loop, undriven or multiply driven net |
 | `make mutants` | The rows of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make mutant_proofs` | eqy proofs of the table rows that are equivalent (outside CI) |
-| `make formal` | SymbiYosys proof of single-fault masking (outside CI for now) |
+| `make formal` | SymbiYosys proofs of the store-hold buffer, read merge, absent classifier lane and single-fault masking, two jobs at a time in `make ci` |
 | `make model` | rumur protocol models, Debian package `rumur` (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
 | `make power` | OpenSTA `report_power` on gate-level activity of a top-level test, traffic and idle windows, small build (outside CI) |
@@ -113,7 +113,7 @@ buckets.
 | Rollback, mismatch to both cores restarted, large build, 40-cycle memory latency, with / without backpressure | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 212 cycles with 12 reads outstanding at the mismatch / 192 cycles with 12 (both runs fail later on a stimulus gap, see known issues) | at most 400 |
 | Rollback, other dual-mode runs (one mismatch per lane, both cores), large build | `make test` (`dual_mismatch_cN_LANE`) | 112 to 116 cycles, no read outstanding | at most 400 |
 | Top-level results, both builds, 574 runs | `make test` (`top_tests`) | 2,453 results passed, 0 unexpected failures, 11 listed known failures (`dv/tb/known_issues.txt`); the six unit testbenches pass | |
-| Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 31 killed; M22, M23, M31 and M39 proved equivalent by eqy (M39 in the last proof run, the others earlier); M09 and M11 waived; M19, M20 and M21 surviving and listed | every survivor tested or proved, at most two waived |
+| Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 31 killed; M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 and M39 in the last proof runs, the others earlier); M09 and M11 waived; M19 and M20 surviving and listed | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, no other load | `.ci/run` | 1,035 s (17 minutes) for lint, unit and top-level tests, elab and the mutant run | 10 minutes aimed while coverage and formal are outside CI, 30 with them |
 | Idle dynamic power against full-rate TMR, small build | `make power` | 38.7 % (0.708 mW against 1.831 mW) | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +162.6 ps / +389.9 ps | no negative slack |
@@ -123,7 +123,7 @@ buckets.
 | Cell area, large / small | `make synth` | 40,446 um2 / 23,300 um2 | |
 | Flops behind a clock gate, large / small | `make synth` | 97.3 % / 95.3 % | |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
-| Protocol models, mode and store hold | `make model` | no error, 453 k and 1.54 M states | no deadlock or violation |
+| Protocol models, mode and store hold | `make model` | no error, 321 k and 1.54 M states | no deadlock or violation |
 
 The flop table per unit, the timing checks and the power breakdown are in
 `doc/implementation.rst`.
@@ -145,9 +145,8 @@ with its reason. The failing tests stay in the suite and are listed in
 | File length | Missed rule | `rtl/opk_resync.sv` holds about 930 lines, above the split guideline of about 600 lines of logic. |
 | Reset recovery and removal before layout | Not checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Layout was not run, so recovery and removal are unchecked. Hold is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. Coverage and formal are not in CI yet. |
-| Protocol model and dual entry | Differs | The rumur mode model drops a core that faults during the halt of a software-requested dual entry, while the RTL and specification section 10 request the safe state once the entry command is issued. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
-| Mutants M19, M20, M21 | Surviving | Deliberate test bugs of `dv/mutants/mutants.tsv`. M19 and M20 are not equivalent: M19 drops the COMMON_CAUSE of a second core charged in the same cycle on another lane or while one core is out, and M20 names the lower lane when a higher lane charged two cores in the same classifier cycle. No top-level test raises either cycle (`common_lane`, `common_lane_low`, `same_cycle` and the sequence tests pass on both mutants). M21 is proved equivalent on the large build only. M22, M23, M31 and M39 are proved equivalent by eqy (`make mutant_proofs`), and M09 and M11 are waived. |
+| Mutants M19, M20 | Surviving | Deliberate test bugs of `dv/mutants/mutants.tsv`. M19 and M20 are not equivalent: M19 drops the COMMON_CAUSE of a second core charged in the same cycle on another lane or while one core is out, and M20 names the lower lane when a higher lane charged two cores in the same classifier cycle. No top-level test raises either cycle (`common_lane`, `common_lane_low`, `same_cycle` and the sequence tests pass on both mutants). M21, M22, M23, M31 and M39 are proved equivalent by eqy (`make mutant_proofs`), and M09 and M11 are waived. |
 | Safe state after an uncorrectable shadow-state error | Failing test | In `ecc_uncorr` with seed 4 (large build), two new voted ARs leave the block 2 and 3 cycles after `safe_state_o` rises, where the safe state stops new voted transactions. Seed 4 is outside the CI run list; it is listed in `dv/tb/known_issues.txt` and was not traced. |
 | Repeated SELF_TEST codes | Open | With the self-test compare of a lane forced to miss, the block reports four SELF_TEST codes, three after the safe state, because the walk keeps testing the lane. The specification does not bound the number of misses reported. |
 | Epoch close without a watchdog | Open | The specification gives watchdogs for resynchronization, dual entry, rejoin and rollback, none for start and close, so a close that never passes would not reach the safe state. |
