@@ -501,7 +501,7 @@ runs in Verilator with ``make test``.
    * - Property
      - Unit and sizes
      - Proof
-     - Time
+     - CPU time
      - Target and assertions
    * - Nothing from an unreleased entry reaches the voted master. Every
        released write leaves once, in program order, with its own address,
@@ -509,7 +509,7 @@ runs in Verilator with ``make test``.
      - ``opk_store_hold``, 4 entries, 1-bit ID, 4-bit address, 8-bit word on
        a 16-bit bus
      - Full
-     - @SAFETY@
+     - 456 s
      - ``formal_store_hold_safety``; ``a_drain_released``,
        ``a_out_released``, ``a_aw_once``, ``a_w_once``
    * - A write leaves only when every older write to its word has its
@@ -541,43 +541,47 @@ runs in Verilator with ``make test``.
        most 2 stall cycles and answers within 3.
      - ``opk_store_hold``, 2 entries, other sizes as above
      - Full
-     - @PROGRESS@
+     - 30 s
      - ``formal_store_hold_progress``; ``a_drain_unblocked`` (one step)
    * - Every entry under the snapshot of a read in flight is pinned until the
        read's last beat.
      - ``opk_read_merge``, 4 entries, 2 IDs, 2 reads per ID, 64-bit bus,
        16-bit word, 14-bit address
      - Full
-     - @PIN@
+     - 100 s
      - ``formal_read_merge_pin``; ``a_pin_kept`` of ``opk_rollback``
    * - Each beat is merged only from the snapshot of the oldest read of its
        ID, on the lanes of the snapshot entry's word.
      - As above, addresses in one line of two pages
      - Bounded, depth 6
-     - @MERGE@
+     - 40 s
      - ``formal_read_merge_merge``; ``a_one_slot``, ``a_skip_distinct``,
        ``a_overlay_ready``
    * - The counters of the absent lane RET1 stay at zero.
      - ``opk_fault_class``, small build
      - Full
-     - @FC@
+     - 1 s
      - ``formal_fault_class``; ``a_absent_lane_quiet``
    * - A single faulty core is masked in TMR mode.
      - ``opk_retire_align`` and ``opk_wb_voter``, 8-bit records, 8-deep
        ring, 4-cycle window, stagger 0 or 1
      - Bounded, depth 12
-     - @AV@
+     - 176 s
      - ``formal_align_voter``
 
-The times are wall times of ``make formal`` with two proofs at a time on a
-machine shared with other jobs. The merge proof checks that each byte comes
-from memory or from the right snapshot, not that it is the newest snapshot
-entry's byte, because the full comparison did not pass depth 4 within
-minutes. The read values themselves are checked by the rollback unit test
-(rollback_read_value). The progress bound holds for a master that answers in
-bounded time and is proved on two entries only, because the proof on four
-entries was still open after a 10-minute run. The bus voter lanes have no
-proof.
+The times are solver CPU times in ``make formal``, and the two cover tasks
+take 4 s together. With two proofs at a time on a machine shared with other
+jobs (load average about 28 on 8 cores), ``make -j 2 formal`` took 19 min
+54 s, of which the store-hold safety proof alone took 1,193 s.
+
+The merge proof checks that each byte comes from memory or from the right
+snapshot, not that it is the newest snapshot entry's byte. The full
+comparison grew about fourfold in solver time per cycle and was stopped at
+depth 3. The read values are checked by the rollback unit test
+(``rollback_read_value``). The progress bound holds for a master that
+answers in bounded time and is proved on two entries only, because the proof
+on four entries was still open after a 10-minute run. The bus voter lanes
+have no proof.
 
 The equivalence proof of mutant M21 on the small build ties the counter
 inputs of the absent lane to zero, which ``formal_fault_class`` shows that

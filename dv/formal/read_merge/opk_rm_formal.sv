@@ -12,13 +12,13 @@ module opk_rm_formal
 
     input logic        ar_take_i,
     input logic [ 0:0] ar_id_i,
-    input logic [13:0] ar_addr_in,
+    input logic [13:0] ar_addr_i,
     input logic [ 2:0] ar_len_i,
     input logic [ 1:0] ar_burst_i,
     input logic [ 3:0] ar_cache_i,
 
     input logic [3:0]       entry_valid_i,
-    input logic [3:0][13:0] entry_addr_in,
+    input logic [3:0][13:0] entry_addr_i,
     input logic [3:0][ 1:0] entry_strb_i,
     input logic [1:0]       tail_idx_i,
 
@@ -74,27 +74,13 @@ module opk_rm_formal
   };
 
   // ==========================================================================
-  // Data
+  // Data and addresses
   // ==========================================================================
 
   // The merge moves data without looking at it, so each entry byte carries
   // its entry and byte number and memory bytes carry a value no entry has.
   // A byte taken from the wrong entry, lane or read then shows.
   logic [Entries-1:0][15:0] entry_data;
-  logic [       13:0]       ar_addr_i;
-  logic [Entries-1:0][13:0] entry_addr_i;
-
-`ifdef MERGE_DATA
-  // Addresses keep a page bit and the word within one line. Full-width
-  // ranges make the bounded check too slow, and the pin proof keeps them.
-  assign ar_addr_i = {ar_addr_in[13], 7'd0, ar_addr_in[5:0]};
-  for (genvar e = 0; e < Entries; e++) begin : g_entry_addr
-    assign entry_addr_i[e] = {entry_addr_in[e][13], 7'd0, entry_addr_in[e][5:0]};
-  end
-`else
-  assign ar_addr_i    = ar_addr_in;
-  assign entry_addr_i = entry_addr_in;
-`endif
   logic [       63:0]       r_data;
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry_data
@@ -102,6 +88,21 @@ module opk_rm_formal
   end
 
   assign r_data = '1;
+
+  logic [       13:0]       ar_addr;
+  logic [Entries-1:0][13:0] entry_addr;
+
+`ifdef MERGE_DATA
+  // Addresses keep a page bit and the word within one line. Full-width
+  // ranges make the bounded check too slow, and the pin proof keeps them.
+  assign ar_addr = {ar_addr_i[13], 7'd0, ar_addr_i[5:0]};
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_addr
+    assign entry_addr[e] = {entry_addr_i[e][13], 7'd0, entry_addr_i[e][5:0]};
+  end
+`else
+  assign ar_addr    = ar_addr_i;
+  assign entry_addr = entry_addr_i;
+`endif
 
   // ==========================================================================
   // Design
@@ -120,7 +121,7 @@ module opk_rm_formal
   always_comb begin
     ar       = '0;
     ar.id    = ar_id_i;
-    ar.addr  = ar_addr_i;
+    ar.addr  = ar_addr;
     ar.len   = 8'(ar_len_i);
     ar.size  = (ar_len_i != '0) ? 3'd3 : 3'd1;
     ar.burst = ar_burst_i;
@@ -147,7 +148,7 @@ module opk_rm_formal
       .ar_merge_ready_o(ar_merge_ready),
       .ar_take_i       (ar_take_i),
       .entry_valid_i   (entry_valid_i),
-      .entry_addr_i    (entry_addr_i),
+      .entry_addr_i    (entry_addr),
       .entry_data_i    (entry_data),
       .entry_strb_i    (entry_strb_i),
       .tail_idx_i      (tail_idx_i),
@@ -194,16 +195,16 @@ module opk_rm_formal
   always_comb begin
     ar_device = !ar_cache_i[1];
     ar_words  = (ar_len_i != '0 && ar_burst_i != 2'b00) ? 4'(ar_len_i + 1) : 4'd1;
-    ar_first  = word_off(ar_addr_i) & ~off_t'(Lanes - 1);
+    ar_first  = word_off(ar_addr) & ~off_t'(Lanes - 1);
     ar_start  = ar_first;
     if (ar_burst_i == 2'b10) begin
       ar_start = ar_first & ~off_t'(32'(ar_words) * Lanes - 1);
     end
     for (int e = 0; e < Entries; e++) begin
       ar_snap[e] = dual_mode_i && !ar_device && entry_valid_i[e]
-                && entry_addr_i[e][13:12] == ar_addr_i[13:12]
-                && word_off(entry_addr_i[e]) >= ar_start &&
-          32'(word_off(entry_addr_i[e])) < 32'(ar_start) + 32'(ar_words) * Lanes;
+                && entry_addr[e][13:12] == ar_addr[13:12]
+                && word_off(entry_addr[e]) >= ar_start &&
+          32'(word_off(entry_addr[e])) < 32'(ar_start) + 32'(ar_words) * Lanes;
     end
   end
 
@@ -225,7 +226,7 @@ module opk_rm_formal
   // memory data or the byte of an entry in that read's snapshot that covers
   // the byte's word and lane.
   read_t beat_read;
-  logic  [BusBytes-1:0] byte_own;
+  logic [BusBytes-1:0] byte_own;
 
   assign beat_read = read_q[r_id_i][0];
   assign r_last    = beat_read.left == '0;
@@ -237,9 +238,9 @@ module opk_rm_formal
         value = c_r.data[(l*WordBytes+b)*8+:8];
         byte_own[l*WordBytes+b] = value == r_data[(l*WordBytes+b)*8+:8];
         for (int e = 0; e < Entries; e++) begin
-          if (beat_read.snap[e] && entry_strb_i[e][b]
-              && word_off(entry_addr_i[e]) == (beat_read.offset | off_t'(l))
-              && value == entry_data[e][b*8+:8]) begin
+          if (beat_read.snap[e] && entry_strb_i[e][b] && word_off(
+                  entry_addr[e]
+              ) == (beat_read.offset | off_t'(l)) && value == entry_data[e][b*8+:8]) begin
             byte_own[l*WordBytes+b] = 1'b1;
           end
         end
@@ -352,7 +353,7 @@ module opk_rm_formal
       for (int e = 0; e < Entries; e++) begin
         if (pin_ref_q[e]) begin
           assume (entry_valid_i[e]);
-          assume (entry_addr_i[e] == addr_q[e]);
+          assume (entry_addr[e] == addr_q[e]);
           assume (entry_strb_i[e] == strb_q[e]);
         end
       end
@@ -363,7 +364,7 @@ module opk_rm_formal
   always_ff @(posedge clk_i) begin
     dual_q    <= dual_mode_i;
     pin_ref_q <= ref_pin | (ar_take_i ? ar_snap : '0);
-    addr_q    <= entry_addr_i;
+    addr_q    <= entry_addr;
     strb_q    <= entry_strb_i;
   end
 

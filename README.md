@@ -122,7 +122,10 @@ buckets.
 | Cells, flops, clock gates, small build | `make synth` | 178,084, 30,462, 676 | |
 | Cell area, large / small | `make synth` | 40,446 um2 / 23,300 um2 | |
 | Flops behind a clock gate, large / small | `make synth` | 97.3 % / 95.3 % | |
+| Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` | full proofs on 4 entries (progress on 2) | proof |
+| Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
+| Formal stage wall time, two jobs, machine shared (load about 28 on 8 cores) | `make -j 2 formal` | 19 min 54 s; longest proof 456 s of CPU time | 30 minutes for the whole CI run |
 | Protocol models, mode and store hold | `make model` | no error, 321 k and 1.54 M states | no deadlock or violation |
 
 The flop table per unit, the timing checks and the power breakdown are in
@@ -144,7 +147,8 @@ with its reason. The failing tests stay in the suite and are listed in
 | Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner keeps 21,120 bits of copies in flops (large build) and the W, AW and AR slots of the bus voter 9,280 and 4,416 bits each, above the 4,096-bit threshold for a RAM macro, because each slot array is read at two places every cycle (`make synth`). |
 | File length | Missed rule | `rtl/opk_resync.sv` holds about 930 lines, above the split guideline of about 600 lines of logic. |
 | Reset recovery and removal before layout | Not checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Layout was not run, so recovery and removal are unchecked. Hold is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
-| Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. Coverage and formal are not in CI yet. |
+| Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
+| Formal proofs of the rollback unit | Reduced | The read-merge data check is bounded (depth 6) and checks that bytes come from the read's own snapshot, not that each is the newest entry's. The drain step bound is proved on 2 entries. The bus voter lanes have no proof (test plan, section 9). |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Mutants M19, M20 | Surviving | Deliberate test bugs of `dv/mutants/mutants.tsv`. M19 and M20 are not equivalent: M19 drops the COMMON_CAUSE of a second core charged in the same cycle on another lane or while one core is out, and M20 names the lower lane when a higher lane charged two cores in the same classifier cycle. No top-level test raises either cycle (`common_lane`, `common_lane_low`, `same_cycle` and the sequence tests pass on both mutants). M21, M22, M23, M31 and M39 are proved equivalent by eqy (`make mutant_proofs`), and M09 and M11 are waived. |
 | Safe state after an uncorrectable shadow-state error | Failing test | In `ecc_uncorr` with seed 4 (large build), two new voted ARs leave the block 2 and 3 cycles after `safe_state_o` rises, where the safe state stops new voted transactions. Seed 4 is outside the CI run list; it is listed in `dv/tb/known_issues.txt` and was not traced. |
