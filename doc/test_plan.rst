@@ -536,12 +536,12 @@ runs in Verilator with ``make test``.
      - (same run)
      - ``a_okay_order``
    * - While a released write has no response, the drain makes an AW, W or B
-       handshake within 6 cycles, so every released write has its response
-       within 3 x 2 x 6 = 36 cycles. The master takes a handshake after at
-       most 2 stall cycles and answers within 3.
+       handshake within 5 cycles (4 fails), so every released write has its
+       response within 3 x 2 x 5 = 30 cycles. The master takes a handshake
+       after at most 2 stall cycles and answers within 3.
      - ``opk_store_hold``, 2 entries, other sizes as above
      - Full
-     - 30 s
+     - 33 s
      - ``formal_store_hold_progress``; ``a_drain_unblocked`` (one step)
    * - Every entry under the snapshot of a read in flight is pinned until the
        read's last beat.

@@ -13,7 +13,7 @@ module opk_sh_formal
     parameter int unsigned RespWait  = 3,
 
     // Cycles the drain may go without a handshake while a write is open
-    parameter int unsigned StepBound = 6
+    parameter int unsigned StepBound = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
