@@ -1,0 +1,1379 @@
+// ============================================================================
+// tb_fault_class.sv  Unit testbench of the fault classifier
+// ============================================================================
+
+module tb_fault_class
+  import opk_pkg::*;
+#(
+    parameter bit Small = 1'b0
+);
+
+  // ==========================================================================
+  // Build, latencies and limits
+  // ==========================================================================
+
+  localparam opk_cfg_t Cfg = Small ? OpkCfgSmall : OpkCfgLarge;
+  localparam string BuildName = Small ? "small" : "large";
+
+  // Output latencies in cycles from the cycle in which an input is driven.
+  // Only the decision latency is specified. The bucket and flag latencies
+  // are the unit's own timing, which the checks hold constant. A charge
+  // reaches its counter two cycles after the report and a clear one cycle
+  // after its pulse, so a clear pulsed one cycle after a report meets that
+  // report's increment in the counter and wins.
+  localparam int LatDecision = 2;
+  localparam int LatBucket = 2;
+  localparam int LatFlags = 2;
+  localparam int RingDepth = 8;
+  localparam int DrainCycles = 40;
+  localparam int EventGap = 20;
+  localparam int NoLeak = 16'hFFFF;
+  localparam int CycleLimit = 6000000;
+  localparam int Never = 1 << 30;
+
+  localparam int SrcCommon = 0;
+  localparam int SrcDecision = 1;
+  localparam int SrcSeq = 2;
+  localparam int SrcEcc = 3;
+  localparam int SrcBus = 4;
+  localparam int SrcLane = 5;
+
+  typedef logic [NumCores-1:0] cores_t;
+  typedef logic [NumCores-1:0][NumLanes-1:0][CounterW-1:0] counters_t;
+  typedef logic [NumCores-1:0][BucketW-1:0] buckets_t;
+  typedef opk_vote_rpt_t [NumLanes-1:0] reports_t;
+
+  // Inputs of one cycle
+  typedef struct {
+    opk_mode_e       mode;
+    cores_t          mask;
+    reports_t        rpt;
+    cores_t          late_r;
+    cores_t          late_b;
+    bit              ecc_corr;
+    bit              ecc_uncorr;
+    bit              seq_valid;
+    opk_fault_code_t seq_code;
+    bit              bus_valid;
+    opk_fault_code_t bus_code;
+    bit              pc_mismatch;
+    logic [15:0]     inc;
+    logic [15:0]     leak;
+    logic [15:0]     threshold;
+    logic [15:0]     pair_threshold;
+    bit              clear;
+    cores_t          readmit;
+    bit              rollback_done;
+  } stim_t;
+
+  // Reference state after one cycle, with the requests that cycle raised
+  typedef struct {
+    counters_t          counter;
+    buckets_t           bucket;
+    logic [BucketW-1:0] pair;
+    cores_t             excluded;
+    cores_t             permanent;
+    bit                 resync;
+    int                 resync_core;
+    bit                 perm;
+    int                 perm_core;
+    bit                 rollback;
+    bit                 rollback_free;
+    bit                 decision_free;
+    bit                 busy;
+    bit                 readmit;
+  } snap_t;
+
+  typedef struct {
+    opk_fault_code_t code;
+    int              step;
+    int              source;
+    bit              required;
+  } exp_code_t;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  opk_mode_e                                 mode;
+  cores_t                                    vote_mask;
+  reports_t                                  rpt;
+  cores_t                                    late_r;
+  cores_t                                    late_b;
+  logic                                      ecc_corr;
+  logic                                      ecc_uncorr;
+  logic                                      seq_fault_valid;
+  opk_fault_code_t                           seq_fault_code;
+  logic                                      bus_fault_valid;
+  opk_fault_code_t                           bus_fault_code;
+  logic                                      pc_mismatch;
+  logic            [BucketW-1:0]             bucket_inc;
+  logic            [LeakPeriodW-1:0]         leak_period;
+  logic            [BucketW-1:0]             bucket_threshold;
+  logic            [BucketW-1:0]             pair_threshold;
+  logic                                      cnt_clear;
+  cores_t                                    readmit;
+  logic                                      rollback_done;
+  cores_t                                    excluded;
+  cores_t                                    permanent;
+  logic                                      resync_req;
+  logic            [CoreIdxW-1:0]            resync_core;
+  logic                                      perm_req;
+  logic            [CoreIdxW-1:0]            perm_core;
+  logic                                      rollback_req;
+  logic                                      safe_req;
+  logic                                      idle;
+  logic                                      fault_valid;
+  opk_fault_code_t                           fault_code;
+  logic            [CounterW-1:0]            drop_count;
+  counters_t                                 counter;
+  buckets_t                                  bucket;
+  logic            [BucketW-1:0]             pair_bucket;
+
+  opk_fault_class #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .mode_i            (mode),
+      .vote_mask_i       (vote_mask),
+      .rpt_i             (rpt),
+      .late_r_i          (late_r),
+      .late_b_i          (late_b),
+      .ecc_corr_i        (ecc_corr),
+      .ecc_uncorr_i      (ecc_uncorr),
+      .seq_fault_valid_i (seq_fault_valid),
+      .seq_fault_code_i  (seq_fault_code),
+      .bus_fault_valid_i (bus_fault_valid),
+      .bus_fault_code_i  (bus_fault_code),
+      .pc_mismatch_i     (pc_mismatch),
+      .bucket_inc_i      (bucket_inc),
+      .leak_period_i     (leak_period),
+      .bucket_threshold_i(bucket_threshold),
+      .pair_threshold_i  (pair_threshold),
+      .cnt_clear_i       (cnt_clear),
+      .readmit_i         (readmit),
+      .rollback_done_i   (rollback_done),
+      .excluded_o        (excluded),
+      .permanent_o       (permanent),
+      .resync_req_o      (resync_req),
+      .resync_core_o     (resync_core),
+      .perm_req_o        (perm_req),
+      .perm_core_o       (perm_core),
+      .rollback_req_o    (rollback_req),
+      .safe_req_o        (safe_req),
+      .idle_o            (idle),
+      .fault_valid_o     (fault_valid),
+      .fault_code_o      (fault_code),
+      .drop_count_o      (drop_count),
+      .counter_o         (counter),
+      .bucket_o          (bucket),
+      .pair_bucket_o     (pair_bucket)
+  );
+
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // Run bookkeeping
+  // ==========================================================================
+
+  int          step_no;
+  int          failures;
+  int          case_errors;
+  int          case_count;
+  string       case_name;
+  int unsigned seed;
+
+  stim_t       st;
+  bit          auto_mask;
+  bit          bucket_exact;
+  bit          pair_exact;
+
+  function automatic void fail(string what, string expected, string seen);
+    case_errors++;
+    if (case_errors <= 5)
+      $display("RESULT %s_%s FAIL %0d %0d %s expected %s seen %s", case_name, BuildName, seed,
+               step_no, what, expected, seen);
+  endfunction
+
+  function automatic string code_text(opk_fault_code_t code);
+    string kind;
+    kind = (code.kind < NumFaultKinds) ? code.kind.name() : $sformatf("kind %0d", code.kind);
+    return $sformatf("{%s core %0d lane %0d bit %0d}", kind, code.core, code.lane, code.first_bit);
+  endfunction
+
+  function automatic opk_fault_code_t make_code(opk_fault_e kind, int core, int lane, int first_bit);
+    opk_fault_code_t code;
+    code.kind = kind;
+    code.core = CoreIdxW'(core);
+    code.lane = LaneIdxW'(lane);
+    code.first_bit = FirstBitW'(first_bit);
+    return code;
+  endfunction
+
+  function automatic bit lane_ok(int lane);
+    return opk_lane_present(Cfg, lane);
+  endfunction
+
+  function automatic int lowest(cores_t set);
+    for (int c = 0; c < NumCores; c++) if (set[c]) return c;
+    return -1;
+  endfunction
+
+  function automatic int count(cores_t set);
+    return int'(set[0]) + int'(set[1]) + int'(set[2]);
+  endfunction
+
+  function automatic logic [15:0] sat_add(logic [15:0] value, int amount);
+    int sum;
+    sum = int'(value) + amount;
+    return (sum > 16'hFFFF) ? 16'hFFFF : 16'(sum);
+  endfunction
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  snap_t       model;
+  int          charges_prev [NumCores][NumLanes];
+  snap_t       ring         [RingDepth];
+  bit          rollback_open;
+  cores_t      flags_free;
+  exp_code_t   expected     [$];
+  int          lost_expected;
+  int          lost_seen;
+  int          safe_from;
+  int          safe_by;
+  bit          safe_seen;
+  bit          safe_done;
+  int          quiet_since;
+
+  function automatic void push_code(opk_fault_code_t code, int source, bit required);
+    exp_code_t entry;
+    entry.code = code;
+    entry.step = step_no;
+    entry.source = source;
+    entry.required = required;
+    expected.push_back(entry);
+  endfunction
+
+  function automatic void model_reset();
+    model = '{default: '0};
+    model.resync_core = 0;
+    model.perm_core = 0;
+    foreach (ring[i]) ring[i] = model;
+    foreach (charges_prev[c, l]) charges_prev[c][l] = 0;
+    rollback_open = 0;
+    flags_free = '0;
+    expected.delete();
+    lost_expected = 0;
+    lost_seen = 0;
+    safe_from = Never;
+    safe_by = Never;
+    safe_seen = 0;
+    safe_done = 0;
+    quiet_since = 0;
+  endfunction
+
+  function automatic void expect_safe(bit exact);
+    if (safe_done) return;
+    safe_done = 1;
+    safe_from = exact ? step_no + LatDecision : step_no + 1;
+    safe_by = exact ? step_no + LatDecision : step_no + LatDecision + 1;
+  endfunction
+
+  // One cycle of the classifier rules on the inputs in st
+  function automatic void model_step();
+    int     charges      [NumCores][NumLanes];
+    cores_t lane_cores   [NumLanes];
+    bit     report_charge[NumLanes];
+    bit     no_majority  [NumLanes];
+    cores_t charged;
+    bit     any_charge;
+    bit     blocked;
+    int     two_lane;
+    int     low_lane;
+    bit     common;
+
+    model.resync = 0;
+    model.perm = 0;
+    model.rollback = 0;
+    model.rollback_free = 0;
+    model.decision_free = 0;
+    model.busy = 0;
+    model.readmit = (st.readmit != '0);
+    charged = '0;
+    any_charge = 0;
+    foreach (charges[c, l]) charges[c][l] = 0;
+
+    // Charges of reports and late pulses
+    for (int l = 0; l < NumLanes; l++) begin
+      lane_cores[l] = '0;
+      report_charge[l] = 0;
+      no_majority[l] = 0;
+      if (!lane_ok(l) || !st.rpt[l].valid || st.rpt[l].self_test) continue;
+      if ((st.rpt[l].dis & st.mask) == '0) continue;
+      report_charge[l] = 1;
+      no_majority[l] = (st.rpt[l].kind == OPK_FAULT_NO_MAJORITY);
+      for (int c = 0; c < NumCores; c++)
+      if (st.rpt[l].dis[c] && st.mask[c]) begin
+        charges[c][l]++;
+        lane_cores[l][c] = 1'b1;
+      end
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      if (st.late_r[c] && st.mask[c]) begin
+        charges[c][OPK_LANE_AR]++;
+        lane_cores[OPK_LANE_AR][c] = 1'b1;
+      end
+      if (st.late_b[c] && st.mask[c]) begin
+        charges[c][OPK_LANE_AW]++;
+        lane_cores[OPK_LANE_AW][c] = 1'b1;
+      end
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      charged |= lane_cores[l];
+      if (lane_cores[l] != '0) any_charge = 1;
+    end
+    blocked = (st.mode == OPK_MODE_DUAL) && rollback_open;
+    model.busy = any_charge || st.pc_mismatch;
+
+    // Lane codes: the report's code, or the late pulse's where the report
+    // charged nobody
+    for (int l = 0; l < NumLanes; l++) begin
+      opk_vote_rpt_t r;
+      r = st.rpt[l];
+      if (report_charge[l]) begin
+        int core;
+        int first_bit;
+        core = no_majority[l] ? int'(OpkCoreNone) : lowest(r.dis & st.mask);
+        first_bit = (r.kind inside {OPK_FAULT_VALUE, OPK_FAULT_NO_MAJORITY}) ? int'(r.first_bit) : 0;
+        push_code(make_code(r.kind, core, l, first_bit), SrcLane + l, !blocked);
+      end else if (lane_cores[l] != '0) begin
+        push_code(make_code(OPK_FAULT_LATE, lowest(lane_cores[l]), l, 0), SrcLane + l, !blocked);
+      end
+    end
+
+    // Counters as seen in the next cycle: the previous cycle's charges land
+    // unless a clear meets them
+    for (int c = 0; c < NumCores; c++)
+    for (int l = 0; l < NumLanes; l++) begin
+      model.counter[c][l] = st.clear ? '0 : sat_add(model.counter[c][l], charges_prev[c][l]);
+      charges_prev[c][l] = blocked ? 0 : charges[c][l];
+    end
+
+    // TMR decisions and common cause
+    if (st.mode == OPK_MODE_TMR && any_charge) begin
+      two_lane = -1;
+      low_lane = -1;
+      for (int l = NumLanes - 1; l >= 0; l--) begin
+        if (lane_cores[l] != '0) low_lane = l;
+        if (count(lane_cores[l]) >= 2 || no_majority[l]) two_lane = l;
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        int total;
+        total = 0;
+        for (int l = 0; l < NumLanes; l++) total += charges[c][l];
+        if (total > 0) model.bucket[c] = sat_add(model.bucket[c], total * int'(st.inc));
+      end
+      common = (two_lane >= 0) || (count(charged) >= 2) || ((model.excluded & ~charged) != '0);
+      if (common) begin
+        expect_safe(1);
+        push_code(make_code(OPK_FAULT_COMMON_CAUSE, OpkCoreNone, (two_lane >= 0) ? two_lane : low_lane, 0),
+                  SrcCommon, 1);
+        for (int c = 0; c < NumCores; c++)
+        if (charged[c]) begin
+          int lane;
+          lane = -1;
+          for (int l = NumLanes - 1; l >= 0; l--) if (lane_cores[l][c]) lane = l;
+          push_code(make_code(OPK_FAULT_TRANSIENT, c, lane, 0), SrcDecision, 0);
+          push_code(make_code(OPK_FAULT_PERMANENT, c, lane, 0), SrcDecision, 0);
+        end
+        flags_free |= charged;
+        model.decision_free = 1;
+      end else begin
+        int core;
+        int lane;
+        bit perm;
+        core = lowest(charged);
+        lane = -1;
+        for (int l = NumLanes - 1; l >= 0; l--) if (lane_cores[l][core]) lane = l;
+        perm = model.bucket[core] >= st.threshold;
+        model.excluded[core] = 1'b1;
+        if (perm) begin
+          model.permanent[core] = 1'b1;
+          model.perm = 1;
+          model.perm_core = core;
+        end else begin
+          model.resync = 1;
+          model.resync_core = core;
+        end
+        push_code(make_code(perm ? OPK_FAULT_PERMANENT : OPK_FAULT_TRANSIENT, core, lane, 0), SrcDecision, 1);
+      end
+    end
+
+    // Dual-mode mismatch: rollback and pair bucket, once per cycle
+    if (st.mode == OPK_MODE_DUAL && (any_charge || st.pc_mismatch) && !rollback_open) begin
+      int lane;
+      lane = 0;
+      for (int l = NumLanes - 1; l >= 0; l--) if (lane_cores[l] != '0) lane = l;
+      model.pair = sat_add(model.pair, int'(st.inc));
+      if (model.pair >= st.pair_threshold) begin
+        expect_safe(1);
+        push_code(make_code(OPK_FAULT_COMMON_CAUSE, OpkCoreNone, lane, 0), SrcCommon, 1);
+        push_code(make_code(OPK_FAULT_ROLLBACK, OpkCoreNone, lane, 0), SrcDecision, 0);
+        model.rollback_free = 1;
+      end else begin
+        model.rollback = 1;
+        rollback_open = 1;
+        push_code(make_code(OPK_FAULT_ROLLBACK, OpkCoreNone, lane, 0), SrcDecision, 1);
+      end
+    end
+    if (st.pc_mismatch && !any_charge) model.rollback_free = 1;
+
+    // Shadow-state errors and the codes of other units
+    if (st.ecc_corr) push_code(make_code(OPK_FAULT_ECC_CORR, OpkCoreNone, 0, 0), SrcEcc, 1);
+    if (st.ecc_uncorr) begin
+      push_code(make_code(OPK_FAULT_ECC_UNCORR, OpkCoreNone, 0, 0), SrcEcc, 1);
+      push_code(make_code(OPK_FAULT_COMMON_CAUSE, OpkCoreNone, 0, 0), SrcCommon, 0);
+      expect_safe(0);
+    end
+    if (st.seq_valid) push_code(st.seq_code, SrcSeq, 1);
+    if (st.bus_valid) push_code(st.bus_code, SrcBus, 1);
+
+    // Readmission and rollback completion
+    model.excluded &= ~st.readmit;
+    if (st.rollback_done) rollback_open = 0;
+
+    ring[step_no % RingDepth] = model;
+  endfunction
+
+  // ==========================================================================
+  // Output checks
+  // ==========================================================================
+
+  function automatic snap_t ring_at(int step);
+    return ring[((step % RingDepth) + RingDepth) % RingDepth];
+  endfunction
+
+  // A code is taken by the oldest matching expectation. Codes of one source
+  // leave in the order they entered, and among the codes of one cycle the
+  // sequence, ECC, bus-error and lane sources leave in that order.
+  function automatic void match_code();
+    int index;
+    index = -1;
+    foreach (expected[i])
+    if (expected[i].code == fault_code && expected[i].step < step_no) begin
+      index = i;
+      break;
+    end
+    if (index < 0) begin
+      fail("fault code", "none", code_text(fault_code));
+      return;
+    end
+    for (int i = 0; i < index; i++) begin
+      if (!expected[i].required) continue;
+      if (expected[i].source == expected[index].source)
+        fail("fault code order of one source", code_text(expected[i].code), code_text(fault_code));
+      else if (expected[i].step == expected[index].step && expected[index].source >= SrcSeq &&
+               expected[i].source >= SrcSeq && expected[i].source < expected[index].source)
+        fail("fault code priority", code_text(expected[i].code), code_text(fault_code));
+    end
+    expected.delete(index);
+  endfunction
+
+  function automatic void check_outputs();
+    snap_t d;
+    snap_t c;
+    snap_t b;
+    snap_t f;
+    snap_t prev;
+
+    d = ring_at(step_no - LatDecision);
+    c = ring_at(step_no - 1);
+    b = ring_at(step_no - LatBucket);
+    f = ring_at(step_no - LatFlags);
+
+    // A readmission clears the exclusion one cycle sooner than a decision
+    // sets it
+    if (ring_at(step_no - 1).readmit) f = ring_at(step_no - 1);
+    prev = ring_at(step_no - 1);
+
+    // Requests
+    if (!d.decision_free) begin
+      if (resync_req !== d.resync) fail("resync request", $sformatf("%0d", d.resync), $sformatf("%0d", resync_req));
+      else if (d.resync && resync_core != d.resync_core)
+        fail("resync core", $sformatf("%0d", d.resync_core), $sformatf("%0d", resync_core));
+      if (perm_req !== d.perm) fail("permanent request", $sformatf("%0d", d.perm), $sformatf("%0d", perm_req));
+      else if (d.perm && perm_core != d.perm_core)
+        fail("permanent core", $sformatf("%0d", d.perm_core), $sformatf("%0d", perm_core));
+    end
+    if (!d.rollback_free && rollback_req !== d.rollback)
+      fail("rollback request", $sformatf("%0d", d.rollback), $sformatf("%0d", rollback_req));
+    if (safe_req === 1'b1) begin
+      if (step_no < safe_from) fail("safe request", "low", "high");
+      safe_seen = 1;
+    end
+    if (step_no == safe_by && !safe_seen) fail("safe request", "high", "low");
+    if (step_no == safe_from && safe_from == safe_by && safe_req !== 1'b1)
+      fail("safe request in its cycle", "high", "low");
+
+    // Flags
+    if ((excluded & ~flags_free) !== (f.excluded & ~flags_free))
+      fail("excluded", $sformatf("%b", f.excluded), $sformatf("%b", excluded));
+    if ((permanent & ~flags_free) !== (f.permanent & ~flags_free))
+      fail("permanent", $sformatf("%b", f.permanent), $sformatf("%b", permanent));
+
+    // Counters and buckets
+    for (int cc = 0; cc < NumCores; cc++)
+    for (int l = 0; l < NumLanes; l++)
+    if (counter[cc][l] !== (lane_ok(l) ? c.counter[cc][l] : '0))
+      fail($sformatf("counter core %0d lane %0d", cc, l), $sformatf("%0d", c.counter[cc][l]),
+           $sformatf("%0d", counter[cc][l]));
+    if (bucket_exact)
+      for (int cc = 0; cc < NumCores; cc++)
+      if (bucket[cc] !== b.bucket[cc])
+        fail($sformatf("bucket core %0d", cc), $sformatf("%0d", b.bucket[cc]), $sformatf("%0d", bucket[cc]));
+    if (pair_exact && pair_bucket !== b.pair)
+      fail("pair bucket", $sformatf("%0d", b.pair), $sformatf("%0d", pair_bucket));
+
+    // Idle
+    if (prev.busy && idle !== 1'b0) fail("idle after a charge", "low", "high");
+    if (quiet_since > 0 && step_no - quiet_since > 6 && !rollback_open && !safe_done && idle !== 1'b1)
+      fail("idle when quiet", "high", "low");
+
+    // Codes and losses
+    if (fault_valid === 1'b1) match_code();
+    lost_seen += int'(drop_count);
+  endfunction
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  function automatic void clear_events();
+    foreach (st.rpt[l]) st.rpt[l] = '0;
+    st.late_r = '0;
+    st.late_b = '0;
+    st.ecc_corr = 0;
+    st.ecc_uncorr = 0;
+    st.seq_valid = 0;
+    st.seq_code = '0;
+    st.bus_valid = 0;
+    st.bus_code = '0;
+    st.pc_mismatch = 0;
+    st.clear = 0;
+    st.readmit = '0;
+    st.rollback_done = 0;
+  endfunction
+
+  function automatic void drive();
+    mode = st.mode;
+    vote_mask = st.mask;
+    rpt = st.rpt;
+    if (Small) rpt[OPK_LANE_RET1] = '0;
+    late_r = st.late_r;
+    late_b = st.late_b;
+    ecc_corr = st.ecc_corr;
+    ecc_uncorr = st.ecc_uncorr;
+    seq_fault_valid = st.seq_valid;
+    seq_fault_code = st.seq_code;
+    bus_fault_valid = st.bus_valid;
+    bus_fault_code = st.bus_code;
+    pc_mismatch = st.pc_mismatch;
+    bucket_inc = st.inc;
+    leak_period = st.leak;
+    bucket_threshold = st.threshold;
+    pair_threshold = st.pair_threshold;
+    cnt_clear = st.clear;
+    readmit = st.readmit;
+    rollback_done = st.rollback_done;
+  endfunction
+
+  function automatic bit has_event();
+    if (st.late_r != '0 || st.late_b != '0 || st.ecc_corr || st.ecc_uncorr || st.seq_valid) return 1;
+    if (st.bus_valid || st.pc_mismatch || st.clear || st.readmit != '0 || st.rollback_done) return 1;
+    foreach (st.rpt[l]) if (st.rpt[l].valid) return 1;
+    return 0;
+  endfunction
+
+  // One cycle: check the outputs of the last edge, then drive and model the
+  // inputs of this cycle
+  task automatic advance(int cycles = 1);
+    repeat (cycles) begin
+      @(negedge clk);
+      step_no++;
+      check_outputs();
+      if (auto_mask && st.mode == OPK_MODE_TMR) st.mask = ~model.excluded;
+      if (has_event()) quiet_since = 0;
+      else if (quiet_since == 0) quiet_since = step_no;
+      drive();
+      model_step();
+      clear_events();
+    end
+  endtask
+
+  function automatic opk_vote_rpt_t report(cores_t dis, opk_fault_e kind, int first_bit);
+    opk_vote_rpt_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.forward = (kind != OPK_FAULT_NO_MAJORITY);
+    r.dis = dis;
+    r.kind = kind;
+    r.first_bit = FirstBitW'(first_bit);
+    r.multi_bit = 1'($urandom_range(1));
+    return r;
+  endfunction
+
+  function automatic void charge(int lane, cores_t dis, opk_fault_e kind = OPK_FAULT_VALUE,
+                                 int first_bit = -1);
+    if (first_bit < 0) first_bit = int'($urandom_range(255));
+    st.rpt[lane] = report(dis, kind, first_bit);
+  endfunction
+
+  // Each lane of the build, lowest first
+  function automatic void present_lanes(ref int lanes[$]);
+    lanes.delete();
+    for (int l = 0; l < NumLanes; l++) if (lane_ok(l)) lanes.push_back(l);
+  endfunction
+
+  // ==========================================================================
+  // Case setup and end
+  // ==========================================================================
+
+  task automatic start_case(string name, int unsigned case_seed);
+    case_name = name;
+    seed = case_seed;
+    void'($urandom(case_seed));
+    case_errors = 0;
+    case_count++;
+    rst_n = 1'b0;
+    st.mode = OPK_MODE_TMR;
+    st.mask = '1;
+    st.inc = 16'd16;
+    st.leak = 16'(NoLeak);
+    st.threshold = 16'd64;
+    st.pair_threshold = 16'd64;
+    clear_events();
+    auto_mask = 1;
+    bucket_exact = 1;
+    pair_exact = 1;
+    drive();
+    repeat (3) @(negedge clk);
+    model_reset();
+    step_no = 0;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic end_case();
+    advance(DrainCycles);
+    foreach (expected[i])
+    if (expected[i].required)
+      fail("fault code", code_text(expected[i].code), $sformatf("none by the end (from cycle %0d)", expected[i].step));
+    if (lost_seen != lost_expected)
+      fail("lost codes", $sformatf("%0d", lost_expected), $sformatf("%0d", lost_seen));
+    if (case_errors == 0) $display("RESULT %s_%s PASS", case_name, BuildName);
+    else failures++;
+  endtask
+
+  // Transient fault repaired: the core rejoins after a resynchronization
+  task automatic repair(int core);
+    advance(8);
+    st.readmit[core] = 1'b1;
+    advance(2);
+  endtask
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+
+  // One core charged on one lane by every report kind and by late pulses
+  task automatic case_single(int unsigned case_seed);
+    int lanes[$];
+    opk_fault_e kinds[4] = '{OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD, OPK_FAULT_LONE};
+    start_case("single_charge", case_seed);
+    st.threshold = 16'hFFFF;
+    present_lanes(lanes);
+    for (int c = 0; c < NumCores; c++) begin
+      foreach (lanes[i])
+      foreach (kinds[k]) begin
+        charge(lanes[i], cores_t'(1) << c, kinds[k]);
+        advance();
+        repair(c);
+      end
+      st.late_r[c] = 1'b1;
+      advance();
+      repair(c);
+      st.late_b[c] = 1'b1;
+      advance();
+      repair(c);
+    end
+    end_case();
+  endtask
+
+  // One core charged on several lanes in one cycle: one decision, named by
+  // the lowest lane
+  task automatic case_single_lanes(int unsigned case_seed);
+    int lanes[$];
+    start_case("single_lanes", case_seed);
+    st.threshold = 16'hFFFF;
+    present_lanes(lanes);
+    for (int n = 0; n < 40; n++) begin
+      int core;
+      core = $urandom_range(NumCores - 1);
+      foreach (lanes[i]) if ($urandom_range(1)) charge(lanes[i], cores_t'(1) << core);
+      if ($urandom_range(3) == 0) st.late_r[core] = 1'b1;
+      if ($urandom_range(3) == 0) st.late_b[core] = 1'b1;
+      if (!has_event()) charge(lanes[lanes.size() - 1], cores_t'(1) << core);
+      advance();
+      repair(core);
+    end
+    end_case();
+  endtask
+
+  // Two cores charged in one cycle on different lanes, reports or late
+  // pulses: common cause named by the lowest lane charged
+  task automatic case_two_lanes(int first_core, int second_core, int unsigned case_seed);
+    int lanes[$];
+    present_lanes(lanes);
+    foreach (lanes[i])
+    foreach (lanes[j]) begin
+      if (i == j) continue;
+      start_case($sformatf("two_lanes_c%0d%0d_l%0d%0d", first_core, second_core, lanes[i], lanes[j]),
+                 case_seed + 100 * i + j);
+      charge(lanes[i], cores_t'(1) << first_core, ($urandom_range(1)) ? OPK_FAULT_VALUE : OPK_FAULT_LONE);
+      charge(lanes[j], cores_t'(1) << second_core);
+      advance();
+      end_case();
+    end
+  endtask
+
+  task automatic case_two_late(int unsigned case_seed);
+    int lanes[$];
+    present_lanes(lanes);
+    for (int c = 0; c < NumCores; c++)
+    foreach (lanes[i]) begin
+      int other;
+      other = (c + 1 + $urandom_range(1)) % NumCores;
+      start_case($sformatf("two_late_c%0d_l%0d", c, lanes[i]), case_seed + 10 * c + i);
+      charge(lanes[i], cores_t'(1) << c);
+      if ($urandom_range(1)) st.late_r[other] = 1'b1;
+      else st.late_b[other] = 1'b1;
+      advance();
+      end_case();
+    end
+    start_case("two_late_pulses", case_seed + 99);
+    st.late_r = 3'b001;
+    st.late_b = 3'b100;
+    advance();
+    end_case();
+  endtask
+
+  // A core charged while another core is excluded, before and after the
+  // first core's decision is out
+  task automatic case_excluded(int unsigned case_seed);
+    for (int delay = 1; delay <= 8; delay++) begin
+      int first;
+      int second;
+      int lanes[$];
+      present_lanes(lanes);
+      first = $urandom_range(NumCores - 1);
+      second = (first + 1 + $urandom_range(1)) % NumCores;
+      start_case($sformatf("charged_while_excluded_d%0d", delay), case_seed + delay);
+      charge(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << first);
+      advance();
+      advance(delay - 1);
+      if ($urandom_range(3) == 0) st.late_r[second] = 1'b1;
+      else charge(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << second,
+                  ($urandom_range(1)) ? OPK_FAULT_VALUE : OPK_FAULT_LATE);
+      advance();
+      end_case();
+    end
+
+    // The permanent core still excluded while the entry is pending
+    start_case("charged_while_permanent", case_seed + 20);
+    st.threshold = 16'd16;
+    charge(OPK_LANE_AW, 3'b010);
+    advance(5);
+    charge(OPK_LANE_RET0, 3'b100);
+    advance();
+    end_case();
+  endtask
+
+  // A single charge on a lower lane with two cores charged or no majority on
+  // a higher lane in the same cycle
+  task automatic case_low_single_high_common(int unsigned case_seed);
+    int lanes[$];
+    present_lanes(lanes);
+    foreach (lanes[i])
+    foreach (lanes[j]) begin
+      if (j <= i) continue;
+      for (int form = 0; form < 4; form++) begin
+        int single;
+        cores_t pair;
+        single = $urandom_range(NumCores - 1);
+        start_case($sformatf("low_single_high_common_f%0d_l%0d%0d", form, lanes[i], lanes[j]),
+                   case_seed + 1000 * form + 10 * i + j);
+        case (form)
+          0: begin
+            // Two cores in the higher slot
+            pair = ~(cores_t'(1) << single);
+            charge(lanes[i], cores_t'(1) << single);
+            charge(lanes[j], pair);
+          end
+          1: begin
+            // No majority on the higher lane with three voting
+            pair = ~(cores_t'(1) << single);
+            charge(lanes[i], cores_t'(1) << single, OPK_FAULT_LONE);
+            charge(lanes[j], pair, OPK_FAULT_NO_MAJORITY);
+          end
+          2: begin
+            // One core excluded, the pair has no majority on the higher lane
+            int out;
+            out = single;
+            pair = ~(cores_t'(1) << out);
+            charge(OPK_LANE_IACK, cores_t'(1) << out);
+            advance();
+            advance(8);
+            charge(lanes[i], cores_t'(1) << lowest(pair), OPK_FAULT_AHEAD);
+            charge(lanes[j], pair, OPK_FAULT_NO_MAJORITY);
+          end
+          default: begin
+            // A report and a late pulse on the higher lane charge two cores
+            int other;
+            if (!(lanes[j] inside {OPK_LANE_AW, OPK_LANE_AR})) begin
+              pair = ~(cores_t'(1) << single);
+              charge(lanes[i], cores_t'(1) << single);
+              charge(lanes[j], pair);
+            end else begin
+              other = (single + 1) % NumCores;
+              charge(lanes[i], cores_t'(1) << single);
+              charge(lanes[j], cores_t'(1) << other);
+              if (lanes[j] == OPK_LANE_AR) st.late_r[(single + 2) % NumCores] = 1'b1;
+              else st.late_b[(single + 2) % NumCores] = 1'b1;
+            end
+          end
+        endcase
+        advance();
+        end_case();
+      end
+    end
+  endtask
+
+  // Two cores in one slot, and no majority with one core excluded
+  task automatic case_one_slot(int unsigned case_seed);
+    int lanes[$];
+    present_lanes(lanes);
+    foreach (lanes[i]) begin
+      cores_t pair;
+      pair = cores_t'(3) << $urandom_range(1);
+      start_case($sformatf("two_in_slot_l%0d", lanes[i]), case_seed + i);
+      charge(lanes[i], pair);
+      advance();
+      end_case();
+      start_case($sformatf("no_majority_l%0d", lanes[i]), case_seed + 10 + i);
+      charge(OPK_LANE_RET0, 3'b001);
+      advance(4);
+      charge(lanes[i], 3'b110, OPK_FAULT_NO_MAJORITY);
+      advance();
+      end_case();
+    end
+  endtask
+
+  // Leaky buckets: the n-th charge of one core reaches the threshold
+  task automatic case_threshold(int unsigned case_seed);
+    for (int round = 0; round < 12; round++) begin
+      int core;
+      int charges_needed;
+      core = $urandom_range(NumCores - 1);
+      start_case($sformatf("bucket_threshold_%0d", round), case_seed + round);
+      st.inc = 16'($urandom_range(1, 40));
+      charges_needed = $urandom_range(1, 6);
+      st.threshold = 16'(int'(st.inc) * charges_needed - ((round % 2) ? 0 : $urandom_range(int'(st.inc) - 1)));
+      for (int n = 0; n < charges_needed; n++) begin
+        charge($urandom_range(1) ? OPK_LANE_W : OPK_LANE_RET0, cores_t'(1) << core);
+        advance();
+        if (n + 1 < charges_needed) repair(core);
+      end
+      advance(4);
+      end_case();
+    end
+  endtask
+
+  // Bucket drain: one step every LEAK_PERIOD cycles while non-zero, and a
+  // charge after a known drain step reaches the threshold exactly
+  task automatic watch_drain(bit pair_side, int core, int period, int start, int steps);
+    int value;
+    int last_step;
+    int first_due;
+    value = -1;
+    last_step = -1;
+    first_due = step_no + period + LatBucket;
+    advance(LatBucket - 1);
+    for (int t = 0; t < steps * period + 2 * period + 10; t++) begin
+      int now;
+      advance();
+      now = pair_side ? int'(pair_bucket) : int'(bucket[core]);
+      if (value < 0) begin
+        value = now;
+        if (value != start) fail("bucket after the charge", $sformatf("%0d", start), $sformatf("%0d", value));
+        continue;
+      end
+      if (now == value) begin
+        if (value > 0 && last_step >= 0 && step_no - last_step > period)
+          fail("drain step", $sformatf("at cycle %0d", last_step + period), "none");
+        if (value > 0 && last_step < 0 && step_no > first_due)
+          fail("first drain step", $sformatf("by cycle %0d", first_due), "none");
+        continue;
+      end
+      if (now != value - 1) fail("drain step", $sformatf("%0d", value - 1), $sformatf("%0d", now));
+      if (last_step >= 0 && step_no - last_step != period)
+        fail("drain period", $sformatf("%0d", period), $sformatf("%0d", step_no - last_step));
+      last_step = step_no;
+      value = now;
+    end
+    if (value != 0) fail("bucket after the drain", "0", $sformatf("%0d", value));
+  endtask
+
+  task automatic case_leak(int unsigned case_seed);
+    for (int core = 0; core < NumCores; core++) begin
+      int period;
+      int value;
+      start_case($sformatf("bucket_leak_c%0d", core), case_seed + core);
+      bucket_exact = 0;
+      period = $urandom_range(7, 40);
+      st.leak = 16'(period);
+      st.inc = 16'($urandom_range(2, 6));
+      st.threshold = 16'hFFFF;
+      charge(OPK_LANE_AR, cores_t'(1) << core);
+      advance();
+      watch_drain(0, core, period, int'(st.inc), int'(st.inc));
+      st.readmit[core] = 1'b1;
+      end_case();
+    end
+
+    // Charge right after a drain step, so no drain meets it
+    start_case("bucket_leak_threshold", case_seed + 10);
+    bucket_exact = 0;
+    st.leak = 16'd12;
+    st.inc = 16'd8;
+    st.threshold = 16'hFFFF;
+    charge(OPK_LANE_RET0, 3'b010);
+    advance();
+    repair(1);
+    charge(OPK_LANE_RET0, 3'b010);
+    advance();
+    repair(1);
+    begin
+      int value;
+      int guard;
+      value = int'(bucket[1]);
+      guard = 0;
+      while (int'(bucket[1]) == value && guard < 40) begin
+        advance();
+        guard++;
+      end
+      value = int'(bucket[1]);
+      model.bucket[1] = 16'(value);
+      st.threshold = 16'(value + 8);
+      charge(OPK_LANE_W, 3'b010);
+      advance();
+    end
+    end_case();
+
+    start_case("pair_leak", case_seed + 20);
+    pair_exact = 0;
+    auto_mask = 0;
+    st.mode = OPK_MODE_DUAL;
+    st.mask = 3'b011;
+    st.leak = 16'd9;
+    st.inc = 16'd5;
+    charge(OPK_LANE_W, 3'b011, OPK_FAULT_NO_MAJORITY);
+    advance();
+    st.rollback_done = 1;
+    watch_drain(1, 0, 9, 5, 5);
+    end_case();
+  endtask
+
+  // Dual mode: mismatch, rollback, pair bucket and threshold
+  task automatic case_dual(int unsigned case_seed);
+    int lanes[$];
+    present_lanes(lanes);
+    start_case("dual_mismatch", case_seed);
+    auto_mask = 0;
+    st.mode = OPK_MODE_DUAL;
+    st.mask = 3'b011;
+    st.pair_threshold = 16'hFFFF;
+    foreach (lanes[i]) begin
+      charge(lanes[i], 3'b011, ($urandom_range(1)) ? OPK_FAULT_NO_MAJORITY : OPK_FAULT_VALUE);
+      advance();
+      advance(2);
+      charge(lanes[$urandom_range(lanes.size() - 1)], 3'b011, OPK_FAULT_NO_MAJORITY);
+      advance();
+      advance(3);
+      st.rollback_done = 1;
+      advance(6);
+    end
+    st.pc_mismatch = 1;
+    advance();
+    advance(4);
+    st.rollback_done = 1;
+    advance(4);
+    charge(OPK_LANE_IACK, 3'b011, OPK_FAULT_NO_MAJORITY);
+    charge(lanes[lanes.size() - 2], 3'b011, OPK_FAULT_NO_MAJORITY);
+    advance();
+    advance(4);
+    st.rollback_done = 1;
+    advance(4);
+    end_case();
+
+    // Dual mode after a permanent decision: the excluded core stays out and a
+    // mismatch of the pair is a rollback, not a common cause
+    start_case("dual_after_permanent", case_seed + 1);
+    st.threshold = 16'd10;
+    charge(OPK_LANE_AR, 3'b100);
+    advance(6);
+    auto_mask = 0;
+    st.mode = OPK_MODE_DUAL;
+    st.mask = 3'b011;
+    advance(3);
+    charge(OPK_LANE_RET0, 3'b011, OPK_FAULT_NO_MAJORITY);
+    advance(6);
+    st.rollback_done = 1;
+    advance(3);
+    end_case();
+
+    for (int n = 1; n <= 4; n++) begin
+      start_case($sformatf("pair_threshold_%0d", n), case_seed + 10 + n);
+      auto_mask = 0;
+      st.mode = OPK_MODE_DUAL;
+      st.mask = (n % 2) ? 3'b011 : 3'b101;
+      st.inc = 16'($urandom_range(1, 30));
+      st.pair_threshold = 16'(int'(st.inc) * n);
+      for (int k = 0; k < n; k++) begin
+        if (k == n - 1 && n == 3) st.pc_mismatch = 1;
+        else charge(lanes[$urandom_range(lanes.size() - 1)], st.mask, OPK_FAULT_NO_MAJORITY);
+        advance();
+        advance(4);
+        if (k < n - 1) begin
+          st.rollback_done = 1;
+          advance(3);
+        end
+      end
+      end_case();
+    end
+  endtask
+
+  // Codes of one cycle leave in priority order, one per lane
+  task automatic case_order(int unsigned case_seed);
+    int lanes[$];
+    present_lanes(lanes);
+    for (int core = 0; core < NumCores; core++) begin
+      start_case($sformatf("code_order_c%0d", core), case_seed + core);
+      st.threshold = 16'hFFFF;
+      foreach (lanes[i]) charge(lanes[i], cores_t'(1) << core);
+      st.late_r[core] = 1'b1;
+      st.late_b[core] = 1'b1;
+      st.seq_valid = 1;
+      st.seq_code = make_code(OPK_FAULT_QCH_DENY, (core + 1) % NumCores, 0, 0);
+      st.ecc_corr = 1;
+      st.bus_valid = 1;
+      st.bus_code = make_code(OPK_FAULT_BUS_ERROR, OpkCoreNone, OPK_LANE_AW, 0);
+      advance();
+      end_case();
+    end
+  endtask
+
+  // A late pulse meeting a report on its lane: charged, but one code
+  task automatic case_late_meets(int unsigned case_seed);
+    for (int core = 0; core < NumCores; core++) begin
+      start_case($sformatf("late_meets_report_c%0d", core), case_seed + core);
+      st.threshold = 16'hFFFF;
+      charge(OPK_LANE_AR, cores_t'(1) << core);
+      st.late_r[core] = 1'b1;
+      advance();
+      repair(core);
+      charge(OPK_LANE_AW, cores_t'(1) << core, OPK_FAULT_LONE);
+      st.late_b[core] = 1'b1;
+      advance();
+      repair(core);
+      st.late_r[core] = 1'b1;
+      st.late_b[core] = 1'b1;
+      advance();
+      repair(core);
+      end_case();
+
+      start_case($sformatf("late_meets_other_c%0d", core), case_seed + 10 + core);
+      charge(OPK_LANE_AR, cores_t'(1) << core);
+      st.late_r[(core + 1) % NumCores] = 1'b1;
+      advance();
+      end_case();
+    end
+  endtask
+
+  // Sequence and bus codes pass through their own sources; a source that
+  // still holds a code loses the next one
+  task automatic case_sources(int unsigned case_seed);
+    start_case("source_codes", case_seed);
+    for (int n = 0; n < 6; n++) begin
+      st.seq_valid = 1;
+      st.seq_code = make_code(n % 2 ? OPK_FAULT_RESYNC_DONE : OPK_FAULT_REJOIN_DONE, n % 3, 0, 0);
+      advance();
+      advance(3);
+      st.bus_valid = 1;
+      st.bus_code = make_code(OPK_FAULT_BUS_ERROR, OpkCoreNone, OPK_LANE_AW, 0);
+      advance();
+      advance(3);
+      st.ecc_corr = 1;
+      advance();
+      advance(3);
+    end
+    end_case();
+
+    start_case("source_loss", case_seed + 1);
+    for (int n = 0; n < 8; n++) begin
+      st.seq_valid = 1;
+      st.seq_code = make_code(n % 2 ? OPK_FAULT_QCH_DENY : OPK_FAULT_RESYNC_DONE, n % 3, 0, 0);
+      if (n >= 2 && n <= 5) begin
+        st.bus_valid = 1;
+        st.bus_code = make_code(OPK_FAULT_BUS_ERROR, OpkCoreNone, OPK_LANE_AW, 0);
+      end
+      advance();
+      if (n >= 3 && n <= 5) begin
+        foreach (expected[i])
+        if (expected[i].source == SrcBus && expected[i].step == step_no) begin
+          expected.delete(i);
+          break;
+        end
+        lost_expected++;
+      end
+    end
+    end_case();
+
+    start_case("ecc_uncorr", case_seed + 2);
+    st.ecc_uncorr = 1;
+    advance();
+    end_case();
+  endtask
+
+  // Counters: clear against increments, self-test reports, saturation
+  task automatic case_counters(int unsigned case_seed);
+    for (int offset = -2; offset <= 3; offset++) begin
+      start_case($sformatf("counter_clear_o%0d", offset + 2), case_seed + offset + 2);
+      st.threshold = 16'hFFFF;
+      charge(OPK_LANE_IACK, 3'b001);
+      advance();
+      repair(0);
+      for (int t = -2; t <= 3; t++) begin
+        if (t == 0) charge(OPK_LANE_W, 3'b010);
+        if (t == offset) st.clear = 1;
+        advance();
+      end
+      repair(1);
+      end_case();
+    end
+
+    start_case("self_test_reports", case_seed + 10);
+    for (int n = 0; n < 200; n++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        if (!lane_ok(l) || $urandom_range(1)) continue;
+        charge(l, cores_t'($urandom_range(7)), opk_fault_e'($urandom_range(4)));
+        st.rpt[l].self_test = 1'b1;
+        st.rpt[l].self_test_ok = 1'($urandom_range(1));
+        st.rpt[l].forward = 1'b0;
+      end
+      advance();
+    end
+    end_case();
+
+    start_case("counter_saturation", case_seed + 11);
+    st.inc = 16'd0;
+    st.threshold = 16'hFFFF;
+    for (int n = 0; n < 65540; n++) begin
+      int lanes[$];
+      present_lanes(lanes);
+      foreach (lanes[i]) charge(lanes[i], 3'b001, OPK_FAULT_VALUE, 0);
+      advance();
+      advance(int'(lanes.size()) + 4);
+      st.readmit = 3'b001;
+      advance(2);
+    end
+    end_case();
+  endtask
+
+  // A charge naming a core outside the vote mask is not a charge
+  task automatic case_outside_mask(int unsigned case_seed);
+    start_case("outside_mask", case_seed);
+    auto_mask = 0;
+    st.mask = 3'b011;
+    charge(OPK_LANE_W, 3'b100);
+    advance();
+    advance(4);
+    end_case();
+  endtask
+
+  // ==========================================================================
+  // Seeded random mix
+  // ==========================================================================
+
+  task automatic case_random(int index, int unsigned case_seed);
+    int lanes[$];
+    int gap;
+    int rollback_at;
+    int events;
+    present_lanes(lanes);
+    start_case($sformatf("random_%0d", index), case_seed);
+    st.inc = 16'($urandom_range(1, 32));
+    st.threshold = 16'(int'(st.inc) * $urandom_range(1, 5) + $urandom_range(3));
+    st.pair_threshold = 16'(int'(st.inc) * $urandom_range(2, 8));
+    if (index % 3 == 2) begin
+      auto_mask = 0;
+      st.mode = OPK_MODE_DUAL;
+      st.mask = 3'b011;
+    end
+    gap = EventGap;
+    rollback_at = -1;
+    events = 0;
+    for (int t = 0; t < 3000 && !safe_done; t++) begin
+      // Fault-free and self-test reports at any time
+      for (int l = 0; l < NumLanes; l++) begin
+        if (!lane_ok(l)) continue;
+        case ($urandom_range(9))
+          0, 1: charge(l, '0);
+          2: begin
+            charge(l, cores_t'($urandom_range(7)), OPK_FAULT_VALUE);
+            st.rpt[l].self_test = 1'b1;
+            st.rpt[l].self_test_ok = 1'($urandom_range(1));
+          end
+          default: ;
+        endcase
+      end
+      if (rollback_at >= 0 && step_no >= rollback_at) begin
+        st.rollback_done = 1;
+        rollback_at = -1;
+        gap = 3;
+      end else if (gap > 0) begin
+        gap--;
+      end else if ($urandom_range(3) == 0) begin
+        int pick;
+        cores_t voting;
+        voting = (st.mode == OPK_MODE_TMR) ? ~model.excluded : st.mask;
+        pick = $urandom_range(19);
+        gap = EventGap;
+        events++;
+        if (st.mode == OPK_MODE_TMR) begin
+          int core;
+          core = lowest(voting & (cores_t'(1) << $urandom_range(2)));
+          if (core < 0) core = lowest(voting);
+          if ((model.excluded & ~model.permanent) != '0 && $urandom_range(9) < 7) begin
+            st.readmit = model.excluded & ~model.permanent;
+          end else if (model.permanent != '0 && $urandom_range(9) < 7) begin
+            auto_mask = 0;
+            st.mode = OPK_MODE_DUAL;
+            st.mask = ~model.permanent;
+          end else if (pick < 9 && core >= 0) begin
+            foreach (lanes[i])
+            if ($urandom_range(2) == 0)
+              charge(lanes[i], cores_t'(1) << core,
+                     opk_fault_e'($urandom_range(1) ? 0 : $urandom_range(3)));
+            if (voting == '1 && $urandom_range(4) == 0) st.late_r[core] = 1'b1;
+            if (voting == '1 && $urandom_range(4) == 0) st.late_b[core] = 1'b1;
+            if (!st.late_r[core] && !st.late_b[core])
+              charge(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << core);
+          end else if (pick < 11) begin
+            if (model.excluded != '0 && (model.excluded & ~model.permanent) != '0)
+              st.readmit = model.excluded & ~model.permanent;
+          end else if (pick == 11) begin
+            st.seq_valid = 1;
+            st.seq_code = make_code(OPK_FAULT_RESYNC_DONE, $urandom_range(2), 0, 0);
+          end else if (pick == 12) begin
+            st.bus_valid = 1;
+            st.bus_code = make_code(OPK_FAULT_BUS_ERROR, OpkCoreNone, OPK_LANE_AW, 0);
+          end else if (pick == 13) begin
+            st.ecc_corr = 1;
+          end else if (pick == 14) begin
+            st.clear = 1;
+          end else if (pick == 15 && model.permanent != '0) begin
+            auto_mask = 0;
+            st.mode = OPK_MODE_DUAL;
+            st.mask = ~model.permanent;
+          end else if (pick == 16 && count(voting) >= 2) begin
+            // Second core, usually a common cause
+            charge(lanes[$urandom_range(lanes.size() - 1)], voting & ~(cores_t'(1) << lowest(voting)));
+            charge(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << lowest(voting));
+          end else if (pick == 17 && events > 6) begin
+            st.ecc_uncorr = 1;
+          end
+        end else begin
+          if (pick < 10) begin
+            charge(lanes[$urandom_range(lanes.size() - 1)], st.mask,
+                   ($urandom_range(1)) ? OPK_FAULT_NO_MAJORITY : OPK_FAULT_VALUE);
+            if ($urandom_range(3) == 0) charge(lanes[$urandom_range(lanes.size() - 1)], st.mask, OPK_FAULT_NO_MAJORITY);
+            if (!rollback_open) rollback_at = step_no + 5 + $urandom_range(10);
+          end else if (pick < 12) begin
+            st.pc_mismatch = 1;
+            if (!rollback_open) rollback_at = step_no + 5 + $urandom_range(10);
+          end else if (pick == 12) begin
+            st.seq_valid = 1;
+            st.seq_code = make_code(OPK_FAULT_QCH_DENY, 2, 0, 0);
+          end else if (pick == 13) begin
+            st.ecc_corr = 1;
+          end else if (pick == 14 && !rollback_open && model.permanent == '0) begin
+            // Rejoin: back to TMR with every core
+            st.mode = OPK_MODE_TMR;
+            st.readmit = model.excluded;
+            st.mask = '1;
+            auto_mask = 1;
+          end
+        end
+      end
+      advance();
+    end
+    end_case();
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    int unsigned base;
+    if (!$value$plusargs("seed=%d", base)) base = 1;
+    base = base + (Small ? 1000 : 0);
+    failures = 0;
+    case_count = 0;
+    step_no = 0;
+
+    case_single(base);
+    case_single_lanes(base + 1);
+    case_two_lanes(0, 1, base + 2);
+    case_two_lanes(2, 0, base + 3);
+    case_two_late(base + 4);
+    case_excluded(base + 5);
+    case_low_single_high_common(base + 6);
+    case_one_slot(base + 7);
+    case_threshold(base + 8);
+    case_leak(base + 9);
+    case_dual(base + 10);
+    case_order(base + 11);
+    case_late_meets(base + 12);
+    case_sources(base + 13);
+    case_counters(base + 14);
+    case_outside_mask(base + 15);
+    for (int i = 0; i < 24; i++) case_random(i, base + 100 + i);
+
+    $display("MEASURE fault_class_%s cases %0d failing %0d", BuildName, case_count, failures);
+    if (failures != 0) $fatal(1, "fault classifier unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #(2 * CycleLimit);
+    $display("RESULT %s_%s FAIL %0d %0d cycle limit", case_name, BuildName, seed, step_no);
+    $fatal(1, "cycle limit");
+  end
+
+endmodule
