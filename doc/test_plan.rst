@@ -460,3 +460,107 @@ rready_window_in and rready_window_out, for read data only. Where the lane of
 a first disagreement depends on timing (a load or store that differs first
 after a register corruption, or a hung core with a request waiting), the
 counter check falls back to the codes seen.
+
+9. Registers and error signaling
+================================
+
+The register file, the error pair and the fault codes are checked by the
+register tests of the top-level testbench and by the unit testbench of the
+fault classifier (``make unit_fault_class``). The unit testbench drives the
+classifier ports directly and compares every output in every cycle with its
+own model of sections 6.2 to 6.4 of the interface specification, so it covers
+the single classifier cycles that no top-level run can raise: two cores
+charged on different lanes in one cycle, a charge while another core is
+excluded, a single charge on a lower lane with two cores charged or no
+majority on a higher lane, a late pulse that meets a report, the code order
+of one cycle, bucket thresholds and drain, the pair bucket and counter
+saturation and clear.
+
+The table below maps each item to its tests. Open means that no test checks
+the item in full. Statuses of the top-level tests are those of the known-issue
+list, apart from regs_sweep and unit_fault_class, which were run for this
+table.
+
+=============================  ==============================  =================================
+Item                           Tests                           Status
+=============================  ==============================  =================================
+Every register field at the    regs, regs_rules,               Partly. STATUS is compared under
+top level: MODE request and    regs_same_w1c,                  a mask at idle points of the
+status, deny, pair bucket,     regs_same_clear, counter_clear, dual-mode runs, so the
+resynchronization, rollback    signal_mask, dual_entry,        rollback and rejoin bits are
+and rejoin status, EPOCH_LEN,  dual_exit, dual_deny_entry,     only seen low. regs_same_* polls
+REJOIN_ON_QACTIVE, counter     dual_rejoin_qactive,            the resynchronization bit.
+readout and clear,             rollback_latency, regs_sweep    PAIR_BUCKET is compared with a
+FAULT_STATUS, LOCK                                             bound, not exactly.
+No register or error-signal    none                            Open. No test or check looks for
+input tied at the top                                          tied inputs. Fields that tests
+                                                               see change cannot be tied, but
+                                                               the rollback and rejoin bits of
+                                                               STATUS are never seen high.
+Register header against the    none                            Open. The header was read
+map                                                            against section 12 of the
+                                                               interface specification by hand
+                                                               and matched. No test compiles it.
+Every field read and written   regs, regs_rules, regs_sweep    Covered. regs_sweep reads and
+through APB against the                                        writes every word address, the
+register model, PSLVERR on                                     misaligned addresses below
+unmapped addresses and after                                   0x180 and every lockable field
+LOCK                                                           before and after LOCK, and
+                                                               checks that only a reset clears
+                                                               LOCK.
+Parity upset of each kind of   parity_REG for the 12           Covered, a field bit and the
+configuration flop             read-write registers            parity bit of each register.
+Every fault code raised and    see the next table,             Partly. Exact values for the
+checked field by field         unit_fault_class                kinds named in the next table,
+                                                               the field rule of section 6.4
+                                                               by kind for the others.
+Every counter checked exactly  end of every run,               Open. Runs of the register
+after every test               unit_fault_class                kinds parity, walk, ecc,
+                                                               walk_miss, rules, same and
+                                                               walk_traffic and every dual-mode
+                                                               run skip the counter readout.
+                                                               Runs whose first lane depends on
+                                                               timing check the counters against
+                                                               the codes. The unit test checks
+                                                               every counter in every cycle.
+TRANSIENT codes carry bit 0    every run, unit_fault_class     Covered by the field rule of
+                                                               every run.
+LATE code of a response in     rready_window_in,               Open at the top. The window edge
+one cycle whichever core is    rready_window_out               is checked for read data only,
+slow                                                           not the cycle of the charge.
+Self-test walk reaches every   walk_order, walk_traffic,       Covered. walk_order reads each
+bit and core position of       walk_miss_iack                  lane through 3 W + 1 passed
+every lane                                                     positions.
+=============================  ==============================  =================================
+
+The fault kinds of section 6.4 are raised and checked by the tests below. The
+field rule of section 6.4 (core 3, lane 0 or bit 0 where the kind carries
+none) is applied to every code of every run.
+
+=============  ==================================  ========================================
+Kind           Raised by                           Checked
+=============  ==================================  ========================================
+VALUE          single_flip_wb_cN, single_flip_w,   Core, lane and bit against the model
+               single_wrong_aw, single_wrong_ar
+LATE           single_late, single_hang,           Core and lane, bit 0
+               single_slow_rready, _bready
+AHEAD          single_run_ahead_cN                 Core and lane, bit 0
+LONE           single_lone_ar, single_lone_ret     Core and lane, bit 0
+NO_MAJORITY    split_ret, split_aw, fcu_overflow   Core 3, lane of the test table, bit
+COMMON_CAUSE   double_word, same_cycle,            Core 3, lane against the model, bit 0
+               common_lane, safe_state
+TRANSIENT      every single-fault run              Core and lane of its charge, bit 0
+PERMANENT      perm_code, perm_cN_sS               Core and lane of its charge, bit 0
+RESYNC_DONE    resync_KIND_cN, seq_*               Core and lane 0
+ROLLBACK       dual_mismatch_cN_LANE,              Core 3, field rule
+               rollback_latency
+WATCHDOG       seq_no_ack, rollback_watchdog       Field rule
+ECC_CORR       ecc_corr                            Exactly one code, field rule
+ECC_UNCORR     ecc_uncorr                          Exactly one code, field rule
+CFG_PARITY     parity_REG                          Exact value
+SELF_TEST      walk_miss_iack                      Exact value, the position of the walk
+QCH_DENY       dual_deny_entry, dual_deny_edge     Core of the deny, field rule
+BUS_ERROR      dual_bus_error                      Core 3 and lane AW, bit 0
+OVERFLOW       fcu_overflow                        Core 3, position after the 16 oldest
+REJOIN_DONE    dual_exit, dual_rejoin_qactive      Core of the rejoin, field rule
+=============  ==================================  ========================================

@@ -870,6 +870,8 @@ module opk_tb_top;
       // Dual-mode, rollback and rejoin tests
     end else if (regs_setup(test, words)) begin
       // Register, parity, code and walk tests
+    end else if (more_setup(test, words)) begin
+      // Register map sweep
     end else begin
       fail("setup", "known test", test);
       prog = new();
@@ -2390,6 +2392,12 @@ module opk_tb_top;
         regs_sequence();
       join_none
     end
+    if (more_forks()) begin
+      register_busy = 1;
+      fork
+        more_sequence();
+      join_none
+    end
 
     end_cycle = 0;
     while (fail_count == 0 || cycle < fail_cycle + 20 || dual_keep_going()) begin
@@ -2625,5 +2633,6 @@ module opk_tb_top;
   end
 
 `include "opk_tb_regtests.svh"
+`include "opk_tb_regs_more.svh"
 
 endmodule
