@@ -477,61 +477,61 @@ of one cycle, bucket thresholds and drain, the pair bucket and counter
 saturation and clear.
 
 The table below maps each item to its tests. Open means that no test checks
-the item in full. Statuses of the top-level tests are those of the known-issue
-list, apart from regs_sweep and unit_fault_class, which were run for this
-table.
+the item in full. The statuses rest on reading the tests and on the known-issue
+list. Of the tests in the table, regs_sweep, status_resync_cN and
+unit_fault_class were run on both builds for it.
 
-=============================  ==============================  =================================
-Item                           Tests                           Status
-=============================  ==============================  =================================
-Every register field at the    regs, regs_rules,               Partly. STATUS is compared under
-top level: MODE request and    regs_same_w1c,                  a mask at idle points of the
-status, deny, pair bucket,     regs_same_clear, counter_clear, dual-mode runs, so the
-resynchronization, rollback    signal_mask, dual_entry,        rollback and rejoin bits are
-and rejoin status, EPOCH_LEN,  dual_exit, dual_deny_entry,     only seen low. regs_same_* polls
-REJOIN_ON_QACTIVE, counter     dual_rejoin_qactive,            the resynchronization bit.
-readout and clear,             rollback_latency, regs_sweep    PAIR_BUCKET is compared with a
-FAULT_STATUS, LOCK                                             bound, not exactly.
-No register or error-signal    none                            Open. No test or check looks for
-input tied at the top                                          tied inputs. Fields that tests
-                                                               see change cannot be tied, but
-                                                               the rollback and rejoin bits of
-                                                               STATUS are never seen high.
-Register header against the    none                            Open. The header was read
-map                                                            against section 12 of the
-                                                               interface specification by hand
-                                                               and matched. No test compiles it.
-Every field read and written   regs, regs_rules, regs_sweep    Covered. regs_sweep reads and
-through APB against the                                        writes every word address, the
-register model, PSLVERR on                                     misaligned addresses below
-unmapped addresses and after                                   0x180 and every lockable field
-LOCK                                                           before and after LOCK, and
-                                                               checks that only a reset clears
-                                                               LOCK.
-Parity upset of each kind of   parity_REG for the 12           Covered, a field bit and the
-configuration flop             read-write registers            parity bit of each register.
-Every fault code raised and    see the next table,             Partly. Exact values for the
-checked field by field         unit_fault_class                kinds named in the next table,
-                                                               the field rule of section 6.4
-                                                               by kind for the others.
-Every counter checked exactly  end of every run,               Open. Runs of the register
-after every test               unit_fault_class                kinds parity, walk, ecc,
-                                                               walk_miss, rules, same and
-                                                               walk_traffic and every dual-mode
-                                                               run skip the counter readout.
-                                                               Runs whose first lane depends on
-                                                               timing check the counters against
-                                                               the codes. The unit test checks
-                                                               every counter in every cycle.
-TRANSIENT codes carry bit 0    every run, unit_fault_class     Covered by the field rule of
-                                                               every run.
-LATE code of a response in     rready_window_in,               Open at the top. The window edge
-one cycle whichever core is    rready_window_out               is checked for read data only,
-slow                                                           not the cycle of the charge.
-Self-test walk reaches every   walk_order, walk_traffic,       Covered. walk_order reads each
-bit and core position of       walk_miss_iack                  lane through 3 W + 1 passed
-every lane                                                     positions.
-=============================  ==============================  =================================
+======================  =============================  ==========================================
+Item                    Tests                          Status
+======================  =============================  ==========================================
+Register fields         regs, regs_rules,              Partly. MODE request and status, deny,
+                        regs_same_w1c,                 EPOCH_LEN, REJOIN_ON_QACTIVE, counter
+                        regs_same_clear,               readout and clear, FAULT_STATUS and
+                        counter_clear, signal_mask,    LOCK are each checked by one of these
+                        dual_entry, dual_exit,         runs. status_resync_cN requires the
+                        dual_deny_entry,               resynchronization bit high with the
+                        dual_rejoin_qactive,           faulty core excluded and out of the vote
+                        rollback_latency, regs_sweep,  mask, then three cores voting. STATUS is
+                        status_resync_cN               compared under a mask at idle points of
+                                                       the dual-mode runs, so its rollback and
+                                                       rejoin bits are only seen low.
+                                                       PAIR_BUCKET is compared with a bound,
+                                                       not exactly.
+Tied inputs             none                           Open. No test or check looks for tied
+                                                       inputs of the register file or the
+                                                       error signaling. Fields that tests see
+                                                       change cannot be tied, but the rollback
+                                                       and rejoin bits of STATUS are never
+                                                       seen high.
+Register header         none                           Open. The header was read against
+                                                       section 12 of the interface
+                                                       specification by hand and matched. No
+                                                       test compiles it.
+APB access, PSLVERR     regs, regs_rules, regs_sweep   Covered. regs_sweep reads and writes
+                                                       every word address, the misaligned
+                                                       addresses below 0x180 and every
+                                                       lockable field before and after LOCK,
+                                                       against the register model, and checks
+                                                       that only a reset clears LOCK.
+Configuration parity    parity_REG, 12 registers       Covered, a field bit and the parity bit
+                                                       of each read-write register.
+Fault codes             next table, unit_fault_class   Partly. Exact values for the kinds named
+                                                       in the next table, the field rule of
+                                                       section 6.4 for the others.
+Counters                every run, unit_fault_class    Open. Runs of the register kinds parity,
+                                                       walk, ecc, walk_miss, rules, same and
+                                                       walk_traffic and every dual-mode run skip
+                                                       the counter readout. Runs whose first
+                                                       lane depends on timing check the
+                                                       counters against the codes. The unit
+                                                       test checks every counter in every cycle.
+TRANSIENT bit           every run, unit_fault_class    Covered by the field rule, bit 0.
+LATE response cycle     rready_window_in,              Open at the top. The window edge is
+                        rready_window_out              checked for read data only, not the
+                                                       cycle of the charge.
+Self-test walk          walk_order, walk_traffic,      Covered. walk_order reads each lane
+                        walk_miss_iack                 through 3 W + 1 passed positions.
+======================  =============================  ==========================================
 
 The fault kinds of section 6.4 are raised and checked by the tests below. The
 field rule of section 6.4 (core 3, lane 0 or bit 0 where the kind carries
@@ -540,12 +540,16 @@ none) is applied to every code of every run.
 =============  ==================================  ========================================
 Kind           Raised by                           Checked
 =============  ==================================  ========================================
-VALUE          single_flip_wb_cN, single_flip_w,   Core, lane and bit against the model
-               single_wrong_aw, single_wrong_ar
-LATE           single_late, single_hang,           Core and lane, bit 0
-               single_slow_rready, _bready
+VALUE          single_flip_wb_cN,                  Core, lane and bit against the model
+               single_flip_w_cN,
+               single_wrong_aw_cN,
+               single_wrong_ar_cN
+LATE           single_late_cN, single_hang_cN,     Core and lane, bit 0
+               single_slow_rready_cN,
+               single_slow_bready_cN
 AHEAD          single_run_ahead_cN                 Core and lane, bit 0
-LONE           single_lone_ar, single_lone_ret     Core and lane, bit 0
+LONE           single_lone_ar_cN,                  Core and lane, bit 0
+               single_lone_ret_cN
 NO_MAJORITY    split_ret, split_aw, fcu_overflow   Core 3, lane of the test table, bit
 COMMON_CAUSE   double_word, same_cycle,            Core 3, lane against the model, bit 0
                common_lane, safe_state

@@ -1,5 +1,5 @@
 // ============================================================================
-// opk_tb_regs_more.svh  Register map sweep before and after lock
+// opk_tb_regs_more.svh  Register map sweep and resynchronization status
 // ============================================================================
 
   // ==========================================================================
@@ -8,8 +8,10 @@
 
   localparam int unsigned SweepEnd = 4096;
   localparam int unsigned MisalignedEnd = 12'h180;
+  localparam int unsigned ResyncStatusLimit = 3000;
 
   string more_kind;
+  int    more_core;
 
   // ==========================================================================
   // Hooks of the harness
@@ -17,9 +19,20 @@
 
   function automatic bit more_setup(string test, string words[$]);
     more_kind = "";
-    if (test != "regs_sweep") return 0;
-    prog = make_random(1500, "", 0);
-    more_kind = "sweep";
+    more_core = -1;
+    if (test == "regs_sweep") begin
+      prog = make_random(1500, "", 0);
+      more_kind = "sweep";
+    end else if (words.size() == 3 && words[0] == "status" && words[1] == "resync" &&
+                 words[2].len() == 2 && words[2][0] == "c") begin
+      more_core = words[2].substr(1, 1).atoi();
+      if (more_core < 0 || more_core >= int'(NumCores)) return 0;
+      prog = make_random(1500, "", 0);
+      single_fault("flip_wb", more_core, 100);
+      more_kind = "resync";
+    end else begin
+      return 0;
+    end
     return 1;
   endfunction
 
@@ -81,10 +94,61 @@
     end
   endtask
 
+  // ==========================================================================
+  // Resynchronization status
+  // ==========================================================================
+
+  // STATUS is read back to back from the start. The resynchronization bit
+  // must be seen with the faulty core excluded and out of the vote mask,
+  // and STATUS must then return to three cores voting. Around the release
+  // the core is voting again while the bit is still set, which the
+  // interface specification leaves open, so only the mode, safe, rollback
+  // and rejoin fields are held in every read with the bit set.
+  task automatic resync_status_sequence();
+    logic [31:0] status;
+    logic [2:0]  others;
+    bit          seen;
+    bit          seen_out;
+    int unsigned first_seen;
+    others = 3'b111 & ~(3'b001 << more_core);
+    seen = 0;
+    seen_out = 0;
+    first_seen = 0;
+    do begin
+      reg_read(RegStatus, status);
+      if (status[15]) begin
+        if (!seen) first_seen = cycle;
+        seen = 1;
+        if (status[10:8] == ~others && (status[4:2] & ~others) == 0) seen_out = 1;
+        if (status[1:0] != 0 || status[14] || status[16] || status[17])
+          fail("STATUS during the resynchronization", "mode 0, no safe, rollback or rejoin bit",
+               $sformatf("%h", status));
+      end
+      if (seen && cycle > first_seen + ResyncStatusLimit) break;
+    end while (!(seen && !status[15]) && !stream_done());
+    if (!seen) begin
+      fail("STATUS resynchronization bit", "seen high after the charge", "never high");
+    end else if (!seen_out) begin
+      fail("STATUS during the resynchronization", $sformatf(
+           "core %0d excluded and out of the vote mask in some read", more_core), "never");
+    end else begin
+      reg_read(RegStatus, status);
+      if (status != StatusRunning)
+        fail("STATUS after the resynchronization", $sformatf("%h", StatusRunning), $sformatf(
+             "%h", status));
+      hit("regs.resync_status");
+    end
+  endtask
+
   task automatic more_sequence();
     logic [31:0] rdata;
     register_busy = 1;
     while (prologue_busy) @(posedge clk);
+    if (more_kind == "resync") begin
+      resync_status_sequence();
+      register_busy = 0;
+      return;
+    end
 
     // Unlocked
     sweep_words("unlocked");

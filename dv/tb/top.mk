@@ -62,7 +62,7 @@ TOP_PARITY_REGS := mode stagger bucket_inc leak_period bucket_threshold pair_thr
   hang_time epoch_len self_test_rate signal_mask control lock
 TOP_TESTS_ONE_SEED += regs_rules regs_same_w1c regs_same_clear walk_order walk_traffic \
   walk_miss_iack ecc_corr ecc_uncorr perm_code $(foreach reg,$(TOP_PARITY_REGS),parity_$(reg)) \
-  regs_sweep
+  regs_sweep status_resync_c0 status_resync_c1 status_resync_c2
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 

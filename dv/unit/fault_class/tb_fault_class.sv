@@ -251,6 +251,14 @@ module tb_fault_class
   bit          safe_done;
   int          quiet_since;
 
+  // Model outcomes over the whole run
+  int          seen_transient;
+  int          seen_permanent;
+  int          seen_common;
+  int          seen_rollback;
+  int          seen_pair_safe;
+  int          seen_blocked;
+
   function automatic void push_code(opk_fault_code_t code, int source, bit required);
     exp_code_t entry;
     entry.code = code;
@@ -339,6 +347,7 @@ module tb_fault_class
       if (lane_cores[l] != '0) any_charge = 1;
     end
     blocked = (st.mode == OPK_MODE_DUAL) && rollback_open;
+    if (blocked && any_charge) seen_blocked++;
     model.busy = any_charge || st.pc_mismatch;
 
     // Lane codes: the report's code, or the late pulse's where the report
@@ -394,6 +403,7 @@ module tb_fault_class
         end
         flags_free |= charged;
         model.decision_free = 1;
+        seen_common++;
       end else begin
         int core;
         int lane;
@@ -403,6 +413,8 @@ module tb_fault_class
         for (int l = NumLanes - 1; l >= 0; l--) if (lane_cores[l][core]) lane = l;
         perm = model.bucket[core] >= st.threshold;
         model.excluded[core] = 1'b1;
+        if (perm) seen_permanent++;
+        else seen_transient++;
         if (perm) begin
           model.permanent[core] = 1'b1;
           model.perm = 1;
@@ -426,7 +438,9 @@ module tb_fault_class
         push_code(make_code(OPK_FAULT_COMMON_CAUSE, OpkCoreNone, lane, 0), SrcCommon, 1);
         push_code(make_code(OPK_FAULT_ROLLBACK, OpkCoreNone, lane, 0), SrcDecision, 0);
         model.rollback_free = 1;
+        seen_pair_safe++;
       end else begin
+        seen_rollback++;
         model.rollback = 1;
         rollback_open = 1;
         push_code(make_code(OPK_FAULT_ROLLBACK, OpkCoreNone, lane, 0), SrcDecision, 1);
@@ -941,7 +955,6 @@ module tb_fault_class
   task automatic case_leak(int unsigned case_seed);
     for (int core = 0; core < NumCores; core++) begin
       int period;
-      int value;
       start_case($sformatf("bucket_leak_c%0d", core), case_seed + core);
       bucket_exact = 0;
       period = $urandom_range(7, 40);
@@ -1366,6 +1379,8 @@ module tb_fault_class
     for (int i = 0; i < 24; i++) case_random(i, base + 100 + i);
 
     $display("MEASURE fault_class_%s cases %0d failing %0d", BuildName, case_count, failures);
+    $display("MEASURE fault_class_%s model transient %0d permanent %0d common_cause %0d rollback %0d pair_safe %0d held_mismatch %0d",
+             BuildName, seen_transient, seen_permanent, seen_common, seen_rollback, seen_pair_safe, seen_blocked);
     if (failures != 0) $fatal(1, "fault classifier unit test failed");
     $finish;
   end
