@@ -350,8 +350,7 @@ module tb_fault_class
     if (blocked && any_charge) seen_blocked++;
     model.busy = any_charge || st.pc_mismatch;
 
-    // Lane codes: the report's code, or the late pulse's where the report
-    // charged nobody
+    // Lane codes, the late pulse's only where the report charged nobody
     for (int l = 0; l < NumLanes; l++) begin
       opk_vote_rpt_t r;
       r = st.rpt[l];
@@ -366,8 +365,8 @@ module tb_fault_class
       end
     end
 
-    // Counters as seen in the next cycle: the previous cycle's charges land
-    // unless a clear meets them
+    // Counters as seen in the next cycle, where the previous cycle's charges
+    // land unless a clear meets them
     for (int c = 0; c < NumCores; c++)
     for (int l = 0; l < NumLanes; l++) begin
       model.counter[c][l] = st.clear ? '0 : sat_add(model.counter[c][l], charges_prev[c][l]);
@@ -427,7 +426,7 @@ module tb_fault_class
       end
     end
 
-    // Dual-mode mismatch: rollback and pair bucket, once per cycle
+    // Dual-mode mismatch, one rollback and pair charge per cycle
     if (st.mode == OPK_MODE_DUAL && (any_charge || st.pc_mismatch) && !rollback_open) begin
       int lane;
       lane = 0;
@@ -693,7 +692,7 @@ module tb_fault_class
     else failures++;
   endtask
 
-  // Transient fault repaired: the core rejoins after a resynchronization
+  // Readmission after a resynchronization
   task automatic repair(int core);
     advance(8);
     st.readmit[core] = 1'b1;
@@ -728,7 +727,7 @@ module tb_fault_class
     end_case();
   endtask
 
-  // One core charged on several lanes in one cycle: one decision, named by
+  // One core charged on several lanes in one cycle, one decision named by
   // the lowest lane
   task automatic case_single_lanes(int unsigned case_seed);
     int lanes[$];
@@ -748,8 +747,8 @@ module tb_fault_class
     end_case();
   endtask
 
-  // Two cores charged in one cycle on different lanes, reports or late
-  // pulses: common cause named by the lowest lane charged
+  // Two cores charged in one cycle on different lanes by reports or late
+  // pulses, a common cause named by the lowest lane charged
   task automatic case_two_lanes(int first_core, int second_core, int unsigned case_seed);
     int lanes[$];
     present_lanes(lanes);
@@ -917,8 +916,8 @@ module tb_fault_class
     end
   endtask
 
-  // Bucket drain: one step every LEAK_PERIOD cycles while non-zero, and a
-  // charge after a known drain step reaches the threshold exactly
+  // Bucket drain of one step every LEAK_PERIOD cycles while non-zero, and a
+  // charge after a known drain step that reaches the threshold exactly
   task automatic watch_drain(bit pair_side, int core, int period, int start, int steps);
     int value;
     int last_step;
@@ -1011,7 +1010,7 @@ module tb_fault_class
     end_case();
   endtask
 
-  // Dual mode: mismatch, rollback, pair bucket and threshold
+  // Dual-mode mismatch, rollback, pair bucket and threshold
   task automatic case_dual(int unsigned case_seed);
     int lanes[$];
     present_lanes(lanes);
@@ -1100,7 +1099,7 @@ module tb_fault_class
     end
   endtask
 
-  // A late pulse meeting a report on its lane: charged, but one code
+  // A late pulse meeting a report on its lane is charged but not coded
   task automatic case_late_meets(int unsigned case_seed);
     for (int core = 0; core < NumCores; core++) begin
       start_case($sformatf("late_meets_report_c%0d", core), case_seed + core);
@@ -1127,8 +1126,8 @@ module tb_fault_class
     end
   endtask
 
-  // Sequence and bus codes pass through their own sources; a source that
-  // still holds a code loses the next one
+  // Sequence and bus codes pass through their own sources. A source that
+  // still holds a code loses the next one.
   task automatic case_sources(int unsigned case_seed);
     start_case("source_codes", case_seed);
     for (int n = 0; n < 6; n++) begin
@@ -1172,7 +1171,7 @@ module tb_fault_class
     end_case();
   endtask
 
-  // Counters: clear against increments, self-test reports, saturation
+  // Counter clear against increments, self-test reports and saturation
   task automatic case_counters(int unsigned case_seed);
     for (int offset = -2; offset <= 3; offset++) begin
       start_case($sformatf("counter_clear_o%0d", offset + 2), case_seed + offset + 2);
@@ -1335,7 +1334,7 @@ module tb_fault_class
           end else if (pick == 13) begin
             st.ecc_corr = 1;
           end else if (pick == 14 && !rollback_open && model.permanent == '0) begin
-            // Rejoin: back to TMR with every core
+            // Rejoin to TMR with every core
             st.mode = OPK_MODE_TMR;
             st.readmit = model.excluded;
             st.mask = '1;
