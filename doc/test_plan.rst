@@ -586,3 +586,111 @@ have no proof.
 The equivalence proof of mutant M21 on the small build ties the counter
 inputs of the absent lane to zero, which ``formal_fault_class`` shows that
 ``opk_fault_class`` does from reset on.
+
+10. Registers and error signaling
+=================================
+
+The register file, the error pair and the fault codes are checked by the
+register tests of the top-level testbench and by the unit testbench of the
+fault classifier (``make unit_fault_class``). The unit testbench drives the
+classifier ports directly and compares every output in every cycle with its
+own model of sections 6.2 to 6.4 of the interface specification, so it covers
+the single classifier cycles that no top-level run can raise: two cores
+charged on different lanes in one cycle, a charge while another core is
+excluded, a single charge on a lower lane with two cores charged or no
+majority on a higher lane, a late pulse that meets a report, the code order
+of one cycle, bucket thresholds and drain, the pair bucket and counter
+saturation and clear.
+
+The table below maps each item to its tests. Open means that no test checks
+the item in full. The statuses rest on reading the tests and on the known-issue
+list. Of the tests in the table, regs_sweep, status_resync_cN and
+unit_fault_class were run on both builds for it.
+
+======================  =============================  ==========================================
+Item                    Tests                          Status
+======================  =============================  ==========================================
+Register fields         regs, regs_rules,              Partly. MODE request and status, deny,
+                        regs_same_w1c,                 EPOCH_LEN, REJOIN_ON_QACTIVE, counter
+                        regs_same_clear,               readout and clear, FAULT_STATUS and
+                        counter_clear, signal_mask,    LOCK are each checked by one of these
+                        dual_entry, dual_exit,         runs. status_resync_cN requires the
+                        dual_deny_entry,               resynchronization bit high with the
+                        dual_rejoin_qactive,           faulty core excluded and out of the vote
+                        rollback_latency, regs_sweep,  mask, then three cores voting. STATUS is
+                        status_resync_cN               compared under a mask at idle points of
+                                                       the dual-mode runs, so its rollback and
+                                                       rejoin bits are only seen low.
+                                                       PAIR_BUCKET is compared with a bound,
+                                                       not exactly.
+Tied inputs             none                           Open. No test or check looks for tied
+                                                       inputs of the register file or the
+                                                       error signaling. Fields that tests see
+                                                       change cannot be tied, but the rollback
+                                                       and rejoin bits of STATUS are never
+                                                       seen high.
+Register header         none                           Open. The header was read against
+                                                       section 12 of the interface
+                                                       specification by hand and matched. No
+                                                       test compiles it.
+APB access, PSLVERR     regs, regs_rules, regs_sweep   Covered. regs_sweep reads and writes
+                                                       every word address, the misaligned
+                                                       addresses below 0x180 and every
+                                                       lockable field before and after LOCK,
+                                                       against the register model, and checks
+                                                       that only a reset clears LOCK.
+Configuration parity    parity_REG, 12 registers       Covered, a field bit and the parity bit
+                                                       of each read-write register.
+Fault codes             next table, unit_fault_class   Partly. Exact values for the kinds named
+                                                       in the next table, the field rule of
+                                                       section 6.4 for the others.
+Counters                every run, unit_fault_class    Open. Runs of the register kinds parity,
+                                                       walk, ecc, walk_miss, rules, same and
+                                                       walk_traffic and every dual-mode run skip
+                                                       the counter readout. Runs whose first
+                                                       lane depends on timing check the
+                                                       counters against the codes. The unit
+                                                       test checks every counter in every cycle.
+TRANSIENT bit           every run, unit_fault_class    Covered by the field rule, bit 0.
+LATE response cycle     rready_window_in,              Open at the top. The window edge is
+                        rready_window_out              checked for read data only, not the
+                                                       cycle of the charge.
+Self-test walk          walk_order, walk_traffic,      Covered. walk_order reads each lane
+                        walk_miss_iack                 through 3 W + 1 passed positions.
+======================  =============================  ==========================================
+
+The fault kinds of section 6.4 are raised and checked by the tests below. The
+field rule of section 6.4 (core 3, lane 0 or bit 0 where the kind carries
+none) is applied to every code of every run.
+
+=============  ==================================  ========================================
+Kind           Raised by                           Checked
+=============  ==================================  ========================================
+VALUE          single_flip_wb_cN,                  Core, lane and bit against the model
+               single_flip_w_cN,
+               single_wrong_aw_cN,
+               single_wrong_ar_cN
+LATE           single_late_cN, single_hang_cN,     Core and lane, bit 0
+               single_slow_rready_cN,
+               single_slow_bready_cN
+AHEAD          single_run_ahead_cN                 Core and lane, bit 0
+LONE           single_lone_ar_cN,                  Core and lane, bit 0
+               single_lone_ret_cN
+NO_MAJORITY    split_ret, split_aw, fcu_overflow   Core 3, lane of the test table, bit
+COMMON_CAUSE   double_word, same_cycle,            Core 3, lane against the model, bit 0
+               common_lane, safe_state
+TRANSIENT      every single-fault run              Core and lane of its charge, bit 0
+PERMANENT      perm_code, perm_cN_sS               Core and lane of its charge, bit 0
+RESYNC_DONE    resync_KIND_cN, seq_*               Core and lane 0
+ROLLBACK       dual_mismatch_cN_LANE,              Core 3, field rule
+               rollback_latency
+WATCHDOG       seq_no_ack, rollback_watchdog       Field rule
+ECC_CORR       ecc_corr                            Exactly one code, field rule
+ECC_UNCORR     ecc_uncorr                          Exactly one code, field rule
+CFG_PARITY     parity_REG                          Exact value
+SELF_TEST      walk_miss_iack                      Exact value, the position of the walk
+QCH_DENY       dual_deny_entry, dual_deny_edge     Core of the deny, field rule
+BUS_ERROR      dual_bus_error                      Core 3 and lane AW, bit 0
+OVERFLOW       fcu_overflow                        Core 3, position after the 16 oldest
+REJOIN_DONE    dual_exit, dual_rejoin_qactive      Core of the rejoin, field rule
+=============  ==================================  ========================================

@@ -11,7 +11,7 @@ TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/
   dv/tb/opk_tb_top.sv
 TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_review.svh \
   dv/tb/opk_tb_dual_top.svh dv/tb/opk_tb_rollback.svh
-TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_waivers.vlt
+TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_regs_more.svh dv/tb/opk_tb_waivers.vlt
 TOP_BUILDS   := large small
 TOP_JOBS       ?= $(or $(JOBS),2)
 TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
@@ -65,7 +65,8 @@ TOP_TESTS_RESYNC += drain_hold_s0 drain_hold_s3
 TOP_PARITY_REGS := mode stagger bucket_inc leak_period bucket_threshold pair_threshold \
   hang_time epoch_len self_test_rate signal_mask control lock
 TOP_TESTS_ONE_SEED += regs_rules regs_same_w1c regs_same_clear walk_order walk_traffic \
-  walk_miss_iack ecc_corr ecc_uncorr perm_code $(foreach reg,$(TOP_PARITY_REGS),parity_$(reg))
+  walk_miss_iack ecc_corr ecc_uncorr perm_code $(foreach reg,$(TOP_PARITY_REGS),parity_$(reg)) \
+  regs_sweep status_resync_c0 status_resync_c1 status_resync_c2
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
