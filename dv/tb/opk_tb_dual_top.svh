@@ -539,6 +539,7 @@
       "rollback_watchdog": dual_safe_expected = 1;
       default: ;
     endcase
+    mode_more_setup();
     dual_counters = !dual_reset_test && !dual_safe_expected;
     if (dual_counters) add_result("counters");
 
@@ -1776,7 +1777,9 @@
             check_status("after a MODE write with a permanent core");
           end
         end else begin
-          fail("setup", "dual-mode test sequence", dual_test);
+          bit known;
+          mode_more_sequence(known);
+          if (!known) fail("setup", "dual-mode test sequence", dual_test);
         end
       end
     endcase

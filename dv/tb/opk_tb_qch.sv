@@ -40,6 +40,10 @@ module opk_tb_qch (
   int unsigned accept_drop_cycles;
   bit          cmd_deny_raise;
 
+  // Answer of a pending request held until commanded
+  bit          hold_answer;
+  bit          cmd_answer;
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -80,6 +84,8 @@ module opk_tb_qch (
     cmd_accept_drop = 0;
     accept_drop_cycles = 100;
     cmd_deny_raise = 0;
+    hold_answer = 0;
+    cmd_answer = 0;
     requests = 0;
     accepts = 0;
     denies = 0;
@@ -202,8 +208,9 @@ module opk_tb_qch (
         OPK_Q_REQUEST: begin
           if (qreqn_i) begin
             state <= OPK_Q_RUN;
-          end else if (count >= answer_delay) begin
+          end else if (cmd_answer || (!hold_answer && count >= answer_delay)) begin
             count <= 0;
+            cmd_answer <= 1'b0;
             if (answer_deny) begin
               deny_q <= 1'b1;
               denies <= denies + 1;

@@ -1861,6 +1861,7 @@ module opk_tb_top;
   endtask
 
 `include "opk_tb_dual_top.svh"
+`include "opk_tb_mode_more.svh"
 
   // ==========================================================================
   // Run control
@@ -2239,6 +2240,7 @@ module opk_tb_top;
                2 * LineBytes / cfg.bus_bytes, cfg.stagger);
     end
     if (dual_active()) dual_report_measures();
+    if (dual_active()) mode_more_report();
   endfunction
 
   function automatic void check_measures();

@@ -9,7 +9,8 @@ TOP_RTL_LIST_small ?= rtl/opk_small.f
 TOP_RTL_WAIVERS    := $(wildcard rtl/lint/waivers.vlt)
 TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/tb/opk_tb_apb.sv \
   dv/tb/opk_tb_top.sv
-TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_dual_top.svh
+TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_dual_top.svh \
+  dv/tb/opk_tb_mode_more.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_waivers.vlt
 TOP_BUILDS   := large small
 TOP_JOBS       ?= $(or $(JOBS),2)
@@ -76,6 +77,15 @@ TOP_DUAL_TESTS := dual_entry dual_exit dual_rejoin_qactive dual_deny_entry dual_
   reset_dual reset_entry reset_rollback reset_rejoin reset_resync \
   $(foreach core,0 1 2,$(foreach stagger,0 1 2 3,perm_c$(core)_s$(stagger))) \
   $(foreach case,$(TOP_PROTOCOL_CASES),$(case)_s0 $(case)_s3)
+
+# Further mode and power cases: round trip, deny points of a rejoin, rollback
+# in the Q-Channel phase of a slow controller, MODE writes in sequences,
+# resets and a denied entry on a permanent fault
+TOP_MODE_TESTS := mode_round_trip mode_deny_write mode_deny_qactive mode_deny_continue \
+  mode_rollback_exit mode_rollback_continue mode_rollback_qactive mode_write_entry \
+  mode_write_copy mode_reset_tmr mode_reset_safe mode_reset_copy mode_reset_denied \
+  $(foreach core,0 1 2,mode_perm_deny_c$(core))
+TOP_DUAL_TESTS += $(TOP_MODE_TESTS)
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
