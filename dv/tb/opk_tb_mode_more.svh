@@ -641,8 +641,12 @@
         if (core_rst_n[c] && core_ar_valid[c] && core_ar_ready[c])
           $display("TRACE cycle=%0d core %0d AR id %0d addr %h", cycle, c, core_ar_id[c],
                    core_ar_addr[c]);
-      if (m_ar_valid && m_ar_ready)
+      if (m_ar_valid && m_ar_ready) begin
         $display("TRACE cycle=%0d voted AR id %0d addr %h", cycle, m_ar_id, m_ar_addr);
+        for (int k = int'(ar_count); k < int'(ar_count) + 4 && k < model.exp_ar.size(); k++)
+          $display("TRACE expected AR %0d id %0d addr %h", k, model.exp_ar[k].id,
+                   model.exp_ar[k].addr);
+      end
     end
   end
 
