@@ -119,9 +119,13 @@ The following table lists the findings, one per row.
      - High
      - Rollback takes priority over every sequence except a halt-and-copy phase
        already under way, and its watchdog starts at the mismatch (section 10).
-     - Rejoin with a slow power controller, mismatch in the Q-Channel phase,
-       rollback within 400 cycles. Mode model of ``make model``.
-     - Planned
+     - Top-level ``pc8b_s0`` and ``pc8b_s3`` (mismatch while the quiescence
+       request waits 1,500 cycles for its answer), ``mode_rollback_exit``,
+       ``mode_rollback_qactive`` (power-up answered after 2,500 cycles) and
+       ``mode_rollback_continue`` (QDENY held 2,500 cycles). Each rollback
+       ends within 400 cycles and the rejoin completes after it. Mode model
+       of ``make model``.
+     - Exists, passes
    * - With 8 response entries at S = 3 the R channel gave 8 beats every 9
        cycles, because an entry stays in use for 2S + 4 cycles.
      - High
@@ -143,8 +147,11 @@ The following table lists the findings, one per row.
      - A permanent decision enters dual mode at once and releases the pair with
        offsets 0 and S. A transient exclusion lasts only until the
        resynchronization.
-     - Permanent fault on core 1, latency after the transition at most S + 2.
-     - Planned
+     - Top-level ``perm_c0_s0`` to ``perm_c2_s3`` (permanent fault on each
+       core at S = 0 to 3). Release offsets 0 and S, retire and read address
+       within S + 2, R beats and ``irq_i`` within 2 + d. Writes and the
+       interrupt acknowledge are held in dual mode and have no such bound.
+     - Exists, passes
    * - The epoch close was triggered on the voted count, and the cores retired
        S + 3 more groups before the halt landed, so epochs ran past 256.
      - Medium
@@ -196,9 +203,10 @@ The following table lists the cases of the second reading of the plan.
      - After the halt is sent the AW ready is raised again until every voting
        core acknowledges. Only reads may be abandoned at a halt (section 8 and
        core contract rule 5).
-     - Mode model of ``make model`` and a resynchronization test with a
-       retired store not yet accepted.
-     - Planned
+     - Mode model of ``make model`` and top-level ``seq_pc6_s0`` and
+       ``seq_pc6_s3`` (PC-6, a retired store waiting for AW at the halt,
+       written once, no watchdog).
+     - Exists, passes
    * - Three healthy cores holding RREADY low for 10 cycles were all declared
        late, read as common cause, and the beat could be overwritten.
      - High

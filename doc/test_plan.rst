@@ -460,3 +460,213 @@ rready_window_in and rready_window_out, for read data only. Where the lane of
 a first disagreement depends on timing (a load or store that differs first
 after a register corruption, or a hung core with a request waiting), the
 counter check falls back to the codes seen.
+
+9. Mode and power
+=================
+
+9.1 Tests
+---------
+
+The mode and power manager is exercised by the dual-mode tests of section 4
+and by the mode_* tests below. They run at S = 2 with seed 1 on both builds,
+as part of the run list of ``top_dual_tests``, and every one of them checks
+the voted streams, the codes, the epoch rules and the final memory of
+sections 3 and 4 in addition to its own expectations. The added tests are
+listed below.
+
+=======================  ==============================================================
+Test                     Purpose
+=======================  ==============================================================
+mode_round_trip          Entry by a MODE write, rejoin by a MODE write, entry again and
+                         rejoin on QACTIVE, with traffic running throughout
+mode_deny_write          Ten entries, each followed by a rejoin by a MODE write. The
+                         controller holds the quiescence request and denies it 20, 2
+                         or 1 cycles before the write starts, in the same cycle, or
+                         1, 2, 3, 4, 6 or 200 cycles after it. QDENY falls 0, 1, 3,
+                         10 or 200 cycles after QREQn rises.
+mode_deny_qactive        As mode_deny_write with the rejoin started by QACTIVE (offsets
+                         -20, -1, 0, 1, 2, 4 and 200)
+mode_deny_continue       Deny well before the rejoin, QDENY falling 0, 1, 2, 5 and 600
+                         cycles after QREQn rises
+mode_perm_deny_cN        Permanent fault on core N (0 to 2) whose quiescence request is
+                         denied; core held in reset and clock-gated, QCH_DENY, and a
+                         later MODE write of TMR leaves dual mode in place
+mode_rollback_exit       Mismatch on core 0 while the controller takes 2,500 cycles to
+                         answer the power-up (QREQn high, QACCEPTn low)
+mode_rollback_qactive    As mode_rollback_exit with the rejoin started by QACTIVE and
+                         the mismatch on core 1
+mode_rollback_continue   Mismatch on core 1 while QDENY is held 2,500 cycles after
+                         QREQn rises
+mode_write_entry         MODE write of TMR while the entry halt is under way; the entry
+                         must complete before the rejoin runs
+mode_write_copy          MODE write of dual in the rejoin's copy phase; the rejoin must
+                         complete before the new entry runs
+mode_reset_tmr           Block reset in TMR mode in mid-traffic
+mode_reset_denied        Block reset in dual mode with the dropped core denied
+mode_reset_copy          Block reset in the copy phase of a rejoin
+mode_reset_safe          Safe state from the pair bucket (PAIR_THRESHOLD 16), then a
+                         block reset; the program runs again without a safe state
+=======================  ==============================================================
+
+Every block reset of these tests and of the reset_* tests is followed by a
+STATUS read whose setup phase is in the first cycle after reset. It must read
+TMR mode, no sequence, no permanent core and no safe state. The program then
+runs again from the start and must complete with exact streams.
+
+9.2 Requirement coverage
+------------------------
+
+The table below maps every test and target of the mode and power requirements
+to the top-level tests that cover it. A status of passes means that every
+result of every listed run passed on both builds. Known failures are named
+with their entry in ``dv/tb/known_issues.txt``.
+
+=============================================  ==============================  ==================
+Requirement                                    Tests                           Status
+=============================================  ==============================  ==================
+TMR to dual by register, traffic throughout,   dual_entry, dual_exit,          Passes
+streams equal to the fault-free program        mode_round_trip
+Dual to TMR by register, same checks           dual_exit, dual_qch_random,     Passes
+                                               mode_round_trip
+Rejoin on QACTIVE, same checks                 dual_rejoin_qactive,            Passes, except
+                                               mode_round_trip,                mode_deny_qactive
+                                               mode_deny_qactive               (section 9.5)
+Deny of a pending request arriving before,     mode_deny_write,                Passes, except
+at or after the rejoin request                 mode_deny_qactive,              mode_deny_qactive
+                                               dual_deny_edge, pc7_s0, pc7_s3
+Rejoin of a channel already denied, QDENY      dual_deny_entry,                Passes
+falling 0 to 600 cycles after QREQn rises      mode_deny_continue
+Deny of the quiescence request at dual entry   dual_deny_entry,                Passes
+                                               mode_perm_deny_c0 to c2,
+                                               mode_reset_denied
+Permanent fault on each core, automatic        perm_c0_s0 to perm_c2_s3        Passes
+entry, pair released with offsets 0 and S
+Added latency after a permanent fault, S = 0   perm_c0_s0 to perm_c2_s3        Passes for retire,
+to 3                                                                           AR, R and irq_i;
+                                                                               AW, W and the
+                                                                               acknowledge are
+                                                                               held (section 9.5)
+Second permanent fault, safe state             perm_second, pc2_s0, pc2_s3     Passes
+Rollback within 400 cycles on a mismatch in    pc8b_s0, pc8b_s3,               Passes, figures in
+the Q-Channel phase, slow controller           mode_rollback_exit,             section 9.4
+                                               mode_rollback_qactive,
+                                               mode_rollback_continue
+MODE writes during a resynchronization, a      mode_resync, mode_rollback,     Passes
+rollback, a rejoin, an entry and a rejoin      mode_rejoin, mode_write_entry,
+copy phase                                     mode_write_copy
+Block reset in TMR, dual and safe mode, first  mode_reset_tmr, reset_dual,     Passes
+access in the first cycle after it             mode_reset_denied,
+                                               mode_reset_safe
+Block reset during a resynchronization, an     reset_resync, seq_reset_copy,   Passes
+entry, a rollback and a rejoin (Q-Channel and  reset_entry, reset_rollback,
+copy phase)                                    reset_rejoin, mode_reset_copy
+PC-1, PC-1b, PC-3 and PC-6 (resynchronization) seq_pc1, seq_pc1b, seq_pc3,     Passes
+                                               seq_pc6, each at S = 0 and 3
+PC-2 (fault during entry)                      pc2_s0, pc2_s3                  Passes
+PC-7, PC-7b, PC-8 and PC-8b (rejoin)           pc7, pc7b, pc8, pc8b, each at   Passes
+                                               S = 0 and 3
+A core out of its run state is never in the    Port checks of section 9.3      Passes in the
+vote mask                                                                      mode_* runs
+Mask and offsets change only at a release      Port checks of section 9.3,     Passes in the
+                                               release offsets of section 4    mode_* runs
+Every Q-Channel output change follows the      Power-controller model in every Passes
+protocol                                       dual-mode run, port checks
+=============================================  ==============================  ==================
+
+9.3 Port checks
+---------------
+
+The concurrent-assertion requirements of the manager are checked from the
+ports. The power-controller model of each core fails a dual-mode run when
+QREQn falls outside the run state or rises before QACCEPTn has fallen or QDENY
+has risen, and the port observer fails it when a core leaves reset while its
+Q-Channel is out of run for more than 4 cycles, when quiescence is requested
+before the core is in reset, or when a powered-off core receives a command.
+In the mode_* tests every wait polls STATUS through APB, one read every 3
+cycles, and the result ``NAME_ports`` fails on any of the following.
+
+* The STATUS mode field differs from ``mode_o`` of the read cycle and of the
+  two cycles before it.
+* A vote mask bit is set without its Q-Channel run bit.
+* A core is in the vote mask while its Q-Channel has been out of run at the
+  ports for more than 6 cycles.
+* A vote mask bit rises with no release (a reset release or resume of any
+  core) since 4 cycles before the previous read.
+* The rejoin or rollback bit is set in TMR mode, or the resynchronization bit
+  in dual mode.
+* QREQn falls while QACCEPTn is low or QDENY is high, or rises while
+  QACCEPTn is high and QDENY low.
+
+The release offsets of every release in a dual-mode run are checked by the
+port observer against the mask of the reference model (section 4).
+
+9.4 Figures
+-----------
+
+The rollback figures below are the ``MEASURE rollback_cycles`` lines of the
+listed runs of the ``top_dual_tests`` list, from the cycle in which both pair
+copies of the mismatch are at the ports to the release of the second pair
+core. The reads in flight at the plant at the mismatch are given in
+parentheses.
+
+=======================  =====  ===========  ===========  ======
+Run                      S      Small build  Large build  Bound
+=======================  =====  ===========  ===========  ======
+pc8b_s0                  0      79 (0)       160 (9)      400
+pc8b_s3                  3      82 (0)       163 (9)      400
+mode_rollback_exit       2      81 (0)       114 (0)      400
+mode_rollback_qactive    2      81 (0)       114 (0)      400
+mode_rollback_continue   2      81 (0)       114 (0)      400
+=======================  =====  ===========  ===========  ======
+
+In each of these runs the rejoin completed after the rollback. In the three
+mode_rollback runs the controller answered 2,500 cycles after QREQn rose, and
+the rejoin took 2,593 to 2,597 cycles (small build) and 2,685 to 2,688 cycles
+(large build) from its request.
+
+The perm_cN_sS runs measure the added latency on the leading pair core's
+timeline from the release into dual mode to the end of the run. The R figure
+counts from the later of the voted handshake and the cycle after the core took
+the beat before, and the ``irq_i`` figure from the change of ``irq_i``. The
+table below gives the largest figure over the three faulty cores, which was
+the same for each of them, as measured in the runs of the ``top_dual_tests``
+list. Both builds gave the same figures.
+
+=====  ==============  ==============  ==============  ==============  ==============
+S      Retire          AR              R, lead and     ``irq_i``,      Bound of R and
+       (bound S + 2)   (bound S + 2)   partner         lead and        ``irq_i``
+                                                       partner
+=====  ==============  ==============  ==============  ==============  ==============
+0      2               2               2, 2            0, 0            2, 2
+1      3               3               2, 3            0, 1            2, 3
+2      4               4               2, 4            0, 2            2, 4
+3      5               5               2, 5            0, 3            2, 5
+=====  ==============  ==============  ==============  ==============  ==============
+
+9.5 Open points
+---------------
+
+In dual mode the AW, W and interrupt acknowledge beats are held in the
+store-hold buffer and released at an epoch close (interface specification,
+sections 9.2 and 9.3), so the S + 2 bound of section 3.2 cannot hold for them
+at the voted master and is not measured. The held write response toward the
+cores is not a voted beat and is not measured either.
+
+mode_deny_qactive fails in its second round, right after the second entry,
+on the voted read stream. The entry halt found line fills that the cores had
+not yet handed over, and the cores abandoned them as core contract rule 5
+allows. They fetched the lines again at their first use, so the fill of one
+line came ahead of three later fills. The reference model keeps the order of
+the fill operations and expects it three reads later. The design follows the
+specification here, and the failure is a limit of the reference read stream,
+which any dual-mode entry or close that abandons a fill can meet. It stays
+listed in ``dv/tb/known_issues.txt`` until the model accepts a read of an
+abandoned fill at the first use of its line.
+
+A deny that arrives after an accept, during the exit handshake, or in the
+copy phase of a rejoin is a change that the protocol forbids, and the
+interface specification gives no outcome for the dropped core in these
+cases, so they are not tested. PC-3 places the late acknowledge with a random
+delay, and whether it arrives after the restore is printed but not required.
+Only pc8b on the large build had reads in flight at the mismatch, and the
+loaded rollback figures are those of section 7.

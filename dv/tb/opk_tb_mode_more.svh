@@ -76,6 +76,7 @@
     if (mm_words[0] == "mode" && mm_words[1] == "perm" && mm_words.size() == 4) begin
       int core;
       mm_on = 1;
+      add_result("ports");
       core = mm_words[3].substr(1, 1).atoi();
       prologue(RegBucketThreshold, 32'h10);
       static_fault(core, FLT_FLIP_WB, find_op(prog.ops.size() / 6, 0), int'($urandom % Xlen), 0);
@@ -91,6 +92,7 @@
                             "mode_reset_denied"}))
       return;
     mm_on = 1;
+    add_result("ports");
 
     // Longer program for the tests with several rounds
     if (dual_test inside {"mode_round_trip", "mode_deny_write", "mode_deny_qactive",
