@@ -480,14 +480,15 @@ Test                     Purpose
 mode_round_trip          Entry by a MODE write, rejoin by a MODE write, entry again and
                          rejoin on QACTIVE, with traffic running throughout
 mode_deny_write          Ten entries, each followed by a rejoin by a MODE write. The
-                         controller holds the quiescence request and denies it 20, 2
-                         or 1 cycles before the write starts, in the same cycle, or
-                         1, 2, 3, 4, 6 or 200 cycles after it. QDENY falls 0, 1, 3,
-                         10 or 200 cycles after QREQn rises.
+                         controller holds the quiescence request and is told to deny
+                         it -20, -2, -1, 0, 1, 2, 3, 4, 6 and 200 cycles from the
+                         start of the write, whose access phase ends 2 to 3 cycles
+                         after it starts. QDENY falls 0, 1, 3, 10 or 200 cycles after
+                         QREQn rises.
 mode_deny_qactive        As mode_deny_write with the rejoin started by QACTIVE (offsets
                          -20, -1, 0, 1, 2, 4 and 200)
-mode_deny_continue       Deny well before the rejoin, QDENY falling 0, 1, 2, 5 and 600
-                         cycles after QREQn rises
+mode_deny_continue       Deny 200 cycles before the rejoin, QDENY falling 0, 1, 2, 5
+                         and 600 cycles after QREQn rises
 mode_perm_deny_cN        Permanent fault on core N (0 to 2) whose quiescence request is
                          denied; core held in reset and clock-gated, QCH_DENY, and a
                          later MODE write of TMR leaves dual mode in place
@@ -497,8 +498,9 @@ mode_rollback_qactive    As mode_rollback_exit with the rejoin started by QACTIV
                          the mismatch on core 1
 mode_rollback_continue   Mismatch on core 1 while QDENY is held 2,500 cycles after
                          QREQn rises
-mode_write_entry         MODE write of TMR while the entry halt is under way; the entry
-                         must complete before the rejoin runs
+mode_write_entry         MODE write of TMR while the entry halt is under way; mode_o
+                         must still read TMR when the write ends, and the entry must
+                         complete before the rejoin runs
 mode_write_copy          MODE write of dual in the rejoin's copy phase; the rejoin must
                          complete before the new entry runs
 mode_reset_tmr           Block reset in TMR mode in mid-traffic
@@ -530,10 +532,11 @@ Dual to TMR by register, same checks           dual_exit, dual_qch_random,     P
                                                mode_round_trip
 Rejoin on QACTIVE, same checks                 dual_rejoin_qactive,            Passes, except
                                                mode_round_trip,                mode_deny_qactive
-                                               mode_deny_qactive               (section 9.5)
+                                               mode_deny_qactive               on the small build
+                                                                               (section 9.5)
 Deny of a pending request arriving before,     mode_deny_write,                Passes, except
 at or after the rejoin request                 mode_deny_qactive,              mode_deny_qactive
-                                               dual_deny_edge, pc7_s0, pc7_s3
+                                               dual_deny_edge, pc7_s0, pc7_s3  on the small build
 Rejoin of a channel already denied, QDENY      dual_deny_entry,                Passes
 falling 0 to 600 cycles after QREQn rises      mode_deny_continue
 Deny of the quiescence request at dual entry   dual_deny_entry,                Passes
@@ -648,20 +651,21 @@ S      Retire          AR              R, lead and     ``irq_i``,      Bound of 
 
 In dual mode the AW, W and interrupt acknowledge beats are held in the
 store-hold buffer and released at an epoch close (interface specification,
-sections 9.2 and 9.3), so the S + 2 bound of section 3.2 cannot hold for them
-at the voted master and is not measured. The held write response toward the
+sections 9.2 and 9.3), so the S + 2 bound of its section 3.2 cannot hold for
+them at the voted master and is not measured. The held write response toward the
 cores is not a voted beat and is not measured either.
 
-mode_deny_qactive fails in its second round, right after the second entry,
-on the voted read stream. The entry halt found line fills that the cores had
-not yet handed over, and the cores abandoned them as core contract rule 5
-allows. They fetched the lines again at their first use, so the fill of one
-line came ahead of three later fills. The reference model keeps the order of
-the fill operations and expects it three reads later. The design follows the
-specification here, and the failure is a limit of the reference read stream,
-which any dual-mode entry or close that abandons a fill can meet. It stays
-listed in ``dv/tb/known_issues.txt`` until the model accepts a read of an
-abandoned fill at the first use of its line.
+mode_deny_qactive fails on the small build in its second round, right after
+the second entry, on the voted read stream. It passes all seven rounds on the
+large build. The entry halt found three line fills that the cores had queued
+but not handed over, and the cores abandoned them as core contract rule 5
+allows. After the release the cores fetched these lines again at their first
+use, which came after the refill of a line used earlier, whereas the
+reference model expects the fills in the order of their fill operations. The
+ports show nothing against the specification here. The failure is a limit of
+the reference read stream, which any dual-mode entry or close that abandons a
+fill can meet, and it stays listed in ``dv/tb/known_issues.txt`` until the
+model accepts such a read at the first use of its line.
 
 A deny that arrives after an accept, during the exit handshake, or in the
 copy phase of a rejoin is a change that the protocol forbids, and the
