@@ -469,7 +469,9 @@ counter check falls back to the codes seen.
 
 The mode and power manager is exercised by the dual-mode tests of section 4
 and by the mode_* tests below. They run at S = 2 with seed 1 on both builds,
-as part of the run list of ``top_dual_tests``, and every one of them checks
+and mode_round_trip, mode_deny_write and mode_rollback_exit also at S = 0 and
+3 (suffix ``_s0`` and ``_s3``). They are part of the run list of
+``top_dual_tests``, and every one of them checks
 the voted streams, the codes, the epoch rules and the final memory of
 sections 3 and 4 in addition to its own expectations. The added tests are
 listed below.
@@ -534,9 +536,11 @@ Rejoin on QACTIVE, same checks                 dual_rejoin_qactive,            P
                                                mode_round_trip,                mode_deny_qactive
                                                mode_deny_qactive               on the small build
                                                                                (section 9.5)
-Deny of a pending request arriving before,     mode_deny_write,                Passes, except
-at or after the rejoin request                 mode_deny_qactive,              mode_deny_qactive
-                                               dual_deny_edge, pc7_s0, pc7_s3  on the small build
+Deny of a pending request arriving before,     mode_deny_write at S = 0, 2     Passes, except
+at or after the rejoin request                 and 3, mode_deny_qactive,       mode_deny_qactive
+                                               dual_deny_edge, pc7_s0, pc7_s3  and mode_deny_write
+                                                                               at S = 0 and 3 on
+                                                                               the small build
 Rejoin of a channel already denied, QDENY      dual_deny_entry,                Passes
 falling 0 to 600 cycles after QREQn rises      mode_deny_continue
 Deny of the quiescence request at dual entry   dual_deny_entry,                Passes
@@ -617,7 +621,9 @@ Run                      S      Small build  Large build  Bound
 =======================  =====  ===========  ===========  ======
 pc8b_s0                  0      79 (0)       160 (9)      400
 pc8b_s3                  3      82 (0)       163 (9)      400
+mode_rollback_exit_s0    0      79 (0)       112 (0)      400
 mode_rollback_exit       2      81 (0)       114 (0)      400
+mode_rollback_exit_s3    3      82 (0)       115 (0)      400
 mode_rollback_qactive    2      81 (0)       114 (0)      400
 mode_rollback_continue   2      81 (0)       114 (0)      400
 =======================  =====  ===========  ===========  ======
@@ -655,9 +661,10 @@ sections 9.2 and 9.3), so the S + 2 bound of its section 3.2 cannot hold for
 them at the voted master and is not measured. The held write response toward the
 cores is not a voted beat and is not measured either.
 
-mode_deny_qactive fails on the small build in its second round, right after
-the second entry, on the voted read stream. It passes all seven rounds on the
-large build. The entry halt found three line fills that the cores had queued
+mode_deny_qactive, mode_deny_write_s0 and mode_deny_write_s3 fail on the
+small build in their second round, right after the second entry, on the voted
+read stream. They pass every round on the large build, and mode_deny_write
+passes on both builds at S = 2. In each case the entry halt found three line fills that the cores had queued
 but not handed over, and the cores abandoned them as core contract rule 5
 allows. After the release the cores fetched these lines again at their first
 use, which came after the refill of a line used earlier, whereas the

@@ -6,99 +6,95 @@
   // State
   // ==========================================================================
 
-  bit              mm_on;
-  string           mm_words           [$];
-  int              mm_last_release;
-  int              mm_out_cycles      [NumCores];
-  bit              mm_rst_prev        [NumCores];
-  bit              mm_qreqn_prev      [NumCores];
-  opk_mode_e       mm_mode_hist       [2];
-  logic [31:0]     mm_status_prev;
-  int              mm_status_prev_cycle;
-  int              mm_polls;
-  int              mm_rejoin_start;
-  int              mm_rejoin_cycles   [$];
+  bit                more_on;
+  string             more_words              [$];
+  int                more_last_release;
+  int                more_out_cycles         [NumCores];
+  bit                more_rst_prev           [NumCores];
+  bit                more_qreqn_prev         [NumCores];
+  opk_mode_e         more_mode_history       [2];
+  logic [31:0]       more_status_prev;
+  int                more_status_prev_cycle;
+  int                more_poll_count;
+  int                more_rejoin_start;
+  int                more_rejoin_cycles      [$];
 
   // Dual-mode R and interrupt latency toward the pair
-  bit              mm_lat_prev;
-  int unsigned     mm_r_voted         [$];
-  int              mm_r_shown_count   [NumCores];
-  bit              mm_r_shown         [NumCores];
-  int              mm_r_take          [NumCores];
-  int              mm_r_max           [NumCores];
-  logic [NumIrq-1:0] mm_irq_prev;
-  logic [NumIrq-1:0] mm_irq_value;
-  int              mm_irq_time;
-  bit              mm_irq_open        [NumCores];
-  int              mm_irq_max         [NumCores];
+  bit                more_latency_prev;
+  int unsigned       more_read_voted         [$];
+  int                more_read_shown_count   [NumCores];
+  bit                more_read_shown         [NumCores];
+  int                more_read_take          [NumCores];
+  int                more_read_max           [NumCores];
+  logic [NumIrq-1:0] more_irq_prev;
+  logic [NumIrq-1:0] more_irq_value;
+  int                more_irq_time;
+  bit                more_irq_open           [NumCores];
+  int                more_irq_max            [NumCores];
 
   // ==========================================================================
   // Setup, called at the end of the dual-mode setup
   // ==========================================================================
 
-  function automatic void mm_split(string test);
+  function automatic void more_split(string test);
     string part;
-    mm_words.delete();
+    more_words.delete();
     part = "";
     for (int i = 0; i < test.len(); i++) begin
       if (test[i] == "_") begin
-        mm_words.push_back(part);
+        more_words.push_back(part);
         part = "";
       end else part = {part, string'(test[i])};
     end
-    mm_words.push_back(part);
-  endfunction
-
-  function automatic bit mm_test(string name);
-    return dual_test == name;
+    more_words.push_back(part);
   endfunction
 
   function automatic void mode_more_setup();
-    mm_on = 0;
-    mm_last_release = -1000;
-    mm_status_prev = '0;
-    mm_status_prev_cycle = -1;
-    mm_polls = 0;
-    mm_rejoin_start = -1;
-    mm_rejoin_cycles.delete();
+    more_on = 0;
+    more_last_release = -1000;
+    more_status_prev = '0;
+    more_status_prev_cycle = -1;
+    more_poll_count = 0;
+    more_rejoin_start = -1;
+    more_rejoin_cycles.delete();
     for (int c = 0; c < int'(NumCores); c++) begin
-      mm_r_max[c] = -1000;
-      mm_irq_max[c] = -1000;
-      mm_out_cycles[c] = 0;
-      mm_rst_prev[c] = 0;
-      mm_qreqn_prev[c] = 1;
+      more_read_max[c] = -1000;
+      more_irq_max[c] = -1000;
+      more_out_cycles[c] = 0;
+      more_rst_prev[c] = 0;
+      more_qreqn_prev[c] = 1;
     end
-    mm_lat_prev = 0;
-    mm_split(dual_test);
-    if (mm_words.size() < 2) return;
+    more_latency_prev = 0;
+    more_split(dual_test);
+    if (more_words.size() < 2) return;
 
     // Permanent fault with the quiescence request denied
-    if (mm_words[0] == "mode" && mm_words[1] == "perm" && mm_words.size() == 4) begin
+    if (more_words[0] == "mode" && more_words[1] == "perm" && more_words.size() == 4) begin
       int core;
-      mm_on = 1;
+      more_on = 1;
       add_result("ports");
-      core = mm_words[3].substr(1, 1).atoi();
+      core = more_words[3].substr(1, 1).atoi();
       prologue(RegBucketThreshold, 32'h10);
       static_fault(core, FLT_FLIP_WB, find_op(prog.ops.size() / 6, 0), int'($urandom % Xlen), 0);
       dual_latency_check = 1;
       return;
     end
 
-    if (mm_words[0] != "mode") return;
+    if (more_words[0] != "mode") return;
     if (!(dual_test inside {"mode_round_trip", "mode_deny_write", "mode_deny_qactive",
                             "mode_deny_continue", "mode_rollback_exit", "mode_rollback_continue",
                             "mode_rollback_qactive", "mode_write_entry", "mode_write_copy",
                             "mode_reset_tmr", "mode_reset_safe", "mode_reset_copy",
                             "mode_reset_denied"}))
       return;
-    mm_on = 1;
+    more_on = 1;
     add_result("ports");
 
     // Longer program for the tests with several rounds
     if (dual_test inside {"mode_round_trip", "mode_deny_write", "mode_deny_qactive",
                           "mode_deny_continue"})
       prog = make_random(12000, "fills", 0);
-    if (mm_words[1] == "reset") dual_reset_test = 1;
+    if (more_words[1] == "reset") dual_reset_test = 1;
     if (dual_test == "mode_reset_safe") begin
       prologue(RegPairThreshold, 32'h10);
       dm.pair_threshold = 16;
@@ -113,55 +109,55 @@
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < int'(NumCores); c++) begin
-        mm_rst_prev[c] <= 1'b0;
-        mm_qreqn_prev[c] <= 1'b1;
+        more_rst_prev[c] <= 1'b0;
+        more_qreqn_prev[c] <= 1'b1;
       end
-    end else if (running && dual_on && mm_on && !obs_frozen) begin
-      mm_mode_hist[1] <= mm_mode_hist[0];
-      mm_mode_hist[0] <= mode;
+    end else if (running && dual_on && more_on && !obs_frozen) begin
+      more_mode_history[1] <= more_mode_history[0];
+      more_mode_history[0] <= mode;
       for (int c = 0; c < int'(NumCores); c++) begin
         bit run;
         run = core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c];
-        mm_out_cycles[c] <= run ? 0 : mm_out_cycles[c] + 1;
-        if (core_rst_n[c] && !mm_rst_prev[c]) mm_last_release <= cycle;
-        if (core_resume[c]) mm_last_release <= cycle;
+        more_out_cycles[c] <= run ? 0 : more_out_cycles[c] + 1;
+        if (core_rst_n[c] && !more_rst_prev[c]) more_last_release <= cycle;
+        if (core_resume[c]) more_last_release <= cycle;
 
         // QREQn falls only in run, and rises only once stopped or denied
-        if (mm_qreqn_prev[c] && !core_qreqn[c] && !(core_qacceptn[c] && !core_qdeny[c]))
+        if (more_qreqn_prev[c] && !core_qreqn[c] && !(core_qacceptn[c] && !core_qdeny[c]))
           sub_fail("ports", $sformatf("core %0d QREQn fall", c), "only with QACCEPTn high and QDENY low",
                    $sformatf("QACCEPTn %b QDENY %b", core_qacceptn[c], core_qdeny[c]));
-        if (!mm_qreqn_prev[c] && core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c])
+        if (!more_qreqn_prev[c] && core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c])
           sub_fail("ports", $sformatf("core %0d QREQn rise", c), "only with QACCEPTn low or QDENY high",
                    "QACCEPTn high, QDENY low");
-        mm_rst_prev[c] <= core_rst_n[c];
-        mm_qreqn_prev[c] <= core_qreqn[c];
+        more_rst_prev[c] <= core_rst_n[c];
+        more_qreqn_prev[c] <= core_qreqn[c];
       end
     end
   end
 
   // STATUS read through APB and checked against the ports
-  task automatic mm_poll();
+  task automatic more_poll();
     logic [31:0] rdata;
     logic [2:0]  mask;
     logic [2:0]  qrun;
     reg_read(RegStatus, rdata);
-    mm_polls++;
+    more_poll_count++;
     mask = rdata[4:2];
     qrun = rdata[7:5];
-    if (rdata[1:0] != mode && rdata[1:0] != mm_mode_hist[0] && rdata[1:0] != mm_mode_hist[1])
+    if (rdata[1:0] != mode && rdata[1:0] != more_mode_history[0] && rdata[1:0] != more_mode_history[1])
       sub_fail("ports", "STATUS mode", $sformatf("mode_o %0d", mode), $sformatf("%0d", rdata[1:0]));
     if ((mask & ~qrun) != 0)
       sub_fail("ports", "STATUS vote mask", $sformatf("within the Q-Channel run bits %b", qrun),
                $sformatf("%b", mask));
     for (int c = 0; c < int'(NumCores); c++) begin
-      if (mask[c] && mm_out_cycles[c] > 6)
+      if (mask[c] && more_out_cycles[c] > 6)
         sub_fail("ports", $sformatf("core %0d in the vote mask", c), "Q-Channel in run at the ports",
-                 $sformatf("out of run for %0d cycles", mm_out_cycles[c]));
-      if (mask[c] && !mm_status_prev[2+c] && mm_status_prev_cycle >= 0 &&
-          mm_last_release < mm_status_prev_cycle - 4)
+                 $sformatf("out of run for %0d cycles", more_out_cycles[c]));
+      if (mask[c] && !more_status_prev[2+c] && more_status_prev_cycle >= 0 &&
+          more_last_release < more_status_prev_cycle - 4)
         sub_fail("ports", $sformatf("core %0d entering the vote mask", c), $sformatf(
-                 "at a release after cycle %0d", mm_status_prev_cycle), $sformatf(
-                 "last release at cycle %0d", mm_last_release));
+                 "at a release after cycle %0d", more_status_prev_cycle), $sformatf(
+                 "last release at cycle %0d", more_last_release));
     end
 
     // The safe state may freeze a sequence bit, so only TMR and dual are judged
@@ -171,26 +167,26 @@
       sub_fail("ports", "STATUS rollback bit", "clear in TMR mode", "set");
     if (rdata[15] && rdata[1:0] == OPK_MODE_DUAL)
       sub_fail("ports", "STATUS resynchronization bit", "clear in dual mode", "set");
-    mm_status_prev = rdata;
-    mm_status_prev_cycle = cycle;
+    more_status_prev = rdata;
+    more_status_prev_cycle = cycle;
   endtask
 
   // ==========================================================================
   // Waits that poll STATUS
   // ==========================================================================
 
-  task automatic mm_wait_cycles(int count);
+  task automatic more_wait_cycles(int count);
     int start;
     start = cycle;
-    while (int'(cycle) - start < count) mm_poll();
+    while (int'(cycle) - start < count) more_poll();
   endtask
 
-  task automatic mm_wait_records(int count, int limit, output bit ok);
+  task automatic more_wait_records(int count, int limit, output bit ok);
     int start;
     start = cycle;
     ok = 1;
     while (int'(mon_count) < count) begin
-      mm_poll();
+      more_poll();
       if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail("traffic", $sformatf("%0d records within %0d cycles", count, limit), $sformatf(
@@ -201,12 +197,12 @@
     end
   endtask
 
-  task automatic mm_wait_mode(opk_mode_e target, int limit, string what, output bit ok);
+  task automatic more_wait_mode(opk_mode_e target, int limit, string what, output bit ok);
     int start;
     start = cycle;
     ok = 1;
     while (mode != target) begin
-      mm_poll();
+      more_poll();
       if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail(what, $sformatf("mode_o %0d within %0d cycles", target, limit), $sformatf(
@@ -217,7 +213,7 @@
     end
   endtask
 
-  task automatic mm_wait_qch(int core, opk_qch_state_e target, int limit, string what,
+  task automatic more_wait_qch(int core, opk_qch_state_e target, int limit, string what,
                              output bit ok);
     int start;
     start = cycle;
@@ -234,43 +230,43 @@
     end
   endtask
 
-  task automatic mm_enter(output bit ok);
+  task automatic more_enter(output bit ok);
     mark_event();
     dm.enter_dual(2);
     mode_write(1);
-    mm_wait_mode(OPK_MODE_DUAL, 3000, "dual-mode entry", ok);
+    more_wait_mode(OPK_MODE_DUAL, 3000, "dual-mode entry", ok);
   endtask
 
-  task automatic mm_rejoin_register(int limit, output bit ok);
+  task automatic more_rejoin_register(int limit, output bit ok);
     mark_event();
     dm.rejoin();
-    mm_rejoin_start = cycle;
+    more_rejoin_start = cycle;
     mode_write(0);
-    mm_wait_mode(OPK_MODE_TMR, limit, "rejoin", ok);
-    if (ok) mm_rejoin_cycles.push_back(int'(cycle) - mm_rejoin_start);
+    more_wait_mode(OPK_MODE_TMR, limit, "rejoin", ok);
+    if (ok) more_rejoin_cycles.push_back(int'(cycle) - more_rejoin_start);
   endtask
 
-  task automatic mm_rejoin_qactive(int limit, output bit ok);
+  task automatic more_rejoin_qactive(int limit, output bit ok);
     mark_event();
     dm.rejoin();
-    mm_rejoin_start = cycle;
+    more_rejoin_start = cycle;
     qch[2].qactive_level = 1;
-    mm_wait_mode(OPK_MODE_TMR, limit, "rejoin on QACTIVE", ok);
-    if (ok) mm_rejoin_cycles.push_back(int'(cycle) - mm_rejoin_start);
+    more_wait_mode(OPK_MODE_TMR, limit, "rejoin on QACTIVE", ok);
+    if (ok) more_rejoin_cycles.push_back(int'(cycle) - more_rejoin_start);
   endtask
 
   // Answer of core 2's controller held until commanded
-  task automatic mm_hold_answer(bit deny, int unsigned exit_cycles);
+  task automatic more_hold_answer(bit deny, int unsigned exit_cycles);
     set_policy(2, deny ? PolicyDeny : PolicyAccept, 0, exit_cycles);
     qch[2].hold_answer = 1;
   endtask
 
-  task automatic mm_answer_now();
+  task automatic more_answer_now();
     qch[2].cmd_answer = 1;
   endtask
 
   // Rejoin halt-and-copy phase reached: core 2 back in run and the pair reset
-  task automatic mm_wait_copy(int limit, output bit ok);
+  task automatic more_wait_copy(int limit, output bit ok);
     int start;
     start = cycle;
     ok = 0;
@@ -292,21 +288,20 @@
   // rejoin trigger starts (negative: before it). The MODE write takes
   // effect two or three cycles after it starts, so the offsets cover the
   // cycles around the block taking the request.
-  task automatic mm_deny_round(int offset, int unsigned exit_cycles, bit by_qactive, output bit ok);
-    int written;
+  task automatic more_deny_round(int offset, int unsigned exit_cycles, bit by_qactive, output bit ok);
 
     // The deny of the last round is history, the clock-gate check is per entry
     dm.deny[2] = 1'b0;
-    mm_hold_answer(1, exit_cycles);
-    mm_wait_records(int'(mon_count) + 200, 40000, ok);
-    if (ok) mm_enter(ok);
+    more_hold_answer(1, exit_cycles);
+    more_wait_records(int'(mon_count) + 200, 40000, ok);
+    if (ok) more_enter(ok);
     if (ok) wait_request(2, 2000, ok);
     if (!ok) return;
-    mm_wait_cycles(20);
+    more_wait_cycles(20);
     @(posedge clk);
     #1;
     if (offset < 0) begin
-      mm_answer_now();
+      more_answer_now();
       repeat (-offset) @(posedge clk);
       #1;
     end else begin
@@ -314,30 +309,25 @@
         begin
           repeat (offset) @(posedge clk);
           #1;
-          mm_answer_now();
+          more_answer_now();
         end
       join_none
     end
     $display("INFO cycle=%0d deny round offset %0d exit delay %0d", cycle, offset, exit_cycles);
     mark_event();
     dm.rejoin();
-    mm_rejoin_start = cycle;
-    if (by_qactive) begin
-      qch[2].qactive_level = 1;
-      written = cycle;
-    end else begin
-      reg_write(RegMode, 0);
-      written = cycle;
-    end
+    more_rejoin_start = cycle;
+    if (by_qactive) qch[2].qactive_level = 1;
+    else reg_write(RegMode, 0);
     hit($sformatf("mode.deny_offset.%0d", offset));
-    mm_wait_mode(OPK_MODE_TMR, 8000 + int'(exit_cycles), "rejoin after a deny", ok);
-    if (ok) mm_rejoin_cycles.push_back(int'(cycle) - mm_rejoin_start);
+    more_wait_mode(OPK_MODE_TMR, 8000 + int'(exit_cycles), "rejoin after a deny", ok);
+    if (ok) more_rejoin_cycles.push_back(int'(cycle) - more_rejoin_start);
     if (qch[2].accepts != 0)
       fail("core 2 power after a deny", "never powered off", $sformatf("%0d accepts",
            qch[2].accepts));
     if (qch[2].denies == 0) fail("core 2 deny", "given by the controller", "none");
     qch[2].hold_answer = 0;
-    if (ok) mm_wait_cycles(20);
+    if (ok) more_wait_cycles(20);
     if (ok) check_status($sformatf("after the rejoin of deny offset %0d", offset));
   endtask
 
@@ -348,27 +338,27 @@
   task automatic mode_more_sequence(output bit known);
     bit ok;
     int start;
-    known = mm_on;
-    if (!mm_on) return;
+    known = more_on;
+    if (!more_on) return;
     ok = 1;
 
-    if (mm_words[1] == "perm") begin
+    if (more_words[1] == "perm") begin
       int core;
-      core = mm_words[3].substr(1, 1).atoi();
+      core = more_words[3].substr(1, 1).atoi();
       set_policy(core, PolicyDeny, 30, 10);
       dm.need(OPK_FAULT_VALUE, core);
       dm.permanent_fault(core);
       dm.enter_dual(core);
-      mm_wait_mode(OPK_MODE_DUAL, 40000, "dual-mode entry on the permanent fault", ok);
+      more_wait_mode(OPK_MODE_DUAL, 40000, "dual-mode entry on the permanent fault", ok);
       if (ok) wait_dropped_settled(4000, ok);
       if (ok && qch_state(core) != OPK_Q_DENIED)
         fail($sformatf("core %0d Q-Channel after the entry", core), "denied", qch_state(core).name());
       if (ok) check_status("after a denied entry on a permanent fault");
       if (ok) check_dropped_held("after a denied entry on a permanent fault");
-      if (ok) mm_wait_records(int'(mon_count) + 600, 60000, ok);
+      if (ok) more_wait_records(int'(mon_count) + 600, 60000, ok);
       if (ok) begin
         mode_write(0);
-        mm_wait_cycles(3000);
+        more_wait_cycles(3000);
         if (mode != OPK_MODE_DUAL)
           fail($sformatf("MODE write of TMR with core %0d permanent and denied", core),
                "dual mode kept", $sformatf("mode_o %0d", mode));
@@ -381,24 +371,24 @@
       // Entry and exit by register, entry again, rejoin on QACTIVE
       "mode_round_trip": begin
         set_policy(2, PolicyAccept, 50, 30);
-        mm_wait_records(200, 20000, ok);
-        if (ok) mm_enter(ok);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
         if (ok) wait_dropped_settled(6000, ok);
         if (ok) check_status("after the first entry");
-        if (ok) mm_wait_records(int'(mon_count) + 600, 40000, ok);
-        if (ok) mm_rejoin_register(6000, ok);
-        if (ok) mm_wait_records(int'(mon_count) + 400, 40000, ok);
+        if (ok) more_wait_records(int'(mon_count) + 600, 40000, ok);
+        if (ok) more_rejoin_register(6000, ok);
+        if (ok) more_wait_records(int'(mon_count) + 400, 40000, ok);
         if (ok) begin
           reg_write(RegControl, 32'h1);
-          mm_enter(ok);
+          more_enter(ok);
         end
         if (ok) wait_dropped_settled(6000, ok);
         if (ok) check_status("after the second entry");
-        if (ok) mm_wait_records(int'(mon_count) + 400, 40000, ok);
-        if (ok) mm_rejoin_qactive(6000, ok);
-        if (ok) mm_wait_cycles(20);
+        if (ok) more_wait_records(int'(mon_count) + 400, 40000, ok);
+        if (ok) more_rejoin_qactive(6000, ok);
+        if (ok) more_wait_cycles(20);
         if (ok) check_status("after the rejoin on QACTIVE");
-        if (ok) mm_wait_records(int'(mon_count) + 400, 40000, ok);
+        if (ok) more_wait_records(int'(mon_count) + 400, 40000, ok);
       end
 
       // Deny reaching the controller's outputs around a rejoin by register
@@ -409,7 +399,7 @@
         exits = '{0, 1, 3, 10, 200, 0, 1, 3, 10, 200};
         foreach (offsets[i]) begin
           if (!ok) break;
-          mm_deny_round(offsets[i], exits[i], 0, ok);
+          more_deny_round(offsets[i], exits[i], 0, ok);
         end
       end
 
@@ -422,7 +412,7 @@
         reg_write(RegControl, 32'h1);
         foreach (offsets[i]) begin
           if (!ok) break;
-          mm_deny_round(offsets[i], exits[i], 1, ok);
+          more_deny_round(offsets[i], exits[i], 1, ok);
         end
       end
 
@@ -433,7 +423,7 @@
         exits = '{0, 1, 2, 5, 600};
         foreach (exits[i]) begin
           if (!ok) break;
-          mm_deny_round(-200, exits[i], 0, ok);
+          more_deny_round(-200, exits[i], 0, ok);
         end
       end
 
@@ -444,20 +434,20 @@
         qactive = dual_test == "mode_rollback_qactive";
         set_policy(2, PolicyAccept, 40, 2500);
         if (qactive) reg_write(RegControl, 32'h1);
-        mm_wait_records(200, 20000, ok);
-        if (ok) mm_enter(ok);
-        if (ok) mm_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
-        if (ok) mm_wait_records(int'(mon_count) + 300, 40000, ok);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
+        if (ok) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
+        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok) begin
           mark_event();
           dm.rejoin();
-          mm_rejoin_start = cycle;
+          more_rejoin_start = cycle;
           if (qactive) qch[2].qactive_level = 1;
           else mode_write(0);
-          mm_wait_qch(2, OPK_Q_EXIT, 2000, "power-up request", ok);
+          more_wait_qch(2, OPK_Q_EXIT, 2000, "power-up request", ok);
         end
         if (ok) begin
-          mm_wait_cycles(100);
+          more_wait_cycles(100);
           inject_mismatch(qactive ? 1 : 0, "ret0", 2, ok);
         end
         if (ok) wait_rollback(3000, ok);
@@ -467,37 +457,37 @@
         if (ok && mode != OPK_MODE_DUAL)
           fail("rollback during the power-up", "still dual mode at the restart", $sformatf(
                "mode_o %0d", mode));
-        if (ok) mm_wait_mode(OPK_MODE_TMR, 8000, "rejoin after the rollback", ok);
-        if (ok) mm_rejoin_cycles.push_back(int'(cycle) - mm_rejoin_start);
-        if (ok) mm_wait_cycles(20);
+        if (ok) more_wait_mode(OPK_MODE_TMR, 8000, "rejoin after the rollback", ok);
+        if (ok) more_rejoin_cycles.push_back(int'(cycle) - more_rejoin_start);
+        if (ok) more_wait_cycles(20);
         if (ok) check_status("after the rejoin that followed a rollback");
       end
 
       // Mismatch while QDENY is held high after QREQn rose
       "mode_rollback_continue": begin
         set_policy(2, PolicyDeny, 40, 2500);
-        mm_wait_records(200, 20000, ok);
-        if (ok) mm_enter(ok);
-        if (ok) mm_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
-        if (ok) mm_wait_records(int'(mon_count) + 300, 40000, ok);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
+        if (ok) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok) begin
           mark_event();
           dm.rejoin();
-          mm_rejoin_start = cycle;
+          more_rejoin_start = cycle;
           mode_write(0);
-          mm_wait_qch(2, OPK_Q_CONTINUE, 2000, "QREQn raised on the denied channel", ok);
+          more_wait_qch(2, OPK_Q_CONTINUE, 2000, "QREQn raised on the denied channel", ok);
         end
         if (ok) begin
-          mm_wait_cycles(100);
+          more_wait_cycles(100);
           inject_mismatch(1, "ret0", 2, ok);
         end
         if (ok) wait_rollback(3000, ok);
         if (ok && qch_state(2) != OPK_Q_CONTINUE)
           fail("rollback while QDENY is high", "restart before QDENY falls", $sformatf(
                "core 2 Q-Channel %s", qch_state(2).name()));
-        if (ok) mm_wait_mode(OPK_MODE_TMR, 8000, "rejoin after the rollback", ok);
-        if (ok) mm_rejoin_cycles.push_back(int'(cycle) - mm_rejoin_start);
-        if (ok) mm_wait_cycles(20);
+        if (ok) more_wait_mode(OPK_MODE_TMR, 8000, "rejoin after the rollback", ok);
+        if (ok) more_rejoin_cycles.push_back(int'(cycle) - more_rejoin_start);
+        if (ok) more_wait_cycles(20);
         if (ok) check_status("after the rejoin that followed a rollback");
       end
 
@@ -505,7 +495,7 @@
       // completes, then the rejoin follows
       "mode_write_entry": begin
         set_policy(2, PolicyAccept, 40, 30);
-        mm_wait_records(300, 20000, ok);
+        more_wait_records(300, 20000, ok);
         if (ok) begin
           mark_event();
           dm.enter_dual(2);
@@ -518,10 +508,10 @@
           if (mode != OPK_MODE_TMR)
             fail("MODE write during the entry", "entry still running when written", $sformatf(
                  "mode_o %0d", mode));
-          mm_wait_mode(OPK_MODE_DUAL, 3000, "entry completed before the later request", ok);
+          more_wait_mode(OPK_MODE_DUAL, 3000, "entry completed before the later request", ok);
         end
-        if (ok) mm_wait_mode(OPK_MODE_TMR, 8000, "rejoin requested during the entry", ok);
-        if (ok) mm_wait_cycles(20);
+        if (ok) more_wait_mode(OPK_MODE_TMR, 8000, "rejoin requested during the entry", ok);
+        if (ok) more_wait_cycles(20);
         if (ok) check_status("after the rejoin requested during the entry");
       end
 
@@ -529,23 +519,23 @@
       // completes, then a new entry follows
       "mode_write_copy": begin
         set_policy(2, PolicyAccept, 40, 30);
-        mm_wait_records(200, 20000, ok);
-        if (ok) mm_enter(ok);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
         if (ok) wait_dropped_settled(4000, ok);
-        if (ok) mm_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok) begin
           mark_event();
           dm.rejoin();
           mode_write(0);
-          mm_wait_copy(6000, ok);
+          more_wait_copy(6000, ok);
         end
         if (ok) begin
           mode_write(1);
-          mm_wait_mode(OPK_MODE_TMR, 4000, "rejoin completed before the later request", ok);
+          more_wait_mode(OPK_MODE_TMR, 4000, "rejoin completed before the later request", ok);
         end
         if (ok) begin
           dm.enter_dual(2);
-          mm_wait_mode(OPK_MODE_DUAL, 6000, "entry requested during the copy phase", ok);
+          more_wait_mode(OPK_MODE_DUAL, 6000, "entry requested during the copy phase", ok);
         end
         if (ok) wait_dropped_settled(4000, ok);
         if (ok) check_status("after the entry requested during the copy phase");
@@ -553,21 +543,21 @@
 
       // Block resets, each with an access in the first cycle after it
       "mode_reset_tmr": begin
-        mm_wait_records(800, 20000, ok);
+        more_wait_records(800, 20000, ok);
         if (ok) block_reset("in TMR mode");
       end
 
       "mode_reset_copy": begin
         set_policy(2, PolicyAccept, 40, 30);
-        mm_wait_records(200, 20000, ok);
-        if (ok) mm_enter(ok);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
         if (ok) wait_dropped_settled(4000, ok);
-        if (ok) mm_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok) begin
           mark_event();
           dm.rejoin();
           mode_write(0);
-          mm_wait_copy(6000, ok);
+          more_wait_copy(6000, ok);
         end
         if (ok) begin
           repeat (5) @(posedge clk);
@@ -577,19 +567,19 @@
 
       "mode_reset_denied": begin
         set_policy(2, PolicyDeny, 40, 30);
-        mm_wait_records(200, 20000, ok);
-        if (ok) mm_enter(ok);
-        if (ok) mm_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
-        if (ok) mm_wait_records(int'(mon_count) + 200, 40000, ok);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
+        if (ok) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok) more_wait_records(int'(mon_count) + 200, 40000, ok);
         if (ok) block_reset("in dual mode with the dropped core denied");
       end
 
       // Safe state from the pair bucket, then a reset of the block alone
       "mode_reset_safe": begin
         set_policy(2, PolicyAccept, 40, 30);
-        mm_wait_records(200, 20000, ok);
-        if (ok) mm_enter(ok);
-        if (ok) mm_wait_records(int'(mon_count) + 300, 40000, ok);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
+        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok) inject_mismatch(0, "ret0", 2, ok);
         if (ok) begin
           start = cycle;
@@ -600,8 +590,8 @@
           end
         end
         if (ok) begin
-          mm_wait_cycles(200);
-          mm_reset_from_safe();
+          more_wait_cycles(200);
+          more_reset_from_safe();
         end
       end
 
@@ -611,7 +601,7 @@
 
   // Reset of the block in the safe state. The run then starts over and
   // must end without a safe state.
-  task automatic mm_reset_from_safe();
+  task automatic more_reset_from_safe();
     logic [31:0] rdata;
     logic [31:0] care;
     $display("INFO cycle=%0d block reset in the safe state", cycle);
@@ -638,7 +628,7 @@
 
   // Read addresses at the cores and on the voted master, with +port_trace
   always @(posedge clk) begin
-    if (running && rst_n && dual_on && mm_on && port_trace) begin
+    if (running && rst_n && dual_on && more_on && port_trace) begin
       for (int c = 0; c < int'(NumCores); c++)
         if (core_rst_n[c] && core_ar_valid[c] && core_ar_ready[c])
           $display("TRACE cycle=%0d core %0d AR id %0d addr %h", cycle, c, core_ar_id[c],
@@ -662,53 +652,53 @@
   // bound counts from the later of the voted handshake and that take.
   always @(posedge clk) begin
     if (running && rst_n && dual_on && dual_latency_check && !obs_frozen) begin
-      if (lat_on && !mm_lat_prev) begin
-        mm_r_voted.delete();
+      if (lat_on && !more_latency_prev) begin
+        more_read_voted.delete();
         for (int c = 0; c < int'(NumCores); c++) begin
-          mm_r_shown_count[c] = 0;
-          mm_r_shown[c] = 0;
-          mm_r_take[c] = -1000;
-          mm_irq_open[c] = 0;
+          more_read_shown_count[c] = 0;
+          more_read_shown[c] = 0;
+          more_read_take[c] = -1000;
+          more_irq_open[c] = 0;
         end
       end
-      mm_lat_prev = lat_on;
+      more_latency_prev = lat_on;
       if (lat_on) begin
-        if (m_r_valid && m_r_ready) mm_r_voted.push_back(cycle);
-        if (irq != mm_irq_prev) begin
-          mm_irq_value = irq;
-          mm_irq_time = cycle;
-          for (int c = 0; c < int'(NumCores); c++) mm_irq_open[c] = dm.mask[c];
+        if (m_r_valid && m_r_ready) more_read_voted.push_back(cycle);
+        if (irq != more_irq_prev) begin
+          more_irq_value = irq;
+          more_irq_time = cycle;
+          for (int c = 0; c < int'(NumCores); c++) more_irq_open[c] = dm.mask[c];
         end
         for (int c = 0; c < int'(NumCores); c++) begin
           int offset;
           if (!dm.mask[c] || !core_rst_n[c]) continue;
           offset = dm.offset(c);
-          if (core_r_valid[c] && !mm_r_shown[c]) begin
+          if (core_r_valid[c] && !more_read_shown[c]) begin
             int k;
-            k = mm_r_shown_count[c];
-            mm_r_shown[c] = 1;
-            mm_r_shown_count[c]++;
-            if (k < mm_r_voted.size()) begin
+            k = more_read_shown_count[c];
+            more_read_shown[c] = 1;
+            more_read_shown_count[c]++;
+            if (k < more_read_voted.size()) begin
               int base;
               int latency;
-              base = int'(mm_r_voted[k]);
-              if (mm_r_take[c] + 1 - 2 - offset > base) base = mm_r_take[c] + 1 - 2 - offset;
+              base = int'(more_read_voted[k]);
+              if (more_read_take[c] + 1 - 2 - offset > base) base = more_read_take[c] + 1 - 2 - offset;
               latency = int'(cycle) - base - offset;
-              if (latency > mm_r_max[c]) mm_r_max[c] = latency;
+              if (latency > more_read_max[c]) more_read_max[c] = latency;
             end
           end
           if (core_r_valid[c] && core_r_ready[c]) begin
-            mm_r_shown[c] = 0;
-            mm_r_take[c] = cycle;
+            more_read_shown[c] = 0;
+            more_read_take[c] = cycle;
           end
-          if (mm_irq_open[c] && core_irq[c] == mm_irq_value) begin
-            mm_irq_open[c] = 0;
-            if (int'(cycle) - mm_irq_time - offset > mm_irq_max[c])
-              mm_irq_max[c] = int'(cycle) - mm_irq_time - offset;
+          if (more_irq_open[c] && core_irq[c] == more_irq_value) begin
+            more_irq_open[c] = 0;
+            if (int'(cycle) - more_irq_time - offset > more_irq_max[c])
+              more_irq_max[c] = int'(cycle) - more_irq_time - offset;
           end
         end
       end
-      mm_irq_prev = irq;
+      more_irq_prev = irq;
     end
   end
 
@@ -718,25 +708,25 @@
 
   function automatic void mode_more_report();
     if (!dual_on) return;
-    if (mm_on)
-      $display("MEASURE status_polls build=%s count=%0d", cfg.build_name, mm_polls);
-    foreach (mm_rejoin_cycles[i])
+    if (more_on)
+      $display("MEASURE status_polls build=%s count=%0d", cfg.build_name, more_poll_count);
+    foreach (more_rejoin_cycles[i])
       $display("MEASURE rejoin_cycles build=%s value=%0d S=%0d", cfg.build_name,
-               mm_rejoin_cycles[i], dual_s);
+               more_rejoin_cycles[i], dual_s);
     if (!dual_latency_check) return;
     for (int c = 0; c < int'(NumCores); c++) begin
       if (!dm.mask[c]) continue;
       $display("MEASURE dual_r_latency_core%0d build=%s max=%s target=2+d d=%0d", c,
-               cfg.build_name, figure(mm_r_max[c] + dm.offset(c)), dm.offset(c));
+               cfg.build_name, figure(more_read_max[c] + dm.offset(c)), dm.offset(c));
       $display("MEASURE dual_irq_latency_core%0d build=%s max=%s target=2+d d=%0d", c,
-               cfg.build_name, figure(mm_irq_max[c] + dm.offset(c)), dm.offset(c));
-      if (mm_r_max[c] < -100) fail($sformatf("dual-mode R latency core %0d", c), "measured",
+               cfg.build_name, figure(more_irq_max[c] + dm.offset(c)), dm.offset(c));
+      if (more_read_max[c] < -100) fail($sformatf("dual-mode R latency core %0d", c), "measured",
                                    "no sample");
-      else if (mm_r_max[c] > 2)
+      else if (more_read_max[c] > 2)
         fail($sformatf("dual-mode R latency core %0d", c), $sformatf("<= %0d", 2 + dm.offset(c)),
-             $sformatf("%0d", mm_r_max[c] + dm.offset(c)));
-      if (mm_irq_max[c] > 2)
+             $sformatf("%0d", more_read_max[c] + dm.offset(c)));
+      if (more_irq_max[c] > 2)
         fail($sformatf("dual-mode interrupt latency core %0d", c), $sformatf("<= %0d", 2 +
-             dm.offset(c)), $sformatf("%0d", mm_irq_max[c] + dm.offset(c)));
+             dm.offset(c)), $sformatf("%0d", more_irq_max[c] + dm.offset(c)));
     end
   endfunction

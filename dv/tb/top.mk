@@ -80,11 +80,13 @@ TOP_DUAL_TESTS := dual_entry dual_exit dual_rejoin_qactive dual_deny_entry dual_
 
 # Further mode and power cases: round trip, deny points of a rejoin, rollback
 # in the Q-Channel phase of a slow controller, MODE writes in sequences,
-# resets and a denied entry on a permanent fault
+# resets and a denied entry on a permanent fault, three of them also at
+# stagger 0 and 3
 TOP_MODE_TESTS := mode_round_trip mode_deny_write mode_deny_qactive mode_deny_continue \
   mode_rollback_exit mode_rollback_continue mode_rollback_qactive mode_write_entry \
   mode_write_copy mode_reset_tmr mode_reset_safe mode_reset_copy mode_reset_denied \
-  $(foreach core,0 1 2,mode_perm_deny_c$(core))
+  $(foreach core,0 1 2,mode_perm_deny_c$(core)) \
+  $(foreach test,mode_round_trip mode_deny_write mode_rollback_exit,$(test)_s0 $(test)_s3)
 TOP_DUAL_TESTS += $(TOP_MODE_TESTS)
 TOP_ROLLBACK_SEEDS := 1 2
 
