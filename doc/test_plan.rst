@@ -661,18 +661,20 @@ sections 9.2 and 9.3), so the S + 2 bound of its section 3.2 cannot hold for
 them at the voted master and is not measured. The held write response toward the
 cores is not a voted beat and is not measured either.
 
-mode_deny_qactive, mode_deny_write_s0 and mode_deny_write_s3 fail on the
-small build in their second round, right after the second entry, on the voted
-read stream. They pass every round on the large build, and mode_deny_write
-passes on both builds at S = 2. In each case the entry halt found three line fills that the cores had queued
-but not handed over, and the cores abandoned them as core contract rule 5
-allows. After the release the cores fetched these lines again at their first
-use, which came after the refill of a line used earlier, whereas the
-reference model expects the fills in the order of their fill operations. The
-ports show nothing against the specification here. The failure is a limit of
-the reference read stream, which any dual-mode entry or close that abandons a
-fill can meet, and it stays listed in ``dv/tb/known_issues.txt`` until the
-model accepts such a read at the first use of its line.
+mode_deny_qactive, mode_deny_write_s0 and mode_deny_write_s3 fail on the small
+build in their second round, right after the second entry, on the voted read
+stream. They pass every round on the large build, and mode_deny_write passes
+on both builds at S = 2. In the traced run of mode_deny_qactive the entry halt
+found three line fills that the cores had queued but not handed over, and the
+cores abandoned them as core contract rule 5 allows. After the release the
+cores fetched these lines again at their first use, which came after the
+refill of a line used earlier, whereas the reference model expects the fills
+in the order of their fill operations. The ports show nothing against the
+specification here. The failure is a limit of the reference read stream, which
+any dual-mode entry or close that abandons a fill can meet, and it stays
+listed in ``dv/tb/known_issues.txt`` until the model accepts such a read at
+the first use of its line. The two mode_deny_write runs fail on the same two
+reads and were not traced.
 
 A deny that arrives after an accept, during the exit handshake, or in the
 copy phase of a rejoin is a change that the protocol forbids, and the
