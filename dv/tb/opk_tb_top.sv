@@ -1870,6 +1870,7 @@ module opk_tb_top;
 
 `include "opk_tb_dual_top.svh"
 `include "opk_tb_rollback.svh"
+`include "opk_tb_mode_more.svh"
 
   // ==========================================================================
   // Run control
@@ -2249,6 +2250,7 @@ module opk_tb_top;
                2 * LineBytes / cfg.bus_bytes, cfg.stagger);
     end
     if (dual_active()) dual_report_measures();
+    if (dual_active()) mode_more_report();
   endfunction
 
   function automatic void check_measures();
