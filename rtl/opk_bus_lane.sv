@@ -234,7 +234,9 @@ module opk_bus_lane
   assign decide_exists = decide_room && (have_q[decide_index] != '0);
   assign decide_eligible = eligible[decide_index];
   assign decide_present = test_go ? '1 : present[decide_index];
-  assign decide_complete = (decide_eligible & ~have_q[decide_index]) == '0;
+  // A copy still missing at the window end no longer blocks the decision
+  assign decide_complete = ((decide_eligible & ~have_q[decide_index]) == '0)
+                         || expired[decide_index];
 
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
@@ -306,10 +308,14 @@ module opk_bus_lane
   // ==========================================================================
 
   logic [SlotIdxW-1:0] head_index;
+  logic                head_complete;
   logic                close_go;
 
-  assign head_index = head_q[SlotIdxW-1:0];
-  assign close_go   = (head_q != decide_q) && ((eligible[head_index] & ~have_q[head_index]) == '0);
+  // A decided slot closes at its window end, as a retire slot does, and its
+  // missing copies are reported late there
+  assign head_index    = head_q[SlotIdxW-1:0];
+  assign head_complete = ((eligible[head_index] & ~have_q[head_index]) == '0) || expired[head_index];
+  assign close_go      = (head_q != decide_q) && head_complete;
 
   // ==========================================================================
   // Next state
@@ -474,7 +480,8 @@ module opk_bus_lane
       if (close_go) begin
         capture_source_q  <= ReportClose;
         capture_present_q <= present[head_index];
-        capture_late_q    <= vote_mask_i & lost_q[head_index] & ~have_q[head_index];
+        capture_late_q    <= vote_mask_i & ~have_q[head_index]
+                           & (lost_q[head_index] | (expired[head_index] ? eligible[head_index] : '0));
         capture_forward_q <= forward_q[head_index];
       end else if (event_take) begin
         capture_source_q <= ReportEvent;

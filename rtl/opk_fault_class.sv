@@ -143,6 +143,37 @@ module opk_fault_class
   assign dual = (mode_i == OPK_MODE_DUAL) & ~safe_q;
 
   // ==========================================================================
+  // Report alignment
+  // ==========================================================================
+
+  // The writeback voter reports a slot one cycle after its close and the bus
+  // lanes two cycles after, so the retire reports wait one cycle here. Reports
+  // of slots that close in one cycle then meet in one classifier cycle.
+  localparam int unsigned RetLanes = int'(OPK_LANE_RET1) + 1;
+
+  opk_vote_rpt_t [NumLanes-1:0] lane_rpt;
+  opk_vote_rpt_t [RetLanes-1:0] ret_rpt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_rpt_q <= '0;
+    end else begin
+      for (int l = 0; l < RetLanes; l++) begin
+        if (rpt_i[l].valid || ret_rpt_q[l].valid) begin
+          ret_rpt_q[l] <= rpt_i[l];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    lane_rpt = rpt_i;
+    for (int l = 0; l < RetLanes; l++) begin
+      lane_rpt[l] = ret_rpt_q[l];
+    end
+  end
+
+  // ==========================================================================
   // Stage 1: condense the reports
   // ==========================================================================
 
@@ -171,7 +202,7 @@ module opk_fault_class
       logic          [NumCores-1:0] late;
       logic                         value_bit;
 
-      rpt = rpt_i[l];
+      rpt = lane_rpt[l];
       counted = opk_lane_present(Cfg, l) && rpt.valid && !rpt.self_test;
       no_majority = counted && !rpt.forward && (rpt.kind == OPK_FAULT_NO_MAJORITY)
                   && (tmr || eligible != '0);
@@ -597,6 +628,7 @@ module opk_fault_class
     incoming = (late_r_i != '0) || (late_b_i != '0) || pc_mismatch_i;
     for (int l = 0; l < NumLanes; l++) begin
       incoming = incoming || (opk_lane_present(Cfg, l) && rpt_i[l].valid && !rpt_i[l].self_test);
+      incoming = incoming || (opk_lane_present(Cfg, l) && lane_rpt[l].valid && !lane_rpt[l].self_test);
     end
   end
 
@@ -634,7 +666,7 @@ module opk_fault_class
 
   a_self_test_not_charged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rpt_i[0].self_test |-> stage_d.charge[0][0] == '0 && stage_d.charge[1][0] == '0
+      lane_rpt[0].self_test |-> stage_d.charge[0][0] == '0 && stage_d.charge[1][0] == '0
       && stage_d.charge[2][0] == '0);
 
   a_one_decision :
