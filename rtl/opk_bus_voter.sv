@@ -17,6 +17,7 @@ module opk_bus_voter
     input logic [ NumCores-1:0] vote_mask_i,
     input logic [HangTimeW-1:0] hang_time_i,
     input logic                 dual_mode_i,
+    input logic                 safe_i,
     input logic                 stop_aw_i,
     input logic                 stop_ar_i,
 
@@ -103,7 +104,10 @@ module opk_bus_voter
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    lead_aw_ready_raw;
 
-  assign aw_allow = (burst_count_q != BurstCountW'(BurstDepth))
+  // The stop of the leading readies leaves copies that the cores have already
+  // handed over, so the safe state also stops the address decisions. Bursts
+  // already decided keep their W beats.
+  assign aw_allow = !safe_i && (burst_count_q != BurstCountW'(BurstDepth))
                  && ((wr_count_q + OutstandingW'(m_aw_valid_o)) < OutstandingMax);
 
   opk_bus_lane #(
@@ -147,7 +151,7 @@ module opk_bus_voter
   ax_t  ar_decided_rec_unused;
   logic lead_ar_ready_raw;
 
-  assign ar_allow = (rd_count_q + OutstandingW'(m_ar_valid_o)) < OutstandingMax;
+  assign ar_allow = !safe_i && ((rd_count_q + OutstandingW'(m_ar_valid_o)) < OutstandingMax);
 
   opk_bus_lane #(
       .Cfg        (Cfg),

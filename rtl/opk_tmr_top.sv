@@ -660,6 +660,7 @@ module opk_tmr_top
       .vote_mask_i      (vote_mask),
       .hang_time_i      (ctrl.hang_time),
       .dual_mode_i      (dual_mode),
+      .safe_i           (safe_state),
       .stop_aw_i        (stop_aw),
       .stop_ar_i        (stop_ar),
       .core_aw_valid_i  (core_aw_valid_i),

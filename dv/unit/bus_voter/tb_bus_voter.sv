@@ -61,6 +61,7 @@ module tb_bus_voter
   logic [NumCores-1:0] vote_mask;
   logic [HangTimeW-1:0] hang_time;
   logic dual_mode;
+  logic safe;
   logic stop_aw;
   logic stop_ar;
 
@@ -111,6 +112,7 @@ module tb_bus_voter
       .vote_mask_i      (vote_mask),
       .hang_time_i      (hang_time),
       .dual_mode_i      (dual_mode),
+      .safe_i           (safe),
       .stop_aw_i        (stop_aw),
       .stop_ar_i        (stop_ar),
       .core_aw_valid_i  (core_aw_valid),
@@ -398,6 +400,7 @@ module tb_bus_voter
     m_r_done = 1'b0;
     stop_aw = 1'b0;
     stop_ar = 1'b0;
+    safe = 1'b0;
     st_req = '0;
   endtask
 
@@ -1125,6 +1128,61 @@ module tb_bus_voter
     finish_case();
   endtask
 
+  // ==========================================================================
+  // Safe state in mid traffic
+  // ==========================================================================
+
+  // The safe state rises with copies of the lagging cores still arriving.
+  // No AW or AR may newly appear on the voted master from the cycle after,
+  // while every burst already forwarded completes its W beats.
+  task automatic run_safe_stop();
+    localparam int SafeAt = 60;
+    bit aw_open;
+    bit ar_open;
+    int lead_addresses;
+    stagger = 3;
+    intent_percent = '{90, 90, 90, 0};
+    ready_percent = 80;
+    num_bursts = 60;
+    num_reads = 60;
+    num_iacks = 0;
+    compute_offsets();
+    generate_traffic();
+    apply_faults();
+    clear_logs();
+    apply_reset();
+    stop_first = SafeAt;
+    stop_last = MaxCycles;
+    aw_open = 1'b0;
+    ar_open = 1'b0;
+    for (int i = 0; i < 400; i++) begin
+      @(posedge clk_i);
+      #1;
+      drive_cycle(1'b1);
+      safe = cycle >= SafeAt;
+      @(negedge clk_i);
+      sample_cycle();
+      if (cycle > SafeAt && m_aw_valid && !aw_open) begin
+        fail(cycle, "no new voted AW after the safe state", $sformatf("%h", m_aw));
+      end
+      if (cycle > SafeAt && m_ar_valid && !ar_open) begin
+        fail(cycle, "no new voted AR after the safe state", $sformatf("%h", m_ar));
+      end
+      aw_open = m_aw_valid && !m_aw_ready;
+      ar_open = m_ar_valid && !m_ar_ready;
+      cycle++;
+    end
+    lead_addresses = accepted[LaneAw][0].size() + accepted[LaneAr][0].size();
+    if (lead_addresses <= aw_handshakes + ar_handshakes) begin
+      fail(cycle, "addresses of the leading core held back by the safe state", $sformatf(
+           "%0d accepted, %0d forwarded", lead_addresses, aw_handshakes + ar_handshakes));
+    end
+    if (w_lasts != aw_handshakes) begin
+      fail(cycle, $sformatf("%0d W bursts completed", aw_handshakes), $sformatf("%0d", w_lasts));
+    end
+    finish_case();
+  endtask
+
   // A dual-mode pair sends a W beat while its AW is stopped, then both cores
   // leave the vote for a rollback and return. The replayed write must reach
   // the port as one AW with its own W beat, and the voter must end idle.
@@ -1208,7 +1266,8 @@ module tb_bus_voter
     RunSelfTestStuck,
     RunAhead,
     RunLoneReturn,
-    RunWAheadRollback
+    RunWAheadRollback,
+    RunSafeStop
   } run_kind_e;
 
   // Sets up case number index and returns how it runs
@@ -1358,6 +1417,10 @@ module tb_bus_voter
         default_case("w_ahead_rollback");
         return RunWAheadRollback;
       end
+      22: begin
+        default_case("safe_stop");
+        return RunSafeStop;
+      end
       default: begin
         default_case("random_long");
         stagger = 3;
@@ -1428,6 +1491,7 @@ module tb_bus_voter
         RunAhead: run_ahead();
         RunLoneReturn: run_lone_return();
         RunWAheadRollback: run_w_ahead_rollback();
+        RunSafeStop: run_safe_stop();
         default: run_case();
       endcase
       post_case(index);
