@@ -123,7 +123,9 @@ module opk_err_sig
       assign raise  = test_enable && !request_q
                    && ({1'b0, timer_q} + 1'b1 >= {1'b0, self_test_rate_i});
 
-      assign test_miss[l] = tested && !st_rpt_i[l].self_test_ok;
+      // Tests still in flight when the safe state is entered would repeat the
+      // miss that caused it, so their reports are not checked
+      assign test_miss[l] = tested && !st_rpt_i[l].self_test_ok && !safe_q;
 
       // Request after the rate in cycles without one
       always_ff @(posedge clk_i or negedge rst_ni) begin
