@@ -28,6 +28,9 @@ rtl/opk_read_merge.sv
 rtl/opk_epoch.sv
 rtl/opk_rollback.sv
 rtl/opk_resync_copy.sv
+rtl/opk_resync_pc_cmp.sv
+rtl/opk_resync_cores.sv
+rtl/opk_resync_cycle.sv
 rtl/opk_resync.sv
 rtl/opk_qch_ctrl.sv
 rtl/opk_mode_pwr.sv

@@ -218,10 +218,9 @@ module opk_resync
   logic   [   CountW-1:0] count_q;
   logic   [AckCountW-1:0] ack_count_q;
   logic   [   QuietW-1:0] quiet_q;
-  cores_t                 run_q;
-  cores_t                 halt_sent_q;
-  cores_t                 inv_wait_q;
-  logic                   inv_sent_q;
+  cores_t                 core_run;
+  cores_t                 core_halt_sent;
+  logic                   inv_done;
   logic                   copied_q;
   logic                   match_q;
   logic                   stop_q;
@@ -241,10 +240,10 @@ module opk_resync
   assign wait_any = (cmd_q.wait_set != '0);
   assign restore_any = (cmd_q.restore_set != '0);
   assign release_any = (cmd_q.release_set != '0);
-  assign copy_done = copied_q && inv_sent_q && (inv_wait_q == '0);
+  assign copy_done = copied_q && inv_done;
 
   // A halted core is resumed only while its acknowledge is visible
-  assign resume_set = cmd_q.release_set & run_q & halt_sent_q;
+  assign resume_set = cmd_q.release_set & core_run & core_halt_sent;
   assign release_ok  = (quiet_q == QuietW'(QuietCycles)) && (!stop_q || drained)
                     && ((resume_set & ~core_halted_i) == '0);
 
@@ -418,179 +417,62 @@ module opk_resync
   // Resume PC compare
   // ==========================================================================
 
-  logic            match;
-  logic [Xlen-1:0] lead_pc;
-  logic            lead_priv;
-  logic [Xlen-1:0] pc_q;
-  logic            priv_q;
+  logic [Xlen-1:0] resume_pc;
+  logic            resume_priv;
 
-  always_comb begin
-    match = 1'b1;
-    for (int a = 0; a < NumCores; a++) begin
-      for (int b = a + 1; b < NumCores; b++) begin
-        if (cmd_q.wait_set[a] && cmd_q.wait_set[b]
-            && ((core_resume_pc_i[a] != core_resume_pc_i[b])
-                || (core_resume_priv_i[a] != core_resume_priv_i[b]))) begin
-          match = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    lead_pc   = core_resume_pc_i[NumCores-1];
-    lead_priv = core_resume_priv_i[NumCores-1];
-    for (int c = NumCores - 2; c >= 0; c--) begin
-      if (cmd_q.wait_set[c]) begin
-        lead_pc   = core_resume_pc_i[c];
-        lead_priv = core_resume_priv_i[c];
-      end
-    end
-  end
-
-  // The compared values freeze in the cycle of the decision
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      match_q <= 1'b0;
-    end else if ((state_q == StHalt) && !halt_done) begin
-      match_q <= match;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((state_q == StHalt) && !halt_done) begin
-      pc_q   <= lead_pc;
-      priv_q <= lead_priv;
-    end
-  end
+  opk_resync_pc_cmp #(
+      .Cfg(Cfg)
+  ) u_pc_cmp (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wait_set_i        (cmd_q.wait_set),
+      .sample_i          ((state_q == StHalt) && !halt_done),
+      .core_resume_pc_i  (core_resume_pc_i),
+      .core_resume_priv_i(core_resume_priv_i),
+      .match_o           (match_q),
+      .pc_o              (resume_pc),
+      .priv_o            (resume_priv)
+  );
 
   // ==========================================================================
-  // Core commands
+  // Core commands, vote exclusion and invalidate
   // ==========================================================================
 
-  cores_t running;
-  cores_t halt_d;
-  cores_t resume_d;
-  cores_t reset_now;
-  cores_t run_d;
-  cores_t halt_sent_d;
-  cores_t halt_q;
-  cores_t resume_q;
-  cores_t out_q;
-  logic   safe_seen_q;
+  logic                              core_event;
+  logic [NumCores-1:0][OffsetW-1:0] offset;
 
-  assign running = run_q & ~halt_sent_q;
+  opk_resync_cores #(
+      .CountW   (CountW),
+      .ResetHold(ResetHold)
+  ) u_cores (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .safe_i          (safe_i),
+      .cmd_i           (cmd_q),
+      .take_i          (take),
+      .advance_i       (advance),
+      .count_i         (count_q),
+      .halt_start_i    (enter && (state_d == StHalt)),
+      .halt_start_set_i(take ? seq_cmd_i.halt_set : cmd_q.halt_set),
+      .reset_step_i    (advance && (state_q == StDrain) && (state_d == StReset)),
+      .pass_boundary_i (pass_boundary),
+      .run_start_i     (run_start),
+      .resume_set_i    (resume_set),
+      .settle_i        (state_q == StSettle),
+      .copy_step_i     (state_q == StCopy),
+      .halt_o          (halt_o),
+      .resume_o        (resume_o),
+      .run_o           (core_run),
+      .halt_sent_o     (core_halt_sent),
+      .line_event_o    (core_event),
+      .out_mask_o      (out_mask_o),
+      .offset_o        (offset),
+      .core_inv_o      (core_inv_o),
+      .core_inv_done_i (core_inv_done_i),
+      .inv_done_o      (inv_done)
+  );
 
-  // The safe state halts every running core once, in place of any command
-  always_comb begin
-    halt_d = '0;
-    if (safe_i && !safe_seen_q) begin
-      halt_d = running;
-    end else if (!safe_i && enter && (state_d == StHalt)) begin
-      halt_d = (take ? seq_cmd_i.halt_set : cmd_q.halt_set) & running;
-    end
-  end
-
-  assign reset_now = (advance && (state_q == StDrain) && (state_d == StReset))
-                   ? (cmd_q.restore_set | cmd_q.reset_set) : '0;
-  assign resume_d = (run_start && !safe_i) ? resume_set : '0;
-  assign run_d = ((run_start && !safe_i) ? (run_q | cmd_q.release_set) : run_q) & ~reset_now;
-  assign halt_sent_d = (halt_sent_q | halt_d) & ~reset_now & ~resume_d;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q       <= '0;
-      halt_sent_q <= '0;
-      halt_q      <= '0;
-      resume_q    <= '0;
-      safe_seen_q <= 1'b0;
-    end else begin
-      run_q       <= run_d;
-      halt_sent_q <= halt_sent_d;
-      halt_q      <= halt_d;
-      resume_q    <= resume_d;
-      safe_seen_q <= safe_i;
-    end
-  end
-
-  assign halt_o   = halt_q;
-  assign resume_o = resume_q;
-  assign run_o    = run_q;
-
-  // ==========================================================================
-  // Vote exclusion
-  // ==========================================================================
-
-  // A core leaves the vote when its reset is sent or when it is halted at a
-  // passed boundary. The whole release set returns in the cycle the release
-  // reaches the leading core, its offset plus two cycles after rel. A lagging
-  // core then votes while still held, so every voter restarts its slot count
-  // at one point and the lagging copies simply arrive their offset later.
-  logic   [NumCores-1:0][OffsetW-1:0] offset;
-  logic   [ OffsetW-1:0]              lead_offset;
-  cores_t                             out_d;
-
-  for (genvar c = 0; c < NumCores; c++) begin : g_offset
-    assign offset[c] = (cmd_q.offset[c] > OffsetW'(MaxOffset)) ? OffsetW'(MaxOffset)
-                                                               : cmd_q.offset[c];
-  end
-
-  always_comb begin
-    lead_offset = OffsetW'(MaxOffset);
-    for (int c = 0; c < NumCores; c++) begin
-      if (cmd_q.release_set[c] && (offset[c] < lead_offset)) begin
-        lead_offset = offset[c];
-      end
-    end
-  end
-
-  always_comb begin
-    out_d = out_q | reset_now;
-    if (pass_boundary) begin
-      out_d = out_d | cmd_q.halt_set | cmd_q.wait_set;
-    end
-    if (advance && (state_q == StSettle) && (count_q == CountW'(lead_offset))) begin
-      out_d = out_d & ~cmd_q.release_set;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_q <= '1;
-    end else begin
-      out_q <= out_d;
-    end
-  end
-
-  assign out_mask_o = out_q;
-
-  // ==========================================================================
-  // Invalidate
-  // ==========================================================================
-
-  cores_t inv_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inv_q      <= '0;
-      inv_sent_q <= 1'b0;
-      inv_wait_q <= '0;
-    end else begin
-      inv_q <= '0;
-      if (take) begin
-        inv_sent_q <= 1'b0;
-        inv_wait_q <= '0;
-      end else if (advance && (state_q == StCopy) && (count_q == CountW'(ResetHold - 1))) begin
-        inv_q      <= cmd_q.restore_set;
-        inv_sent_q <= 1'b1;
-        inv_wait_q <= cmd_q.restore_set;
-      end else begin
-        inv_wait_q <= inv_wait_q & ~(core_inv_done_i & ~inv_q);
-      end
-    end
-  end
-
-  assign core_inv_o = inv_q;
+  assign run_o = core_run;
 
   // ==========================================================================
   // State copy
@@ -660,8 +542,7 @@ module opk_resync
 
   // Counts cycles since the last halt, resume or run change entered the line,
   // or since the last voted transaction of a stopped command
-  assign line_event = (halt_d != '0) || (resume_d != '0) || (run_d != run_q)
-                   || (stop_q && (wr_outstanding_i || rd_outstanding_i));
+  assign line_event = core_event || (stop_q && (wr_outstanding_i || rd_outstanding_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -677,64 +558,24 @@ module opk_resync
   // Cycle count
   // ==========================================================================
 
-  // mcycle follows the leading voting core from its release to its halt
-  // acknowledge. Up to the halt the count runs on the leading timeline. After
-  // it, the count waits until the halt has reached the leading voting core
-  // and stops at that core's acknowledge, so the total is that core's own
-  // running time even when it lags the leading timeline. A core starts to
-  // run one cycle after its run bit or resume reaches it, so the first cycle
-  // of a run on the leading timeline is not counted.
-  logic   [NumCores-1:0][OffsetW-1:0] live_offset_q;
-  cores_t                             count_set;
-  cores_t                             ack_lead;
-  logic   [ OffsetW-1:0]              ack_lead_offset;
-  logic                               running_lead;
-  logic                               running_lead_q;
-  logic                               count_before_halt;
-  logic                               count_after_halt;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_offset_q <= '0;
-    end else if (rel_start) begin
-      live_offset_q <= offset;
-    end
-  end
-
-  always_comb begin
-    ack_lead        = '0;
-    ack_lead_offset = '0;
-    for (int c = NumCores - 1; c >= 0; c--) begin
-      if (cmd_q.wait_set[c]) begin
-        ack_lead        = cores_t'(1) << c;
-        ack_lead_offset = live_offset_q[c];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_lead_q <= 1'b0;
-    end else begin
-      running_lead_q <= running_lead;
-    end
-  end
-
-  // Up to the boundary the awaited cores vote, after it the released ones
-  always_comb begin
-    if (idle) begin
-      count_set = '1;
-    end else if (wait_any && ((state_q == StStop) || (state_q == StHalt))) begin
-      count_set = ack_lead;
-    end else begin
-      count_set = cmd_q.release_set;
-    end
-  end
-
-  assign running_lead = (run_q & ~halt_sent_q & count_set) != '0;
-  assign count_before_halt = running_lead && running_lead_q;
-  assign count_after_halt  = (state_q == StHalt) && ((ack_lead & halt_sent_q & ~core_halted_i) != '0)
-                          && (count_q >= CountW'(ack_lead_offset));
+  opk_resync_cycle #(
+      .CountW(CountW)
+  ) u_cycle (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .idle_i       (idle),
+      .rel_start_i  (rel_start),
+      .offset_i     (offset),
+      .wait_set_i   (cmd_q.wait_set),
+      .release_set_i(cmd_q.release_set),
+      .stop_step_i  (state_q == StStop),
+      .halt_step_i  (state_q == StHalt),
+      .count_i      (count_q),
+      .run_i        (core_run),
+      .halt_sent_i  (core_halt_sent),
+      .core_halted_i(core_halted_i),
+      .count_cycle_o(count_cycle_o)
+  );
 
   // ==========================================================================
   // Shadow, store-hold and status pulses
@@ -750,7 +591,6 @@ module opk_resync
   opk_seq_result_e result_q;
   opk_seq_op_e     done_op_q;
   logic            copying_q;
-  logic            count_cycle_q;
   logic            rollback_take;
   logic            rollback_rel;
   logic            discard;
@@ -791,7 +631,6 @@ module opk_resync
       result_q      <= OPK_SEQ_OK;
       done_op_q     <= OPK_SEQ_START;
       copying_q     <= 1'b0;
-      count_cycle_q <= 1'b0;
     end else begin
       capture_q     <= pass_boundary && wait_any;
       close_q       <= checkpoint;
@@ -800,7 +639,6 @@ module opk_resync
       rollback_q    <= rollback_take || rollback_rel;
       rel_q         <= rel_start;
       done_q        <= finish;
-      count_cycle_q <= count_before_halt || count_after_halt;
       if (finish) begin
         result_q  <= finish_result;
         done_op_q <= finish_op;
@@ -814,14 +652,13 @@ module opk_resync
   end
 
   assign sh_capture_o   = capture_q;
-  assign sh_pc_o        = pc_q;
-  assign sh_priv_o      = priv_q;
+  assign sh_pc_o        = resume_pc;
+  assign sh_priv_o      = resume_priv;
   assign sh_close_o     = close_q;
   assign sh_rollback_o  = rollback_q;
   assign hold_release_o = release_q;
   assign hold_discard_o = discard_q;
   assign rel_o          = rel_q;
-  assign count_cycle_o  = count_cycle_q;
 
   assign seq_done_o     = done_q;
   assign seq_result_o   = result_q;
@@ -851,7 +688,7 @@ module opk_resync
       held_cycles <= '0;
     end else begin
       for (int c = 0; c < NumCores; c++) begin
-        if (run_q[c]) begin
+        if (core_run[c]) begin
           held_cycles[c] <= '0;
         end else if (held_cycles[c] != CountW'(ResetHold)) begin
           held_cycles[c] <= held_cycles[c] + 1'b1;
@@ -863,35 +700,16 @@ module opk_resync
   for (genvar c = 0; c < NumCores; c++) begin : g_assert_core
     a_write_in_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        core_sw_valid_o[c] || core_inv_o[c] |-> !run_q[c]
+        core_sw_valid_o[c] || core_inv_o[c] |-> !core_run[c]
         && held_cycles[c] == CountW'(ResetHold));
 
-    a_halt_pulse :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) halt_o[c] |=> !halt_o[c]);
-
-    a_resume_pulse :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) resume_o[c] |=> !resume_o[c]);
-
-    a_halt_running :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) halt_o[c] |-> run_q[c]);
-
     a_release_after_rel :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) resume_o[c] || (run_q[c] && !$past(
-        run_q[c]
+    assert property (@(posedge clk_i) disable iff (!rst_ni) resume_o[c] || (core_run[c] && !$past(
+        core_run[c]
     )) |-> $past(
         rel_o
     ));
-
-    a_reset_out_of_vote :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !run_q[c] |-> out_mask_o[c]);
   end
-
-  // The whole release set returns to the vote in one cycle, on the leading
-  // timeline, while the lagging cores are still held
-  a_release_set_together :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (out_q & ~out_d) != '0 |-> (out_q & ~out_d) == (out_q & cmd_q.release_set)
-      && (state_q == StSettle) && (count_q == CountW'(lead_offset)));
 
   a_release_after_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

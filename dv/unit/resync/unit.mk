@@ -6,7 +6,8 @@ BUILD ?= build
 
 RESYNC_DIR  := dv/unit/resync
 RESYNC_OUT  := $(BUILD)/unit_resync
-RESYNC_SRC  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_resync_copy.sv $(RTL_DIR)/opk_resync.sv \
+RESYNC_SRC  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_resync_copy.sv $(RTL_DIR)/opk_resync_pc_cmp.sv \
+               $(RTL_DIR)/opk_resync_cores.sv $(RTL_DIR)/opk_resync_cycle.sv $(RTL_DIR)/opk_resync.sv \
                $(RESYNC_DIR)/tb_resync.sv
 RESYNC_SEED ?= 1
 

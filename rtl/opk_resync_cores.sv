@@ -1,0 +1,218 @@
+// ============================================================================
+// opk_resync_cores.sv  Core commands, vote exclusion and invalidate
+// ============================================================================
+
+module opk_resync_cores
+  import opk_pkg::*;
+#(
+    parameter int unsigned CountW    = 5,
+    parameter int unsigned ResetHold = 7
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ------------------------------------------------------------------------
+    // Steps of the sequence engine
+    // ------------------------------------------------------------------------
+    input logic                safe_i,
+    // Only the core sets and offsets of the command are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input opk_seq_cmd_t        cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                take_i,
+    input logic                advance_i,
+    input logic [  CountW-1:0] count_i,
+    input logic                halt_start_i,
+    input logic [NumCores-1:0] halt_start_set_i,
+    input logic                reset_step_i,
+    input logic                pass_boundary_i,
+    input logic                run_start_i,
+    input logic [NumCores-1:0] resume_set_i,
+    input logic                settle_i,
+    input logic                copy_step_i,
+
+    // ------------------------------------------------------------------------
+    // Core commands and state
+    // ------------------------------------------------------------------------
+    output logic [NumCores-1:0]              halt_o,
+    output logic [NumCores-1:0]              resume_o,
+    output logic [NumCores-1:0]              run_o,
+    output logic [NumCores-1:0]              halt_sent_o,
+    output logic                             line_event_o,
+    output logic [NumCores-1:0]              out_mask_o,
+    output logic [NumCores-1:0][OffsetW-1:0] offset_o,
+    output logic [NumCores-1:0]              core_inv_o,
+    input  logic [NumCores-1:0]              core_inv_done_i,
+    output logic                             inv_done_o
+);
+
+  localparam int unsigned MaxOffset = 2 * MaxStagger;
+
+  typedef logic [NumCores-1:0] cores_t;
+
+  // ==========================================================================
+  // Core commands
+  // ==========================================================================
+
+  cores_t run_q;
+  cores_t halt_sent_q;
+  cores_t running;
+  cores_t halt_d;
+  cores_t resume_d;
+  cores_t reset_now;
+  cores_t run_d;
+  cores_t halt_sent_d;
+  cores_t halt_q;
+  cores_t resume_q;
+  cores_t out_q;
+  logic   safe_seen_q;
+
+  assign running = run_q & ~halt_sent_q;
+
+  // The safe state halts every running core once, in place of any command
+  always_comb begin
+    halt_d = '0;
+    if (safe_i && !safe_seen_q) begin
+      halt_d = running;
+    end else if (!safe_i && halt_start_i) begin
+      halt_d = halt_start_set_i & running;
+    end
+  end
+
+  assign reset_now = reset_step_i ? (cmd_i.restore_set | cmd_i.reset_set) : '0;
+  assign resume_d = (run_start_i && !safe_i) ? resume_set_i : '0;
+  assign run_d = ((run_start_i && !safe_i) ? (run_q | cmd_i.release_set) : run_q) & ~reset_now;
+  assign halt_sent_d = (halt_sent_q | halt_d) & ~reset_now & ~resume_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q       <= '0;
+      halt_sent_q <= '0;
+      halt_q      <= '0;
+      resume_q    <= '0;
+      safe_seen_q <= 1'b0;
+    end else begin
+      run_q       <= run_d;
+      halt_sent_q <= halt_sent_d;
+      halt_q      <= halt_d;
+      resume_q    <= resume_d;
+      safe_seen_q <= safe_i;
+    end
+  end
+
+  assign halt_o       = halt_q;
+  assign resume_o     = resume_q;
+  assign run_o        = run_q;
+  assign halt_sent_o  = halt_sent_q;
+  assign line_event_o = (halt_d != '0) || (resume_d != '0) || (run_d != run_q);
+
+  // ==========================================================================
+  // Vote exclusion
+  // ==========================================================================
+
+  // A core leaves the vote when its reset is sent or when it is halted at a
+  // passed boundary. The whole release set returns in the cycle the release
+  // reaches the leading core, its offset plus two cycles after rel. A lagging
+  // core then votes while still held, so every voter restarts its slot count
+  // at one point and the lagging copies simply arrive their offset later.
+  logic   [NumCores-1:0][OffsetW-1:0] offset;
+  logic   [ OffsetW-1:0]              lead_offset;
+  cores_t                             out_d;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_offset
+    assign offset[c] = (cmd_i.offset[c] > OffsetW'(MaxOffset)) ? OffsetW'(MaxOffset)
+                                                               : cmd_i.offset[c];
+  end
+
+  always_comb begin
+    lead_offset = OffsetW'(MaxOffset);
+    for (int c = 0; c < NumCores; c++) begin
+      if (cmd_i.release_set[c] && (offset[c] < lead_offset)) begin
+        lead_offset = offset[c];
+      end
+    end
+  end
+
+  always_comb begin
+    out_d = out_q | reset_now;
+    if (pass_boundary_i) begin
+      out_d = out_d | cmd_i.halt_set | cmd_i.wait_set;
+    end
+    if (advance_i && settle_i && (count_i == CountW'(lead_offset))) begin
+      out_d = out_d & ~cmd_i.release_set;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '1;
+    end else begin
+      out_q <= out_d;
+    end
+  end
+
+  assign out_mask_o = out_q;
+  assign offset_o   = offset;
+
+  // ==========================================================================
+  // Invalidate
+  // ==========================================================================
+
+  cores_t inv_q;
+  logic   inv_sent_q;
+  cores_t inv_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_q      <= '0;
+      inv_sent_q <= 1'b0;
+      inv_wait_q <= '0;
+    end else begin
+      inv_q <= '0;
+      if (take_i) begin
+        inv_sent_q <= 1'b0;
+        inv_wait_q <= '0;
+      end else if (advance_i && copy_step_i && (count_i == CountW'(ResetHold - 1))) begin
+        inv_q      <= cmd_i.restore_set;
+        inv_sent_q <= 1'b1;
+        inv_wait_q <= cmd_i.restore_set;
+      end else begin
+        inv_wait_q <= inv_wait_q & ~(core_inv_done_i & ~inv_q);
+      end
+    end
+  end
+
+  assign core_inv_o = inv_q;
+  assign inv_done_o = inv_sent_q && (inv_wait_q == '0);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset synchronously, which is intended here
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar c = 0; c < NumCores; c++) begin : g_assert_core
+    a_halt_pulse :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) halt_o[c] |=> !halt_o[c]);
+
+    a_resume_pulse :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) resume_o[c] |=> !resume_o[c]);
+
+    a_halt_running :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) halt_o[c] |-> run_q[c]);
+
+    a_reset_out_of_vote :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !run_q[c] |-> out_mask_o[c]);
+  end
+
+  // The whole release set returns to the vote in one cycle, on the leading
+  // timeline, while the lagging cores are still held
+  a_release_set_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (out_q & ~out_d) != '0 |-> (out_q & ~out_d) == (out_q & cmd_i.release_set)
+      && settle_i && (count_i == CountW'(lead_offset)));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
