@@ -235,7 +235,10 @@ of their own:
   power manager,
 - the RAM wrappers (``u_ram``) of the shadow state.
 
-A part row counts the cells of its own module only. A unit row counts its own
+The resume PC compare (``u_pc_cmp``), the core commands (``u_cores``) and the
+cycle count (``u_cycle``) of the sequence engine are modules of their own in
+the RTL, but they are flattened into ``u_resync`` and counted in its row. A part
+row counts the cells of its own module only. A unit row counts its own
 module together with every part row that follows it. The top-level flops are
 the Q-Channel synchronizer, nine inputs at two stages. The following table
 gives the large build.
@@ -710,6 +713,12 @@ error.
    * - Place and route
      - Not run. No figure here includes wire delay, clock tree skew or
        placement.
+   * - Later RTL changes
+     - The figures of sections 3 to 6 and 10 were measured before three
+       changes and were not measured again. The fault classifier holds the
+       retire reports for one cycle (report registers of lanes RET0 and
+       RET1), the bus voter stops address decisions in the safe state, and a
+       bus lane closes a decided slot at its window end.
 
 8. Flops for upset tests
 ========================

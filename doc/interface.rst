@@ -393,7 +393,11 @@ reaches the voted master only after its AW has been decided, and WLAST on the
 voted master follows the voted AWLEN. The latency bound of section 3.2 holds
 for W when the AW of a burst is accepted no later than its first W beat. An AW
 or AR is decided only while fewer than the outstanding limit of voted
-transactions are in flight in its direction.
+transactions are in flight in its direction, and never in the safe state
+(section 10). A bus slot is also decided only in a cycle in which the voted
+output of its channel is empty or taken by the chip. A slot without a
+majority is decided at the end of its window (section 5.5), or as soon as its
+last voting copy has arrived.
 
 A no-majority AW or AR slot is dropped and never reaches the voted master. If
 the W burst of a dropped AW is already open on the voted master, it is completed
@@ -436,6 +440,51 @@ in the interrupt-acknowledge lane and presented to the chip on
 chip clears the request on the voted acknowledge. If one core does not take an
 interrupt that the others take, its retire stream and acknowledge disagree and
 it is charged like any other faulty core.
+
+5.5 Report timing
+-----------------
+
+The classifier condenses the reports that it takes in one cycle, so the rules
+of section 6 that speak of one cycle depend on when each report is taken. Every
+lane's report of a slot is taken two cycles after the slot closes. A slot
+closes in the first cycle in which every older slot of its lane has closed,
+the slot was decided in an earlier cycle, and each of its voting copies either
+was transferred in an earlier cycle or is late. The window of a slot ends in
+the ninth cycle after the cycle in which its second voting copy was
+transferred, and a copy still missing in that cycle is late. A decided slot
+with a late copy therefore closes at its window end.
+
+Charges that do not wait for a slot close are taken three cycles after their
+event. A dropped copy is ahead in the cycle of its transfer. On a bus lane a
+core whose count leads both other voting cores by the slot depth is also ahead,
+in the cycle after the transfer that made it lead. A lone copy outlasts the
+hang time in the (H + 1)-th cycle after its transfer, where H is the value of
+HANG_TIME. The report of every case is taken as the following table lists,
+where C is the close cycle, W the window end, D the decision cycle, A the cycle
+of an ahead copy and L the cycle in which a lone copy outlasts the hang time.
+
+=================================  ===============  ==================  ==============
+Case                               Lanes            Closes              Report taken
+=================================  ===============  ==================  ==============
+Decided slot, copies in or late    All              C as defined above  C + 2
+No majority at the window end,     RET0, RET1       W                   W + 2
+TMR mode
+No majority at the window end,     AW, W, AR, IACK  D + 1 (D is W when  D + 3
+TMR mode                                            the decision is
+                                                    allowed)
+AHEAD charge                       All              No close            A + 3
+LONE charge, TMR mode              All              No close            L + 3
+LONE charge, dual mode             RET0             L                   L + 2
+LONE charge, dual mode             AW, W, AR, IACK  No close            L + 3
+=================================  ===============  ==================  ==============
+
+A bus lane takes an AHEAD or LONE charge into its report stage only in a cycle
+without a slot close of that lane, so each close in the cycle of the event or
+after it, up to the cycle the charge is taken, delays the charge by one cycle.
+A retire charge of this kind joins the RET0 report of the same cycle instead.
+A store whose retire record and W beat are both decided in cycle t with all
+copies in, for example, closes both slots in cycle t + 1, and the two reports
+meet in the classifier in cycle t + 3.
 
 6. Fault classification
 =======================
@@ -554,7 +603,8 @@ For TRANSIENT and PERMANENT it is the lowest lane on which the decided core was
 charged in the cycle of the decision, and for ROLLBACK the lowest lane with a
 mismatch in that cycle. For a COMMON_CAUSE code of the classifier it is the
 lowest lane whose report, with a late pulse on the same lane, charged two cores
-or had no majority, or else the lowest lane charged in that cycle. For the pair bucket it is the lane of the
+or had no majority, or else the lowest lane charged in that cycle (section
+5.5 gives the cycle in which each report is taken). For the pair bucket it is the lane of the
 mismatch, and a COMMON_CAUSE code of a sequence carries lane 0. Differing
 resume PCs have no lane, so their ROLLBACK code and a COMMON_CAUSE code of the
 pair bucket that they cause carry lane 0. A decision code
@@ -754,7 +804,12 @@ with a COMMON_CAUSE code of the manager.
 
 The safe state is sticky until reset. It asserts ``safe_state_o``, drives the
 error pair equal, pushes a fault code, halts the cores and stops new voted
-transactions while outstanding ones complete.
+transactions while outstanding ones complete. No AW or AR slot is decided from
+the cycle in which ``safe_state_o`` rises, so an address that the voted master
+did not already present in that cycle never appears. The W beats of a write
+whose AW was decided earlier are still forwarded. Copies that the cores had
+already transferred stay in their slots, and their transactions are never
+issued.
 
 11. Error signaling and self test
 =================================
@@ -820,7 +875,11 @@ not move the walk. With SELF_TEST_RATE at zero or in the safe state the walk
 holds its position. The next position and the count are read in the SELF_TEST
 registers (section 12). A miss requests the safe state and is reported as
 SELF_TEST. The code names the lane and, as core and first_bit, the position
-that the lane's walk holds in the cycle the miss is reported.
+that the lane's walk holds in the cycle the miss is reported. Self-test reports
+are checked only while ``safe_state_o`` is low. The first miss therefore gives
+exactly one SELF_TEST code, and the reports of tests that were still in flight
+when the safe state was entered are discarded. Where several lanes miss in the
+same cycle, the single SELF_TEST code names the lowest of them.
 
 12. Registers
 =============
