@@ -467,20 +467,23 @@ of an ahead copy and L the cycle in which a lone copy outlasts the hang time.
 Case                               Lanes            Closes              Report taken
 =================================  ===============  ==================  ==============
 Decided slot, copies in or late    All              C as defined above  C + 2
-No majority at the window end,     RET0, RET1       W                   W + 2
-TMR mode
-No majority at the window end,     AW, W, AR, IACK  D + 1 (D is W when  D + 3
-TMR mode                                            the decision is
-                                                    allowed)
+No majority at the window end      RET0, RET1       W                   W + 2
+No majority at the window end      AW, W, AR, IACK  D + 1               D + 3
 AHEAD charge                       All              No close            A + 3
 LONE charge, TMR mode              All              No close            L + 3
 LONE charge, dual mode             RET0             L                   L + 2
 LONE charge, dual mode             AW, W, AR, IACK  No close            L + 3
 =================================  ===============  ==================  ==============
 
+A slot without a majority at its window end occurs only in TMR mode. A bus
+lane decides it at the window end (D equals W) unless the decision waits for
+the outstanding limit or the voted output, as for any bus slot (section 5.2).
+Retire AHEAD charges and retire LONE charges in TMR mode are reported on lane
+RET0 (section 5.1).
+
 A bus lane takes an AHEAD or LONE charge into its report stage only in a cycle
-without a slot close of that lane, so each close in the cycle of the event or
-after it, up to the cycle the charge is taken, delays the charge by one cycle.
+without a slot close of that lane, so each close of that lane from the cycle
+after the event until the charge is taken delays the charge by one cycle.
 A retire charge of this kind joins the RET0 report of the same cycle instead.
 A store whose retire record and W beat are both decided in cycle t with all
 copies in, for example, closes both slots in cycle t + 1, and the two reports
