@@ -313,9 +313,9 @@ module opk_bus_lane
 
   // A decided slot closes at its window end, as a retire slot does, and its
   // missing copies are reported late there
-  assign head_index    = head_q[SlotIdxW-1:0];
+  assign head_index = head_q[SlotIdxW-1:0];
   assign head_complete = ((eligible[head_index] & ~have_q[head_index]) == '0) || expired[head_index];
-  assign close_go      = (head_q != decide_q) && head_complete;
+  assign close_go = (head_q != decide_q) && head_complete;
 
   // ==========================================================================
   // Next state
@@ -478,7 +478,7 @@ module opk_bus_lane
     end else begin
       capture_valid_q <= close_go || test_go || event_take;
       if (close_go) begin
-        capture_source_q  <= ReportClose;
+        capture_source_q <= ReportClose;
         capture_present_q <= present[head_index];
         capture_late_q    <= vote_mask_i & ~have_q[head_index]
                            & (lost_q[head_index] | (expired[head_index] ? eligible[head_index] : '0));

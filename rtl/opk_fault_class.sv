@@ -628,7 +628,8 @@ module opk_fault_class
     incoming = (late_r_i != '0) || (late_b_i != '0) || pc_mismatch_i;
     for (int l = 0; l < NumLanes; l++) begin
       incoming = incoming || (opk_lane_present(Cfg, l) && rpt_i[l].valid && !rpt_i[l].self_test);
-      incoming = incoming || (opk_lane_present(Cfg, l) && lane_rpt[l].valid && !lane_rpt[l].self_test);
+      incoming = incoming ||
+          (opk_lane_present(Cfg, l) && lane_rpt[l].valid && !lane_rpt[l].self_test);
     end
   end
 

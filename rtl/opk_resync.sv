@@ -438,7 +438,7 @@ module opk_resync
   // Core commands, vote exclusion and invalidate
   // ==========================================================================
 
-  logic                              core_event;
+  logic                             core_event;
   logic [NumCores-1:0][OffsetW-1:0] offset;
 
   opk_resync_cores #(
@@ -537,8 +537,8 @@ module opk_resync
     end
   end
 
-  assign stop_aw_o = safe_i || (stop_q && !aw_open);
-  assign stop_ar_o = safe_i || stop_q;
+  assign stop_aw_o  = safe_i || (stop_q && !aw_open);
+  assign stop_ar_o  = safe_i || stop_q;
 
   // Counts cycles since the last halt, resume or run change entered the line,
   // or since the last voted transaction of a stopped command
@@ -621,24 +621,24 @@ module opk_resync
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_q     <= 1'b0;
-      close_q       <= 1'b0;
-      release_q     <= 1'b0;
-      discard_q     <= 1'b0;
-      rollback_q    <= 1'b0;
-      rel_q         <= 1'b0;
-      done_q        <= 1'b0;
-      result_q      <= OPK_SEQ_OK;
-      done_op_q     <= OPK_SEQ_START;
-      copying_q     <= 1'b0;
+      capture_q  <= 1'b0;
+      close_q    <= 1'b0;
+      release_q  <= 1'b0;
+      discard_q  <= 1'b0;
+      rollback_q <= 1'b0;
+      rel_q      <= 1'b0;
+      done_q     <= 1'b0;
+      result_q   <= OPK_SEQ_OK;
+      done_op_q  <= OPK_SEQ_START;
+      copying_q  <= 1'b0;
     end else begin
-      capture_q     <= pass_boundary && wait_any;
-      close_q       <= checkpoint;
-      release_q     <= checkpoint;
-      discard_q     <= discard;
-      rollback_q    <= rollback_take || rollback_rel;
-      rel_q         <= rel_start;
-      done_q        <= finish;
+      capture_q  <= pass_boundary && wait_any;
+      close_q    <= checkpoint;
+      release_q  <= checkpoint;
+      discard_q  <= discard;
+      rollback_q <= rollback_take || rollback_rel;
+      rel_q      <= rel_start;
+      done_q     <= finish;
       if (finish) begin
         result_q  <= finish_result;
         done_op_q <= finish_op;

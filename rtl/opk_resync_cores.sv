@@ -14,22 +14,22 @@ module opk_resync_cores
     // ------------------------------------------------------------------------
     // Steps of the sequence engine
     // ------------------------------------------------------------------------
-    input logic                safe_i,
+    input logic                        safe_i,
     // Only the core sets and offsets of the command are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input opk_seq_cmd_t        cmd_i,
+    input opk_seq_cmd_t                cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                take_i,
-    input logic                advance_i,
-    input logic [  CountW-1:0] count_i,
-    input logic                halt_start_i,
-    input logic [NumCores-1:0] halt_start_set_i,
-    input logic                reset_step_i,
-    input logic                pass_boundary_i,
-    input logic                run_start_i,
-    input logic [NumCores-1:0] resume_set_i,
-    input logic                settle_i,
-    input logic                copy_step_i,
+    input logic                        take_i,
+    input logic                        advance_i,
+    input logic         [  CountW-1:0] count_i,
+    input logic                        halt_start_i,
+    input logic         [NumCores-1:0] halt_start_set_i,
+    input logic                        reset_step_i,
+    input logic                        pass_boundary_i,
+    input logic                        run_start_i,
+    input logic         [NumCores-1:0] resume_set_i,
+    input logic                        settle_i,
+    input logic                        copy_step_i,
 
     // ------------------------------------------------------------------------
     // Core commands and state

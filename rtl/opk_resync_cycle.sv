@@ -10,17 +10,17 @@ module opk_resync_cycle
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                              idle_i,
-    input logic                              rel_start_i,
-    input logic [NumCores-1:0][OffsetW-1:0]  offset_i,
-    input logic [NumCores-1:0]               wait_set_i,
-    input logic [NumCores-1:0]               release_set_i,
-    input logic                              stop_step_i,
-    input logic                              halt_step_i,
-    input logic [  CountW-1:0]               count_i,
-    input logic [NumCores-1:0]               run_i,
-    input logic [NumCores-1:0]               halt_sent_i,
-    input logic [NumCores-1:0]               core_halted_i,
+    input logic                             idle_i,
+    input logic                             rel_start_i,
+    input logic [NumCores-1:0][OffsetW-1:0] offset_i,
+    input logic [NumCores-1:0]              wait_set_i,
+    input logic [NumCores-1:0]              release_set_i,
+    input logic                             stop_step_i,
+    input logic                             halt_step_i,
+    input logic [  CountW-1:0]              count_i,
+    input logic [NumCores-1:0]              run_i,
+    input logic [NumCores-1:0]              halt_sent_i,
+    input logic [NumCores-1:0]              core_halted_i,
 
     output logic count_cycle_o
 );
