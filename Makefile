@@ -18,6 +18,11 @@ JOBS         ?= 4
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 UNIT_CXX_CACHE := OBJCACHE=$(shell command -v ccache 2>/dev/null) VK_PCH_I_FAST= VK_PCH_I_SLOW=
 
+# Line and cover-property counters of the unit testbenches, whose runs add
+# their data files to COVERAGE_DATA
+UNIT_COVERAGE := --coverage-line --coverage-user dv/coverage/coverage.vlt
+COVERAGE_DATA :=
+
 UNIT_TESTS   :=
 TOP_TESTS    :=
 FORMAL_TARGETS :=
@@ -30,18 +35,19 @@ FORMAL_TARGETS :=
 -include syn/synth.mk
 -include syn/power.mk
 
-.PHONY: all ci lint lint_verilator lint_slang test elab $(BUILDS:%=elab_%) formal mutants synth \
+.PHONY: all ci lint lint_verilator lint_slang test coverage elab $(BUILDS:%=elab_%) formal mutants synth \
         clean $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL_TARGETS)
 
 all: ci
 
 # Lint and elab run beside make test, whose top-level testbench build leaves
 # cores idle while its largest files compile. Mutants run after the tests,
-# because the copies start from the objects that make test built. A failing
-# stage fails the run.
+# because the copies start from the objects that make test built, and the
+# coverage check runs beside them on the data of make test. A failing stage
+# fails the run.
 ci:
 	@$(MAKE) --no-print-directory -j 3 lint elab test
-	@$(MAKE) --no-print-directory mutants
+	@$(MAKE) --no-print-directory -k -j 2 coverage mutants
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -74,13 +80,24 @@ lint_slang:
 # Top-level tests first, as they take longest
 test:
 	@mkdir -p $(BUILD)/logs
-	@rm -f $(BUILD)/logs/*.log $(BUILD)/logs/*.rc
+	@rm -f $(BUILD)/logs/*.log $(BUILD)/logs/*.rc $(COVERAGE_DATA)
 	@echo $(TOP_TESTS) $(UNIT_TESTS) | tr ' ' '\n' | \
 	  xargs -P $(JOBS) -I{} sh -c '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; \
 	    echo $$? > $(BUILD)/logs/{}.rc; echo "ran {}"'
 	@grep -h -E '^(RESULT|MEASURE) ' $(BUILD)/logs/*.log || true
 	@$(PYTHON) dv/summary.py --known dv/known_issues.txt $(wildcard dv/tb/known_issues.txt) \
 	  --logs $(BUILD)/logs $(UNIT_TESTS) $(TOP_TESTS)
+
+# ----------------------------------------------------------------------------
+# Code coverage
+# ----------------------------------------------------------------------------
+
+# The binaries of make test carry the line and cover-property counters, and
+# each run writes its own data file, so this target only merges and checks.
+coverage:
+	@$(PYTHON) dv/coverage/coverage.py --build $(BUILD) --exclusions dv/coverage/exclusions.tsv \
+	  --cover-points dv/coverage/cover_points.txt --plan doc/test_plan.rst \
+	  --unit-data $(COVERAGE_DATA)
 
 # ----------------------------------------------------------------------------
 # Elaboration check

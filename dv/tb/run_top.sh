@@ -33,10 +33,12 @@ run_one() {
     name=$(echo "$*" | tr -c 'A-Za-z0-9_\n' '_')
     log=$logs/${flavour}_$name.log
     seed=$(echo "$*" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
+    # Mutant runs keep no coverage data
+    coverage=$logs/${flavour}_$name.dat
+    [ -n "${STOP_ON_FAIL:-}" ] && coverage=/dev/null
     start=$(date +%s%N)
     timeout "$run_limit" "$build/top_$flavour/opk_tb_top" "$@" +verilator+rand+reset+2 \
-        +verilator+seed+"${seed:-1}" +verilator+coverage+file+"$logs/${flavour}_$name.dat" \
-        > "$log" 2>&1
+        +verilator+seed+"${seed:-1}" +verilator+coverage+file+"$coverage" > "$log" 2>&1
     status=$?
     echo "$(( ($(date +%s%N) - start) / 1000000 )) $flavour $*" > "$logs/${flavour}_$name.time"
     test=$(echo "$*" | sed -n 's/.*+test=\([^ ]*\).*/\1/p')

@@ -11,6 +11,7 @@ TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/
   dv/tb/opk_tb_top.sv
 TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_dual_top.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_waivers.vlt
+TOP_COVERAGE_SCOPE := dv/coverage/coverage.vlt
 TOP_BUILDS   := large small
 TOP_JOBS       ?= $(or $(JOBS),2)
 TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
@@ -36,7 +37,8 @@ TOP_BUILD_JOBS ?= $(shell jobs=$(or $(JOBS),4); [ $$jobs -gt 4 ] && echo $$((job
 # instead of 237 s. The runs then need about 7 % more CPU time. Verilator notes
 # that the option may cause ordering problems, which would change the results;
 # twelve runs of the large build gave the same results with and without it.
-TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-user -j $(TOP_BUILD_JOBS) \
+TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-user --coverage-line \
+  -j $(TOP_BUILD_JOBS) \
   -fno-inline -fno-dfg -fno-gate --output-groups 0 \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET -Wno-UNOPTFLAT
@@ -90,12 +92,13 @@ top_rtl_files = $(filter %.sv %.svh,$(shell cat $(TOP_RTL_LIST_$(1)) 2>/dev/null
 # which is therefore used. The largest files start first, because one function
 # of the test setup fills several MB and its file alone takes minutes.
 define top_build_rule
-$(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_TB_REGS_HEADER) $(TOP_RTL_LIST_$(1)) \
+$(BUILD)/top_$(1)/opk_tb_top: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_TB_REGS_HEADER) $(TOP_COVERAGE_SCOPE) \
+  $(TOP_RTL_LIST_$(1)) \
   $(call top_rtl_files,$(1))
 	rm -rf $(BUILD)/top_$(1)/gen
 	mkdir -p $(BUILD)/top_$(1)/obj
 	verilator $(TOP_VERILATOR_FLAGS) $(if $(filter small,$(1)),-DOPK_TB_SMALL) $(TOP_RTL_WAIVERS) \
-	  dv/tb/opk_tb_waivers.vlt \
+	  dv/tb/opk_tb_waivers.vlt $(TOP_COVERAGE_SCOPE) \
 	  -f $(TOP_RTL_LIST_$(1)) $(TOP_TB_FILES) --Mdir $(BUILD)/top_$(1)/gen -o ../opk_tb_top \
 	  > $(BUILD)/top_$(1)/build.log 2>&1 || (tail -40 $(BUILD)/top_$(1)/build.log; exit 1)
 	cd $(BUILD)/top_$(1) && \

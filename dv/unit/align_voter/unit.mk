@@ -12,11 +12,12 @@ ALIGN_VOTER_DEPS  := $(ALIGN_VOTER_RTL) $(ALIGN_VOTER_TB) $(ALIGN_VOTER_DIR)/av_
                      $(RTL_DIR)/opk_typedef.svh
 
 UNIT_TESTS += unit_align_voter
+COVERAGE_DATA += $(ALIGN_VOTER_BUILD)/large/coverage.dat $(ALIGN_VOTER_BUILD)/small/coverage.dat
 
 # One binary per build, selected by the BuildSel parameter
 $(ALIGN_VOTER_BUILD)/%/Vtb_align_voter: $(ALIGN_VOTER_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --assert --timing -j 1 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary $(UNIT_COVERAGE) --assert --timing -j 1 -Wno-fatal -Wno-lint -Wno-style \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
 	  -I$(RTL_DIR) -I$(ALIGN_VOTER_DIR) -GBuildSel=$(if $(filter small,$*),1,0) \
 	  --top-module tb_align_voter -Mdir $(@D) -o Vtb_align_voter \
@@ -30,6 +31,7 @@ unit_align_voter:
 	@status=0; \
 	for b in large small; do \
 	  $(ALIGN_VOTER_BUILD)/$$b/Vtb_align_voter +seed=$(ALIGN_VOTER_SEED) \
-	    +verilator+rand+reset+2 +verilator+seed+$(ALIGN_VOTER_SEED) || status=1; \
+	    +verilator+rand+reset+2 +verilator+seed+$(ALIGN_VOTER_SEED) \
+	    +verilator+coverage+file+$(ALIGN_VOTER_BUILD)/$$b/coverage.dat || status=1; \
 	done; \
 	exit $$status

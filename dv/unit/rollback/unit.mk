@@ -12,17 +12,19 @@ ROLLBACK_SRC  := $(ROLLBACK_RTL) $(ROLLBACK_DIR)/tb_rollback.sv
 ROLLBACK_SEED ?= 1
 
 # Testbench only: the reference model mixes int and vector arithmetic
-ROLLBACK_VFLAGS := --binary --timing --assert -j 2 -I$(RTL_DIR) --top-module tb_rollback \
+ROLLBACK_VFLAGS := --binary $(UNIT_COVERAGE) --timing --assert -j 2 -I$(RTL_DIR) --top-module tb_rollback \
                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
                    -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
 
 .PHONY: unit_rollback lint_rollback
 unit_rollback: $(ROLLBACK_OUT)/large/Vtb_rollback $(ROLLBACK_OUT)/small/Vtb_rollback
 	$(ROLLBACK_OUT)/large/Vtb_rollback +seed=$(ROLLBACK_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(ROLLBACK_SEED) > $(ROLLBACK_OUT)/large.log 2>&1; \
+	  +verilator+seed+$(ROLLBACK_SEED) +verilator+coverage+file+$(ROLLBACK_OUT)/large.dat \
+	  > $(ROLLBACK_OUT)/large.log 2>&1; \
 	  large=$$?; \
 	$(ROLLBACK_OUT)/small/Vtb_rollback +seed=$(ROLLBACK_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(ROLLBACK_SEED) > $(ROLLBACK_OUT)/small.log 2>&1; \
+	  +verilator+seed+$(ROLLBACK_SEED) +verilator+coverage+file+$(ROLLBACK_OUT)/small.dat \
+	  > $(ROLLBACK_OUT)/small.log 2>&1; \
 	  small=$$?; \
 	grep -h -E "^(RESULT|MEASURE)|Assertion failed" $(ROLLBACK_OUT)/large.log $(ROLLBACK_OUT)/small.log; \
 	test $$large -eq 0 -a $$small -eq 0
@@ -46,3 +48,4 @@ lint_rollback:
 	done
 
 UNIT_TESTS += unit_rollback
+COVERAGE_DATA += $(ROLLBACK_OUT)/large.dat $(ROLLBACK_OUT)/small.dat

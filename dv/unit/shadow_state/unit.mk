@@ -27,7 +27,7 @@ SHADOW_STATE_SOURCES := \
 #   WAITCONST    the large build is started by a constant
 # The C++ is compiled at -O0 because its build time dominates this short run.
 SHADOW_STATE_VFLAGS := \
-  --binary --timing --assert -j 2 \
+  --binary $(UNIT_COVERAGE) --timing --assert -j 2 \
   -I$(RTL_DIR) \
   -Wno-MULTIDRIVEN -Wno-ZERODLY -Wno-WAITCONST \
   --top-module tb_shadow_state \
@@ -40,7 +40,9 @@ unit_shadow_state:
 	  $(SHADOW_STATE_SOURCES) > $(SHADOW_STATE_OUT)/build.log 2>&1 \
 	  || { cat $(SHADOW_STATE_OUT)/build.log; exit 1; }
 	for seed in $(SHADOW_STATE_SEEDS); do \
-	  $(SHADOW_STATE_OUT)/tb_shadow_state +seed=$$seed +verilator+rand+reset+2 || exit 1; \
+	  $(SHADOW_STATE_OUT)/tb_shadow_state +seed=$$seed +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$(SHADOW_STATE_OUT)/seed$$seed.dat || exit 1; \
 	done
 
 UNIT_TESTS += unit_shadow_state
+COVERAGE_DATA += $(foreach seed,$(SHADOW_STATE_SEEDS),$(SHADOW_STATE_OUT)/seed$(seed).dat)
