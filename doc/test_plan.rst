@@ -348,6 +348,15 @@ reset.mid_traffic          Reset applied in mid-traffic
 watchdog.expired           The cycle watchdog ended a run
 =========================  ==========================================================
 
+``make coverage`` requires a hit of every point in the regression. The names
+that it checks are listed in ``dv/coverage/cover_points.txt``, one per line.
+That list takes every testbench fault kind on every core, every stagger and
+both monitor lanes. For fault codes it takes the lanes that the fault-kind
+table of the interface specification (section 6.4) allows: every voter lane
+for a kind that carries the lane of its report or cause, AW for BUS_ERROR and
+lane 0 for the other kinds. The check fails when a name of the list matches no
+pattern of the table above or a pattern has no name in the list.
+
 6. Measurements
 ===============
 
@@ -460,3 +469,46 @@ rready_window_in and rready_window_out, for read data only. Where the lane of
 a first disagreement depends on timing (a load or store that differs first
 after a register corruption, or a hung core with a request waiting), the
 counter check falls back to the codes seen.
+
+9. Code coverage
+================
+
+Both top-level binaries of ``make test`` and the unit testbenches are built
+with the line and branch counters of Verilator (``--coverage-line``) beside
+the cover properties of the design (``--coverage-user``). Testbench sources
+are compiled without counters. Every run writes its own data file, and
+``make coverage`` merges the files of the last ``make test`` with
+``verilator_coverage`` and checks them without compiling anything. Mutant runs
+write no data.
+
+Only files in ``rtl/`` count. A line is covered when a block that contains it
+was entered in at least one run. A branch arm is one outcome of an ``if``
+(including the implicit else), a ``case`` item or a conditional operator, as
+Verilator counts them. Counts are summed over the instances of a module and
+over both builds, so an arm that exists in one build only is covered by that
+build. Continuous assignments carry no line counter, so a file of assignments
+alone (``opk_majority.sv``) has no figure.
+
+The limits of the check are listed below.
+
+=========================  ========================================
+Figure                     Limit
+=========================  ========================================
+Line coverage              at least 90 % of the lines not excluded
+Branch coverage            at least 90 % of the arms not excluded
+Test-plan cover points     every name hit at least once (section 5)
+=========================  ========================================
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per file and
+line range with the text of the range's first line and a written reason. Code
+is excluded only when no correct run can reach it, for example the default
+arm of a case that lists every value, or code that serves an assertion only.
+Code that no test reaches is reported as uncovered and never excluded. A row
+whose text is no longer found once in its file fails the check, and so does a
+row that excludes no counted line.
+
+The check also fails when a run of the run list left no data file, when a
+unit testbench data file is missing, or when the cover totals of the
+regression are missing. The report (``coverage/report.txt`` in the build
+folder) gives the figures per file, the largest uncovered regions and the
+branch arms never taken. The merged data is also written as an lcov file.
