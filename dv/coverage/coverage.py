@@ -2,12 +2,11 @@
 # ============================================================================
 # coverage.py  RTL code coverage and test-plan cover point check
 # ============================================================================
-"""Merges the coverage data of the regression and checks it.
+"""Merges the coverage data of the last make test and checks it.
 
-Line and branch figures count only files under rtl/. A missing data file,
-an unparsed record, a bad exclusion row or a missing input fails the check,
-as does a figure under its threshold or a test-plan cover point without a
-hit.
+Line and branch figures count files under rtl/ only. A missing data file, an
+unparsed record, a bad exclusion row or a missing input fails the check, as
+does a figure under its limit or a test-plan cover point without a hit.
 """
 
 import argparse
@@ -20,43 +19,34 @@ import sys
 LINE_LIMIT = 90.0
 BRANCH_LIMIT = 90.0
 REGIONS_SHOWN = 5
+ARMS_SHOWN = 12
+REGION_GAP = 3
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-
+EXCLUSION_HEADER = ["file", "lines", "text", "reason"]
 
 
 # ----------------------------------------------------------------------------
-# Inputs
+# Data files
 # ----------------------------------------------------------------------------
-
-def run_lines(path):
-    lines = [line.split() for line in pathlib.Path(path).read_text().splitlines()]
-    return [line for line in lines if line]
-
 
 def data_files(build, unit_data, problems):
     """Returns the data file of every top-level and unit run."""
     logs = build / "top_logs"
     runs = build / "top_runs.txt"
     if not runs.is_file():
-        problems.append(f"run list {runs.name} missing, make test has not run")
+        problems.append(f"run list {runs} missing, make test has not run")
         return []
-    expected = len(run_lines(runs))
-    files = []
+    expected = len([line for line in runs.read_text().splitlines() if line.strip()])
     stems = sorted(log.stem for log in logs.glob("*.log")) if logs.is_dir() else []
     if len(stems) != expected:
         problems.append(f"{len(stems)} top-level run logs for {expected} runs in the run list")
-    for stem in stems:
-        data = logs / f"{stem}.dat"
-        if not data.is_file() or data.stat().st_size == 0:
-            problems.append(f"no coverage data from run {stem}")
-        else:
-            files.append(data)
 
-    for data in unit_data:
-        if not data.is_file() or data.stat().st_size == 0:
-            problems.append(f"no coverage data {data} from a unit testbench")
-        else:
+    files = []
+    for data in [logs / f"{stem}.dat" for stem in stems] + list(unit_data):
+        if data.is_file() and data.stat().st_size > 0:
             files.append(data)
+        else:
+            problems.append(f"no coverage data file {data.name} in {data.parent}")
     return files
 
 
@@ -64,8 +54,9 @@ def merge(files, out):
     """Merges the data files with verilator_coverage; returns an error or None."""
     merged = out / "merged.dat"
     info = out / "merged.info"
-    listing = out / "inputs.txt"
-    listing.write_text("".join(f"{file}\n" for file in files))
+    for stale in (merged, info):
+        stale.unlink(missing_ok=True)
+    (out / "inputs.txt").write_text("".join(f"{file}\n" for file in files))
     commands = (
         ["verilator_coverage", "--write", str(merged)] + [str(file) for file in files],
         ["verilator_coverage", "--write-info", str(info), str(merged)],
@@ -83,9 +74,9 @@ def merge(files, out):
 
 
 def parse_points(path, problems):
-    """Reads a coverage data file; returns one dict per point."""
+    """Reads a coverage data file; returns one dict of keys per point."""
     points = []
-    for number, line in enumerate(pathlib.Path(path).read_text(errors="replace").splitlines(), 1):
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if not line.startswith("C "):
             continue
         match = RECORD.match(line)
@@ -123,6 +114,45 @@ def rtl_name(path):
     return "/".join(parts[index:])
 
 
+def collect(points, problems):
+    """Sums lines, branch arms and cover properties of rtl/ over instances."""
+    line_hits = collections.defaultdict(int)
+    branch_hits = collections.defaultdict(int)
+    user_hits = collections.defaultdict(int)
+    for point in points:
+        name = rtl_name(point.get("f", ""))
+        page = point.get("page", "")
+        if name is None:
+            continue
+        if not point.get("l", "").isdigit():
+            problems.append(f"point without a line in {name}")
+            continue
+        line = int(point["l"])
+        if page.startswith("v_user"):
+            user_hits[(name, line, point.get("o", ""))] += point["count"]
+            continue
+        if not page.startswith(("v_line", "v_branch")):
+            continue
+
+        # An implicit else arm has no lines of its own
+        if "S" in point:
+            covered = line_set(point["S"], line)
+            if covered is None:
+                problems.append(f"line set of {name}:{line} not parsed")
+                continue
+            for number in covered:
+                line_hits[(name, number)] = max(line_hits[(name, number)], point["count"])
+        # Verilator files case items under lines; they are branch arms here
+        if page.startswith("v_branch") or point.get("o") == "case":
+            branch_hits[(name, line, point.get("n", "0"), point.get("o", ""))] += point["count"]
+
+    if points and not line_hits:
+        problems.append("merged data holds no line of rtl/")
+    if line_hits and not branch_hits:
+        problems.append("merged data holds no branch arm of rtl/")
+    return line_hits, branch_hits, user_hits
+
+
 # ----------------------------------------------------------------------------
 # Exclusions
 # ----------------------------------------------------------------------------
@@ -130,14 +160,17 @@ def rtl_name(path):
 def load_exclusions(path, repo, problems):
     """Returns (file, first, last, reason) rows, each anchored on its text."""
     rows = []
-    lines = pathlib.Path(path).read_text().splitlines()
-    body = [line for line in lines if line.strip() and not line.startswith("#")]
-    if not body or body[0].split("\t") != ["file", "lines", "text", "reason"]:
-        problems.append(f"{path.name}: header must be file, lines, text, reason")
+    if not path.is_file():
+        problems.append(f"exclusion file {path} missing")
+        return rows
+    body = [line for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")]
+    if not body or body[0].split("\t") != EXCLUSION_HEADER:
+        problems.append(f"{path.name}: header must be {', '.join(EXCLUSION_HEADER)}")
         return rows
     for line in body[1:]:
         fields = line.split("\t")
-        if len(fields) != 4 or not all(field.strip() for field in fields):
+        if len(fields) != len(EXCLUSION_HEADER) or not all(field.strip() for field in fields):
             problems.append(f"{path.name}: row without four filled fields: {line[:80]}")
             continue
         name, span, text, reason = (field.strip() for field in fields)
@@ -149,13 +182,13 @@ def load_exclusions(path, repo, problems):
         first = int(match.group(1))
         last = int(match.group(2) or first)
 
-        # Edits above a row move its lines; the text of the first line finds
-        # them again where it occurs exactly once
+        # Edits above a row move its lines. The text of the first line finds
+        # them again only where it occurs exactly once in the file.
         source_lines = [item.strip() for item in source.read_text().splitlines()]
         if not (0 < first <= len(source_lines) and source_lines[first - 1] == text):
             found = [index + 1 for index, item in enumerate(source_lines) if item == text]
             if len(found) != 1:
-                problems.append(f"{path.name}: text of {name} {span} not found once")
+                problems.append(f"{path.name}: text of row {name} {span} not found once")
                 continue
             last += found[0] - first
             first = found[0]
@@ -163,17 +196,18 @@ def load_exclusions(path, repo, problems):
     return rows
 
 
-def excluded(rows, name, line):
-    return any(row[0] == name and row[1] <= line <= row[2] for row in rows)
+def row_of(rows, name, line):
+    return next((index for index, row in enumerate(rows)
+                 if row[0] == name and row[1] <= line <= row[2]), None)
 
 
 # ----------------------------------------------------------------------------
-# Cover points of the test plan
+# Test-plan cover points
 # ----------------------------------------------------------------------------
 
 def plan_patterns(plan, problems):
     """Returns the name patterns of the cover point table of the test plan."""
-    text = pathlib.Path(plan).read_text().splitlines()
+    text = plan.read_text().splitlines() if plan.is_file() else []
     start = next((index for index, line in enumerate(text)
                   if re.match(r"^\d+\.\s+Cover points\s*$", line)), None)
     if start is None:
@@ -201,31 +235,36 @@ def pattern_regex(pattern):
     return re.compile(regex + "$")
 
 
-def check_cover_points(args, problems):
-    patterns = plan_patterns(args.plan, problems)
-    names = [line.strip() for line in pathlib.Path(args.cover_points).read_text().splitlines()
-             if line.strip() and not line.startswith("#")]
-    regexes = [(pattern, pattern_regex(pattern)) for pattern in patterns]
+def cover_points(args, problems):
+    """Returns the listed cover point names and the regression totals."""
+    patterns = [(pattern, pattern_regex(pattern))
+                for pattern in plan_patterns(args.plan, problems)]
+    names = []
+    if args.cover_points.is_file():
+        names = [line.strip() for line in args.cover_points.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")]
+    if not names:
+        problems.append(f"cover point list {args.cover_points} missing or empty")
+
     matched = collections.Counter()
     for name in names:
-        owners = [pattern for pattern, regex in regexes if regex.match(name)]
+        owners = [pattern for pattern, regex in patterns if regex.match(name)]
         if len(owners) != 1:
             problems.append(f"cover point {name} matches {len(owners)} test-plan patterns")
-        for owner in owners:
-            matched[owner] += 1
-    for pattern in patterns:
+        matched.update(owners)
+    for pattern, _ in patterns:
         if not matched[pattern]:
             problems.append(f"test-plan cover point {pattern} has no name in the list")
 
     totals = args.build / "top_cover.txt"
     hits = {}
     if not totals.is_file():
-        problems.append("cover totals top_cover.txt missing, make test has not run")
+        problems.append(f"cover totals {totals} missing, make test has not run")
         return names, hits
     for line in totals.read_text().splitlines():
         fields = line.split()
         if len(fields) != 3 or fields[0] != "COVER" or not fields[2].isdigit():
-            problems.append(f"top_cover.txt line not parsed: {line[:80]}")
+            problems.append(f"{totals.name} line not parsed: {line[:80]}")
             continue
         hits[fields[1]] = int(fields[2])
     return names, hits
@@ -243,11 +282,52 @@ def regions(lines):
     """Groups sorted line numbers into (first, last, count) runs."""
     groups = []
     for line in lines:
-        if groups and line - groups[-1][1] <= 3:
+        if groups and line - groups[-1][1] <= REGION_GAP:
             groups[-1] = (groups[-1][0], line, groups[-1][2] + 1)
         else:
             groups.append((line, line, 1))
     return groups
+
+
+def file_figures(name, line_hits, branch_hits, rows, used_rows):
+    """Returns [hit, counted, excluded] of lines and arms and the misses."""
+    lines = [0, 0, 0]
+    arms = [0, 0, 0]
+    missed_lines = []
+    missed_arms = []
+    for (file, line), count in sorted(line_hits.items()):
+        if file != name:
+            continue
+        row = row_of(rows, name, line)
+        if row is not None:
+            lines[2] += 1
+            used_rows.add(row)
+        elif count:
+            lines[0] += 1
+            lines[1] += 1
+        else:
+            lines[1] += 1
+            missed_lines.append(line)
+    for (file, line, _, comment), count in sorted(branch_hits.items()):
+        if file != name:
+            continue
+        row = row_of(rows, name, line)
+        if row is not None:
+            arms[2] += 1
+            used_rows.add(row)
+        elif count:
+            arms[0] += 1
+            arms[1] += 1
+        else:
+            arms[1] += 1
+            missed_arms.append((line, comment))
+    return lines, arms, missed_lines, missed_arms
+
+
+def figure_row(label, lines, arms):
+    return (f"{label:28} {lines[0]:>6}/{lines[1]:<6} {percent(lines[0], lines[1]):6.1f} "
+            f"{lines[2]:>5}   {arms[0]:>5}/{arms[1]:<5} {percent(arms[0], arms[1]):6.1f} "
+            f"{arms[2]:>5}")
 
 
 def main():
@@ -262,181 +342,99 @@ def main():
     out = args.build / "coverage"
     out.mkdir(parents=True, exist_ok=True)
     problems = []
-    report = []
 
-    # Merge
+    # Merge and sum
     files = data_files(args.build, args.unit_data, problems)
+    points = []
     if not files:
         problems.append("no coverage data to merge")
     else:
         error = merge(files, out)
         if error:
             problems.append(error)
-    merged = out / "merged.dat"
-    points = parse_points(merged, problems) if merged.is_file() and files else []
-
-    # Lines and branch arms of rtl/, summed over instances and builds
-    line_hits = collections.defaultdict(int)
-    branch_hits = collections.defaultdict(int)
-    user_hits = collections.defaultdict(int)
-    for point in points:
-        name = rtl_name(point.get("f", ""))
-        page = point.get("page", "")
-        if name is None:
-            continue
-        if not point.get("l", "").isdigit():
-            problems.append(f"point without a line in {name}")
-            continue
-        line = int(point["l"])
-        if page.startswith("v_user"):
-            user_hits[(name, line, point.get("o", ""))] += point["count"]
-            continue
-        if not page.startswith(("v_line", "v_branch")):
-            continue
-
-        # An implicit else arm has no lines of its own
-        if "S" in point:
-            covered = line_set(point["S"], line)
-            if covered is None:
-                problems.append(f"line set of {name}:{line} not parsed")
-                continue
-            for number in covered:
-                line_hits[(name, number)] = max(line_hits[(name, number)], point["count"])
-        if page.startswith("v_branch"):
-            branch_hits[(name, line, point.get("n", "0"), point.get("o", ""))] += point["count"]
-    if points and not line_hits:
-        problems.append("merged data holds no line coverage of rtl/")
-    if line_hits and not branch_hits:
-        problems.append("merged data holds no branch arm of rtl/")
-
+        else:
+            points = parse_points(out / "merged.dat", problems)
+    line_hits, branch_hits, user_hits = collect(points, problems)
     rows = load_exclusions(args.exclusions, repo, problems)
-    used_rows = set()
 
     # Per-file figures
-    files_seen = sorted({name for name, _ in line_hits})
-    summary = {}
-    for name in files_seen:
-        counts = {"lines": [0, 0, 0], "branches": [0, 0, 0]}
-        missed_lines = []
-        missed_branches = []
-        for (file, line), count in sorted(line_hits.items()):
-            if file != name:
-                continue
-            row = next((index for index, row in enumerate(rows)
-                        if row[0] == name and row[1] <= line <= row[2]), None)
-            if row is not None:
-                counts["lines"][2] += 1
-                used_rows.add(row)
-                continue
-            counts["lines"][1] += 1
-            if count:
-                counts["lines"][0] += 1
-            else:
-                missed_lines.append(line)
-        for (file, line, column, comment), count in sorted(branch_hits.items()):
-            if file != name:
-                continue
-            if excluded(rows, name, line):
-                counts["branches"][2] += 1
-                continue
-            counts["branches"][1] += 1
-            if count:
-                counts["branches"][0] += 1
-            else:
-                missed_branches.append((line, comment))
-        summary[name] = (counts, missed_lines, missed_branches)
-
+    report = ["Code coverage of rtl/ over the last make test", f"data files merged: {len(files)}", ""]
+    header = f"{'file':28} {'lines':>13} {'%':>6} {'excl':>5}   {'arms':>11} {'%':>6} {'excl':>5}"
+    report += [header, "-" * len(header)]
+    used_rows = set()
+    total_lines = [0, 0, 0]
+    total_arms = [0, 0, 0]
+    misses = {}
+    for name in sorted({file for file, _ in line_hits}):
+        lines, arms, missed_lines, missed_arms = file_figures(name, line_hits, branch_hits,
+                                                              rows, used_rows)
+        total_lines = [a + b for a, b in zip(total_lines, lines)]
+        total_arms = [a + b for a, b in zip(total_arms, arms)]
+        misses[name] = (missed_lines, missed_arms)
+        report.append(figure_row(pathlib.PurePosixPath(name).name, lines, arms))
+    report += ["-" * len(header), figure_row("total", total_lines, total_arms)]
+    line_figure = percent(total_lines[0], total_lines[1])
+    branch_figure = percent(total_arms[0], total_arms[1])
+    report.append(f"limits: lines {LINE_LIMIT:.0f} %, branch arms {BRANCH_LIMIT:.0f} %, "
+                  "excluded points not counted")
     for index, row in enumerate(rows):
         if index not in used_rows:
-            problems.append(f"exclusion {row[0]} {row[1]}-{row[2]} covers no line point")
+            problems.append(f"exclusion {row[0]} {row[1]}-{row[2]} excludes no counted point")
 
-    # Report
-    report.append("Code coverage of rtl/ over the make test regression")
-    report.append(f"data files merged: {len(files)}")
-    report.append("")
-    header = f"{'file':28} {'lines':>15} {'%':>6} {'excl':>5}  {'branches':>15} {'%':>6} {'excl':>5}"
-    report.append(header)
-    report.append("-" * len(header))
-    total = {"lines": [0, 0, 0], "branches": [0, 0, 0]}
-    for name in files_seen:
-        counts = summary[name][0]
-        for kind in total:
-            total[kind] = [a + b for a, b in zip(total[kind], counts[kind])]
-        line_hit, line_all, line_excl = counts["lines"]
-        arm_hit, arm_all, arm_excl = counts["branches"]
-        report.append(f"{pathlib.PurePosixPath(name).name:28} {line_hit:>7}/{line_all:<7} "
-                      f"{percent(line_hit, line_all):6.1f} {line_excl:>5}  "
-                      f"{arm_hit:>7}/{arm_all:<7} {percent(arm_hit, arm_all):6.1f} {arm_excl:>5}")
-    report.append("-" * len(header))
-    line_figure = percent(total["lines"][0], total["lines"][1])
-    branch_figure = percent(total["branches"][0], total["branches"][1])
-    report.append(f"{'total':28} {total['lines'][0]:>7}/{total['lines'][1]:<7} {line_figure:6.1f} "
-                  f"{total['lines'][2]:>5}  {total['branches'][0]:>7}/{total['branches'][1]:<7} "
-                  f"{branch_figure:6.1f} {total['branches'][2]:>5}")
-    report.append(f"thresholds: lines {LINE_LIMIT:.0f} %, branches {BRANCH_LIMIT:.0f} % "
-                  "after exclusions")
     listed = set()
     for listing in ("opk_large.f", "opk_small.f"):
         for entry in (repo / "rtl" / listing).read_text().split():
-            if entry.startswith("rtl/") and entry.endswith(".sv") and entry not in files_seen:
+            if entry.startswith("rtl/") and entry.endswith(".sv") and entry not in misses:
                 listed.add(entry)
     if listed:
-        report.append("files of the build lists without line points: " + " ".join(sorted(listed)))
+        report.append("files of the build lists without counters: " + " ".join(sorted(listed)))
 
     # Uncovered regions, largest first
-    report.append("")
-    report.append("Uncovered regions per file (lines, largest first) and branch arms never taken")
-    for name in files_seen:
-        _, missed_lines, missed_branches = summary[name]
-        if not missed_lines and not missed_branches:
+    report += ["", "Uncovered lines (regions, largest first) and branch arms never taken"]
+    for name, (missed_lines, missed_arms) in misses.items():
+        if not missed_lines and not missed_arms:
             continue
         groups = sorted(regions(missed_lines), key=lambda group: (-group[2], group[0]))
-        report.append(f"{name}: {len(missed_lines)} lines, {len(missed_branches)} branch arms")
+        report.append(f"{name}: {len(missed_lines)} lines, {len(missed_arms)} arms")
         for first, last, count in groups[:REGIONS_SHOWN]:
             span = f"{first}" if first == last else f"{first}-{last}"
             report.append(f"  lines {span:12} {count} uncovered")
         if len(groups) > REGIONS_SHOWN:
             report.append(f"  and {len(groups) - REGIONS_SHOWN} smaller regions")
-        arms = " ".join(f"{line}:{comment.split()[0]}" for line, comment in missed_branches[:12])
-        if arms:
-            more = len(missed_branches) - 12
+        if missed_arms:
+            arms = " ".join(f"{line}:{comment}" for line, comment in missed_arms[:ARMS_SHOWN])
+            more = len(missed_arms) - ARMS_SHOWN
             report.append(f"  arms {arms}" + (f" and {more} more" if more > 0 else ""))
 
-    # Design cover properties
-    report.append("")
-    report.append("Design cover properties")
+    # Design cover properties, reported without a limit
+    report += ["", "Cover properties of the design"]
     if not user_hits:
         report.append("  none in the merged data")
-    for (name, line, comment), count in sorted(user_hits.items()):
-        report.append(f"  {name}:{line} {count} hits{'' if count else ' (never hit)'}")
+    for (name, line, _), count in sorted(user_hits.items()):
+        report.append(f"  {name}:{line} {count} hits" + ("" if count else " (never hit)"))
 
-    # Exclusions
-    report.append("")
-    report.append(f"Exclusions: {len(rows)} rows")
+    report += ["", f"Exclusions: {len(rows)} rows"]
     for name, first, last, reason in rows:
         span = f"{first}" if first == last else f"{first}-{last}"
         report.append(f"  {name} {span}: {reason}")
 
     # Test-plan cover points
-    names, hits = check_cover_points(args, problems)
+    names, hits = cover_points(args, problems)
     missed = [name for name in names if hits.get(name, 0) == 0]
-    report.append("")
-    report.append(f"Test-plan cover points: {len(names) - len(missed)} of {len(names)} hit")
-    for name in missed:
-        report.append(f"  never hit: {name}")
+    report += ["", f"Test-plan cover points: {len(names) - len(missed)} of {len(names)} hit"]
+    report += [f"  never hit: {name}" for name in missed]
 
     # Verdict
     failures = list(problems)
-    if total["lines"][1] and line_figure < LINE_LIMIT:
-        failures.append(f"line coverage {line_figure:.1f} % below {LINE_LIMIT:.0f} %")
-    if total["branches"][1] and branch_figure < BRANCH_LIMIT:
-        failures.append(f"branch coverage {branch_figure:.1f} % below {BRANCH_LIMIT:.0f} %")
+    if not total_lines[1] or line_figure < LINE_LIMIT:
+        failures.append(f"line coverage {line_figure:.1f} % under {LINE_LIMIT:.0f} %")
+    if not total_arms[1] or branch_figure < BRANCH_LIMIT:
+        failures.append(f"branch coverage {branch_figure:.1f} % under {BRANCH_LIMIT:.0f} %")
     if missed:
         failures.append(f"{len(missed)} test-plan cover points never hit")
     report.append("")
-    for failure in failures:
-        report.append(f"COVERAGE FAIL {failure}")
-    report.append(f"coverage: lines {line_figure:.1f} %, branches {branch_figure:.1f} %, "
+    report += [f"COVERAGE FAIL {failure}" for failure in failures]
+    report.append(f"coverage: lines {line_figure:.1f} %, branch arms {branch_figure:.1f} %, "
                   f"cover points {len(names) - len(missed)}/{len(names)}, "
                   + ("FAIL" if failures else "PASS"))
     text = "\n".join(report) + "\n"

@@ -37,6 +37,13 @@ TOP_BUILD_JOBS ?= $(shell jobs=$(or $(JOBS),4); [ $$jobs -gt 4 ] && echo $$((job
 # instead of 237 s. The runs then need about 7 % more CPU time. Verilator notes
 # that the option may cause ordering problems, which would change the results;
 # twelve runs of the large build gave the same results with and without it.
+#
+# The line and branch counters (--coverage-line) serve make coverage, so that
+# it needs no build of its own. With them the small build took 370 s of CPU
+# time instead of 336 s (+10 %), and eight runs of it 42.6 s instead of 37.9 s
+# (+12 %). Each run writes a data file of about 300 KB. The testbench sources
+# carry no counters. Mutant copies start from these objects and keep the
+# counters, but their runs write no data file.
 TOP_VERILATOR_FLAGS := --cc --exe --main --timing --assert --coverage-user --coverage-line \
   -j $(TOP_BUILD_JOBS) \
   -fno-inline -fno-dfg -fno-gate --output-groups 0 \
