@@ -504,9 +504,8 @@ line range with the text of the range's first line and a written reason. Code
 is excluded only when no correct run can reach it (the default arm of a case
 that lists every state, a function evaluated at elaboration only) or when the
 Verilator model keeps no counter for it. Verilator 5.052 emits no counter in
-an ``if`` arm or ``case`` item of a function that ends in ``return``, and none
-in either arm of a condition on a build parameter, so such arms read zero
-whether they are taken or not. Code that no test reaches is reported as
+an ``if`` arm or ``case`` item of a function that ends in ``return``, so such
+an arm reads zero whether it is taken or not. Code that no test reaches is reported as
 uncovered and never excluded. A row whose text is no longer found once in its
 file fails the check, and so does a row that excludes no counted line.
 
