@@ -478,8 +478,8 @@ with the line and branch counters of Verilator (``--coverage-line``) beside
 the cover properties of the design (``--coverage-user``). Testbench sources
 are compiled without counters. Every run writes its own data file, and
 ``make coverage`` merges the files of the last ``make test`` with
-``verilator_coverage`` and checks them without compiling anything. Mutant runs
-write no data.
+``verilator_coverage`` and checks them without compiling anything. Top-level mutant runs
+write no data file.
 
 Only files in ``rtl/`` count. A line is covered when a block that contains it
 was entered in at least one run. A branch arm is one outcome of an ``if``
@@ -505,9 +505,10 @@ is excluded only when no correct run can reach it (the default arm of a case
 that lists every state, a function evaluated at elaboration only) or when the
 Verilator model keeps no counter for it. Verilator 5.052 emits no counter in
 an ``if`` arm or ``case`` item of a function that ends in ``return``, so such
-an arm reads zero whether it is taken or not. Code that no test reaches is reported as
-uncovered and never excluded. A row whose text is no longer found once in its
-file fails the check, and so does a row that excludes no counted line.
+an arm reads zero whether it is taken or not. Code that no test reaches is
+reported as uncovered and never excluded. A row whose text is no longer found
+once in its file fails the check, and so does a row that excludes no counted
+line.
 
 The check also fails when a run of the run list left no data file, when a
 unit testbench data file is missing, or when the cover totals of the
