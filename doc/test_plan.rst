@@ -476,10 +476,10 @@ counter check falls back to the codes seen.
 Both top-level binaries of ``make test`` and the unit testbenches are built
 with the line and branch counters of Verilator (``--coverage-line``) beside
 the cover properties of the design (``--coverage-user``). Testbench sources
-are compiled without counters. Every run writes its own data file, and
-``make coverage`` merges the files of the last ``make test`` with
-``verilator_coverage`` and checks them without compiling anything. Top-level mutant runs
-write no data file.
+are compiled without counters. Every run writes its own data file, and ``make
+coverage`` merges the files of the last ``make test`` with
+``verilator_coverage`` and checks them without compiling anything. Top-level
+mutant runs write no data file.
 
 Only files in ``rtl/`` count. A line is covered when a block that contains it
 was entered in at least one run. A branch arm is one outcome of an ``if``
