@@ -476,8 +476,8 @@ counter check falls back to the codes seen.
 Both top-level binaries of ``make test`` and the unit testbenches are built
 with the line and branch counters of Verilator (``--coverage-line``) beside
 the cover properties of the design (``--coverage-user``). Testbench sources
-are compiled without counters. Every run writes its own data file, and ``make
-coverage`` merges the files of the last ``make test`` with
+are compiled without counters. Every run writes its own data file, and
+``make coverage`` merges the files of the last ``make test`` with
 ``verilator_coverage`` and checks them without compiling anything. Top-level
 mutant runs write no data file.
 
