@@ -515,3 +515,21 @@ unit testbench data file is missing, or when the cover totals of the
 regression are missing. The report (``coverage/report.txt`` in the build
 folder) gives the figures per file, the largest uncovered regions and the
 branch arms never taken. The merged data is also written as an lcov file.
+
+The figures below were measured by ``make coverage`` after ``make test`` (574
+top-level runs and six unit testbenches, 585 data files). The check fails on
+the cover points. Their 27 names never hit are given in the report: 26 pairs of
+fault-code kind and lane (AHEAD, LONE, PERMANENT and SELF_TEST on most lanes)
+and ``watchdog.expired``, which only a run that fails on its cycle watchdog
+can hit.
+
+=========================  ==============  ==========  ========
+Figure                     Covered         Excluded    Limit
+=========================  ==============  ==========  ========
+Lines                      2746 of 2770    26          90 %
+                           (99.1 %)
+Branch arms                1006 of 1018    24          90 %
+                           (98.8 %)
+Test-plan cover points     92 of 119       none        119
+=========================  ==============  ==========  ========
+
