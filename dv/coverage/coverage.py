@@ -33,13 +33,13 @@ def data_files(build, unit_data, problems):
     """Returns the data file of every top-level and unit run."""
     logs = build / "top_logs"
     runs = build / "top_runs.txt"
+    stems = sorted(log.stem for log in logs.glob("*.log")) if logs.is_dir() else []
     if not runs.is_file():
         problems.append(f"run list {runs} missing, make test has not run")
-        return []
-    expected = len([line for line in runs.read_text().splitlines() if line.strip()])
-    stems = sorted(log.stem for log in logs.glob("*.log")) if logs.is_dir() else []
-    if len(stems) != expected:
-        problems.append(f"{len(stems)} top-level run logs for {expected} runs in the run list")
+    else:
+        expected = len([line for line in runs.read_text().splitlines() if line.strip()])
+        if len(stems) != expected:
+            problems.append(f"{len(stems)} top-level run logs for {expected} runs in the run list")
 
     files = []
     for data in [logs / f"{stem}.dat" for stem in stems] + list(unit_data):
