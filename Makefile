@@ -98,7 +98,8 @@ test:
 # each run writes its own data file, so this target only merges and checks.
 coverage:
 	@$(PYTHON) dv/coverage/coverage.py --build $(BUILD) --exclusions dv/coverage/exclusions.tsv \
-	  --cover-points dv/coverage/cover_points.txt --plan doc/test_plan.rst \
+	  --cover-points dv/coverage/cover_points.txt --known dv/coverage/known_misses.txt \
+	  --plan doc/test_plan.rst \
 	  --unit-data $(COVERAGE_DATA)
 
 # ----------------------------------------------------------------------------

@@ -354,8 +354,14 @@ That list takes every testbench fault kind on every core, every stagger and
 both monitor lanes. For fault codes it takes the lanes that the fault-kind
 table of the interface specification (section 6.4) allows: every voter lane
 for a kind that carries the lane of its report or cause, AW for BUS_ERROR and
-lane 0 for the other kinds. The check fails when a name of the list matches no
+lane 0 for the other kinds. LATE, AHEAD and LONE charges of the retire stream
+are reported on RET0 (interface specification, section 5.1), so RET1 is left
+out for those three kinds. The check fails when a name of the list matches no
 pattern of the table above or a pattern has no name in the list.
+
+Points that the regression does not hit yet are listed with their reasons in
+``dv/coverage/known_misses.txt``. They are reported as known and do not fail
+the check, and the README lists them.
 
 6. Measurements
 ===============

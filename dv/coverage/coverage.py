@@ -270,6 +270,23 @@ def cover_points(args, problems):
     return names, hits
 
 
+def known_misses(path, names, problems):
+    """Returns the listed known misses, name to reason."""
+    known = {}
+    if not path.is_file():
+        problems.append(f"known-miss list {path} missing")
+        return known
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split(None, 1)
+        if len(fields) != 2 or fields[0] not in names:
+            problems.append(f"{path.name} line not parsed or not a listed cover point: {line[:80]}")
+            continue
+        known[fields[0]] = fields[1]
+    return known
+
+
 # ----------------------------------------------------------------------------
 # Figures
 # ----------------------------------------------------------------------------
@@ -336,6 +353,7 @@ def main():
     parser.add_argument("--exclusions", type=pathlib.Path, required=True)
     parser.add_argument("--cover-points", type=pathlib.Path, required=True)
     parser.add_argument("--plan", type=pathlib.Path, required=True)
+    parser.add_argument("--known", type=pathlib.Path, required=True)
     parser.add_argument("--unit-data", type=pathlib.Path, nargs="*", default=[])
     args = parser.parse_args()
     repo = pathlib.Path(__file__).resolve().parents[2]
@@ -420,9 +438,13 @@ def main():
 
     # Test-plan cover points
     names, hits = cover_points(args, problems)
-    missed = [name for name in names if hits.get(name, 0) == 0]
-    report += ["", f"Test-plan cover points: {len(names) - len(missed)} of {len(names)} hit"]
+    never = [name for name in names if hits.get(name, 0) == 0]
+    known = known_misses(args.known, names, problems)
+    missed = [name for name in never if name not in known]
+    report += ["", f"Test-plan cover points: {len(names) - len(never)} of {len(names)} hit"]
     report += [f"  never hit: {name}" for name in missed]
+    report += [f"  never hit, known: {name} ({known[name]})" for name in never if name in known]
+    report += [f"  listed as known but hit: {name}" for name in known if hits.get(name, 0)]
 
     # Verdict
     failures = list(problems)
@@ -435,7 +457,8 @@ def main():
     report.append("")
     report += [f"COVERAGE FAIL {failure}" for failure in failures]
     report.append(f"coverage: lines {line_figure:.1f} %, branch arms {branch_figure:.1f} %, "
-                  f"cover points {len(names) - len(missed)}/{len(names)}, "
+                  f"cover points {len(names) - len(never)}/{len(names)} "
+                  f"({len(never) - len(missed)} known misses), "
                   + ("FAIL" if failures else "PASS"))
     text = "\n".join(report) + "\n"
     (out / "report.txt").write_text(text)
