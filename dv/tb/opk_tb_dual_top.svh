@@ -57,7 +57,9 @@
   int unsigned     qch_deny_seen      [NumCores];
   bit              qch_error_reported [NumCores];
 
-  // Injected mismatch and rollback measurement
+  // Injected mismatch and rollback measurement. A mismatch of lane
+  // LaneOpen may be decided on any lane, and its codes are checked by kind.
+  localparam int   LaneOpen = -2;
   localparam int   RollbackBound = 400;
   localparam int   RollbackLoad = int'(Cfg.outstanding) / 2;
   int              watch_core;
@@ -156,7 +158,7 @@
       ret_rewind = -1;
     end else if (mismatch_pending && mon_count < size &&
                  !same_record(seen, model.exp_ret[mon_count])) begin
-      for (int k = 1; k <= 2; k++) begin
+      for (int k = 1; k <= more_skip(); k++) begin
         if (mon_count + k < size && same_record(seen, model.exp_ret[mon_count+k])) begin
           mon_count += k;
           break;
@@ -422,6 +424,7 @@
     int length;
     bit known;
     base = words[0];
+    if (more_setup(test, words)) return 1;
     if (!(base inside {"dual", "perm", "rollback", "mode", "pc2", "pc4", "pc5", "pc7", "pc7b",
                        "pc8", "pc8b", "pc9", "pc10", "pc11", "pc12", "pc12b", "pc13", "pc14"}) &&
         !(base == "reset" && words.size() == 2 && words[1] inside {"dual", "entry", "rollback",
@@ -595,6 +598,7 @@
     ep_idle = 0;
     ep_halt_sent = 0;
     dual_aw_count = 0;
+    more_start_run();
     wr_open_word.delete();
     wr_open_total = 0;
     dev_ar_done.delete();
@@ -707,6 +711,7 @@
   function automatic void dual_observe();
     int lead;
     lead = dm.lead();
+    more_observe();
 
     // Mode changes against the prediction
     if (!dm.allowed_modes[mode])
@@ -845,7 +850,7 @@
           rollback_releases++;
           if (rollback_releases >= 2) begin
             ret_rewind = position;
-            if (mismatch_cycle >= 0) begin
+            if (mismatch_cycle >= 0 && !more_no_figure()) begin
               rollback_cycles.push_back(int'(cycle) - mismatch_cycle);
               rollback_reads.push_back(load_sampled ? load_reads : -1);
               $display("INFO cycle=%0d rollback restart %0d cycles after the mismatch", cycle,
@@ -1746,7 +1751,10 @@
           end else part = {part, string'(dual_test[i])};
         end
         words.push_back(part);
-        if (words[0] == "dual" && words[1] == "mismatch" && words.size() == 4) begin
+        if (more_on) begin
+          bit known;
+          more_sequence(known, ok);
+        end else if (words[0] == "dual" && words[1] == "mismatch" && words.size() == 4) begin
           int core;
           core = words[2].substr(1, 1).atoi();
           set_policy(2, PolicyAccept, 30, 10);
@@ -1813,6 +1821,7 @@
     int lane_items[$];
     int no_majority;
     int rollback;
+    bit open_lanes;
 
     // Fields every code carries by its kind
     check_code_fields();
@@ -1824,8 +1833,11 @@
     // bit the two copies differ in, and every rollback one ROLLBACK code on
     // the lane of its mismatch (0 for a resume PC difference). Codes from
     // before a block reset stay in the list, so reset tests skip the order.
-    foreach (dm.mismatches[m]) if (dm.mismatches[m].has_fault || dm.mismatches[m].lane >= 0)
-      lane_items.push_back(m);
+    open_lanes = 0;
+    foreach (dm.mismatches[m]) begin
+      if (dm.mismatches[m].has_fault || dm.mismatches[m].lane >= 0) lane_items.push_back(m);
+      if (dm.mismatches[m].lane == LaneOpen) open_lanes = 1;
+    end
     no_majority = 0;
     rollback = 0;
     if (!dual_reset_test) foreach (codes[i]) begin
@@ -1833,10 +1845,10 @@
       int alt_lane;
       int first_bit;
       if (codes[i].kind == OPK_FAULT_NO_MAJORITY) begin
-        if (no_majority >= lane_items.size())
+        if (no_majority >= lane_items.size() && !open_lanes)
           code_fail($sformatf("%0d NO_MAJORITY codes, one per injected mismatch", lane_items.size()),
                     {"a further ", code_text(codes[i])});
-        else begin
+        else if (no_majority < lane_items.size()) begin
           charge_fields(dm.mismatches[lane_items[no_majority]], 1, lane, alt_lane, first_bit);
           if ((int'(codes[i].lane) != lane && int'(codes[i].lane) != alt_lane) ||
               (first_bit >= 0 && int'(codes[i].first_bit) != first_bit))
@@ -1851,8 +1863,8 @@
                     {"a further ", code_text(codes[i])});
         else begin
           charge_fields(dm.mismatches[rollback], 1, lane, alt_lane, first_bit);
-          if (lane < 0) lane = 0;
-          if (int'(codes[i].lane) != lane && int'(codes[i].lane) != alt_lane)
+          if (lane < 0 && lane != LaneOpen) lane = 0;
+          if (lane != LaneOpen && int'(codes[i].lane) != lane && int'(codes[i].lane) != alt_lane)
             code_fail($sformatf("ROLLBACK %0d on %s", rollback, lane_text(lane, alt_lane)),
                       code_text(codes[i]));
         end
@@ -1886,6 +1898,7 @@
         code_fail($sformatf("%s code%s", dm.needs[n].kind.name(), (dm.needs[n].core < 0) ? "" :
                   $sformatf(" naming core %0d", dm.needs[n].core)), "none");
     end
+    more_check_codes();
   endfunction
 
   // Counters of the run. A single fault in TMR mode charges its core on its
@@ -1932,7 +1945,8 @@
       for (int c = 0; c < int'(NumCores); c++) begin
         if (!dm.mismatches[i].mask[c]) continue;
         bucket_known[c] = 0;
-        if (lane < 0) open_lane[c][OPK_LANE_RET0] = 1;
+        if (lane == LaneOpen) for (int l = 0; l < int'(NumLanes); l++) open_lane[c][l] = 1;
+        else if (lane < 0) open_lane[c][OPK_LANE_RET0] = 1;
         else if (alt_lane >= 0) either[c]++;
         else expected[c][lane]++;
       end
@@ -2012,6 +2026,7 @@
       dual_check_counters();
       apb_result = "";
     end
+    more_end_checks();
   endtask
 
   // Voted reads issued to the plant or waiting at its ready
@@ -2039,7 +2054,7 @@
     end
     if (rollback_measure_test())
       $display("INFO most reads in flight at the plant %0d of %0d", load_peak, Cfg.outstanding);
-    if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test &&
+    if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test && !more_no_figure() &&
         (!dm.safe || rollback_measure_test())) begin
       $display("MEASURE rollback_cycles build=%s value=none target=<=%0d S=%0d", cfg.build_name,
                RollbackBound, dual_s);

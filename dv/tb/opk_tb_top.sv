@@ -1861,6 +1861,7 @@ module opk_tb_top;
   endtask
 
 `include "opk_tb_dual_top.svh"
+`include "opk_tb_dual_more.svh"
 
   // ==========================================================================
   // Run control

@@ -9,7 +9,8 @@ TOP_RTL_LIST_small ?= rtl/opk_small.f
 TOP_RTL_WAIVERS    := $(wildcard rtl/lint/waivers.vlt)
 TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/tb/opk_tb_apb.sv \
   dv/tb/opk_tb_top.sv
-TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_dual_top.svh
+TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_dual_top.svh \
+  dv/tb/opk_tb_dual_more.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_waivers.vlt
 TOP_BUILDS   := large small
 TOP_JOBS       ?= $(or $(JOBS),2)
@@ -76,6 +77,13 @@ TOP_DUAL_TESTS := dual_entry dual_exit dual_rejoin_qactive dual_deny_entry dual_
   reset_dual reset_entry reset_rollback reset_rejoin reset_resync \
   $(foreach core,0 1 2,$(foreach stagger,0 1 2 3,perm_c$(core)_s$(stagger))) \
   $(foreach case,$(TOP_PROTOCOL_CASES),$(case)_s0 $(case)_s3)
+
+# Every injection kind on each pair core but those of the lane sweep
+# (flip_wb, wrong_aw, flip_w, wrong_ar), and the store-hold and rollback cases
+TOP_DUAL_KINDS := $(filter-out flip_wb wrong_aw flip_w wrong_ar,$(TOP_FAULT_KINDS))
+TOP_DUAL_TESTS += $(foreach kind,$(TOP_DUAL_KINDS),dual_kind_$(kind)_c0 dual_kind_$(kind)_c1) \
+  dual_same_word_ooo dual_store_dev_read dual_w_dev_read_s3 dual_irq_rollback dual_resume_pc_c1 \
+  dual_dev_read_pc dual_minstret dual_pair_threshold dual_rollbacks reset_rollback_held
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
