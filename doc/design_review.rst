@@ -37,9 +37,10 @@ The following table lists the findings, one per row.
      - Before a device read the older held writes are released without a
        close, the read is issued, and the close follows its retire
        (specification section 9.3).
-     - Dual mode, store then device read to another address, completes within
-       the rollback-free bound. Store-hold model of ``make model``.
-     - Planned
+     - Top-level ``dual_store_dev_read`` (stores, then a device read to
+       another address, complete without a rollback and the epoch closes
+       right after the read). Store-hold model of ``make model``.
+     - Exists, passes
    * - Resynchronization reset only the minority core. Its cold L1 misses where
        the warm cores hit, it leaves the window at the first load and never
        returns to lockstep.
@@ -65,27 +66,29 @@ The following table lists the findings, one per row.
      - Released writes to one word wait for the older write's response, device
        writes wait for all older writes, entries free in order from the head
        (section 9.2).
-     - Dual mode, two writes to one word with different IDs, out-of-order write
-       responses, then a load of that word. Store-hold model of ``make model``.
-     - Planned
+     - Top-level ``dual_same_word_ooo`` (two writes to one word with
+       different IDs, the response of the first held back 50 cycles, then a
+       load of the word) and ``pc9``. Store-hold model of ``make model``.
+     - Exists, passes
    * - Rollback and rejoin did not restore mcycle and minstret, so a counter
        read after them outvoted the new core or counted discarded retires.
      - High
      - Every restore writes both counters from the copy being restored
        (sections 7, 8 and 9.4).
-     - Program reads minstret after a rollback and after a rejoin, voted value
-       matches the reference model. Shadow-state unit test checks the counters
-       of both copies.
-     - Planned
+     - Top-level ``dual_minstret`` reads minstret after a rollback, and the
+       voted value must match the reference model. No test reads it after a
+       rejoin. Shadow-state unit test checks the counters of both copies.
+     - Rollback part exists and passes, rejoin part not covered
    * - A W mismatch still in the classifier pipeline when a device read's slot
        was decided let a wrong gate-driver command out.
      - High
      - A close or release requires every slot of every voter lane before the
        boundary to be decided without mismatch and none in flight (section
        9.1).
-     - Dual mode, S = 3, W data corrupted on one core just before a device
-       read. No write of that epoch reaches the voted master.
-     - Planned
+     - Top-level ``dual_w_dev_read_s3`` (S = 3, W data corrupted on one core
+       just before a device read, no write of that epoch on the voted master)
+       and ``pc14_s0``, ``pc14_s3``.
+     - Exists, passes
    * - Two differing copies were treated as decided and the vote with the
        masked third input issued a read to a wrong address.
      - High
@@ -101,10 +104,10 @@ The following table lists the findings, one per row.
      - High
      - The voted acknowledge and device writes are held with their epoch and
        trigger a close (section 9.3).
-     - Dual mode, interrupt taken, then a mismatch before the close. After the
-       rollback the interrupt is taken again and acknowledged once on the chip
-       side.
-     - Planned
+     - Top-level ``dual_irq_rollback`` (interrupt taken, then a mismatch
+       before the close; after the rollback the interrupt is taken again and
+       acknowledged once on the chip side).
+     - Exists, passes
    * - The self test failed with fewer than three voting cores, so it requested
        the safe state during every resynchronization and in dual mode.
      - Medium
@@ -150,9 +153,10 @@ The following table lists the findings, one per row.
      - Medium
      - The close is triggered early enough that the count at the cores' ports
        stays within the configured length (section 9.1).
-     - Dual mode at full rate, S = 3, every epoch counted at the core ports is
-       at most 256 retires.
-     - Planned
+     - The ``NAME_epoch`` result of every top-level dual-mode run checks each
+       epoch at the leading pair core's port against EPOCH_LEN, at S = 3 in
+       the ``_s3`` runs and at full store rate in ``pc13_s3``.
+     - Exists, passes
 
 3. Cases of the second reading
 ==============================
@@ -176,9 +180,10 @@ The following table lists the cases of the second reading of the plan.
      - The resume PCs and privileges of all voting cores are compared before a
        checkpoint is taken. A difference blocks the close and rolls back to the
        previous checkpoint (section 9.1).
-     - Mode model of ``make model`` and a dual-mode test with a corrupted
-       resume PC on one core.
-     - Planned
+     - Mode model of ``make model``, top-level ``pc5_s0`` and ``pc5_s3``
+       (core 0) and ``dual_resume_pc_c1``, which check the restored PC against
+       the previous checkpoint.
+     - Exists, passes
    * - The per-register slot, bank and valid flags of the shadow state were
        plain flops. One upset in the bank flag selected an older word that
        passed SEC-DED, and a resynchronization copied it into all three cores.
@@ -248,7 +253,8 @@ failures of the first top-level runs. The following table lists the findings.
        bound of two waiting stores added to core contract rule 5 and an
        elaboration check in the epoch unit.
      - Rollback unit test ``close_fill`` (one store per cycle across a
-       close). With the old mark it stalled after 8 stores.
+       close). With the old mark it stalled after 8 stores. Top-level
+       ``pc13_s0`` and ``pc13_s3`` (store-only run at full rate).
      - Exists, passes
    * - Stagger 3 at boot. A lagging core entered the vote mask only when its
        own release reached it, so the first slots were decided without it and
@@ -285,7 +291,9 @@ failures of the first top-level runs. The following table lists the findings.
      - The discard follows the stop step (16.2 step 5), and the rollback
        drains before it resets the cores, because a reset in the middle of a
        write burst would leave W beats unsent (section 9.4).
-     - Sequence-engine unit test (discard after the stop step).
+     - Sequence-engine unit test (discard after the stop step). Top-level
+       ``dual_rollbacks`` (six rollbacks, every voted write checked against
+       the verified epochs).
      - Exists, passes
    * - A resume-PC difference at an epoch close rolled back without charging
        the pair bucket, so a fault visible only in the resume PC could roll
@@ -293,7 +301,9 @@ failures of the first top-level runs. The following table lists the findings.
      - Medium
      - The difference is a mismatch and charges the pair bucket, whose
        threshold requests the safe state (sections 6.3 and 9.1).
-     - Mode and power manager unit test, both kinds of close.
+     - Mode and power manager unit test, both kinds of close. Top-level
+       ``pc5_s0``, ``pc5_s3`` and ``dual_resume_pc_c1`` check PAIR_BUCKET and
+       the ROLLBACK code.
      - Exists, passes
    * - The sequence drain trusted the outstanding counts alone, which miss a
        voted AW or AR that is decided but still waiting for the chip's ready.

@@ -316,7 +316,8 @@ rollback_*, pcN_sS     mismatches on each pair core and lane, rollback latency a
                        watchdog, two held writes to one word, a device load after held
                        stores, a bus error, mode writes during sequences, block resets
                        in every mode, and protocol cases PC-2, PC-4, PC-5 and PC-7 to
-                       PC-14 at stagger 0 and 3
+                       PC-14 at stagger 0 and 3; section 4.1 lists the store-hold and
+                       rollback tests
 rollback_latency_*     Three rollbacks, each on the read address of a line fill that
                        the leading core issues while half the outstanding limit of
                        reads (8 in the large build, 2 in the small) is in flight at
@@ -327,6 +328,126 @@ pc8_sS                 The resume PC of core 1 is flipped at the first halt of t
                        close meets a mismatch and the rollback preempts the rejoin
 =====================  ==================================================================
 
+4.1 Dual mode and rollback
+--------------------------
+
+A dual-mode run is judged by the scoreboards of section 3 together with the
+rules of store hold. Every voted AW, W and interrupt acknowledge in dual mode
+must belong to a record below the last passed close, or below a device read
+whose bracket has released the older writes. The voted write and acknowledge
+streams are compared in program order and are never rewound at a rollback, so
+a store of a discarded epoch, or one written twice, fails the run. A write to a
+word must wait for the response of the older write to that word, a device write
+and a device read for every older write response, and each device read may
+leave the block once. At the end the RAM and the gate register must equal those
+of the fault-free program. Every epoch counted at the leading pair core's port
+must stay within EPOCH_LEN retires (result ``NAME_epoch``), and every rollback
+is measured against 400 cycles except in the dual_kind tests, where the ports
+do not show the cycle of the mismatch.
+
+The table below maps the dual-mode requirements to the tests that cover them.
+Every test runs on both builds with seed 1, and the status is that of the
+``top_dual_tests`` runs of both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Requirement
+     - Tests
+     - Status
+   * - Every injection kind on each pair core, then a rollback and a
+       fault-free continuation
+     - flip_wb, wrong_aw, flip_w and wrong_ar in
+       ``dual_mismatch_cC_LANE`` (C 0 and 1), the other kinds in
+       ``dual_kind_KIND_cC``
+     - STATUS_KINDS
+   * - Device load after held writes to the same address reads the written
+       value from the device
+     - ``dual_dev_load``, ``pc12_s0``, ``pc12_s3``
+     - Pass, both builds
+   * - Two writes to one word with different IDs, out-of-order write
+       responses, then a load of the word
+     - ``dual_same_word_ooo``, ``dual_two_writes``, ``pc9_s0``, ``pc9_s3``
+     - STATUS_OOO
+   * - A store, then a device read to another address, completing without a
+       rollback
+     - ``dual_store_dev_read``
+     - STATUS_STORE_DEV
+   * - W data corrupted on one core just before a device read at S = 3, no
+       write of that epoch on the voted master
+     - ``dual_w_dev_read_s3``, and ``pc12b_s3`` with a retire value
+     - STATUS_W_DEV
+   * - Interrupt taken, then a mismatch before the close; taken again after
+       the rollback and acknowledged once on the chip side
+     - ``dual_irq_rollback``
+     - STATUS_IRQ
+   * - Corrupted resume PC on one core at a close, rollback to the previous
+       checkpoint
+     - ``pc5_s0`` and ``pc5_s3`` (core 0), ``dual_resume_pc_c1``
+     - STATUS_PC
+   * - Resume PC difference at the close that follows an issued device read
+       requests the safe state (interface specification, section 9.3)
+     - ``dual_dev_read_pc``
+     - STATUS_DEV_PC
+   * - minstret read after a rollback
+     - ``dual_minstret``
+     - STATUS_MINSTRET
+   * - BUS_ERROR response on a released write
+     - ``dual_bus_error``
+     - Pass, both builds
+   * - Repeated mismatches reaching PAIR_THRESHOLD, safe state
+     - ``dual_pair_threshold`` (three mismatches), ``perm_second`` (one)
+     - STATUS_PAIR
+   * - A rollback that does not finish, watchdog and safe state
+     - ``rollback_watchdog``
+     - Pass, both builds
+   * - Block reset in mid-rollback with held entries, then an access in the
+       first cycle after it
+     - ``reset_rollback_held``, ``reset_rollback``
+     - STATUS_RESET
+   * - Voted AW and W checked against the verified epochs, the voted write
+       stream equal to the fault-free one across any number of rollbacks
+     - Every dual-mode run; ``dual_rollbacks`` with six rollbacks
+     - STATUS_SB
+   * - Every epoch at most EPOCH_LEN retires at the core ports, at full rate
+       and S = 3
+     - ``NAME_epoch`` of every dual-mode run; ``pc13_s3`` is a store-only run
+       at full rate
+     - STATUS_EPOCH
+   * - At most 400 cycles from a mismatch to both cores restarted
+     - ``rollback_latency``, ``rollback_latency_no_bp`` and every measured
+       rollback
+     - See section 7 and ``dv/tb/known_issues.txt``
+   * - Protocol cases on store hold and rollback (PC-4, PC-5, PC-8, PC-8b,
+       PC-9 to PC-14, PC-12b)
+     - ``pcN_s0``, ``pcN_s3``; ``dual_read_unanswered`` and
+       ``dual_read_unissued`` reach the states of PC-10 and PC-11
+     - STATUS_PC_CASES
+   * - Every dual-mode test of this table
+     - The dual-mode run list of ``top_dual_tests``
+     - See ``dv/tb/known_issues.txt``
+
+The expected outcome of each injection kind in dual mode follows from sections
+5.1 and 5.3 of the interface specification and is listed below.
+
+==================  ==============================================================
+Kind                Outcome in dual mode
+==================  ==============================================================
+flip_wb, wrong_aw,  NO_MAJORITY on the lane of the fault, ROLLBACK
+flip_w, wrong_ar
+corrupt_reg,        NO_MAJORITY, AHEAD or LONE on the lane where the corrupted
+skip_irq            value first differs, ROLLBACK
+hang                AHEAD when the other core runs 16 slots ahead, else LONE
+                    after the hang time, ROLLBACK
+late                AHEAD and ROLLBACK when the retire counts of the pair part by
+                    17 groups at the ports, else no fault
+run_ahead           AHEAD, ROLLBACK
+lone_ar, lone_ret   LONE, ROLLBACK
+slow_rready,        No fault, because lateness is judged only while three cores
+slow_bready         vote
+==================  ==============================================================
+
 5. Cover points
 ===============
 
@@ -334,19 +455,28 @@ Each run prints its cover hits as ``COVER`` lines and ``top_tests`` sums them
 over the regression. The covergroups of the testbench sample the same events.
 The cover points are listed below.
 
-=========================  ==========================================================
-Cover point                Event
-=========================  ==========================================================
-fault.cN.KIND              Fault KIND commanded on core N (covergroup cg_fault)
-code.KIND.laneL            Fault code of KIND on lane L received (cg_code)
-retire.laneL               Record forwarded on monitor lane L (cg_retire)
-stagger.S                  Run at stagger S (cg_run)
-expiry.window              A LATE code, the window expired
-expiry.hang                A LONE code, the hang time expired
-safe_state.requested       The safe state was requested
-reset.mid_traffic          Reset applied in mid-traffic
-watchdog.expired           The cycle watchdog ended a run
-=========================  ==========================================================
+=====================================  ==================================================
+Cover point                            Event
+=====================================  ==================================================
+fault.cN.KIND                          Fault KIND commanded on core N (covergroup
+                                       cg_fault)
+code.KIND.laneL                        Fault code of KIND on lane L received (cg_code)
+retire.laneL                           Record forwarded on monitor lane L (cg_retire)
+stagger.S                              Run at stagger S (cg_run)
+expiry.window                          A LATE code, the window expired
+expiry.hang                            A LONE code, the hang time expired
+safe_state.requested                   The safe state was requested
+reset.mid_traffic                      Reset applied in mid-traffic
+watchdog.expired                       The cycle watchdog ended a run
+store_hold.read_over_unanswered_write  A voted read in dual mode covers a word whose
+                                       released write is issued and not yet answered
+store_hold.read_over_unissued_write    A voted read in dual mode covers a word whose
+                                       released write is not yet issued
+dual.kind.late_ahead                   The late pair core let the other run 17 groups
+                                       ahead
+dual.irq_retaken                       The interrupt was acknowledged on the chip side
+                                       after its rollback
+=====================================  ==================================================
 
 6. Measurements
 ===============
@@ -437,12 +567,21 @@ is not listed fails the run.
 8. Limits
 =========
 
-Most dual-mode tests fail on the current design, and ``dv/tb/known_issues.txt``
-gives the first failure of each. Their checks beyond that first failure have
-not run, so the dual-mode model and checks are only partly exercised. Counters
-are not checked in dual mode. The protocol cases that depend on an exact cycle
-(PC-2, PC-4, PC-8, PC-10, PC-14) place the fault by program position or by
-events at the ports and record with a cover point where it landed.
+A failing dual-mode test stops at its first failure, and
+``dv/tb/known_issues.txt`` gives that failure, so its checks beyond it have not
+run. The buckets of the pair cores are not checked in dual mode, and after a
+mismatch of a dual_kind test the counters of the pair cores are not checked,
+because its lane depends on timing. The protocol cases that depend on an exact
+cycle (PC-2, PC-4, PC-8, PC-10, PC-14) place the fault by program position or
+by events at the ports. In ``pc10`` and ``pc11`` the load issues before the
+close of its store passes, so no voted read meets a released write and the
+cover points ``store_hold.read_over_unanswered_write`` and
+``store_hold.read_over_unissued_write`` stay at zero there. ``pc9`` delays the
+response of a word that its directed stores do not write, so its write
+responses return in order. ``dual_read_unanswered``, ``dual_read_unissued`` and
+``dual_same_word_ooo`` reach these states and fail when they do not.
+``reset_rollback_held`` has no bus access in the first cycle after the reset,
+because the cores are released later, and checks a register read there.
 
 Shadow-state ECC errors and a self-test miss cannot be caused from the ports
 or through a documented upset point, so ECC_CORR, ECC_UNCORR and SELF_TEST are

@@ -196,6 +196,26 @@
         hit("dual.kind.late_ahead");
         $display("INFO cycle=%0d pair retire counts %0d apart, AHEAD expected", cycle, diff);
       end
+
+      // A close that halts the late core at another boundary leaves the
+      // other core's copies alone, so the hang time or the slot depth ends it
+      if (more_late && watch_fired && !mismatch_pending && dm.rollbacks == 0 &&
+          core_halted[lead] && core_halted[partner] && obs_pos[lead] != obs_pos[partner]) begin
+        tb_fault_t fault;
+        fault = watch_fault;
+        mismatch_pending = 1;
+        mismatch_core = more_core;
+        mismatch_fire = cycle;
+        mismatch_record = -1;
+        mismatch_cycle = cycle;
+        dm.mismatch(fault, 0, LaneOpen);
+        more_any_kinds = '{OPK_FAULT_LONE, OPK_FAULT_AHEAD};
+        dm.allow(OPK_FAULT_LONE);
+        dm.allow(OPK_FAULT_AHEAD);
+        hit("dual.kind.late_split_halt");
+        $display("INFO cycle=%0d pair halted at records %0d and %0d, LONE or AHEAD expected", cycle,
+                 obs_pos[lead], obs_pos[partner]);
+      end
     end
   endfunction
 
@@ -289,6 +309,15 @@
           ref_load(gen, word, int'(Xlen / 8));
         end
         "stores_device_load": stores_then_device_load(gen, word);
+
+        // The close of the device write passes inside the burst, so the
+        // load issues after the store is released
+        "store_close_gap_load": begin
+          value_store(gen, word, int'(Xlen / 8), mix(word, 64'h6D, 14));
+          gen.device_write(GateAddr, mix(word, 64'h7E, 15));
+          gen.alu_burst(24);
+          ref_load(gen, word, int'(Xlen / 8));
+        end
         "timer": gen.timer_tick(gen.rand_range(30, 60));
         "minstret": begin
           gen.alu_burst(gen.rand_range(4, 10));
@@ -329,7 +358,8 @@
     if (!is_kind && !(name inside {"dual_same_word_ooo", "dual_store_dev_read", "dual_w_dev_read",
                                    "dual_irq_rollback", "dual_resume_pc_c1", "dual_dev_read_pc",
                                    "dual_minstret", "dual_pair_threshold", "dual_rollbacks",
-                                   "reset_rollback_held"}))
+                                   "reset_rollback_held", "dual_read_unanswered",
+                                   "dual_read_unissued"}))
       return 0;
     more_on = 1;
     more_kind = "";
@@ -434,6 +464,20 @@
         knob_slow_count = 1;
       end
       "dual_store_dev_read": prog = more_program("stores_device_load", length);
+
+      // PC-10 and PC-11 with the load after the release
+      "dual_read_unanswered": begin
+        prog = more_program("store_close_gap_load", length);
+        knob_defer = 1;
+        knob_b_latency = 20;
+        knob_r_latency = 60;
+      end
+      "dual_read_unissued": begin
+        prog = more_program("store_close_gap_load", length);
+        knob_defer = 1;
+        knob_aw_period = 64;
+        knob_aw_open = 4;
+      end
       "dual_w_dev_read": begin
         int at;
         prog = more_program("stores_device_load", length);
@@ -566,11 +610,16 @@
     case (dual_test)
       // Store-hold cases: the scoreboards, the epoch rules and the final
       // memory judge the run
-      "dual_same_word_ooo", "dual_store_dev_read": begin
+      "dual_same_word_ooo", "dual_store_dev_read", "dual_read_unanswered", "dual_read_unissued": begin
+        string point;
         more_enter(ok);
         if (ok) wait_records(model.record_of_op(prog.ops.size() - 1), 200000, ok);
         if (ok && dual_test == "dual_same_word_ooo" && dplant.slow_left != 0)
           fail("setup", "the first write to the directed word answered late", "not written");
+        point = (dual_test == "dual_read_unanswered") ? "store_hold.read_over_unanswered_write" :
+            (dual_test == "dual_read_unissued") ? "store_hold.read_over_unissued_write" : "";
+        if (ok && point != "" && !cover_hits.exists(point))
+          fail("setup", {"a voted read that meets ", point}, "none");
       end
 
       "dual_w_dev_read", "dual_minstret": begin

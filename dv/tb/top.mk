@@ -83,7 +83,8 @@ TOP_DUAL_TESTS := dual_entry dual_exit dual_rejoin_qactive dual_deny_entry dual_
 TOP_DUAL_KINDS := $(filter-out flip_wb wrong_aw flip_w wrong_ar,$(TOP_FAULT_KINDS))
 TOP_DUAL_TESTS += $(foreach kind,$(TOP_DUAL_KINDS),dual_kind_$(kind)_c0 dual_kind_$(kind)_c1) \
   dual_same_word_ooo dual_store_dev_read dual_w_dev_read_s3 dual_irq_rollback dual_resume_pc_c1 \
-  dual_dev_read_pc dual_minstret dual_pair_threshold dual_rollbacks reset_rollback_held
+  dual_dev_read_pc dual_minstret dual_pair_threshold dual_rollbacks reset_rollback_held \
+  dual_read_unanswered dual_read_unissued
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
