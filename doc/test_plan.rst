@@ -346,8 +346,8 @@ is measured against 400 cycles except in the dual_kind tests, where the ports
 do not show the cycle of the mismatch.
 
 The table below maps the dual-mode requirements to the tests that cover them.
-Every test runs on both builds with seed 1, and the status is that of the
-``top_dual_tests`` runs of both builds.
+Every test runs on both builds with seed 1, and the status comes from the run
+list of ``top_dual_tests`` run on both builds.
 
 .. list-table::
    :header-rows: 1
@@ -361,7 +361,9 @@ Every test runs on both builds with seed 1, and the status is that of the
      - flip_wb, wrong_aw, flip_w and wrong_ar in
        ``dual_mismatch_cC_LANE`` (C 0 and 1), the other kinds in
        ``dual_kind_KIND_cC``
-     - STATUS_KINDS
+     - Pass on both builds, except ``dual_kind_skip_irq_c0`` and ``_c1``
+       on both builds (known issue, the pair halts with a write
+       unanswered after the rollback)
    * - Device load after held writes to the same address reads the written
        value from the device
      - ``dual_dev_load``, ``pc12_s0``, ``pc12_s3``
@@ -369,52 +371,56 @@ Every test runs on both builds with seed 1, and the status is that of the
    * - Two writes to one word with different IDs, out-of-order write
        responses, then a load of the word
      - ``dual_same_word_ooo``, ``dual_two_writes``, ``pc9_s0``, ``pc9_s3``
-     - STATUS_OOO
+     - Pass, both builds; ``pc9`` does not delay the directed word
+       (section 8)
    * - A store, then a device read to another address, completing without a
        rollback
      - ``dual_store_dev_read``
-     - STATUS_STORE_DEV
+     - Pass, both builds
    * - W data corrupted on one core just before a device read at S = 3, no
        write of that epoch on the voted master
      - ``dual_w_dev_read_s3``, and ``pc12b_s3`` with a retire value
-     - STATUS_W_DEV
+     - Pass, both builds
    * - Interrupt taken, then a mismatch before the close; taken again after
        the rollback and acknowledged once on the chip side
      - ``dual_irq_rollback``
-     - STATUS_IRQ
+     - Pass, both builds
    * - Corrupted resume PC on one core at a close, rollback to the previous
        checkpoint
      - ``pc5_s0`` and ``pc5_s3`` (core 0), ``dual_resume_pc_c1``
-     - STATUS_PC
+     - Pass, both builds
    * - Resume PC difference at the close that follows an issued device read
        requests the safe state (interface specification, section 9.3)
      - ``dual_dev_read_pc``
-     - STATUS_DEV_PC
+     - Safe state without a rollback on both builds;
+       ``dual_dev_read_pc_codes`` fails on both (known issue, ROLLBACK
+       code)
    * - minstret read after a rollback
      - ``dual_minstret``
-     - STATUS_MINSTRET
+     - Pass, both builds
    * - BUS_ERROR response on a released write
      - ``dual_bus_error``
      - Pass, both builds
    * - Repeated mismatches reaching PAIR_THRESHOLD, safe state
      - ``dual_pair_threshold`` (three mismatches), ``perm_second`` (one)
-     - STATUS_PAIR
+     - Pass, both builds
    * - A rollback that does not finish, watchdog and safe state
      - ``rollback_watchdog``
      - Pass, both builds
    * - Block reset in mid-rollback with held entries, then an access in the
        first cycle after it
      - ``reset_rollback_held``, ``reset_rollback``
-     - STATUS_RESET
+     - Pass, both builds
    * - Voted AW and W checked against the verified epochs, the voted write
        stream equal to the fault-free one across any number of rollbacks
      - Every dual-mode run; ``dual_rollbacks`` with six rollbacks
-     - STATUS_SB
+     - Pass, both builds
    * - Every epoch at most EPOCH_LEN retires at the core ports, at full rate
        and S = 3
      - ``NAME_epoch`` of every dual-mode run; ``pc13_s3`` is a store-only run
        at full rate
-     - STATUS_EPOCH
+     - Pass, both builds; the longest epoch was 236 retires (small) and
+       237 (large) of 256
    * - At most 400 cycles from a mismatch to both cores restarted
      - ``rollback_latency``, ``rollback_latency_no_bp`` and every measured
        rollback
@@ -423,10 +429,8 @@ Every test runs on both builds with seed 1, and the status is that of the
        PC-9 to PC-14, PC-12b)
      - ``pcN_s0``, ``pcN_s3``; ``dual_read_unanswered`` and
        ``dual_read_unissued`` reach the states of PC-10 and PC-11
-     - STATUS_PC_CASES
-   * - Every dual-mode test of this table
-     - The dual-mode run list of ``top_dual_tests``
-     - See ``dv/tb/known_issues.txt``
+     - Pass, both builds; ``pc10`` and ``pc11`` do not reach their states
+       (section 8)
 
 The expected outcome of each injection kind in dual mode follows from sections
 5.1 and 5.3 of the interface specification and is listed below.
@@ -441,7 +445,8 @@ skip_irq            value first differs, ROLLBACK
 hang                AHEAD when the other core runs 16 slots ahead, else LONE
                     after the hang time, ROLLBACK
 late                AHEAD and ROLLBACK when the retire counts of the pair part by
-                    17 groups at the ports, else no fault
+                    17 groups at the ports, LONE or AHEAD and ROLLBACK when a close
+                    halts the two cores at different records, else no fault
 run_ahead           AHEAD, ROLLBACK
 lone_ar, lone_ret   LONE, ROLLBACK
 slow_rready,        No fault, because lateness is judged only while three cores
