@@ -679,7 +679,8 @@
       end
 
       // The device read has left the block, so a resume PC difference at
-      // its close cannot be rolled back and requests the safe state
+      // its close cannot be rolled back and requests the safe state. The
+      // classifier still reports the mismatch with a ROLLBACK code.
       "dual_dev_read_pc": begin
         more_enter(ok);
         if (ok) begin
@@ -696,7 +697,8 @@
           pc_flip_armed = 1;
           mark_event();
           dm.request_safe();
-          dm.allow(OPK_FAULT_COMMON_CAUSE);
+          dm.need(OPK_FAULT_COMMON_CAUSE, 3);
+          dm.allow(OPK_FAULT_ROLLBACK);
           $display("INFO cycle=%0d device read issued, resume PC of core 1 flipped at its close",
                    cycle);
           start = cycle;
