@@ -316,8 +316,8 @@ rollback_*, pcN_sS     mismatches on each pair core and lane, rollback latency a
                        watchdog, two held writes to one word, a device load after held
                        stores, a bus error, mode writes during sequences, block resets
                        in every mode, and protocol cases PC-2, PC-4, PC-5 and PC-7 to
-                       PC-14 at stagger 0 and 3; section 4.1 lists the store-hold and
-                       rollback tests
+                       PC-14 at stagger 0 and 3 (section 4.1 lists the store-hold and
+                       rollback tests)
 rollback_latency_*     Three rollbacks, each on the read address of a line fill that
                        the leading core issues while half the outstanding limit of
                        reads (8 in the large build, 2 in the small) is in flight at
@@ -363,63 +363,64 @@ list of ``top_dual_tests`` run on both builds.
        ``dual_kind_KIND_cC``
      - Pass on both builds, except ``dual_kind_skip_irq_c0`` and ``_c1``
        on both builds (known issue, the pair halts with a write
-       unanswered after the rollback)
+       unanswered after the rollback, and the close watchdog requests
+       the safe state)
    * - Device load after held writes to the same address reads the written
        value from the device
      - ``dual_dev_load``, ``pc12_s0``, ``pc12_s3``
-     - Pass, both builds
+     - Pass on both builds
    * - Two writes to one word with different IDs, out-of-order write
        responses, then a load of the word
      - ``dual_same_word_ooo``, ``dual_two_writes``, ``pc9_s0``, ``pc9_s3``
-     - Pass, both builds; ``pc9`` does not delay the directed word
+     - Pass on both builds. ``pc9`` does not delay the directed word
        (section 8)
    * - A store, then a device read to another address, completing without a
        rollback
      - ``dual_store_dev_read``
-     - Pass, both builds
+     - Pass on both builds
    * - W data corrupted on one core just before a device read at S = 3, no
        write of that epoch on the voted master
      - ``dual_w_dev_read_s3``, and ``pc12b_s3`` with a retire value
-     - Pass, both builds
-   * - Interrupt taken, then a mismatch before the close; taken again after
-       the rollback and acknowledged once on the chip side
+     - Pass on both builds
+   * - Interrupt taken, then a mismatch before the close, and after the
+       rollback taken again and acknowledged once on the chip side
      - ``dual_irq_rollback``
-     - Pass, both builds
+     - Pass on both builds
    * - Corrupted resume PC on one core at a close, rollback to the previous
        checkpoint
      - ``pc5_s0`` and ``pc5_s3`` (core 0), ``dual_resume_pc_c1``
-     - Pass, both builds
+     - Pass on both builds
    * - Resume PC difference at the close that follows an issued device read
        requests the safe state (interface specification, section 9.3)
      - ``dual_dev_read_pc``
-     - Safe state without a rollback on both builds;
-       ``dual_dev_read_pc_codes`` fails on both (known issue, ROLLBACK
-       code)
+     - Pass on the small build (safe state with COMMON_CAUSE and ROLLBACK
+       codes, no rollback). The large build ran an earlier form of the test
+       that did not expect the ROLLBACK code
    * - minstret read after a rollback
      - ``dual_minstret``
-     - Pass, both builds
+     - Pass on both builds
    * - BUS_ERROR response on a released write
      - ``dual_bus_error``
-     - Pass, both builds
+     - Pass on both builds
    * - Repeated mismatches reaching PAIR_THRESHOLD, safe state
      - ``dual_pair_threshold`` (three mismatches), ``perm_second`` (one)
-     - Pass, both builds
+     - Pass on both builds
    * - A rollback that does not finish, watchdog and safe state
      - ``rollback_watchdog``
-     - Pass, both builds
+     - Pass on both builds
    * - Block reset in mid-rollback with held entries, then an access in the
        first cycle after it
      - ``reset_rollback_held``, ``reset_rollback``
-     - Pass, both builds
+     - Pass on both builds
    * - Voted AW and W checked against the verified epochs, the voted write
        stream equal to the fault-free one across any number of rollbacks
-     - Every dual-mode run; ``dual_rollbacks`` with six rollbacks
-     - Pass, both builds
+     - Every dual-mode run, and ``dual_rollbacks`` with six rollbacks
+     - Pass on both builds
    * - Every epoch at most EPOCH_LEN retires at the core ports, at full rate
        and S = 3
-     - ``NAME_epoch`` of every dual-mode run; ``pc13_s3`` is a store-only run
-       at full rate
-     - Pass, both builds; the longest epoch was 236 retires (small) and
+     - ``NAME_epoch`` of every dual-mode run, with ``pc13_s3`` as a
+       store-only run at full rate
+     - Pass on both builds. the longest epoch was 236 retires (small) and
        237 (large) of 256
    * - At most 400 cycles from a mismatch to both cores restarted
      - ``rollback_latency``, ``rollback_latency_no_bp`` and every measured
@@ -427,9 +428,9 @@ list of ``top_dual_tests`` run on both builds.
      - See section 7 and ``dv/tb/known_issues.txt``
    * - Protocol cases on store hold and rollback (PC-4, PC-5, PC-8, PC-8b,
        PC-9 to PC-14, PC-12b)
-     - ``pcN_s0``, ``pcN_s3``; ``dual_read_unanswered`` and
-       ``dual_read_unissued`` reach the states of PC-10 and PC-11
-     - Pass, both builds; ``pc10`` and ``pc11`` do not reach their states
+     - ``pcN_s0`` and ``pcN_s3``, with ``dual_read_unanswered`` and
+       ``dual_read_unissued``, which reach the states of PC-10 and PC-11
+     - Pass on both builds. ``pc10`` and ``pc11`` do not reach their states
        (section 8)
 
 The expected outcome of each injection kind in dual mode follows from sections

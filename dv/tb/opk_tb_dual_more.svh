@@ -696,9 +696,18 @@
           pc_flip_core = 1;
           pc_flip_armed = 1;
           mark_event();
+          begin
+            tb_fault_t none;
+            none.core = 1;
+            none.kind = FLT_FLIP_PC;
+            none.at_op = -1;
+            none.bit_index = 4;
+            none.reg_index = 0;
+            none.delay = 0;
+            dm.mismatch(none, 0);
+          end
           dm.request_safe();
           dm.need(OPK_FAULT_COMMON_CAUSE, 3);
-          dm.allow(OPK_FAULT_ROLLBACK);
           $display("INFO cycle=%0d device read issued, resume PC of core 1 flipped at its close",
                    cycle);
           start = cycle;
