@@ -47,9 +47,13 @@ The following table lists the findings, one per row.
      - High
      - Resynchronization and rejoin reset and invalidate all three cores and
        write the shadow state to all three in parallel (section 8).
-     - Bit flip on one core with warm caches, three cores voting again and in
-       agreement for 10,000 cycles after release.
-     - Planned
+     - Top-level ``resync_flip_wb_c0`` to ``c2`` and ``seq_counter_read``,
+       both builds. Four lines are filled and used before the bit flip and
+       again after the release, every core is halted and invalidated once,
+       and the three cores vote again for at least 10,000 cycles after the
+       release with the voted streams equal to the reference model and no
+       further code.
+     - Exists, passes
    * - A faulty core that runs ahead opened the window with the first copy and
        timed out the two correct cores, which read as common cause.
      - High
@@ -114,40 +118,54 @@ The following table lists the findings, one per row.
      - A self-test cycle uses all three core inputs whatever the vote mask
        (section 11).
      - Self test enabled through a resynchronization and a dual-mode session,
-       no self-test miss. Until those sequences exist, the aligner and
-       bus-voter unit tests drive self-test requests with a reduced vote mask.
-     - Unit part exists and passes, sequence part planned
+       no self-test miss. The aligner and bus-voter unit tests drive self-test
+       requests with a reduced vote mask. Top-level ``self_test_r1_flip_wb_c1``
+       and ``self_test_r4_wrong_aw_c2`` run the self test through a
+       resynchronization in both builds.
+     - Unit and resynchronization parts exist and pass, dual-mode part
+       planned
    * - A mismatch during a slow power-up queued the rollback behind the rejoin,
        which timed out or deadlocked a held device read.
      - High
      - Rollback takes priority over every sequence except a halt-and-copy phase
        already under way, and its watchdog starts at the mismatch (section 10).
-     - Rejoin with a slow power controller, mismatch in the Q-Channel phase,
-       rollback within 400 cycles. Mode model of ``make model``.
-     - Planned
+     - Top-level ``pc8b_s0`` and ``pc8b_s3`` (mismatch while the quiescence
+       request waits 1,500 cycles for its answer), ``mode_rollback_exit``,
+       ``mode_rollback_qactive`` (power-up answered after 2,500 cycles) and
+       ``mode_rollback_continue`` (QDENY held 2,500 cycles). Each rollback
+       ends within 400 cycles and the rejoin completes after it. Mode model
+       of ``make model``.
+     - Exists, passes
    * - With 8 response entries at S = 3 the R channel gave 8 beats every 9
        cycles, because an entry stays in use for 2S + 4 cycles.
      - High
      - 12 entries per channel (section 5.3).
      - S = 3, back-to-back read bursts, one R beat per cycle on the voted
-       master. Top-level stagger sweep measures it.
-     - See the README results
+       master. Top-level ``stagger_s3`` fails on any R stall cycle and on fewer
+       than two whole line fills back to back, both builds.
+     - Exists, passes
    * - 32 store-hold entries of 128 data and 16 strobe bits were 4,608 bits in
        flops, over the RAM threshold, and a RAM macro cannot serve the merge.
      - High
      - An entry holds one XLEN/8-byte word with strobes and address, 2,336 bits
        in flops (section 9.2 and core contract rule 3).
      - Synthesis report shows the buffer in flops and no array over 4,096 bits
-       left as flops.
-     - Planned
+       left as flops. Section 5 of the synthesis and timing results lists
+       the entry words of the buffer in flops at 2,304 bits in the large
+       build, and also lists the copy storage of the retire aligner and the
+       W, AW and AR slots of the bus voter left as flops above 4,096 bits.
+     - Buffer met, array limit not met
    * - With the middle core excluded the two voting cores stayed 2S apart, so
        latency rose to 2S + 2.
      - Medium
      - A permanent decision enters dual mode at once and releases the pair with
        offsets 0 and S. A transient exclusion lasts only until the
        resynchronization.
-     - Permanent fault on core 1, latency after the transition at most S + 2.
-     - Planned
+     - Top-level ``perm_c0_s0`` to ``perm_c2_s3`` (permanent fault on each
+       core at S = 0 to 3). Release offsets 0 and S, retire and read address
+       within S + 2, R beats and ``irq_i`` within 2 + d. Writes and the
+       interrupt acknowledge are held in dual mode and have no such bound.
+     - Exists, passes
    * - The epoch close was triggered on the voted count, and the cores retired
        S + 3 more groups before the halt landed, so epochs ran past 256.
      - Medium
@@ -201,9 +219,13 @@ The following table lists the cases of the second reading of the plan.
      - After the halt is sent the AW ready is raised again until every voting
        core acknowledges. Only reads may be abandoned at a halt (section 8 and
        core contract rule 5).
-     - Mode model of ``make model`` and a resynchronization test with a
-       retired store not yet accepted.
-     - Planned
+     - Mode model of ``make model`` and top-level ``seq_pc6_s0`` and
+       ``seq_pc6_s3`` (PC-6), both builds. The chip side holds AWREADY low from
+       a few stores before the fault for 160 cycles, stores retire behind the
+       fault, and the test fails unless a voting core still holds a retired
+       store waiting for AW when its halt arrives. The store is written once
+       and no watchdog expires.
+     - Exists, passes
    * - Three healthy cores holding RREADY low for 10 cycles were all declared
        late, read as common cause, and the beat could be overwritten.
      - High
@@ -310,12 +332,25 @@ failures of the first top-level runs. The following table lists the findings.
      - Medium
      - A voted beat waiting on the master counts as outstanding for the
        drain.
-     - No test holds the chip's ready low across a sequence start.
-     - Not covered
+     - Top-level ``drain_hold_s0`` and ``drain_hold_s3``, both builds. The
+       chip side holds AWREADY and ARREADY low for 150 cycles around a
+       transient fault, so that a voted AW and a voted AR wait on the master
+       from the charge on. Both must be accepted and answered before the
+       first halt, and the voted streams must equal the reference model. No
+       rollback variant exists.
+     - Exists, passes for resynchronization
    * - Codes dropped in the classifier's one-per-source queue were not
        counted as lost.
      - Low
      - The classifier's drops add to FAULT_LOST and queue OVERFLOW (section
        11).
-     - Top-level ``fcu_overflow`` counts FIFO losses only.
+     - Top-level ``fcu_overflow`` counts FIFO losses only. A full FIFO drops
+       codes without holding the classifier (section 11), so backpressure on
+       the collection unit cannot fill the classifier's queue. At the ports a
+       drop needs a second report on a lane whose code still waits, which only
+       a second fault during the first one's codes can give. How many codes
+       such a burst raises depends on the cycle in which each lane's report
+       reaches the classifier, which section 6.4 leaves open, so the reference
+       model cannot predict FAULT_LOST for it. No top-level test exists, and
+       the drop is left to a classifier unit test.
      - Partly covered

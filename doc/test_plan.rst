@@ -605,3 +605,460 @@ rready_window_in and rready_window_out, for read data only. Where the lane of
 a first disagreement depends on timing (a load or store that differs first
 after a register corruption, or a hung core with a request waiting), the
 counter check falls back to the codes seen.
+
+9. Formal proofs
+================
+
+``make formal`` runs SymbiYosys on harnesses in ``dv/formal`` that drive one
+unit from reset at reduced sizes. Each harness keeps a reference of its own,
+the sequence numbers of the held writes or the reads in flight per ID, and
+states the rest of the block as assumptions. The rollback unit allocates a
+single-beat write only with room and never in a discard, and a discard never
+meets a release. The voted master answers only a write whose AW and W it has
+taken, in order per ID, and returns read beats in order per ID. A full proof
+(``abc pdr`` or k-induction) holds at every depth, and a bounded proof holds
+up to its depth in cycles from reset. A failed or undecided proof fails the
+target.
+
+Each harness also has a cover task, which must reach a free, a head held by a
+snapshot, a full buffer, a discard of held entries and two open writes of one
+ID in the store-hold buffer, and merged beats of a burst, of a read behind
+another read of its ID and of a wrap burst in the read merge. The harnesses
+were run on copies of the RTL with a planted fault, and each copy failed. In
+the store-hold buffer a bounded run of depth 14 caught a drain of unreleased
+entries, a free under a snapshot, an early response without a handshake, a W
+beat sent twice, a response search that starts at entry 0 and a write that
+does not wait for older writes to its word, and the progress proof caught
+responses of one ID that are never marked. In the read merge a bounded
+run caught a slot that takes a beat without waiting for older reads of its ID
+and one that starts with no older read counted (depth 6), and a slot freed at
+its first beat (depth 8). A classifier that
+counts the absent lane failed ``formal_fault_class``.
+
+The proofs are listed below. Each property of the store-hold buffer, the read
+merge and the classifier is also a concurrent assertion of the unit, which
+runs in Verilator with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 12 8 26
+
+   * - Property
+     - Unit and sizes
+     - Proof
+     - CPU time
+     - Target and assertions
+   * - Nothing from an unreleased entry reaches the voted master. Every
+       released write leaves once, in program order, with its own address,
+       ID and data.
+     - ``opk_store_hold``, 4 entries, 1-bit ID, 4-bit address, 8-bit word on
+       a 16-bit bus
+     - Full
+     - 456 s
+     - ``formal_store_hold_safety``; ``a_drain_released``,
+       ``a_out_released``, ``a_aw_once``, ``a_w_once``
+   * - A write leaves only when every older write to its word has its
+       response, and a device write when every older write has.
+     - As above
+     - Full
+     - (same run)
+     - ``a_word_order``, ``a_device_order``
+   * - Entries free in order from the head, only after their response and
+       early response, and a discard cuts the buffer at its tail.
+     - As above
+     - Full
+     - (same run)
+     - ``a_free_in_order``, ``a_pointer_order``
+   * - An entry under a read snapshot is never freed.
+     - As above, snapshot mask free
+     - Full
+     - (same run)
+     - ``a_free_not_pinned``, ``a_pin_kept`` of ``opk_rollback``
+   * - Early write responses reach the cores in allocation order, so in order
+       per ID, one per entry and with the entry's ID.
+     - As above
+     - Full
+     - (same run)
+     - ``a_okay_order``
+   * - While a released write has no response, the drain makes an AW, W or B
+       handshake within 5 cycles (4 fails), so every released write has its
+       response within 3 x 2 x 5 = 30 cycles. The master takes a handshake
+       after at most 2 stall cycles and answers within 3.
+     - ``opk_store_hold``, 2 entries, other sizes as above
+     - Full
+     - 33 s
+     - ``formal_store_hold_progress``; ``a_drain_unblocked`` (one step)
+   * - Every entry under the snapshot of a read in flight is pinned until the
+       read's last beat.
+     - ``opk_read_merge``, 4 entries, 2 IDs, 2 reads per ID, 64-bit bus,
+       16-bit word, 14-bit address
+     - Full
+     - 100 s
+     - ``formal_read_merge_pin``; ``a_pin_kept`` of ``opk_rollback``
+   * - Each beat is merged only from the snapshot of the oldest read of its
+       ID, on the lanes of the snapshot entry's word.
+     - As above, addresses in one line of two pages
+     - Bounded, depth 6
+     - 40 s
+     - ``formal_read_merge_merge``; ``a_one_slot``, ``a_skip_distinct``,
+       ``a_overlay_ready``
+   * - The counters of the absent lane RET1 stay at zero.
+     - ``opk_fault_class``, small build
+     - Full
+     - 1 s
+     - ``formal_fault_class``; ``a_absent_lane_quiet``
+   * - A single faulty core is masked in TMR mode.
+     - ``opk_retire_align`` and ``opk_wb_voter``, 8-bit records, 8-deep
+       ring, 4-cycle window, stagger 0 or 1
+     - Bounded, depth 12
+     - 176 s
+     - ``formal_align_voter``
+
+The times are solver CPU times in ``make formal``, and the two cover tasks
+take 4 s together. With two proofs at a time on a machine shared with other
+jobs (load average about 28 on 8 cores), ``make -j 2 formal`` took 19 min
+54 s, of which the store-hold safety proof alone took 1,193 s.
+
+The merge proof checks that each byte comes from memory or from the right
+snapshot, not that it is the newest snapshot entry's byte. The full
+comparison grew about fourfold in solver time per cycle and was stopped at
+depth 3. The read values are checked by the rollback unit test
+(``rollback_read_value``). The progress bound holds for a master that
+answers in bounded time and is proved on two entries only, because the proof
+on four entries was still open after a 10-minute run. The bus voter lanes
+have no proof.
+
+The equivalence proof of mutant M21 on the small build ties the counter
+inputs of the absent lane to zero, which ``formal_fault_class`` shows that
+``opk_fault_class`` does from reset on.
+
+10. Registers and error signaling
+=================================
+
+The register file, the error pair and the fault codes are checked by the
+register tests of the top-level testbench and by the unit testbench of the
+fault classifier (``make unit_fault_class``). The unit testbench drives the
+classifier ports directly and compares every output in every cycle with its
+own model of sections 6.2 to 6.4 of the interface specification, so it covers
+the single classifier cycles that no top-level run can raise: two cores
+charged on different lanes in one cycle, a charge while another core is
+excluded, a single charge on a lower lane with two cores charged or no
+majority on a higher lane, a late pulse that meets a report, the code order
+of one cycle, bucket thresholds and drain, the pair bucket and counter
+saturation and clear.
+
+The table below maps each item to its tests. Open means that no test checks
+the item in full. The statuses rest on reading the tests and on the known-issue
+list. Of the tests in the table, regs_sweep, status_resync_cN and
+unit_fault_class were run on both builds for it.
+
+======================  =============================  ==========================================
+Item                    Tests                          Status
+======================  =============================  ==========================================
+Register fields         regs, regs_rules,              Partly. MODE request and status, deny,
+                        regs_same_w1c,                 EPOCH_LEN, REJOIN_ON_QACTIVE, counter
+                        regs_same_clear,               readout and clear, FAULT_STATUS and
+                        counter_clear, signal_mask,    LOCK are each checked by one of these
+                        dual_entry, dual_exit,         runs. status_resync_cN requires the
+                        dual_deny_entry,               resynchronization bit high with the
+                        dual_rejoin_qactive,           faulty core excluded and out of the vote
+                        rollback_latency, regs_sweep,  mask, then three cores voting. STATUS is
+                        status_resync_cN               compared under a mask at idle points of
+                                                       the dual-mode runs, so its rollback and
+                                                       rejoin bits are only seen low.
+                                                       PAIR_BUCKET is compared with a bound,
+                                                       not exactly.
+Tied inputs             none                           Open. No test or check looks for tied
+                                                       inputs of the register file or the
+                                                       error signaling. Fields that tests see
+                                                       change cannot be tied, but the rollback
+                                                       and rejoin bits of STATUS are never
+                                                       seen high.
+Register header         none                           Open. The header was read against
+                                                       section 12 of the interface
+                                                       specification by hand and matched. No
+                                                       test compiles it.
+APB access, PSLVERR     regs, regs_rules, regs_sweep   Covered. regs_sweep reads and writes
+                                                       every word address, the misaligned
+                                                       addresses below 0x180 and every
+                                                       lockable field before and after LOCK,
+                                                       against the register model, and checks
+                                                       that only a reset clears LOCK.
+Configuration parity    parity_REG, 12 registers       Covered, a field bit and the parity bit
+                                                       of each read-write register.
+Fault codes             next table, unit_fault_class   Partly. Exact values for the kinds named
+                                                       in the next table, the field rule of
+                                                       section 6.4 for the others.
+Counters                every run, unit_fault_class    Open. Runs of the register kinds parity,
+                                                       walk, ecc, walk_miss, rules, same and
+                                                       walk_traffic and every dual-mode run skip
+                                                       the counter readout. Runs whose first
+                                                       lane depends on timing check the
+                                                       counters against the codes. The unit
+                                                       test checks every counter in every cycle.
+TRANSIENT bit           every run, unit_fault_class    Covered by the field rule, bit 0.
+LATE response cycle     rready_window_in,              Open at the top. The window edge is
+                        rready_window_out              checked for read data only, not the
+                                                       cycle of the charge.
+Self-test walk          walk_order, walk_traffic,      Covered. walk_order reads each lane
+                        walk_miss_iack                 through 3 W + 1 passed positions.
+======================  =============================  ==========================================
+
+The fault kinds of section 6.4 are raised and checked by the tests below. The
+field rule of section 6.4 (core 3, lane 0 or bit 0 where the kind carries
+none) is applied to every code of every run.
+
+=============  ==================================  ========================================
+Kind           Raised by                           Checked
+=============  ==================================  ========================================
+VALUE          single_flip_wb_cN,                  Core, lane and bit against the model
+               single_flip_w_cN,
+               single_wrong_aw_cN,
+               single_wrong_ar_cN
+LATE           single_late_cN, single_hang_cN,     Core and lane, bit 0
+               single_slow_rready_cN,
+               single_slow_bready_cN
+AHEAD          single_run_ahead_cN                 Core and lane, bit 0
+LONE           single_lone_ar_cN,                  Core and lane, bit 0
+               single_lone_ret_cN
+NO_MAJORITY    split_ret, split_aw, fcu_overflow   Core 3, lane of the test table, bit
+COMMON_CAUSE   double_word, same_cycle,            Core 3, lane against the model, bit 0
+               common_lane, safe_state
+TRANSIENT      every single-fault run              Core and lane of its charge, bit 0
+PERMANENT      perm_code, perm_cN_sS               Core and lane of its charge, bit 0
+RESYNC_DONE    resync_KIND_cN, seq_*               Core and lane 0
+ROLLBACK       dual_mismatch_cN_LANE,              Core 3, field rule
+               rollback_latency
+WATCHDOG       seq_no_ack, rollback_watchdog       Field rule
+ECC_CORR       ecc_corr                            Exactly one code, field rule
+ECC_UNCORR     ecc_uncorr                          Exactly one code, field rule
+CFG_PARITY     parity_REG                          Exact value
+SELF_TEST      walk_miss_iack                      Exact value, the position of the walk
+QCH_DENY       dual_deny_entry, dual_deny_edge     Core of the deny, field rule
+BUS_ERROR      dual_bus_error                      Core 3 and lane AW, bit 0
+OVERFLOW       fcu_overflow                        Core 3, position after the 16 oldest
+REJOIN_DONE    dual_exit, dual_rejoin_qactive      Core of the rejoin, field rule
+=============  ==================================  ========================================
+
+11. Mode and power
+==================
+
+11.1 Tests
+----------
+
+The mode and power manager is exercised by the dual-mode tests of section 4
+and by the mode_* tests below. They run at S = 2 with seed 1 on both builds,
+and mode_round_trip, mode_deny_write and mode_rollback_exit also at S = 0 and
+3 (suffix ``_s0`` and ``_s3``). They are part of the run list of
+``top_dual_tests``, and every one of them checks
+the voted streams, the codes, the epoch rules and the final memory of
+sections 3 and 4 in addition to its own expectations. The added tests are
+listed below.
+
+=======================  ==============================================================
+Test                     Purpose
+=======================  ==============================================================
+mode_round_trip          Entry by a MODE write, rejoin by a MODE write, entry again and
+                         rejoin on QACTIVE, with traffic running throughout
+mode_deny_write          Ten entries, each followed by a rejoin by a MODE write. The
+                         controller holds the quiescence request and is told to deny
+                         it -20, -2, -1, 0, 1, 2, 3, 4, 6 and 200 cycles from the
+                         start of the write, whose access phase ends 2 to 3 cycles
+                         after it starts. QDENY falls 0, 1, 3, 10 or 200 cycles after
+                         QREQn rises.
+mode_deny_qactive        As mode_deny_write with the rejoin started by QACTIVE (offsets
+                         -20, -1, 0, 1, 2, 4 and 200)
+mode_deny_continue       Deny 200 cycles before the rejoin, QDENY falling 0, 1, 2, 5
+                         and 600 cycles after QREQn rises
+mode_perm_deny_cN        Permanent fault on core N (0 to 2) whose quiescence request is
+                         denied; core held in reset and clock-gated, QCH_DENY, and a
+                         later MODE write of TMR leaves dual mode in place
+mode_rollback_exit       Mismatch on core 0 while the controller takes 2,500 cycles to
+                         answer the power-up (QREQn high, QACCEPTn low)
+mode_rollback_qactive    As mode_rollback_exit with the rejoin started by QACTIVE and
+                         the mismatch on core 1
+mode_rollback_continue   Mismatch on core 1 while QDENY is held 2,500 cycles after
+                         QREQn rises
+mode_write_entry         MODE write of TMR while the entry halt is under way; mode_o
+                         must still read TMR when the write ends, and the entry must
+                         complete before the rejoin runs
+mode_write_copy          MODE write of dual in the rejoin's copy phase; the rejoin must
+                         complete before the new entry runs
+mode_reset_tmr           Block reset in TMR mode in mid-traffic
+mode_reset_denied        Block reset in dual mode with the dropped core denied
+mode_reset_copy          Block reset in the copy phase of a rejoin
+mode_reset_safe          Safe state from the pair bucket (PAIR_THRESHOLD 16), then a
+                         block reset; the program runs again without a safe state
+=======================  ==============================================================
+
+Every block reset of these tests and of the reset_* tests is followed by a
+STATUS read whose setup phase is in the first cycle after reset. It must read
+TMR mode, no sequence, no permanent core and no safe state. The program then
+runs again from the start and must complete with exact streams.
+
+11.2 Requirement coverage
+-------------------------
+
+The table below maps every test and target of the mode and power requirements
+to the top-level tests that cover it. A status of passes means that every
+result of every listed run passed on both builds. Known failures are named
+with their entry in ``dv/tb/known_issues.txt``.
+
+=============================================  ==============================  ==================
+Requirement                                    Tests                           Status
+=============================================  ==============================  ==================
+TMR to dual by register, traffic throughout,   dual_entry, dual_exit,          Passes
+streams equal to the fault-free program        mode_round_trip
+Dual to TMR by register, same checks           dual_exit, dual_qch_random,     Passes
+                                               mode_round_trip
+Rejoin on QACTIVE, same checks                 dual_rejoin_qactive,            Passes, except
+                                               mode_round_trip,                mode_deny_qactive
+                                               mode_deny_qactive               on the small build
+                                                                               (section 9.5)
+Deny of a pending request arriving before,     mode_deny_write at S = 0, 2     Passes, except
+at or after the rejoin request                 and 3, mode_deny_qactive,       mode_deny_qactive
+                                               dual_deny_edge, pc7_s0, pc7_s3  and mode_deny_write
+                                                                               at S = 0 and 3 on
+                                                                               the small build
+Rejoin of a channel already denied, QDENY      dual_deny_entry,                Passes
+falling 0 to 600 cycles after QREQn rises      mode_deny_continue
+Deny of the quiescence request at dual entry   dual_deny_entry,                Passes
+                                               mode_perm_deny_c0 to c2,
+                                               mode_reset_denied
+Permanent fault on each core, automatic        perm_c0_s0 to perm_c2_s3        Passes
+entry, pair released with offsets 0 and S
+Added latency after a permanent fault, S = 0   perm_c0_s0 to perm_c2_s3        Passes for retire,
+to 3                                                                           AR, R and irq_i;
+                                                                               AW, W and the
+                                                                               acknowledge are
+                                                                               held (section 9.5)
+Second permanent fault, safe state             perm_second, pc2_s0, pc2_s3     Passes
+Rollback within 400 cycles on a mismatch in    pc8b_s0, pc8b_s3,               Passes, figures in
+the Q-Channel phase, slow controller           mode_rollback_exit,             section 9.4
+                                               mode_rollback_qactive,
+                                               mode_rollback_continue
+MODE writes during a resynchronization, a      mode_resync, mode_rollback,     Passes
+rollback, a rejoin, an entry and a rejoin      mode_rejoin, mode_write_entry,
+copy phase                                     mode_write_copy
+Block reset in TMR, dual and safe mode, first  mode_reset_tmr, reset_dual,     Passes
+access in the first cycle after it             mode_reset_denied,
+                                               mode_reset_safe
+Block reset during a resynchronization, an     reset_resync, seq_reset_copy,   Passes
+entry, a rollback and a rejoin (Q-Channel and  reset_entry, reset_rollback,
+copy phase)                                    reset_rejoin, mode_reset_copy
+PC-1, PC-1b, PC-3 and PC-6 (resynchronization) seq_pc1, seq_pc1b, seq_pc3,     Passes
+                                               seq_pc6, each at S = 0 and 3
+PC-2 (fault during entry)                      pc2_s0, pc2_s3                  Passes
+PC-7, PC-7b, PC-8 and PC-8b (rejoin)           pc7, pc7b, pc8, pc8b, each at   Passes
+                                               S = 0 and 3
+A core out of its run state is never in the    Port checks of section 9.3      Passes in the
+vote mask                                                                      mode_* runs
+Mask and offsets change only at a release      Port checks of section 9.3,     Passes in the
+                                               release offsets of section 4    mode_* runs
+Every Q-Channel output change follows the      Power-controller model in every Passes
+protocol                                       dual-mode run, port checks
+=============================================  ==============================  ==================
+
+11.3 Port checks
+----------------
+
+The concurrent-assertion requirements of the manager are checked from the
+ports. The power-controller model of each core fails a dual-mode run when
+QREQn falls outside the run state or rises before QACCEPTn has fallen or QDENY
+has risen, and the port observer fails it when a core leaves reset while its
+Q-Channel is out of run for more than 4 cycles, when quiescence is requested
+before the core is in reset, or when a powered-off core receives a command.
+In the mode_* tests every wait polls STATUS through APB, one read every 3
+cycles, and the result ``NAME_ports`` fails on any of the following.
+
+* The STATUS mode field differs from ``mode_o`` of the read cycle and of the
+  two cycles before it.
+* A vote mask bit is set without its Q-Channel run bit.
+* A core is in the vote mask while its Q-Channel has been out of run at the
+  ports for more than 6 cycles.
+* A vote mask bit rises with no release (a reset release or resume of any
+  core) since 4 cycles before the previous read.
+* The rejoin or rollback bit is set in TMR mode, or the resynchronization bit
+  in dual mode.
+* QREQn falls while QACCEPTn is low or QDENY is high, or rises while
+  QACCEPTn is high and QDENY low.
+
+The release offsets of every release in a dual-mode run are checked by the
+port observer against the mask of the reference model (section 4).
+
+11.4 Figures
+------------
+
+The rollback figures below are the ``MEASURE rollback_cycles`` lines of the
+listed runs of the ``top_dual_tests`` list, from the cycle in which both pair
+copies of the mismatch are at the ports to the release of the second pair
+core. The reads in flight at the plant at the mismatch are given in
+parentheses.
+
+=======================  =====  ===========  ===========  ======
+Run                      S      Small build  Large build  Bound
+=======================  =====  ===========  ===========  ======
+pc8b_s0                  0      79 (0)       160 (9)      400
+pc8b_s3                  3      82 (0)       163 (9)      400
+mode_rollback_exit_s0    0      79 (0)       112 (0)      400
+mode_rollback_exit       2      81 (0)       114 (0)      400
+mode_rollback_exit_s3    3      82 (0)       115 (0)      400
+mode_rollback_qactive    2      81 (0)       114 (0)      400
+mode_rollback_continue   2      81 (0)       114 (0)      400
+=======================  =====  ===========  ===========  ======
+
+In each of these runs the rejoin completed after the rollback. In the three
+mode_rollback runs the controller answered 2,500 cycles after QREQn rose, and
+the rejoin took 2,593 to 2,597 cycles (small build) and 2,685 to 2,688 cycles
+(large build) from its request.
+
+The perm_cN_sS runs measure the added latency on the leading pair core's
+timeline from the release into dual mode to the end of the run. The R figure
+counts from the later of the voted handshake and the cycle after the core took
+the beat before, and the ``irq_i`` figure from the change of ``irq_i``. The
+table below gives the largest figure over the three faulty cores, which was
+the same for each of them, as measured in the runs of the ``top_dual_tests``
+list. Both builds gave the same figures.
+
+=====  ==============  ==============  ==============  ==============  ==============
+S      Retire          AR              R, lead and     ``irq_i``,      Bound of R and
+       (bound S + 2)   (bound S + 2)   partner         lead and        ``irq_i``
+                                                       partner
+=====  ==============  ==============  ==============  ==============  ==============
+0      2               2               2, 2            0, 0            2, 2
+1      3               3               2, 3            0, 1            2, 3
+2      4               4               2, 4            0, 2            2, 4
+3      5               5               2, 5            0, 3            2, 5
+=====  ==============  ==============  ==============  ==============  ==============
+
+11.5 Open points
+----------------
+
+In dual mode the AW, W and interrupt acknowledge beats are held in the
+store-hold buffer and released at an epoch close (interface specification,
+sections 9.2 and 9.3), so the S + 2 bound of its section 3.2 cannot hold for
+them at the voted master and is not measured. The held write response toward the
+cores is not a voted beat and is not measured either.
+
+mode_deny_qactive, mode_deny_write_s0 and mode_deny_write_s3 fail on the small
+build in their second round, right after the second entry, on the voted read
+stream. They pass every round on the large build, and mode_deny_write passes
+on both builds at S = 2. In the traced run of mode_deny_qactive the entry halt
+found three line fills that the cores had queued but not handed over, and the
+cores abandoned them as core contract rule 5 allows. After the release the
+cores fetched these lines again at their first use, which came after the
+refill of a line used earlier, whereas the reference model expects the fills
+in the order of their fill operations. The ports show nothing against the
+specification here. The failure is a limit of the reference read stream, which
+any dual-mode entry or close that abandons a fill can meet, and it stays
+listed in ``dv/tb/known_issues.txt`` until the model accepts such a read at
+the first use of its line. The two mode_deny_write runs fail on the same two
+reads and were not traced.
+
+A deny that arrives after an accept, during the exit handshake, or in the
+copy phase of a rejoin is a change that the protocol forbids, and the
+interface specification gives no outcome for the dropped core in these
+cases, so they are not tested. PC-3 places the late acknowledge with a random
+delay, and whether it arrives after the restore is printed but not required.
+Only pc8b on the large build had reads in flight at the mismatch, and the
+loaded rollback figures are those of section 7.

@@ -158,7 +158,7 @@
       ret_rewind = -1;
     end else if (mismatch_pending && mon_count < size &&
                  !same_record(seen, model.exp_ret[mon_count])) begin
-      for (int k = 1; k <= more_skip(); k++) begin
+      for (int k = 1; k <= dual_more_skip(); k++) begin
         if (mon_count + k < size && same_record(seen, model.exp_ret[mon_count+k])) begin
           mon_count += k;
           break;
@@ -424,7 +424,7 @@
     int length;
     bit known;
     base = words[0];
-    if (more_setup(test, words)) return 1;
+    if (dual_more_setup(test, words)) return 1;
     if (!(base inside {"dual", "perm", "rollback", "mode", "pc2", "pc4", "pc5", "pc7", "pc7b",
                        "pc8", "pc8b", "pc9", "pc10", "pc11", "pc12", "pc12b", "pc13", "pc14"}) &&
         !(base == "reset" && words.size() == 2 && words[1] inside {"dual", "entry", "rollback",
@@ -543,6 +543,7 @@
       "rollback_watchdog": dual_safe_expected = 1;
       default: ;
     endcase
+    mode_more_setup();
     dual_counters = !dual_reset_test && !dual_safe_expected;
     if (dual_counters) add_result("counters");
 
@@ -599,7 +600,7 @@
     ep_idle = 0;
     ep_halt_sent = 0;
     dual_aw_count = 0;
-    more_start_run();
+    dual_more_start_run();
     wr_open_word.delete();
     wr_open_total = 0;
     dev_ar_done.delete();
@@ -713,7 +714,7 @@
   function automatic void dual_observe();
     int lead;
     lead = dm.lead();
-    more_observe();
+    dual_more_observe();
 
     // Mode changes against the prediction
     if (!dm.allowed_modes[mode])
@@ -852,7 +853,7 @@
           rollback_releases++;
           if (rollback_releases >= 2) begin
             ret_rewind = position;
-            if (mismatch_cycle >= 0 && !more_no_figure()) begin
+            if (mismatch_cycle >= 0 && !dual_more_no_figure()) begin
               rollback_cycles.push_back(int'(cycle) - mismatch_cycle);
               rollback_reads.push_back(load_sampled ? load_reads : -1);
               $display("INFO cycle=%0d rollback restart %0d cycles after the mismatch", cycle,
@@ -1702,9 +1703,9 @@
           end else part = {part, string'(dual_test[i])};
         end
         words.push_back(part);
-        if (more_on) begin
+        if (dual_more_on) begin
           bit known;
-          more_sequence(known, ok);
+          dual_more_sequence(known, ok);
         end else if (words[0] == "dual" && words[1] == "mismatch" && words.size() == 4) begin
           int core;
           core = words[2].substr(1, 1).atoi();
@@ -1735,7 +1736,9 @@
             check_status("after a MODE write with a permanent core");
           end
         end else begin
-          fail("setup", "dual-mode test sequence", dual_test);
+          bit known;
+          mode_more_sequence(known);
+          if (!known) fail("setup", "dual-mode test sequence", dual_test);
         end
       end
     endcase
@@ -1849,7 +1852,7 @@
         code_fail($sformatf("%s code%s", dm.needs[n].kind.name(), (dm.needs[n].core < 0) ? "" :
                   $sformatf(" naming core %0d", dm.needs[n].core)), "none");
     end
-    more_check_codes();
+    dual_more_check_codes();
   endfunction
 
   // Counters of the run. A single fault in TMR mode charges its core on its
@@ -1977,7 +1980,7 @@
       dual_check_counters();
       apb_result = "";
     end
-    more_end_checks();
+    dual_more_end_checks();
   endtask
 
   // Voted reads issued to the plant or waiting at its ready
@@ -2006,7 +2009,7 @@
     if (rollback_measure_test())
       $display("INFO most reads in flight at the plant %0d of %0d", load_peak, Cfg.outstanding);
     rollback_report();
-    if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test && !more_no_figure() &&
+    if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test && !dual_more_no_figure() &&
         (!dm.safe || rollback_measure_test())) begin
       $display("MEASURE rollback_cycles build=%s value=none target=<=%0d S=%0d", cfg.build_name,
                RollbackBound, dual_s);

@@ -9,9 +9,10 @@ TOP_RTL_LIST_small ?= rtl/opk_small.f
 TOP_RTL_WAIVERS    := $(wildcard rtl/lint/waivers.vlt)
 TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/tb/opk_tb_apb.sv \
   dv/tb/opk_tb_top.sv
-TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_dual_top.svh \
-  dv/tb/opk_tb_rollback.svh dv/tb/opk_tb_dual_more.svh
-TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_waivers.vlt
+TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_review.svh \
+  dv/tb/opk_tb_dual_top.svh dv/tb/opk_tb_rollback.svh dv/tb/opk_tb_mode_more.svh \
+  dv/tb/opk_tb_dual_more.svh
+TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_regs_more.svh dv/tb/opk_tb_waivers.vlt
 TOP_BUILDS   := large small
 TOP_JOBS       ?= $(or $(JOBS),2)
 TOP_OBJCACHE   ?= $(shell command -v ccache 2>/dev/null)
@@ -57,12 +58,16 @@ TOP_TESTS_RESYNC := $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,resyn
   seq_measure_bp seq_pc1_s0 seq_pc1_s3 seq_pc1b_s0 seq_pc1b_s3 seq_pc3_s0 seq_pc3_s3 seq_pc6_s0 \
   seq_pc6_s3 seq_reset_copy
 
+# Resynchronization started while a voted AW and AR wait on the master
+TOP_TESTS_RESYNC += drain_hold_s0 drain_hold_s3
+
 # Register rules, same-cycle set and clear, parity upset of each configuration
 # register, self-test walk and miss, shadow-state upsets and permanent decision
 TOP_PARITY_REGS := mode stagger bucket_inc leak_period bucket_threshold pair_threshold \
   hang_time epoch_len self_test_rate signal_mask control lock
 TOP_TESTS_ONE_SEED += regs_rules regs_same_w1c regs_same_clear walk_order walk_traffic \
-  walk_miss_iack ecc_corr ecc_uncorr perm_code $(foreach reg,$(TOP_PARITY_REGS),parity_$(reg))
+  walk_miss_iack ecc_corr ecc_uncorr perm_code $(foreach reg,$(TOP_PARITY_REGS),parity_$(reg)) \
+  regs_sweep status_resync_c0 status_resync_c1 status_resync_c2
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
@@ -85,6 +90,17 @@ TOP_DUAL_TESTS += $(foreach kind,$(TOP_DUAL_KINDS),dual_kind_$(kind)_c0 dual_kin
   dual_same_word_ooo dual_store_dev_read dual_w_dev_read_s3 dual_irq_rollback dual_resume_pc_c1 \
   dual_dev_read_pc dual_minstret dual_pair_threshold dual_rollbacks reset_rollback_held \
   dual_read_unanswered dual_read_unissued
+
+# Further mode and power cases: round trip, deny points of a rejoin, rollback
+# in the Q-Channel phase of a slow controller, MODE writes in sequences,
+# resets and a denied entry on a permanent fault, three of them also at
+# stagger 0 and 3
+TOP_MODE_TESTS := mode_round_trip mode_deny_write mode_deny_qactive mode_deny_continue \
+  mode_rollback_exit mode_rollback_continue mode_rollback_qactive mode_write_entry \
+  mode_write_copy mode_reset_tmr mode_reset_safe mode_reset_copy mode_reset_denied \
+  $(foreach core,0 1 2,mode_perm_deny_c$(core)) \
+  $(foreach test,mode_round_trip mode_deny_write mode_rollback_exit,$(test)_s0 $(test)_s3)
+TOP_DUAL_TESTS += $(TOP_MODE_TESTS)
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
