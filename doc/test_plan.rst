@@ -393,9 +393,8 @@ list of ``top_dual_tests`` run on both builds.
    * - Resume PC difference at the close that follows an issued device read
        requests the safe state (interface specification, section 9.3)
      - ``dual_dev_read_pc``
-     - Pass on the small build (safe state with COMMON_CAUSE and ROLLBACK
-       codes, no rollback). The large build ran an earlier form of the test
-       that did not expect the ROLLBACK code
+     - Pass on both builds (safe state with COMMON_CAUSE and ROLLBACK
+       codes, no rollback)
    * - minstret read after a rollback
      - ``dual_minstret``
      - Pass on both builds
