@@ -1871,6 +1871,7 @@ module opk_tb_top;
 `include "opk_tb_dual_top.svh"
 `include "opk_tb_rollback.svh"
 `include "opk_tb_mode_more.svh"
+`include "opk_tb_dual_more.svh"
 
   // ==========================================================================
   // Run control
