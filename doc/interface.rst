@@ -1746,7 +1746,12 @@ epoch.
   no decision is pending. Input ``pc_mismatch_i`` (from the manager) charges
   the pair bucket for a resume-PC difference at a close, and output
   ``drop_count_o`` gives the codes lost in its queue each cycle, which
-  ``opk_err_sig`` adds to FAULT_LOST.
+  ``opk_err_sig`` adds to FAULT_LOST. The writeback voter presents a report
+  on ``rpt_i`` one cycle after its slot closes and the bus lanes two cycles
+  after, so the classifier registers the reports of RET0 and RET1 for one
+  cycle before it takes them. A retire report is therefore taken one cycle
+  after it appears on ``rpt_i``, a bus-lane report in the cycle it appears,
+  and both two cycles after the close (section 5.5).
 * ``opk_tmr_top``: instantiates the three units. The release, mode and
   safe-halt glue of the top move into ``opk_mode_pwr`` and ``opk_resync``,
   and the Q-Channel synchronizer stays in the top. ``settled_i`` is the AND of the aligner, writeback voter and
