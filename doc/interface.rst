@@ -765,23 +765,28 @@ transaction (section 10).
 
 A mismatch in dual mode lowers the AW and AR leading readies, and the
 outstanding voted transactions drain. Their responses still reach the cores,
-which are reset next, so nothing depends on them. The cores are not reset
-before the drain, because a core reset in the middle of a write burst would
-leave W beats unsent. From the mismatch to the discard nothing of the epoch is
-released and no close is requested. A device read still held in its bracket is
-dropped at the mismatch, because it would stay outstanding and keep the drain
-from ending, and the replay issues it again. The drain lowers only the address
-readies, so a core can still transfer a W beat whose AW it could not send.
-Such a beat belongs to the discarded epoch and never enters the buffer. When
-both cores leave the vote mask at their reset, the bus voter drops their slots
-and also a voted W beat that still waits for its AW while no W burst is open,
-so the W lane restarts in step with the AW lane. Every unreleased entry and
-acknowledge is then discarded, both cores are reset and invalidated, and their registers, tracked
+which are reset next, so nothing depends on them. The cores are not reset before
+the drain, because a core reset in the middle of a write burst would leave W
+beats unsent. From the mismatch to the discard nothing of the epoch is released
+and no close is requested. A device read still held in its bracket is dropped at
+the mismatch, because it would stay outstanding and keep the drain from ending,
+and the replay issues it again. The drain lowers only the address readies, so a
+core can still transfer a W beat whose AW it could not send. Such a beat belongs
+to the discarded epoch and never enters the buffer. When both cores leave the
+vote mask at their reset, the bus voter drops their slots and also a voted W
+beat that still waits for its AW while no W burst is open, so the W lane
+restarts in step with the AW lane. A write address that was dropped for lack of
+agreement (for example two differing copies where one core wrote and the other
+did not) still opens a W burst, whose beats are discarded. When no core votes,
+every such burst still open is removed, one per cycle, because the beats that a
+reset core never sent would otherwise be taken from the replayed write and leave
+its address without data. Every unreleased entry and acknowledge is then
+discarded, both cores are reset and invalidated, and their registers, tracked
 CSRs, counters and PC are written from the verified copy. The shadow flags are
-flipped back when the rollback starts and again at the release, because
-retire records of the discarded epoch that arrive during the drain must not
-reach the next verified copy. Both cores are then released. Released entries
-keep draining, because they belong to verified epochs. ROLLBACK is reported. A
+flipped back when the rollback starts and again at the release, because retire
+records of the discarded epoch that arrive during the drain must not reach the
+next verified copy. Both cores are then released. Released entries keep
+draining, because they belong to verified epochs. ROLLBACK is reported. A
 watchdog started at the mismatch requests the safe state at 400 cycles.
 
 10. Modes and power

@@ -274,6 +274,7 @@ module opk_bus_voter
   logic   [ BurstPtrW-1:0] burst_read_q;
   logic                    burst_push;
   logic                    burst_pop;
+  logic                    burst_drop;
   burst_t                  burst_head;
   logic                    burst_valid;
 
@@ -312,6 +313,12 @@ module opk_bus_voter
   // restarts aligned with the AW lane.
   assign w_flush = (vote_mask_i == '0) && !burst_valid;
 
+  // A dropped address whose beats had not all arrived when no core votes
+  // any more never gets them, because the cores are reset. Its burst is
+  // removed then, one per cycle, or it would take the first beat of the
+  // replayed write. A forwarded burst is kept, as the drain completes it.
+  assign burst_drop = (vote_mask_i == '0) && burst_valid && !burst_head.forward;
+
   // ==========================================================================
   // Write data toward the port
   // ==========================================================================
@@ -325,7 +332,7 @@ module opk_bus_voter
   assign m_w_valid_o = w_valid && burst_valid && burst_head.forward;
   assign w_ready     = burst_valid && (!burst_head.forward || m_w_ready_i);
   assign w_take      = w_valid && w_ready;
-  assign burst_pop   = w_take && w_last;
+  assign burst_pop   = (w_take && w_last) || burst_drop;
 
   // A beat without majority and the rest of its burst go out with no strobe
   always_comb begin
@@ -338,6 +345,9 @@ module opk_bus_voter
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      beat_q   <= '0;
+      poison_q <= 1'b0;
+    end else if (burst_drop) begin
       beat_q   <= '0;
       poison_q <= 1'b0;
     end else if (w_take) begin
@@ -412,6 +422,9 @@ module opk_bus_voter
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_w_valid_o |-> burst_valid && burst_head.forward && beat_q <= burst_head.len)
   else $error("opk_bus_voter: W beat outside a forwarded burst");
+
+  // A dropped address removed without its beats
+  cover property (@(posedge clk_i) disable iff (!rst_ni) burst_drop && !w_take);
 
   // No W beat waits for an address once no core votes
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1249,6 +1249,81 @@ module tb_bus_voter
     finish_case();
   endtask
 
+  // A dual-mode pair hands over two differing AW copies for one slot, so the
+  // address is dropped, and both cores leave the vote before either sends the
+  // W beat. The replayed write must reach the port with its own W beat.
+  task automatic run_aw_dropped_rollback();
+    opk_ax_t first;
+    opk_ax_t other;
+    opk_w_t  replay;
+    int      aw_seen;
+    int      w_seen;
+    first        = '0;
+    first.addr   = 'h40;
+    other        = first;
+    other.addr   = 'h80;
+    replay       = '0;
+    replay.data  = 'h3333;
+    replay.strb  = '1;
+    replay.last  = 1'b1;
+    apply_reset();
+    vote_mask = 3'b011;
+    dual_mode = 1'b1;
+    aw_seen   = 0;
+    w_seen    = 0;
+
+    for (int i = 0; i < 120; i++) begin
+      @(posedge clk_i);
+      #1;
+      core_aw_valid = '0;
+      core_w_valid  = '0;
+      stop_aw       = (i >= 20) && (i < 60);
+      vote_mask     = ((i >= 40) && (i < 50)) ? 3'b000 : 3'b011;
+      core_aw_ready = {NumCores{lead_aw_ready}};
+      core_w_ready  = {NumCores{lead_w_ready}};
+      m_aw_ready    = 1'b1;
+      m_w_ready     = 1'b1;
+
+      // Differing addresses of the discarded epoch, then the replayed write
+      if (i == 10) begin
+        core_aw_valid[0] = 1'b1;
+        core_aw[0]       = first;
+      end
+      if (i == 12) begin
+        core_aw_valid[1] = 1'b1;
+        core_aw[1]       = other;
+      end
+      if (i == 70 || i == 72) begin
+        core_aw_valid[(i-70)/2] = 1'b1;
+        core_aw[(i-70)/2]       = first;
+      end
+      if (i == 74 || i == 76) begin
+        core_w_valid[(i-74)/2] = 1'b1;
+        core_w[(i-74)/2]       = replay;
+      end
+      @(negedge clk_i);
+      if (m_aw_valid && m_aw_ready) begin
+        aw_seen++;
+        if (m_aw.addr != first.addr) begin
+          fail(cycle, $sformatf("AW address %h", first.addr), $sformatf("%h", m_aw.addr));
+        end
+      end
+      if (m_w_valid && m_w_ready) begin
+        w_seen++;
+        if (m_w.data != replay.data) begin
+          fail(cycle, $sformatf("W data %h", replay.data), $sformatf("%h", m_w.data));
+        end
+      end
+      cycle++;
+    end
+    if (aw_seen != 1 || w_seen != 1) begin
+      fail(cycle, "one AW and one W", $sformatf("%0d AW %0d W", aw_seen, w_seen));
+    end
+    if (!idle) fail(cycle, "idle voter", "busy");
+    drive_idle();
+    finish_case();
+  endtask
+
   // ==========================================================================
   // Case list
   // ==========================================================================
@@ -1267,6 +1342,7 @@ module tb_bus_voter
     RunAhead,
     RunLoneReturn,
     RunWAheadRollback,
+    RunAwDroppedRollback,
     RunSafeStop
   } run_kind_e;
 
@@ -1421,6 +1497,10 @@ module tb_bus_voter
         default_case("safe_stop");
         return RunSafeStop;
       end
+      23: begin
+        default_case("aw_dropped_rollback");
+        return RunAwDroppedRollback;
+      end
       default: begin
         default_case("random_long");
         stagger = 3;
@@ -1491,6 +1571,7 @@ module tb_bus_voter
         RunAhead: run_ahead();
         RunLoneReturn: run_lone_return();
         RunWAheadRollback: run_w_ahead_rollback();
+        RunAwDroppedRollback: run_aw_dropped_rollback();
         RunSafeStop: run_safe_stop();
         default: run_case();
       endcase
