@@ -15,12 +15,14 @@ module tb_fault_class
   localparam opk_cfg_t Cfg = Small ? OpkCfgSmall : OpkCfgLarge;
   localparam string BuildName = Small ? "small" : "large";
 
-  // Output latencies in cycles from the cycle in which an input is driven.
-  // Only the decision latency is specified. The bucket and flag latencies
-  // are the unit's own timing, which the checks hold constant. A charge
-  // reaches its counter two cycles after the report and a clear one cycle
-  // after its pulse, so a clear pulsed one cycle after a report meets that
-  // report's increment in the counter and wins.
+  // Output latencies in cycles from the cycle in which a report is taken.
+  // A bus-lane report is taken in the cycle it is driven and a retire report
+  // one cycle later, from the classifier's own register. Only the decision
+  // latency is specified. The bucket and flag latencies are the unit's own
+  // timing, which the checks hold constant. A charge reaches its counter two
+  // cycles after it is taken and a clear one cycle after its pulse, so a clear
+  // pulsed one cycle after a bus report meets that report's increment in the
+  // counter and wins.
   localparam int LatDecision = 2;
   localparam int LatBucket = 2;
   localparam int LatFlags = 2;
@@ -188,6 +190,9 @@ module tb_fault_class
   int unsigned seed;
 
   stim_t       st;
+  reports_t    next_rpt;
+  cores_t      next_late_r;
+  cores_t      next_late_b;
   bit          auto_mask;
   bit          bucket_exact;
   bit          pair_exact;
@@ -218,6 +223,15 @@ module tb_fault_class
     return opk_lane_present(Cfg, lane);
   endfunction
 
+  function automatic bit is_retire(int lane);
+    return lane == int'(OPK_LANE_RET0) || lane == int'(OPK_LANE_RET1);
+  endfunction
+
+  function automatic bit retire_waiting();
+    foreach (retire_held[l]) if (lane_ok(l) && retire_held[l].valid) return 1;
+    return 0;
+  endfunction
+
   function automatic int lowest(cores_t set);
     for (int c = 0; c < NumCores; c++) if (set[c]) return c;
     return -1;
@@ -238,6 +252,8 @@ module tb_fault_class
   // ==========================================================================
 
   snap_t       model;
+  reports_t    retire_held;
+  bit          idle_at_check;
   int          charges_prev [NumCores][NumLanes];
   snap_t       ring         [RingDepth];
   bit          rollback_open;
@@ -273,6 +289,7 @@ module tb_fault_class
     model.resync_core = 0;
     model.perm_core = 0;
     foreach (ring[i]) ring[i] = model;
+    foreach (retire_held[l]) retire_held[l] = '0;
     foreach (charges_prev[c, l]) charges_prev[c][l] = 0;
     rollback_open = 0;
     flags_free = '0;
@@ -295,6 +312,8 @@ module tb_fault_class
 
   // One cycle of the classifier rules on the inputs in st
   function automatic void model_step();
+    reports_t taken;
+    bit     retire_charge;
     int     charges      [NumCores][NumLanes];
     cores_t lane_cores   [NumLanes];
     bit     report_charge[NumLanes];
@@ -317,17 +336,25 @@ module tb_fault_class
     any_charge = 0;
     foreach (charges[c, l]) charges[c][l] = 0;
 
+    // Retire reports driven last cycle, bus reports of this cycle
+    for (int l = 0; l < NumLanes; l++) begin
+      taken[l] = is_retire(l) ? retire_held[l] : st.rpt[l];
+      if (is_retire(l)) retire_held[l] = st.rpt[l];
+    end
+
     // Charges of reports and late pulses
+    retire_charge = 0;
     for (int l = 0; l < NumLanes; l++) begin
       lane_cores[l] = '0;
       report_charge[l] = 0;
       no_majority[l] = 0;
-      if (!lane_ok(l) || !st.rpt[l].valid || st.rpt[l].self_test) continue;
-      if ((st.rpt[l].dis & st.mask) == '0) continue;
+      if (!lane_ok(l) || !taken[l].valid || taken[l].self_test) continue;
+      if ((taken[l].dis & st.mask) == '0) continue;
       report_charge[l] = 1;
-      no_majority[l] = (st.rpt[l].kind == OPK_FAULT_NO_MAJORITY);
+      if (is_retire(l)) retire_charge = 1;
+      no_majority[l] = (taken[l].kind == OPK_FAULT_NO_MAJORITY);
       for (int c = 0; c < NumCores; c++)
-      if (st.rpt[l].dis[c] && st.mask[c]) begin
+      if (taken[l].dis[c] && st.mask[c]) begin
         charges[c][l]++;
         lane_cores[l][c] = 1'b1;
       end
@@ -350,10 +377,14 @@ module tb_fault_class
     if (blocked && any_charge) seen_blocked++;
     model.busy = any_charge || st.pc_mismatch;
 
+    // The retire register held this charge through the last edge, so the
+    // classifier was already busy in this cycle
+    if (retire_charge && idle_at_check !== 1'b0) fail("idle with a retire report waiting", "low", "high");
+
     // Lane codes, the late pulse's only where the report charged nobody
     for (int l = 0; l < NumLanes; l++) begin
       opk_vote_rpt_t r;
-      r = st.rpt[l];
+      r = taken[l];
       if (report_charge[l]) begin
         int core;
         int first_bit;
@@ -554,6 +585,7 @@ module tb_fault_class
       fail("pair bucket", $sformatf("%0d", b.pair), $sformatf("%0d", pair_bucket));
 
     // Idle
+    idle_at_check = idle;
     if (prev.busy && idle !== 1'b0) fail("idle after a charge", "low", "high");
     if (quiet_since > 0 && step_no - quiet_since > 6 && !rollback_open && !safe_done && idle !== 1'b1)
       fail("idle when quiet", "high", "low");
@@ -581,6 +613,12 @@ module tb_fault_class
     st.clear = 0;
     st.readmit = '0;
     st.rollback_done = 0;
+  endfunction
+
+  function automatic void clear_next();
+    foreach (next_rpt[l]) next_rpt[l] = '0;
+    next_late_r = '0;
+    next_late_b = '0;
   endfunction
 
   function automatic void drive();
@@ -621,11 +659,15 @@ module tb_fault_class
       step_no++;
       check_outputs();
       if (auto_mask && st.mode == OPK_MODE_TMR) st.mask = ~model.excluded;
-      if (has_event()) quiet_since = 0;
+      if (has_event() || retire_waiting()) quiet_since = 0;
       else if (quiet_since == 0) quiet_since = step_no;
       drive();
       model_step();
       clear_events();
+      for (int l = 0; l < NumLanes; l++) if (next_rpt[l].valid) st.rpt[l] = next_rpt[l];
+      st.late_r = next_late_r;
+      st.late_b = next_late_b;
+      clear_next();
     end
   endtask
 
@@ -645,6 +687,28 @@ module tb_fault_class
                                  int first_bit = -1);
     if (first_bit < 0) first_bit = int'($urandom_range(255));
     st.rpt[lane] = report(dis, kind, first_bit);
+  endfunction
+
+  // Reports and late pulses set up this way are taken together in the next
+  // cycle. A retire report is driven now, a bus report or late pulse on the
+  // next advance.
+  function automatic void charge_taken(int lane, cores_t dis, opk_fault_e kind = OPK_FAULT_VALUE,
+                                       int first_bit = -1);
+    if (first_bit < 0) first_bit = int'($urandom_range(255));
+    if (is_retire(lane)) st.rpt[lane] = report(dis, kind, first_bit);
+    else next_rpt[lane] = report(dis, kind, first_bit);
+  endfunction
+
+  function automatic void late_taken(bit read, int core);
+    if (read) next_late_r[core] = 1'b1;
+    else next_late_b[core] = 1'b1;
+  endfunction
+
+  function automatic bit taken_pending();
+    if (next_late_r != '0 || next_late_b != '0) return 1;
+    foreach (next_rpt[l]) if (next_rpt[l].valid) return 1;
+    foreach (st.rpt[l]) if (is_retire(l) && st.rpt[l].valid) return 1;
+    return 0;
   endfunction
 
   // Each lane of the build, lowest first
@@ -671,6 +735,7 @@ module tb_fault_class
     st.threshold = 16'd64;
     st.pair_threshold = 16'd64;
     clear_events();
+    clear_next();
     auto_mask = 1;
     bucket_exact = 1;
     pair_exact = 1;
@@ -737,10 +802,11 @@ module tb_fault_class
     for (int n = 0; n < 40; n++) begin
       int core;
       core = $urandom_range(NumCores - 1);
-      foreach (lanes[i]) if ($urandom_range(1)) charge(lanes[i], cores_t'(1) << core);
-      if ($urandom_range(3) == 0) st.late_r[core] = 1'b1;
-      if ($urandom_range(3) == 0) st.late_b[core] = 1'b1;
-      if (!has_event()) charge(lanes[lanes.size() - 1], cores_t'(1) << core);
+      foreach (lanes[i]) if ($urandom_range(1)) charge_taken(lanes[i], cores_t'(1) << core);
+      if ($urandom_range(3) == 0) late_taken(1, core);
+      if ($urandom_range(3) == 0) late_taken(0, core);
+      if (!taken_pending()) charge_taken(lanes[lanes.size() - 1], cores_t'(1) << core);
+      advance();
       advance();
       repair(core);
     end
@@ -748,7 +814,9 @@ module tb_fault_class
   endtask
 
   // Two cores charged in one cycle on different lanes by reports or late
-  // pulses, a common cause named by the lowest lane charged
+  // pulses, a common cause named by the lowest lane charged. A retire and a
+  // bus report driven in the same cycle are taken one cycle apart, and the
+  // later one is a charge while the first core is excluded.
   task automatic case_two_lanes(int first_core, int second_core, int unsigned case_seed);
     int lanes[$];
     present_lanes(lanes);
@@ -757,6 +825,14 @@ module tb_fault_class
       if (i == j) continue;
       start_case($sformatf("two_lanes_c%0d%0d_l%0d%0d", first_core, second_core, lanes[i], lanes[j]),
                  case_seed + 100 * i + j);
+      charge_taken(lanes[i], cores_t'(1) << first_core, ($urandom_range(1)) ? OPK_FAULT_VALUE : OPK_FAULT_LONE);
+      charge_taken(lanes[j], cores_t'(1) << second_core);
+      advance();
+      end_case();
+
+      if (is_retire(lanes[i]) == is_retire(lanes[j])) continue;
+      start_case($sformatf("two_lanes_apart_c%0d%0d_l%0d%0d", first_core, second_core, lanes[i], lanes[j]),
+                 case_seed + 100 * i + j + 50);
       charge(lanes[i], cores_t'(1) << first_core, ($urandom_range(1)) ? OPK_FAULT_VALUE : OPK_FAULT_LONE);
       charge(lanes[j], cores_t'(1) << second_core);
       advance();
@@ -772,9 +848,8 @@ module tb_fault_class
       int other;
       other = (c + 1 + $urandom_range(1)) % NumCores;
       start_case($sformatf("two_late_c%0d_l%0d", c, lanes[i]), case_seed + 10 * c + i);
-      charge(lanes[i], cores_t'(1) << c);
-      if ($urandom_range(1)) st.late_r[other] = 1'b1;
-      else st.late_b[other] = 1'b1;
+      charge_taken(lanes[i], cores_t'(1) << c);
+      late_taken($urandom_range(1), other);
       advance();
       end_case();
     end
@@ -796,12 +871,12 @@ module tb_fault_class
       first = $urandom_range(NumCores - 1);
       second = (first + 1 + $urandom_range(1)) % NumCores;
       start_case($sformatf("charged_while_excluded_d%0d", delay), case_seed + delay);
-      charge(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << first);
+      charge_taken(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << first);
       advance();
       advance(delay - 1);
-      if ($urandom_range(3) == 0) st.late_r[second] = 1'b1;
-      else charge(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << second,
-                  ($urandom_range(1)) ? OPK_FAULT_VALUE : OPK_FAULT_LATE);
+      if ($urandom_range(3) == 0) late_taken(1, second);
+      else charge_taken(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << second,
+                        ($urandom_range(1)) ? OPK_FAULT_VALUE : OPK_FAULT_LATE);
       advance();
       end_case();
     end
@@ -834,14 +909,14 @@ module tb_fault_class
           0: begin
             // Two cores in the higher slot
             pair = ~(cores_t'(1) << single);
-            charge(lanes[i], cores_t'(1) << single);
-            charge(lanes[j], pair);
+            charge_taken(lanes[i], cores_t'(1) << single);
+            charge_taken(lanes[j], pair);
           end
           1: begin
             // No majority on the higher lane with three voting
             pair = ~(cores_t'(1) << single);
-            charge(lanes[i], cores_t'(1) << single, OPK_FAULT_LONE);
-            charge(lanes[j], pair, OPK_FAULT_NO_MAJORITY);
+            charge_taken(lanes[i], cores_t'(1) << single, OPK_FAULT_LONE);
+            charge_taken(lanes[j], pair, OPK_FAULT_NO_MAJORITY);
           end
           2: begin
             // One core excluded, the pair has no majority on the higher lane
@@ -851,22 +926,21 @@ module tb_fault_class
             charge(OPK_LANE_IACK, cores_t'(1) << out);
             advance();
             advance(8);
-            charge(lanes[i], cores_t'(1) << lowest(pair), OPK_FAULT_AHEAD);
-            charge(lanes[j], pair, OPK_FAULT_NO_MAJORITY);
+            charge_taken(lanes[i], cores_t'(1) << lowest(pair), OPK_FAULT_AHEAD);
+            charge_taken(lanes[j], pair, OPK_FAULT_NO_MAJORITY);
           end
           default: begin
             // A report and a late pulse on the higher lane charge two cores
             int other;
             if (!(lanes[j] inside {OPK_LANE_AW, OPK_LANE_AR})) begin
               pair = ~(cores_t'(1) << single);
-              charge(lanes[i], cores_t'(1) << single);
-              charge(lanes[j], pair);
+              charge_taken(lanes[i], cores_t'(1) << single);
+              charge_taken(lanes[j], pair);
             end else begin
               other = (single + 1) % NumCores;
-              charge(lanes[i], cores_t'(1) << single);
-              charge(lanes[j], cores_t'(1) << other);
-              if (lanes[j] == OPK_LANE_AR) st.late_r[(single + 2) % NumCores] = 1'b1;
-              else st.late_b[(single + 2) % NumCores] = 1'b1;
+              charge_taken(lanes[i], cores_t'(1) << single);
+              charge_taken(lanes[j], cores_t'(1) << other);
+              late_taken(lanes[j] == OPK_LANE_AR, (single + 2) % NumCores);
             end
           end
         endcase
@@ -1086,9 +1160,10 @@ module tb_fault_class
     for (int core = 0; core < NumCores; core++) begin
       start_case($sformatf("code_order_c%0d", core), case_seed + core);
       st.threshold = 16'hFFFF;
-      foreach (lanes[i]) charge(lanes[i], cores_t'(1) << core);
-      st.late_r[core] = 1'b1;
-      st.late_b[core] = 1'b1;
+      foreach (lanes[i]) charge_taken(lanes[i], cores_t'(1) << core);
+      late_taken(1, core);
+      late_taken(0, core);
+      advance();
       st.seq_valid = 1;
       st.seq_code = make_code(OPK_FAULT_QCH_DENY, (core + 1) % NumCores, 0, 0);
       st.ecc_corr = 1;
@@ -1207,9 +1282,9 @@ module tb_fault_class
     for (int n = 0; n < 65540; n++) begin
       int lanes[$];
       present_lanes(lanes);
-      foreach (lanes[i]) charge(lanes[i], 3'b001, OPK_FAULT_VALUE, 0);
+      foreach (lanes[i]) charge_taken(lanes[i], 3'b001, OPK_FAULT_VALUE, 0);
       advance();
-      advance(int'(lanes.size()) + 4);
+      advance(int'(lanes.size()) + 5);
       st.readmit = 3'b001;
       advance(2);
     end
@@ -1252,7 +1327,7 @@ module tb_fault_class
     for (int t = 0; t < 3000 && !safe_done; t++) begin
       // Fault-free and self-test reports at any time
       for (int l = 0; l < NumLanes; l++) begin
-        if (!lane_ok(l)) continue;
+        if (!lane_ok(l) || st.rpt[l].valid) continue;
         case ($urandom_range(9))
           0, 1: charge(l, '0);
           2: begin
@@ -1287,14 +1362,22 @@ module tb_fault_class
             st.mode = OPK_MODE_DUAL;
             st.mask = ~model.permanent;
           end else if (pick < 9 && core >= 0) begin
+            // Either taken together or driven together
+            bit together;
+            together = 1'($urandom_range(1));
             foreach (lanes[i])
-            if ($urandom_range(2) == 0)
-              charge(lanes[i], cores_t'(1) << core,
-                     opk_fault_e'($urandom_range(1) ? 0 : $urandom_range(3)));
-            if (voting == '1 && $urandom_range(4) == 0) st.late_r[core] = 1'b1;
-            if (voting == '1 && $urandom_range(4) == 0) st.late_b[core] = 1'b1;
-            if (!st.late_r[core] && !st.late_b[core])
-              charge(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << core);
+            if ($urandom_range(2) == 0) begin
+              if (together)
+                charge_taken(lanes[i], cores_t'(1) << core, opk_fault_e'($urandom_range(1) ? 0 : $urandom_range(3)));
+              else
+                charge(lanes[i], cores_t'(1) << core, opk_fault_e'($urandom_range(1) ? 0 : $urandom_range(3)));
+            end
+            if (voting == '1 && $urandom_range(4) == 0) late_taken(1, core);
+            if (voting == '1 && $urandom_range(4) == 0) late_taken(0, core);
+            if (next_late_r == '0 && next_late_b == '0) begin
+              if (together) charge_taken(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << core);
+              else charge(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << core);
+            end
           end else if (pick < 11) begin
             if (model.excluded != '0 && (model.excluded & ~model.permanent) != '0)
               st.readmit = model.excluded & ~model.permanent;
@@ -1314,8 +1397,8 @@ module tb_fault_class
             st.mask = ~model.permanent;
           end else if (pick == 16 && count(voting) >= 2) begin
             // Second core, usually a common cause
-            charge(lanes[$urandom_range(lanes.size() - 1)], voting & ~(cores_t'(1) << lowest(voting)));
-            charge(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << lowest(voting));
+            charge_taken(lanes[$urandom_range(lanes.size() - 1)], voting & ~(cores_t'(1) << lowest(voting)));
+            charge_taken(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << lowest(voting));
           end else if (pick == 17 && events > 6) begin
             st.ecc_uncorr = 1;
           end
