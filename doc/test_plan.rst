@@ -603,9 +603,10 @@ responses return in order. ``dual_read_unanswered``, ``dual_read_unissued`` and
 ``reset_rollback_held`` has no bus access in the first cycle after the reset,
 because the cores are released later, and checks a register read there.
 
-Shadow-state ECC errors and a self-test miss cannot be caused from the ports
-or through a documented upset point, so ECC_CORR, ECC_UNCORR and SELF_TEST are
-never raised. The bucket leak is not exercised (LEAK_PERIOD is raised in every
+Shadow-state ECC errors and a self-test miss cannot be caused from the ports.
+``ecc_corr``, ``ecc_uncorr`` and ``walk_miss_iack`` raise ECC_CORR, ECC_UNCORR
+and SELF_TEST through the upset points that the implementation description
+(section 8) names, and SELF_TEST only on the acknowledge lane. The bucket leak is not exercised (LEAK_PERIOD is raised in every
 faulty run). The error pair is checked against the first signaled code offered
 to the collection unit, not against the cycle of the fault inside the block,
 and a voted AW or AR is accepted up to the cycle after ``safe_state_o`` rises.
