@@ -43,13 +43,12 @@ all: ci
 # Lint and elab run beside make test, whose top-level testbench build leaves
 # cores idle while its largest files compile. Mutants run after the tests,
 # because the copies start from the objects that make test built, and the
-# coverage check runs beside them on the data of make test. The formal proofs
-# run two at a time, as each solver is single-threaded. A failing stage fails
-# the run.
+# coverage check and the formal proofs run beside them. The proofs share the
+# three job slots with the coverage check and the mutant runner, which starts
+# processes of its own. A failing stage fails the run.
 ci:
 	@$(MAKE) --no-print-directory -j 3 lint elab test
-	@$(MAKE) --no-print-directory -j 2 formal
-	@$(MAKE) --no-print-directory -k -j 2 coverage mutants
+	@$(MAKE) --no-print-directory -k -j 3 coverage mutants formal
 
 # ----------------------------------------------------------------------------
 # Lint

@@ -221,7 +221,8 @@ def plan_patterns(plan, problems):
             if rules == 3:
                 break
             continue
-        if rules == 2 and line.strip():
+        # An indented line continues the event text of the row above
+        if rules == 2 and line.strip() and not line[0].isspace():
             patterns.append(line.split()[0])
     if rules != 3 or not patterns:
         problems.append("cover point table of the test plan not parsed")

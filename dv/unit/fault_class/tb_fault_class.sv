@@ -1463,7 +1463,9 @@ module tb_fault_class
     $display("MEASURE fault_class_%s cases %0d failing %0d", BuildName, case_count, failures);
     $display("MEASURE fault_class_%s model transient %0d permanent %0d common_cause %0d rollback %0d pair_safe %0d held_mismatch %0d",
              BuildName, seen_transient, seen_permanent, seen_common, seen_rollback, seen_pair_safe, seen_blocked);
-    if (failures != 0) $fatal(1, "fault classifier unit test failed");
+    // A failing run still ends with $finish, so that its coverage data is
+    // written; the make target fails on the RESULT lines instead.
+    if (failures != 0) $display("fault classifier unit test failed, %0d checks", failures);
     $finish;
   end
 

@@ -26,7 +26,8 @@ unit_fault_class: $(FAULT_CLASS_OUT)/large/Vtb_fault_class $(FAULT_CLASS_OUT)/sm
 	  > $(FAULT_CLASS_OUT)/small.log 2>&1; \
 	  small=$$?; \
 	grep -h -E "^(RESULT|MEASURE)|Assertion failed" $(FAULT_CLASS_OUT)/large.log $(FAULT_CLASS_OUT)/small.log; \
-	test $$large -eq 0 -a $$small -eq 0
+	test $$large -eq 0 -a $$small -eq 0 && \
+	  ! grep -q -E "^RESULT [^ ]+ FAIL" $(FAULT_CLASS_OUT)/large.log $(FAULT_CLASS_OUT)/small.log
 
 $(FAULT_CLASS_OUT)/large/Vtb_fault_class: $(FAULT_CLASS_SRC)
 	mkdir -p $(FAULT_CLASS_OUT)/large

@@ -69,13 +69,13 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 | `make coverage` | Line and branch coverage of `rtl/` and the test-plan cover points, from the data that `make test` wrote; exclusions in `dv/coverage/exclusions.tsv` |
 | `make mutants` | The rows of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make mutant_proofs` | eqy proofs of the table rows that are equivalent (outside CI) |
-| `make formal` | SymbiYosys proofs of the store-hold buffer, read merge, absent classifier lane and single-fault masking, two jobs at a time in `make ci` |
+| `make formal` | SymbiYosys proofs of the store-hold buffer, read merge, absent classifier lane and single-fault masking |
 | `make model` | rumur protocol models, Debian package `rumur` (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
 | `make power` | OpenSTA `report_power` on gate-level activity of a top-level test, traffic and idle windows, small build (outside CI) |
 
-`make ci` runs `make test` with lint and elab beside it, then `make formal`
-(two proofs at a time), then `make coverage` and `make mutants`. The test
+`make ci` runs `make test` with lint and elab beside it, then `make coverage`,
+`make mutants` and `make formal` side by side. The test
 binaries carry Verilator's line and cover-property counters, so coverage needs
 no second build. The top-level testbench of each build is converted by Verilator
 and compiled by its own make call with half of the jobs, largest C++ files first,
