@@ -119,9 +119,10 @@ buckets.
 | The same, small build | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 194 cycles (3 reads outstanding) / 179 cycles (4) | at most 400 |
 | Longest epoch counted at the core ports, full retire rate, S = 3, large / small | `make test` (`rollback_latency`) | 233 / 236 retires | at most EPOCH_LEN (256) |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 112 to 163 / 79 to 82 cycles; the rejoin completes 2,593 to 2,688 cycles after its request | at most 400 |
-| Top-level results, both builds, 574 runs | `make test` (`top_tests`) | 2,453 results passed, 0 unexpected failures, 11 listed known failures (`dv/tb/known_issues.txt`); the six unit testbenches pass | |
-| Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 31 killed; M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 and M39 in the last proof runs, the others earlier); M09 and M11 waived; M19 and M20 surviving and listed | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, no other load | `.ci/run` | 1,035 s (17 minutes) for lint, unit and top-level tests, elab and the mutant run | 10 minutes aimed while coverage and formal are outside CI, 30 with them |
+| Test results, unit testbenches and 690 top-level runs, both builds | `make test` | 3,878 results passed, 0 unexpected failures, 49 failing results listed as known (`dv/known_issues.txt`, `dv/tb/known_issues.txt`) | |
+| Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.4 % of lines, 99.2 % of branch arms; 96 of 120 test-plan cover points hit, 24 listed as known misses | 90 %, every cover point |
+| Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 33 killed (M19 and M20 by the classifier unit testbench); M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 on both builds); M09 and M11 waived | every survivor tested or proved, at most two waived |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, no other load | `.ci/run` | 2,223 s (37 minutes): tests with lint and elab 19 minutes, formal 9 minutes, then coverage and mutants | 30 minutes |
 | Idle dynamic power against full-rate TMR, small build | `make power` | 38.7 % (0.708 mW against 1.831 mW) | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +162.6 ps / +389.9 ps | no negative slack |
 | Hold slack, slow corner, before layout, large / small | `make synth` | +51.3 ps / +56.8 ps | no negative slack |
@@ -161,4 +162,5 @@ with its reason. The failing tests stay in the suite and are listed in
 | Top-level file length | Missed rule | `rtl/opk_tmr_top.sv` holds 863 lines that are neither blank nor comments, most of them instance port connections, above the split guideline of about 600 lines of logic. The other RTL files are below it. |
 | Bus-lane idle and the report stage | Open | A bus lane reports idle while its report is still in its capture stage, so the settled condition of the sequences can be true for one cycle while a bus report is on its way to the classifier. Not tested. |
 | Synthesis figures | Not rerun | The `make synth` figures above were taken before the last changes to the classifier (retire report register), the bus voter (safe-state stop, removal of dropped write bursts), the rollback unit (close watchdog, device-read halt flag) and the split of the sequence engine. |
+| CI run time | Missed aim | The last clean-clone `.ci/run` took 37 minutes with the formal proofs run before coverage and mutants, above the 30-minute aim. The recipe now runs the proofs beside the mutant run, which was not timed in a full run. |
 | Place and route | Not run | `make pnr` is not set up. |
