@@ -1124,19 +1124,19 @@ regression are missing. The report (``coverage/report.txt`` in the build
 folder) gives the figures per file, the largest uncovered regions and the
 branch arms never taken. The merged data is also written as an lcov file.
 
-The figures below were measured by ``make coverage`` after ``make test`` (574
-top-level runs and six unit testbenches, 585 data files). The check fails on
-the cover points. Their 27 names never hit are given in the report: 26 pairs of
-fault-code kind and lane (AHEAD, LONE, PERMANENT and SELF_TEST on most lanes)
-and ``watchdog.expired``, which only a run that fails on its cycle watchdog
-can hit.
+The figures below were measured by ``make coverage`` after ``make test`` (690
+top-level runs and seven unit testbenches) in the last clean-clone CI run. The
+24 cover points never hit are listed with their reasons in
+``dv/coverage/known_misses.txt``: 23 pairs of fault-code kind and lane (AHEAD,
+LONE, PERMANENT and SELF_TEST on most lanes) and ``watchdog.expired``, which
+only a run that fails on its cycle watchdog can hit.
 
 =========================  ==============  ==========  ========
 Figure                     Covered         Excluded    Limit
 =========================  ==============  ==========  ========
-Lines                      2746 of 2770    26          90 %
-                           (99.1 %)
-Branch arms                1006 of 1018    24          90 %
-                           (98.8 %)
-Test-plan cover points     92 of 119       none        119
+Lines                      2816 of 2832    26          90 %
+                           (99.4 %)
+Branch arms                1034 of 1042    24          90 %
+                           (99.2 %)
+Test-plan cover points     96 of 120       none        120
 =========================  ==============  ==========  ========
