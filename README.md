@@ -157,7 +157,7 @@ with its reason. The failing tests stay in the suite and are listed in
 | Permanent fault with a denied quiescence, small build | Failing test | `mode_perm_deny_c0` to `c2` fail on the small build: 3,000 cycles after the MODE write of TMR the vote mask reads empty with the permanent core excluded, and a device read follows with an older write unanswered. The large build passes. Not traced. |
 | Fills abandoned at a dual-mode entry | Testbench | `mode_deny_qactive`, `mode_deny_write_s0` and `mode_deny_write_s3` fail on the small build in their second round, because the reference model expects line fills that the entry halt abandoned (core contract rule 5) in their original order, while the cores fetch them again at first use. |
 | Classifier unit cases | Open | Eleven cases of the classifier unit testbench fail (`dv/known_issues.txt`). A retire report taken in the cycle after the safe request is not charged, while section 6.2 of the specification charges every report, and `idle_o` treats a retire charge blocked by an open rollback differently from a bus-lane one. The specification does not settle either point. The case `bucket_leak_threshold` copies the design's bucket value into its model before the threshold check, so it checks the compare, not the value. |
-| Test-plan cover points | Not hit | 24 of the 116 cover points of the test plan are never hit, listed with reasons in `dv/coverage/known_misses.txt`: fault codes on lanes that no test drives (AHEAD, LONE and LATE on several bus lanes, PERMANENT beyond RET0, SELF_TEST on lanes other than IACK) and the cycle watchdog, which only a failing run reaches. |
+| Test-plan cover points | Not hit | 24 of the 120 cover points of the test plan are never hit, listed with reasons in `dv/coverage/known_misses.txt`: fault codes on lanes that no test drives (AHEAD, LONE and LATE on several bus lanes, PERMANENT beyond RET0, SELF_TEST on lanes other than IACK) and the cycle watchdog, which only a failing run reaches. |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). |
 | Top-level file length | Missed rule | `rtl/opk_tmr_top.sv` holds 863 lines that are neither blank nor comments, most of them instance port connections, above the split guideline of about 600 lines of logic. The other RTL files are below it. |
 | Bus-lane idle and the report stage | Open | A bus lane reports idle while its report is still in its capture stage, so the settled condition of the sequences can be true for one cycle while a bus report is on its way to the classifier. Not tested. |
