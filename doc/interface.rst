@@ -792,6 +792,9 @@ watchdog started at the mismatch requests the safe state at 400 cycles.
 10. Modes and power
 ===================
 
+10.1 Modes
+----------
+
 The block has the modes TMR, dual and safe. The mode and power manager alone
 writes the vote mask and the core offsets, and a core whose Q-Channel is not in
 its run state is never in the vote mask. Inputs from such a core are masked.
@@ -822,10 +825,10 @@ without power-up. An accept is followed by the exit handshake. The pair is then
 halted, its epoch closed and the held writes drained. All three cores are reset,
 invalidated and written from the shadow state, released with offsets 0, S and
 2S, and REJOIN_DONE is reported. A permanently faulty core does not rejoin
-before the next reset. With one good core left the safe state is requested.
-The rejoin bit of STATUS is set from the rejoin request until the release that
-returns the block to TMR mode, so it clears in the same cycle as the mode
-field.
+before the next reset, and a MODE write of TMR then leaves the block in dual
+mode. With one good core left the safe state is requested. The rejoin bit of
+STATUS is set from the rejoin request until the release that returns the block
+to TMR mode, so it clears in the same cycle as the mode field.
 
 A power domain can leave its run state without a request from the block, for
 example when QACCEPTn falls or QDENY rises while QREQn is high. In TMR mode the
@@ -837,6 +840,62 @@ core in the meantime is a second fault and requests the safe state. In dual
 mode the loss of the run state of either pair core requests the safe state
 with a COMMON_CAUSE code of the manager.
 
+10.2 Q-Channel answers
+----------------------
+
+Each Q-Channel controller decodes its channel from QREQn and the synchronized
+QACCEPTn and QDENY as the following table gives. Only the run state lets the
+core vote or take a sequence command.
+
+=====  ========  =====  ==========================================
+QREQn  QACCEPTn  QDENY  State
+=====  ========  =====  ==========================================
+High   High      Low    Run
+High   Low       Any    Exit, not running
+High   High      High   Continue, not running
+Low    High      Low    Request pending, until the first answer
+Low    Low       Any    Stopped (accepted), from the first answer
+Low    High      High   Denied, from the first answer
+=====  ========  =====  ==========================================
+
+The first answer to a quiescence request stands until QREQn rises again.
+QACCEPTn low is an accept, also when QDENY is high in the same cycle, and QDENY
+high with QACCEPTn high is a deny. While QREQn stays low, later changes of the
+two inputs are ignored and the channel keeps the state of its first answer.
+The power controller must not change its answer, and the block handles such
+changes as follows:
+
+* A QDENY that rises after the accept was seen sets no deny bit and raises no
+  QCH_DENY code. The core counts as powered off.
+* A QACCEPTn that falls after the deny was seen leaves the core counted as
+  denied, with its deny bit set.
+* An answer that is withdrawn (QACCEPTn back high after an accept, QDENY back
+  low after a deny) does not make the request pending again.
+
+Every quiescence request therefore raises at most one QCH_DENY code, and a
+rejoin can always raise QREQn once the request is answered. After QREQn rises,
+the core counts as running only when QACCEPTn is high and QDENY is low, whatever
+the first answer was. A QDENY that rises while QREQn is high is no answer. It
+takes the domain out of its run state like a falling QACCEPTn (section 10.1),
+sets no deny bit and raises no QCH_DENY code.
+
+A dropped core whose domain is not in its run state when its quiescence is due
+gets the request when the domain runs again. During the Q-Channel phase of a
+rejoin, and while the rejoin command waits to be issued, a loss of the run
+state of the dropped core sends the rejoin back to waiting for that state. The
+command is issued only with the dropped core in its run state, and the halt
+reaches the leading pair core at most 4 cycles after the issue. From the issue
+on, the dropped core's channel no longer stops the rejoin. A loss of its run
+state during the halt or copy phase, or after the release, lets the rejoin
+complete with REJOIN_DONE. The block is then in TMR mode with that core outside
+the vote mask, and the core is handled as a domain that left its run state in
+TMR mode (section 10.1), so it is resynchronized and RESYNC_DONE is reported
+once the domain runs again. A rejoin never waits for the dropped core after
+its halt has been sent.
+
+10.3 Safe state
+---------------
+
 The safe state is sticky until reset. It asserts ``safe_state_o``, drives the
 error pair equal, pushes a fault code, halts the cores and stops new voted
 transactions while outstanding ones complete. No AW or AR slot is decided from
@@ -845,6 +904,37 @@ did not already present in that cycle never appears. The W beats of a write
 whose AW was decided earlier are still forwarded. Copies that the cores had
 already transferred stay in their slots, and their transactions are never
 issued.
+
+No sequence runs in the safe state, and no rejoin, dual-mode entry or
+resynchronization starts. A sequence under way ends at once without its
+release. The Q-Channel controllers keep working: a quiescence request already
+raised waits for its answer, the quiescence that a completed dual-mode entry
+started is still requested, and a rejoin whose Q-Channel phase has started
+still raises QREQn. A deny in the safe state sets its deny bit and queues
+QCH_DENY.
+
+The following table gives the STATUS fields from the first cycle in which
+``safe_state_o`` is high.
+
+================================  ==========================================================
+Field                             Value in the safe state
+================================  ==========================================================
+Mode [1:0]                        2 (safe)
+Vote mask [4:2]                   The vote mask of the last cycle before ``safe_state_o``
+                                  rose, less every core whose Q-Channel is not in its run
+                                  state
+Q-Channel run [7:5]               Follows the channels
+Excluded [10:8], permanent        Classifier state (section 6)
+[13:11]
+Safe state [14]                   1
+Resynchronization [15], rollback  0
+[16], rejoin [17]
+Deny [20:18]                      Kept, and set by a deny that arrives in the safe state
+Lock [21]                         Unchanged
+================================  ==========================================================
+
+The voters use the same vote mask, so the W beats that are still forwarded are
+voted by the cores that voted when the safe state started.
 
 11. Error signaling and self test
 =================================
@@ -1032,9 +1122,10 @@ simply arrive that offset later, as they do in normal running. Outputs toward
 a core in reset stay idle. A reset of the power controller alone is seen by the
 block as Q-Channel inputs that change without a request, and the block treats a
 domain whose QACCEPTn falls or whose QDENY rises without a request as not
-running. Section 10 gives how the block then resynchronizes the core in TMR
-mode and requests the safe state in dual mode. A dropped core whose request was
-denied stays in reset with QREQn low until a rejoin.
+running. Section 10.1 gives how the block then resynchronizes the core in TMR
+mode and requests the safe state in dual mode, and section 10.2 how it reads
+answers that change while QREQn is low. A dropped core whose request was denied
+stays in reset with QREQn low until a rejoin.
 
 14. Requests meeting on one resource
 ====================================
@@ -1241,8 +1332,8 @@ channel state, as the table below gives.
 Q-Channel state at rejoin    Action
 ===========================  ===============================================
 Request pending              Wait for accept or deny
-Stopped (accepted)           Raise QREQn, wait for QACCEPTn high (power-up)
-Denied                       Raise QREQn, wait for QDENY low
+Stopped (accepted)           Raise QREQn, wait for the run state (power-up)
+Denied                       Raise QREQn, wait for the run state
 Run                          Phase ends
 ===========================  ===============================================
 
@@ -1251,7 +1342,11 @@ follows. The phase still ends only in the run state, after QDENY has
 fallen, because the core joins the vote mask at the end of the rejoin.
 The halt phase then closes the epoch with the PC compare, drains the
 held writes, restores all three cores from the shadow state and releases
-them in TMR mode.
+them in TMR mode. The channel state is that of section 10.2, so an answer
+that changes while QREQn is low never makes the phase wait for a second
+answer. A loss of the run state before the rejoin command is issued
+returns the rejoin to this phase, and a later one no longer stops the
+rejoin (section 10.2).
 
 15.3 Store-hold ordering
 ------------------------
