@@ -880,18 +880,26 @@ takes the domain out of its run state like a falling QACCEPTn (section 10.1),
 sets no deny bit and raises no QCH_DENY code.
 
 A dropped core whose domain is not in its run state when its quiescence is due
-gets the request when the domain runs again. During the Q-Channel phase of a
-rejoin, and while the rejoin command waits to be issued, a loss of the run
-state of the dropped core sends the rejoin back to waiting for that state. The
-command is issued only with the dropped core in its run state, and the halt
-reaches the leading pair core at most 4 cycles after the issue. From the issue
-on, the dropped core's channel no longer stops the rejoin. A loss of its run
-state during the halt or copy phase, or after the release, lets the rejoin
-complete with REJOIN_DONE. The block is then in TMR mode with that core outside
-the vote mask, and the core is handled as a domain that left its run state in
-TMR mode (section 10.1), so it is resynchronized and RESYNC_DONE is reported
-once the domain runs again. A rejoin never waits for the dropped core after
-its halt has been sent.
+gets the request when the domain runs again.
+
+A rejoin issues its command to the sequence engine once the dropped core's
+channel is in its run state and no other sequence runs. A loss of that run
+state before the issue sends the rejoin back to its Q-Channel phase, and only
+REJOIN_DONE is reported when it ends. From the issue on, the dropped core's
+channel no longer stops the rejoin. A loss during the stop, halt or copy step,
+or after the release, lets the rejoin complete with REJOIN_DONE, and the block
+enters TMR mode with that core outside the vote mask. The core is then handled
+as a domain that left its run state in TMR mode (section 10.1), so it is
+resynchronized and RESYNC_DONE is reported once the domain runs again. A rejoin
+therefore never waits for the dropped core after its command is issued. A
+rollback that preempts the rejoin's halt returns it to waiting for the issue,
+and these rules apply again from there.
+
+For a test the two cases are told apart as follows. A loss before the channel
+has reached its run state, or while a rollback or close keeps the engine busy,
+comes before the issue. A loss from the reset of the pair cores on comes after
+it. Between these points either case can apply, and both end in TMR mode with
+three voting cores once the domain runs again.
 
 10.3 Safe state
 ---------------
