@@ -682,8 +682,10 @@ module opk_mode_pwr
   // Outputs
   // ==========================================================================
 
-  logic [NumCores-1:0] readmit_q;
-  logic                rollback_done_q;
+  logic       [NumCores-1:0] readmit_q;
+  logic                      rollback_done_q;
+  core_mask_t                vote_live;
+  core_mask_t                safe_mask_q;
 
   // Exclusion clears in the cycle the mask loads at the release
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -702,21 +704,34 @@ module opk_mode_pwr
   // The PC difference is left unregistered, so the classifier's mismatch
   // reaches the device-read bracket no later than the discard of the
   // rollback that the difference starts
+  // The safe state keeps the vote of its last cycle before, so the W beats
+  // still forwarded are voted by the same cores whatever the engine and the
+  // classifier do after it
+  assign vote_live = mask_q & run & ~seq_out_mask_i & (dual_q ? all_cores : ~excluded_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_mask_q <= '0;
+    end else if (!safe_i) begin
+      safe_mask_q <= vote_live;
+    end
+  end
+
   assign pc_mismatch_o     = pc_mismatch;
   assign readmit_o         = readmit_q;
   assign rollback_done_o   = rollback_done_q;
   assign mode_o            = safe_i ? OPK_MODE_SAFE : (dual_q ? OPK_MODE_DUAL : OPK_MODE_TMR);
   assign dual_mode_o       = dual_q;
   assign run_mask_o        = run;
-  assign vote_mask_o       = mask_q & run & ~seq_out_mask_i & (dual_q ? all_cores : ~excluded_i);
+  assign vote_mask_o       = safe_i ? (safe_mask_q & run) : vote_live;
   assign offset_o          = offset_q;
-  assign resync_active_o   = job_q == JOB_RESYNC;
-  assign rollback_active_o = rollback_pend_q || rb_held || rb_running;
+  assign resync_active_o   = (job_q == JOB_RESYNC) && !safe_i;
+  assign rollback_active_o = (rollback_pend_q || rb_held || rb_running) && !safe_i;
   assign seq_safe_o        = safe_req_q;
 
   // The rejoin status ends with dual mode at the release, a few cycles
   // before the engine reports the rejoin done
-  assign rejoin_active_o   = !rejoin_idle && dual_q;
+  assign rejoin_active_o   = !rejoin_idle && dual_q && !safe_i;
 
   // ==========================================================================
   // Assertions
@@ -766,6 +781,11 @@ module opk_mode_pwr
   // The mode changes only at a release, apart from the safe state
   assert property (@(posedge clk_i) disable iff (!rst_ni) !seq_rel_i |=> $stable(dual_q))
   else $error("opk_mode_pwr: mode changed outside a release");
+
+  // No sequence reads as busy in the safe state
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      safe_i |-> !resync_active_o && !rollback_active_o && !rejoin_active_o)
+  else $error("opk_mode_pwr: sequence status set in the safe state");
 
   // Dual mode runs a pair
   assert property (@(posedge clk_i) disable iff (!rst_ni) dual_q && !seq_rel_i |-> mask_q == pair)

@@ -18,31 +18,61 @@ module opk_qch_ctrl
     output logic           run_o
 );
 
+  typedef enum logic [1:0] {
+    ANSWER_NONE   = 2'd0,
+    ANSWER_ACCEPT = 2'd1,
+    ANSWER_DENY   = 2'd2
+  } answer_e;
+
   logic           qreqn_q;
+  answer_e        answer_q;
+  opk_qch_state_e input_state;
   opk_qch_state_e state;
 
   // --------------------------------------------------------------------------
   // Channel state
   // --------------------------------------------------------------------------
 
-  // The state follows from QREQn and the synchronized inputs. Accept and deny
-  // together is not a legal device answer; it is read as a stopped domain, so
-  // the channel waits for both inputs to return to their run values. A
-  // QACCEPTn that falls without a request decodes as Q_EXIT, a domain that is
-  // not running.
+  // Accept and deny together is not a legal device answer and is read as an
+  // accept. A QACCEPTn that falls without a request decodes as Q_EXIT, a
+  // domain that is not running.
   always_comb begin
     case ({
       qreqn_q, qacceptn_i, qdeny_i
     })
-      3'b110:  state = OPK_Q_RUN;
-      3'b010:  state = OPK_Q_REQUEST;
-      3'b000:  state = OPK_Q_STOPPED;
-      3'b001:  state = OPK_Q_STOPPED;
-      3'b100:  state = OPK_Q_EXIT;
-      3'b101:  state = OPK_Q_EXIT;
-      3'b011:  state = OPK_Q_DENIED;
-      default: state = OPK_Q_CONTINUE;
+      3'b110:  input_state = OPK_Q_RUN;
+      3'b010:  input_state = OPK_Q_REQUEST;
+      3'b000:  input_state = OPK_Q_STOPPED;
+      3'b001:  input_state = OPK_Q_STOPPED;
+      3'b100:  input_state = OPK_Q_EXIT;
+      3'b101:  input_state = OPK_Q_EXIT;
+      3'b011:  input_state = OPK_Q_DENIED;
+      default: input_state = OPK_Q_CONTINUE;
     endcase
+  end
+
+  // The first answer to a request stands while QREQn is low. A device that
+  // withdraws or turns its answer would otherwise send the channel back to a
+  // pending request, which QREQn must hold, or raise a second deny.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_q <= ANSWER_NONE;
+    end else if (qreqn_q) begin
+      answer_q <= ANSWER_NONE;
+    end else if (answer_q == ANSWER_NONE && input_state == OPK_Q_STOPPED) begin
+      answer_q <= ANSWER_ACCEPT;
+    end else if (answer_q == ANSWER_NONE && input_state == OPK_Q_DENIED) begin
+      answer_q <= ANSWER_DENY;
+    end
+  end
+
+  always_comb begin
+    state = input_state;
+    if (!qreqn_q && answer_q == ANSWER_ACCEPT) begin
+      state = OPK_Q_STOPPED;
+    end else if (!qreqn_q && answer_q == ANSWER_DENY) begin
+      state = OPK_Q_DENIED;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -89,6 +119,13 @@ module opk_qch_ctrl
   // A pending request is held until the device answers
   assert property (@(posedge clk_i) disable iff (!rst_ni) state == OPK_Q_REQUEST |=> !qreqn_q)
   else $error("opk_qch_ctrl: request withdrawn before an answer");
+
+  // An answer stands until QREQn rises
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !qreqn_q && state inside {OPK_Q_STOPPED, OPK_Q_DENIED} |=> qreqn_q || $stable(
+      state
+  ))
+  else $error("opk_qch_ctrl: answer changed while QREQn was low");
 
   // An exit or a continue is held until the domain runs
   assert property (@(posedge clk_i) disable iff (!rst_ni)

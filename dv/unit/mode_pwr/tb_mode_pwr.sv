@@ -216,20 +216,48 @@ module tb_mode_pwr
     return pc_delay_min[c] + int'($urandom_range(pc_delay_max[c] - pc_delay_min[c]));
   endfunction
 
-  // Q-Channel state by its definition, used by the model
-  function automatic opk_qch_state_e qstate(int c);
+  // Q-Channel state by its definition, used by the model. With QREQn high,
+  // QACCEPTn low is an exit whatever QDENY is. With QREQn low, the first
+  // answer to the request stands until QREQn rises.
+  typedef enum int {
+    ANSWER_NONE,
+    ANSWER_ACCEPT,
+    ANSWER_DENY
+  } answer_e;
+
+  answer_e answer[NumCores];
+
+  function automatic opk_qch_state_e input_state(int c);
     case ({
       qreqn[c], qacceptn[c], qdeny[c]
     })
       3'b110:  return OPK_Q_RUN;
       3'b010:  return OPK_Q_REQUEST;
       3'b000:  return OPK_Q_STOPPED;
+      3'b001:  return OPK_Q_STOPPED;
       3'b100:  return OPK_Q_EXIT;
+      3'b101:  return OPK_Q_EXIT;
       3'b011:  return OPK_Q_DENIED;
-      3'b111:  return OPK_Q_CONTINUE;
-      default: return OPK_Q_STOPPED;
+      default: return OPK_Q_CONTINUE;
     endcase
   endfunction
+
+  function automatic opk_qch_state_e qstate(int c);
+    if (!qreqn[c] && answer[c] == ANSWER_ACCEPT) return OPK_Q_STOPPED;
+    if (!qreqn[c] && answer[c] == ANSWER_DENY) return OPK_Q_DENIED;
+    return input_state(c);
+  endfunction
+
+  // Nonblocking, so every process of one edge sees the answers of its cycle
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n || qreqn[c]) answer[c] <= ANSWER_NONE;
+      else if (answer[c] == ANSWER_NONE && input_state(c) == OPK_Q_STOPPED)
+        answer[c] <= ANSWER_ACCEPT;
+      else if (answer[c] == ANSWER_NONE && input_state(c) == OPK_Q_DENIED)
+        answer[c] <= ANSWER_DENY;
+    end
+  end
 
   function automatic mask_t run_now();
     mask_t run;
@@ -751,6 +779,7 @@ module tb_mode_pwr
     if (m.rejoin == M_REJOIN_QCH && run[m.dropped] && cycle - m.rejoin_since >= 2) begin
       m.rejoin = M_REJOIN_WAIT;
     end else if (m.rejoin == M_REJOIN_WAIT && !run[m.dropped]) begin
+      hit("rejoin_back_to_qch");
       m.rejoin = M_REJOIN_QCH;
       m.rejoin_since = cycle;
     end
@@ -861,6 +890,7 @@ module tb_mode_pwr
   // ==========================================================================
 
   mask_t          run_prev;
+  mask_t          safe_vote;
   int             drop_stopped_at;
   int             quiesce_dropped_at;
   opk_qch_state_e state_prev         [NumCores];
@@ -874,12 +904,15 @@ module tb_mode_pwr
       end
     end else begin
       mask_t run;
+      mask_t live_vote;
       mask_t expected_vote;
       opk_mode_e expected_mode;
       run = run_now();
 
-      // Outputs of this cycle against the state before its events
-      expected_vote = m.mask & run & ~seq_out_mask & (m.dual ? '1 : ~excluded);
+      // Outputs of this cycle against the state before its events. The safe
+      // state keeps the vote of the cycle before it, less cores not running.
+      live_vote = m.mask & run & ~seq_out_mask & (m.dual ? '1 : ~excluded);
+      expected_vote = safe ? (safe_vote & run) : live_vote;
       if (vote_mask != expected_vote)
         fail("vote mask", $sformatf("%b", expected_vote), $sformatf("%b", vote_mask));
       if ((vote_mask & ~run_mask) != '0) fail("vote mask", "within run", "outside");
@@ -907,6 +940,16 @@ module tb_mode_pwr
           fail("resync status", $sformatf("%0d", m.job), $sformatf("%b", resync_active));
         if (rollback_active != (m.rb_pend || (m.running && m.run_cmd.op == OPK_SEQ_ROLLBACK)))
           fail("rollback status", $sformatf("%b", m.rb_pend), $sformatf("%b", rollback_active));
+      end
+      if (safe) begin
+        if (resync_active || rollback_active || rejoin_active)
+          fail("sequence status in the safe state", "000", $sformatf(
+               "%b%b%b", rejoin_active, rollback_active, resync_active));
+        if (cycle - last_event >= 3 && deny != m.deny)
+          fail("deny status in the safe state", $sformatf("%b", m.deny), $sformatf("%b", deny));
+        hit("safe_checked");
+      end else begin
+        safe_vote = live_vote;
       end
       if ((vote_mask & ~clk_en) != '0)
         fail("clock enable", "on for voting cores", $sformatf("%b", clk_en));
@@ -940,6 +983,15 @@ module tb_mode_pwr
         if (qstate(c) == OPK_Q_STOPPED && state_prev[c] == OPK_Q_REQUEST) hit("accept");
       end
       if (!run[m.dropped]) drop_stopped_at = cycle;
+      // Losses of the run state without a request
+      for (int c = 0; c < NumCores; c++) begin
+        if (m.started && run_prev[c] && !run[c] && qreqn[c] && !safe) begin
+          string mode_name;
+          mode_name = m.dual ? "dual" : "tmr";
+          hit($sformatf("run_lost_%s_%s_%s", mode_name, m.rejoin.name(), eng_phase.name()));
+          hit($sformatf("run_lost_%s", mode_name));
+        end
+      end
       if (m.quiesce_expected && m.rejoin == M_REJOIN_IDLE && !safe && !m.safe_req &&
           cycle - m.drop_done > SettleCycles + 6 && cycle - drop_stopped_at > SettleCycles + 6)
         fail("quiescence", "requested after entry", "not requested");
@@ -988,6 +1040,12 @@ module tb_mode_pwr
         set_rollback();
         if (m.rejoin == M_REJOIN_QCH) hit("mismatch_in_rejoin_qch");
         if (m.running) hit($sformatf("mismatch_during_%s", m.run_cmd.op.name()));
+        // The mismatch pulse presents its rollback in the same cycle, and a
+        // safe request before the take leaves it presented
+        if (seq_valid && !valid_prev && seq_cmd.op == OPK_SEQ_ROLLBACK) begin
+          presented_any = model_next(presented_cmd);
+          hit("rollback_presented_at_mismatch");
+        end
       end
       if (close_req && m.dual && !m.safe_req && !safe &&
           !(m.running && m.run_cmd.op == OPK_SEQ_CLOSE))
@@ -1120,6 +1178,18 @@ module tb_mode_pwr
     while (pc_force[c] >= 0) @(posedge clk);
   endtask
 
+  // Forbidden change held until the case lets the power controller answer
+  // again, without restoring the run values
+  task automatic force_inputs(int c, int kind);
+    pc_force[c] = kind;
+    while (pc_force[c] >= 0) @(posedge clk);
+  endtask
+
+  task automatic let_answer(int c);
+    wait_slot();
+    pc_hold[c] = 0;
+  endtask
+
   bit flag_started;
   bit flag_dual;
   bit flag_tmr_idle;
@@ -1206,7 +1276,7 @@ module tb_mode_pwr
     perm_core = '0;
     rollback_req = 1'b0;
     close_req = 1'b0;
-    ext_safe = 1'b0;
+    ext_safe <= 1'b0;
     eng_pc_diff_pct = 0;
     eng_timeout_pct = 0;
     eng_mismatch_at_pc_diff = 0;
@@ -1252,6 +1322,7 @@ module tb_mode_pwr
            "none at end");
     foreach (required_hits[i])
       if (!hits.exists(required_hits[i])) fail("case", required_hits[i], "not reached");
+    if (trace) foreach (hits[name]) $display("HIT %s %0d", name, hits[name]);
     if (case_errors == 0) $display("RESULT %s_%s PASS", case_name, BuildName);
     else failures++;
   endtask
@@ -1493,6 +1564,175 @@ module tb_mode_pwr
     end_case('{});
   endtask
 
+
+  // ==========================================================================
+  // Q-Channel answers that change while QREQn is low
+  // ==========================================================================
+
+  // A deny after the accept is ignored, and so is the accept withdrawn later.
+  // The rejoin raises QREQn on the first answer and waits for the run state.
+  task automatic case_deny_after_accept(bit keep_deny, int unsigned case_seed);
+    string variant;
+    variant = keep_deny ? "held" : "withdrawn";
+    start_case($sformatf("deny_after_accept_%s", variant), case_seed);
+    for (int c = 0; c < NumCores; c++) pc_policy[c] = PC_ACCEPT;
+    mode_write(OPK_MODE_DUAL);
+    wait_until("entry", 2000, flag_dual);
+    wait_until("accept", 2000, flag_quiesced);
+    force_inputs(NumCores - 1, 1);
+    step(40);
+    if (!keep_deny) begin
+      force_inputs(NumCores - 1, ForceRestore);
+      step(40);
+    end
+    if (deny != '0) fail("deny status", "none after an accept", $sformatf("%b", deny));
+    if (qreqn[NumCores-1]) fail("QREQn 2", "low until a rejoin", "high");
+    if (clk_en[NumCores-1]) fail("clock enable 2", "off", "on");
+    let_answer(NumCores - 1);
+    mode_write(OPK_MODE_TMR);
+    wait_until("rejoin", 4000, flag_tmr_idle);
+    end_case('{"forbidden_1_OPK_Q_STOPPED", "rejoin_at_stopped", "done_OPK_SEQ_REJOIN_OPK_SEQ_OK"});
+  endtask
+
+  // An accept after the deny, the deny withdrawn and both inputs back at
+  // their run values leave the channel denied with one QCH_DENY code
+  task automatic case_accept_after_deny(int unsigned case_seed);
+    start_case("accept_after_deny", case_seed);
+    for (int c = 0; c < NumCores; c++) pc_policy[c] = PC_DENY;
+    mode_write(OPK_MODE_DUAL);
+    wait_until("entry", 2000, flag_dual);
+    wait_until("deny", 2000, flag_quiesced);
+    force_inputs(NumCores - 1, 0);
+    step(30);
+    force_inputs(NumCores - 1, 2);
+    step(30);
+    force_inputs(NumCores - 1, ForceRestore);
+    step(30);
+    if (deny != mask_t'(1) << (NumCores - 1))
+      fail("deny status", "core 2 only", $sformatf("%b", deny));
+    if (qreqn[NumCores-1]) fail("QREQn 2", "low until a rejoin", "high");
+    let_answer(NumCores - 1);
+    step(100);
+    mode_write(OPK_MODE_TMR);
+    wait_until("rejoin", 4000, flag_tmr_idle);
+    end_case('{"forbidden_0_OPK_Q_DENIED", "forbidden_2_OPK_Q_DENIED", "rejoin_at_denied",
+               "done_OPK_SEQ_REJOIN_OPK_SEQ_OK"});
+  endtask
+
+  // ==========================================================================
+  // Loss of the dropped core's run state during a rejoin
+  // ==========================================================================
+
+  // Point 0 waits for the command behind a close, 1 to 3 are the halt and copy
+  // phases and the release of the rejoin, 4 is after the rejoin in TMR mode.
+  // Before the issue the rejoin waits for the run state again. From the issue
+  // on it completes, and the core is resynchronized once its domain runs.
+  task automatic case_rejoin_loss(int point, int unsigned case_seed);
+    string names[5] = '{"waiting", "halt", "copy", "release", "after"};
+    string target;
+    start_case($sformatf("rejoin_loss_%s", names[point]), case_seed);
+    for (int c = 0; c < NumCores; c++) pc_policy[c] = PC_ACCEPT;
+    eng_len_min = 40;
+    eng_len_max = 80;
+    mode_write(OPK_MODE_DUAL);
+    wait_until("entry", 2000, flag_dual);
+    wait_until("accept", 2000, flag_quiesced);
+    if (point == 0) begin
+      eng_len_min = 300;
+      eng_len_max = 300;
+      close_request();
+      while (!(eng_phase == ENG_HALT && eng_cmd.op == OPK_SEQ_CLOSE)) step(1);
+    end
+    mode_write(OPK_MODE_TMR);
+    case (point)
+      0: begin
+        while (m.rejoin != M_REJOIN_WAIT) step(1);
+        target = "rejoin_back_to_qch";
+      end
+      1: begin
+        while (!(eng_phase == ENG_HALT && eng_cmd.op == OPK_SEQ_REJOIN && eng_left > 2 * Gap))
+          step(1);
+        target = "run_lost_dual_M_REJOIN_HALT_ENG_HALT";
+      end
+      2: begin
+        while (!(eng_phase == ENG_COPY && eng_cmd.op == OPK_SEQ_REJOIN && eng_copy_left > 2 * Gap))
+          step(1);
+        target = "run_lost_dual_M_REJOIN_HALT_ENG_COPY";
+      end
+      3: begin
+        while (!(eng_phase == ENG_RELEASED && eng_cmd.op == OPK_SEQ_REJOIN)) step(1);
+        target = "run_lost_tmr";
+      end
+      default: begin
+        wait_until("rejoin", 4000, flag_tmr_idle);
+        target = "run_lost_tmr_M_REJOIN_IDLE_ENG_IDLE";
+      end
+    endcase
+    eng_len_min = 40;
+    eng_len_max = 80;
+    // Held past the release of the rejoin, so that the core is still lost
+    // when the block enters TMR mode
+    forbidden(NumCores - 1, 1, 400);
+    wait_until("TMR with three cores", 6000, flag_tmr_idle);
+    if (vote_mask != '1) fail("vote mask", "111", $sformatf("%b", vote_mask));
+    if (point == 0)
+      end_case('{target, "done_OPK_SEQ_REJOIN_OPK_SEQ_OK"});
+    else
+      end_case('{target, "done_OPK_SEQ_REJOIN_OPK_SEQ_OK", "done_OPK_SEQ_RESYNC_OPK_SEQ_OK"});
+  endtask
+
+  // ==========================================================================
+  // STATUS in the safe state
+  // ==========================================================================
+
+  // The safe state arrives from outside the manager at one point of a
+  // sequence. Point 0 is a resynchronization, 1 a rollback, 2 the Q-Channel
+  // phase of a rejoin, 3 a pending quiescence request that is then denied and
+  // 4 the settle time after an entry, whose quiescence is still requested.
+  task automatic case_safe_status(int point, int unsigned case_seed);
+    string names[5] = '{"resync", "rollback", "rejoin_qch", "deny", "settle"};
+    start_case($sformatf("safe_status_%s", names[point]), case_seed);
+    eng_len_min = 60;
+    eng_len_max = 100;
+    for (int c = 0; c < NumCores; c++) begin
+      pc_policy[c] = (point == 3) ? PC_DENY : PC_ACCEPT;
+      pc_delay_min[c] = (point inside {2, 3}) ? 200 : 0;
+      pc_delay_max[c] = (point inside {2, 3}) ? 300 : 10;
+    end
+    if (point == 0) begin
+      decision(1, 0);
+      while (!(eng_phase == ENG_COPY && eng_cmd.op == OPK_SEQ_RESYNC)) step(1);
+    end else begin
+      mode_write(OPK_MODE_DUAL);
+      if (point == 4) begin
+        while (!(m.dual && m.quiesce_expected && cycle - m.drop_done < 2)) step(1);
+      end else begin
+        wait_until("entry", 2000, flag_dual);
+        if (point == 3) wait_until("request", 2000, flag_request);
+      end
+      if (point == 1) begin
+        mismatch();
+        while (!(eng_phase == ENG_HALT && eng_cmd.op == OPK_SEQ_ROLLBACK)) step(1);
+      end
+      if (point == 2) begin
+        wait_until("accept", 2000, flag_quiesced);
+        mode_write(OPK_MODE_TMR);
+        while (qreqn[NumCores-1] == 1'b0) step(1);
+      end
+    end
+    wait_slot();
+    ext_safe <= 1'b1;
+    step(600);
+    if (mode != OPK_MODE_SAFE) fail("mode", "safe", mode.name());
+    if (point == 2 && run_mask[NumCores-1] != 1'b1)
+      fail("core 2 after a rejoin power-up in the safe state", "running", "not running");
+    if (point == 3 && !deny[NumCores-1])
+      fail("deny status", "set by a deny in the safe state", $sformatf("%b", deny));
+    if (point == 4 && qreqn[NumCores-1])
+      fail("QREQn 2", "quiescence requested in the safe state", "high");
+    end_case('{"safe_checked"});
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1526,6 +1766,11 @@ module tb_mode_pwr
     case_pc_diff(base + 75);
     for (int i = 0; i < 12; i++) case_random(i, base + 100 + i);
     case_pc_diff_mismatch(base + 76);
+    case_deny_after_accept(0, base + 80);
+    case_deny_after_accept(1, base + 81);
+    case_accept_after_deny(base + 82);
+    for (int p = 0; p < 5; p++) case_rejoin_loss(p, base + 83 + p);
+    for (int p = 0; p < 5; p++) case_safe_status(p, base + 90 + p);
 
     if (failures != 0) $fatal(1, "mode and power manager unit test failed");
     $finish;
