@@ -354,3 +354,41 @@ failures of the first top-level runs. The following table lists the findings.
        model cannot predict FAULT_LOST for it. No top-level test exists, and
        the drop is left to a classifier unit test.
      - Partly covered
+   * - A power controller that changed its answer while QREQn was low (an
+       accept withdrawn, a deny after the accept, an accept after the deny)
+       sent the channel back to a pending request, which QREQn must hold, or
+       raised a second QCH_DENY. A rejoin then waited for a second answer.
+     - Medium
+     - The first answer stands until QREQn rises, and the core runs again
+       only with QACCEPTn high and QDENY low (section 10.2).
+     - Mode and power manager unit cases ``deny_after_accept_held``,
+       ``deny_after_accept_withdrawn`` and ``accept_after_deny``. Against the
+       previous controller the last two never reach the rejoin. No top-level
+       test drives these inputs.
+     - Exists, passes in the unit test
+   * - In the safe state the resynchronization, rollback and rejoin bits of
+       STATUS stayed set for a sequence that the safe state had ended, and
+       the vote mask followed the aborted sequence and the classifier.
+     - Low
+     - The three bits read 0 and the vote mask keeps its value from the
+       cycle before the safe state, less cores not running (section 10.3).
+     - Mode and power manager unit cases ``safe_status_resync``,
+       ``safe_status_rollback``, ``safe_status_rejoin_qch``,
+       ``safe_status_deny`` and ``safe_status_settle``, with the safe-state
+       checks applied to every unit case that ends in the safe state. The
+       top-level model checks only the mode and safe bits of STATUS in the
+       safe state.
+     - Exists, passes in the unit test
+   * - The loss of the dropped core's run state during a rejoin was not
+       specified after the Q-Channel phase.
+     - Medium
+     - Before the rejoin command is issued the rejoin waits for the run state
+       again. From the issue on it completes, and the core is resynchronized
+       in TMR mode once its domain runs (section 10.2). The copy step still
+       waits for the core's invalidate, so a domain that really powered off
+       ends the rejoin by its watchdog in the safe state.
+     - Mode and power manager unit cases ``rejoin_loss_waiting``,
+       ``rejoin_loss_halt``, ``rejoin_loss_copy``, ``rejoin_loss_release``
+       and ``rejoin_loss_after``. The engine is a model there, so the
+       invalidate wait is not exercised, and no top-level test exists.
+     - Partly covered
