@@ -920,11 +920,11 @@ issued.
 
 No sequence runs in the safe state, and no rejoin, dual-mode entry or
 resynchronization starts. A sequence under way ends at once without its
-release. The Q-Channel controllers keep working: a quiescence request already
+release. The Q-Channel controllers keep working. A quiescence request already
 raised waits for its answer, the quiescence that a completed dual-mode entry
 started is still requested, and a rejoin whose Q-Channel phase has started
-still raises QREQn. A deny in the safe state sets its deny bit and queues
-QCH_DENY.
+still raises QREQn once the request is answered, so the core can power up. A
+deny in the safe state sets its deny bit and queues QCH_DENY.
 
 The following table gives the STATUS fields from the first cycle in which
 ``safe_state_o`` is high.
