@@ -889,16 +889,17 @@ REJOIN_DONE is reported when it ends. From the issue on, the dropped core's
 channel no longer stops the rejoin, because the command already holds the core
 in its reset, restore and release sets. A loss during the stop, halt or copy
 step, or after the release, lets the rejoin complete with REJOIN_DONE, and the
-block enters TMR mode with that core outside the vote mask. The copy step still
-waits for the core's invalidate, which a core held in reset answers while its
-domain is powered (section 4, rule 6). A domain that has really powered off
-without a request cannot answer, and the rejoin then ends by its watchdog in
-the safe state with a WATCHDOG code. The core is then handled
-as a domain that left its run state in TMR mode (section 10.1), so it is
-resynchronized and RESYNC_DONE is reported once the domain runs again. A rejoin
-therefore never returns to waiting for the run state after its command is
-issued. A rollback that preempts the rejoin's halt returns it to waiting for the issue,
+block enters TMR mode with that core outside the vote mask. The core is then
+handled as a domain that left its run state in TMR mode (section 10.1), so it
+is resynchronized and RESYNC_DONE is reported once the domain runs again. A
+rollback that preempts the rejoin's halt returns it to waiting for the issue,
 and these rules apply again from there.
+
+The copy step of the rejoin still waits for the dropped core's invalidate,
+which a core held in reset answers while its domain is powered (section 4,
+rule 6). A domain that has really powered off without a request cannot answer,
+and the rejoin then ends by its watchdog in the safe state with a WATCHDOG
+code.
 
 For a test the two cases are told apart as follows. A loss before the channel
 has reached its run state, or while a rollback or close keeps the engine busy,
