@@ -481,6 +481,10 @@ dual.kind.late_ahead                   The late pair core let the other run 17 g
                                        ahead
 dual.irq_retaken                       The interrupt was acknowledged on the chip side
                                        after its rollback
+walk.after_resync                      walk_resync saw RESYNC_DONE and then reads the
+                                       self-test walk
+walk.after_dual                        walk_dual rejoined TMR mode after its dual-mode
+                                       session and then reads the self-test walk
 =====================================  ==================================================
 
 ``make coverage`` requires a hit of every point in the regression. The names
@@ -497,6 +501,54 @@ pattern of the table above or a pattern has no name in the list.
 Points that the regression does not hit yet are listed with their reasons in
 ``dv/coverage/known_misses.txt``. They are reported as known and do not fail
 the check, and the README lists them.
+
+5.1 Bus-lane charges and decisions
+----------------------------------
+
+The tests below drive the disagreement codes of the bus lanes and the decisions
+beyond RET0 from the ports. They use five injections of the core engine beyond
+those of section 2: late_w holds one W beat back for 20 cycles while its AW
+leaves in time, spurious_aw, spurious_w and spurious_iack send a write address,
+a write beat or a burst of acknowledges during a stall longer than the hang
+time, and flip_iack flips one bit of the cause of an acknowledge while its trap
+record stays correct. The reference model predicts every charged lane, kind and
+bit. A cover test checks each predicted disagreement code exactly once, no other
+disagreement code, and the decision on the lowest charged lane, besides the
+counters, buckets and streams that every run checks. Each test runs with seed
+1, on both builds unless the table says otherwise.
+
+=====================  ==================================================================
+Test                   Injection and expected charge
+=====================  ==================================================================
+cover_late_w_c1        late_w on a store followed by 32 plain records; LATE on W
+cover_late_iack_c2     late of 200 cycles at a timer trap whose handler runs 30 plain
+                       records; the trap record and its acknowledge leave together, so
+                       LATE on RET0 and IACK in one cycle and TRANSIENT on RET0
+cover_lone_aw_c0,      One spurious AW, W beat or acknowledge in a stall longer than
+cover_lone_w_c1,       the hang time; LONE on AW, W or IACK
+cover_lone_iack_c2
+cover_ahead_iack_c1    16 acknowledges in 16 cycles without a trap record; the count
+                       leads the other cores by the slot depth, AHEAD on IACK
+cover_ahead_aw_c2,     Large build only, stagger 3: core 2 skips a 60-cycle stall and
+cover_ahead_ar_c2      then issues 16 stores or 16 line fills, one per cycle. With its
+                       offset of 6 cycles the leading ready (section 5.2 of the
+                       interface specification) lets it transfer exactly the slot depth
+                       ahead, so AHEAD on AW and W in one cycle, or on AR
+cover_flip_iack_c0     flip_iack; VALUE on IACK with the flipped bit, TRANSIENT on IACK
+cover_perm_LANE        BUCKET_THRESHOLD equal to BUCKET_INC and one fault of core 1 on
+                       LANE: flip_wb of a lane-1 record (ret1, large build only),
+                       wrong_aw (aw), flip_w (w), wrong_ar (ar) or flip_iack (iack);
+                       PERMANENT on LANE
+cover_common_ar,       Cores 1 and 2 flip different bits of one read address or of one
+cover_common_iack      acknowledge cause; the slot keeps its majority and charges two
+                       cores, COMMON_CAUSE on AR or IACK, safe state
+=====================  ==================================================================
+
+AHEAD cannot be reached on AW, W or AR in the small build. A core there has at
+most 4 writes or reads without a response, and the copies of a core that runs
+ahead are never answered, so it cannot run the slot depth ahead. A core with an
+offset below 6 cycles cannot either, because the leading ready stops it 10
+slots plus its offset past the oldest open slot.
 
 6. Measurements
 ===============
@@ -816,7 +868,18 @@ LATE response cycle     rready_window_in,              Open at the top. The wind
                         rready_window_out              checked for read data only, not the
                                                        cycle of the charge.
 Self-test walk          walk_order, walk_traffic,      Covered. walk_order reads each lane
-                        walk_miss_iack                 through 3 W + 1 passed positions.
+                        walk_miss_iack, walk_resync,   through 3 W + 1 passed positions.
+                        walk_dual                      walk_resync and walk_dual run at
+                                                       SELF_TEST_RATE 1 through a
+                                                       resynchronization and through a
+                                                       dual-mode session (entry, rollbacks
+                                                       on RET0 and W, rejoin). Every lane must
+                                                       pass further positions after each
+                                                       sequence, every read must match the
+                                                       walk order with a count that never
+                                                       falls, no SELF_TEST code may appear,
+                                                       and the streams are the fault-free
+                                                       ones.
 ======================  =============================  ==========================================
 
 The fault kinds of section 6.4 are raised and checked by the tests below. The

@@ -60,6 +60,11 @@ package opk_tb_pkg;
   localparam logic [63:0] TimerAddr = 64'h1000_0018;
   localparam int unsigned LineBytes = 64;
   localparam int unsigned TimerCause = 7;
+
+  // Slot depth of every voter lane, and the leading bus ready limit: the
+  // depth less twice the largest stagger
+  localparam int SlotDepth = 16;
+  localparam int BusReadyLimit = SlotDepth - 2 * 3;
   localparam int unsigned EcallCause = 11;
 
   localparam logic [AxiCacheW-1:0] CacheNormal = 4'b0011;
@@ -983,7 +988,12 @@ package opk_tb_pkg;
     FLT_SPURIOUS_RET,
     FLT_FLIP_PC,
     FLT_SLOW_RREADY,
-    FLT_SLOW_BREADY
+    FLT_SLOW_BREADY,
+    FLT_LATE_W,
+    FLT_SPURIOUS_AW,
+    FLT_SPURIOUS_W,
+    FLT_SPURIOUS_IACK,
+    FLT_FLIP_IACK
   } tb_fault_kind_e;
 
   typedef struct {
@@ -1010,6 +1020,11 @@ package opk_tb_pkg;
       FLT_FLIP_PC:      return "flip_pc";
       FLT_SLOW_RREADY:  return "slow_rready";
       FLT_SLOW_BREADY:  return "slow_bready";
+      FLT_LATE_W:       return "late_w";
+      FLT_SPURIOUS_AW:  return "spurious_aw";
+      FLT_SPURIOUS_W:   return "spurious_w";
+      FLT_SPURIOUS_IACK: return "spurious_iack";
+      FLT_FLIP_IACK:    return "flip_iack";
       default:          return "none";
     endcase
   endfunction
@@ -1089,6 +1104,11 @@ package opk_tb_pkg;
     int unsigned         ready_state;
     int unsigned         stray_beats;
     bit                  cur_irq;
+
+    // W beat held back, and a burst of acknowledges without a trap
+    int                  w_late_index;
+    int                  w_late_left;
+    int                  iack_burst;
 
     // Response hold faults
     bit                  r_hold_wait;
@@ -1188,6 +1208,9 @@ package opk_tb_pkg;
       r_hold_left = 0;
       b_hold_wait = 0;
       b_hold_left = 0;
+      w_late_index = -1;
+      w_late_left = 0;
+      iack_burst = 0;
     endfunction
 
     function void reset();
@@ -1305,6 +1328,10 @@ package opk_tb_pkg;
       if (op.rs1 >= 0 && taint[op.rs1] != 0) request.addr ^= 40'(taint[op.rs1]) & 40'hFF8;
       if (fault_at(FLT_WRONG_ADDR, op_index, fault)) request.addr[fault.bit_index] ^= 1'b1;
       if (fault_at(FLT_FLIP_W, op_index, fault)) data.data[fault.bit_index] ^= 1'b1;
+      if (fault_at(FLT_LATE_W, op_index, fault)) begin
+        w_late_index = w_queue.size();
+        w_late_left  = fault.delay;
+      end
       aw_queue.push_back(request);
       w_queue.push_back(data);
       write_words.push_back(op.addr & ~64'(cfg.xlen / 8 - 1));
@@ -1406,6 +1433,24 @@ package opk_tb_pkg;
             extra.id = 0;
             ar_queue.push_back(make_ax(cfg, extra));
           end
+          if (fault_at(FLT_SPURIOUS_AW, op_index, fault)) begin
+            tb_op_t extra;
+            extra = op_blank();
+            extra.mem = MEM_STORE;
+            extra.addr = StoreBase;
+            extra.size = cfg.xlen / 8;
+            extra.id = 0;
+            aw_queue.push_back(make_ax(cfg, extra));
+          end
+          if (fault_at(FLT_SPURIOUS_W, op_index, fault)) begin
+            tb_op_t extra;
+            extra = op_blank();
+            extra.mem = MEM_STORE;
+            extra.addr = StoreBase;
+            extra.size = cfg.xlen / 8;
+            w_queue.push_back(make_w(cfg, extra));
+          end
+          if (fault_at(FLT_SPURIOUS_IACK, op_index, fault)) iack_burst = fault.delay;
           if (fault_at(FLT_SPURIOUS_RET, op_index, fault)) begin
             ret[lane] = '0;
             ret[lane].valid = 1'b1;
@@ -1457,6 +1502,7 @@ package opk_tb_pkg;
           ret[lane]  = finish_record(op, 0, 0);
           iack_valid = 1;
           iack_cause = 5'(op.rec.trap_cause[4:0]);
+          if (fault_at(FLT_FLIP_IACK, op_index, fault)) iack_cause[fault.bit_index] ^= 1'b1;
           irq_armed  = 0;
           op_index++;
           return 1;
@@ -1757,7 +1803,10 @@ package opk_tb_pkg;
 
       // Handshakes of the previous cycle
       if (aw_valid && in.aw_ready) void'(aw_queue.pop_front());
-      if (w_valid && in.w_ready) void'(w_queue.pop_front());
+      if (w_valid && in.w_ready) begin
+        void'(w_queue.pop_front());
+        if (w_late_index >= 0) w_late_index--;
+      end
       if (ar_valid && in.ar_ready) void'(ar_queue.pop_front());
       if (in.r_valid && r_ready) take_beat(in);
       if (in.b_valid && b_ready && write_words.size() > 0) void'(write_words.pop_front());
@@ -1802,6 +1851,13 @@ package opk_tb_pkg;
         void'(step_op(0));
       end
 
+      // Acknowledges of a burst, one per cycle with no trap record
+      if (iack_burst > 0 && state == CORE_RUN && !iack_valid) begin
+        iack_valid = 1;
+        iack_cause = 5'(TimerCause);
+        iack_burst--;
+      end
+
       // The acknowledge rises in the cycle after the last retire at the
       // earliest. A retire in the cycle of its rise would advance minstret
       // while the core reports itself halted.
@@ -1811,6 +1867,10 @@ package opk_tb_pkg;
       aw_valid = !hung && aw_queue.size() > 0;
       if (aw_valid) aw = aw_queue[0];
       w_valid = !hung && w_queue.size() > 0;
+      if (w_late_index == 0 && w_late_left > 0) begin
+        w_valid = 0;
+        w_late_left--;
+      end
       if (w_valid) w = w_queue[0];
       ar_valid = !hung && ar_queue.size() > 0;
       if (ar_valid) ar = ar_queue[0];
@@ -1969,6 +2029,7 @@ package opk_tb_pkg;
     function int value_bit(tb_fault_t fault);
       case (fault.kind)
         FLT_FLIP_W: return int'(cfg.bus_bytes) + 1 + fault.bit_index;
+        FLT_FLIP_IACK: return fault.bit_index;
         FLT_WRONG_ADDR: return ax_bit(fault.bit_index);
         FLT_FLIP_PC: return pc_bit(fault.bit_index);
         default: return wb_bit(fault.bit_index);
@@ -1979,6 +2040,7 @@ package opk_tb_pkg;
     function opk_lane_e value_lane(tb_fault_t fault);
       case (fault.kind)
         FLT_FLIP_W: return OPK_LANE_W;
+        FLT_FLIP_IACK: return OPK_LANE_IACK;
         FLT_WRONG_ADDR:
         return (prog.ops[fault.at_op].mem == MEM_STORE) ? OPK_LANE_AW : OPK_LANE_AR;
         default: return record_lane(record_of_op(fault.at_op));
@@ -2101,6 +2163,42 @@ package opk_tb_pkg;
       end
     endfunction
 
+    // Run ahead over a stall. A bus lane charges a core whose count leads the
+    // others by the slot depth, and the core gets at most the ready limit
+    // plus its offset of transfers ahead. The retire stream charges the group
+    // that would fall the slot depth past the oldest open slot. A run of
+    // stores or line fills, one per cycle, that reaches the slot depth on its
+    // bus lanes first charges them in one cycle, the stores on AW and W.
+    function void ahead_charges(tb_fault_t fault);
+      int groups;
+      int stores;
+      int fills;
+      int reach;
+      reach = BusReadyLimit + fault.core * int'(cfg.stagger);
+      if (reach > int'(cfg.outstanding)) reach = int'(cfg.outstanding);
+      groups = 0;
+      stores = 0;
+      fills = 0;
+      for (int i = fault.at_op + 1; i < prog.ops.size(); i++) begin
+        tb_op_t op;
+        op = prog.ops[i];
+        if (op.kind == OP_FILL && stores == 0 && groups == 0) fills++;
+        else if (op.kind == OP_REC && op.mem == MEM_STORE && fills == 0 && groups == stores) begin
+          stores++;
+          groups++;
+        end else break;
+        if (stores >= SlotDepth || fills >= SlotDepth) break;
+      end
+      if (stores >= SlotDepth && reach >= SlotDepth) begin
+        add_charge(OPK_LANE_AW, -1);
+        add_charge(OPK_LANE_W, -1);
+      end else if (fills >= SlotDepth && reach >= SlotDepth) begin
+        add_charge(OPK_LANE_AR, -1);
+      end else begin
+        add_charge(OPK_LANE_RET0, -1);
+      end
+    endfunction
+
     // Lanes of the deciding slot of one fault. A hang is settled at the end
     // of the run (hang_settle), because it depends on what the hung core
     // still had to transfer.
@@ -2110,7 +2208,7 @@ package opk_tb_pkg;
       charge_lanes.delete();
       charge_bits.delete();
       case (fault.kind)
-        FLT_FLIP_WB, FLT_WRONG_ADDR, FLT_FLIP_W, FLT_FLIP_PC: begin
+        FLT_FLIP_WB, FLT_WRONG_ADDR, FLT_FLIP_W, FLT_FLIP_PC, FLT_FLIP_IACK: begin
           charge_known = 1;
           add_charge(value_lane(fault), value_bit(fault));
         end
@@ -2118,7 +2216,25 @@ package opk_tb_pkg;
           charge_known = 1;
           charge_kind = (fault.kind == FLT_RUN_AHEAD) ? OPK_FAULT_AHEAD :
                         (fault.kind == FLT_LATE) ? OPK_FAULT_LATE : OPK_FAULT_LONE;
-          add_charge(OPK_LANE_RET0, -1);
+          if (fault.kind == FLT_RUN_AHEAD) ahead_charges(fault);
+          else add_charge(OPK_LANE_RET0, -1);
+          // The trap record and its acknowledge leave together, so both
+          // windows end in one cycle
+          if (fault.kind == FLT_LATE && prog.ops[fault.at_op].kind == OP_IRQ)
+            add_charge(OPK_LANE_IACK, -1);
+        end
+        FLT_LATE_W: begin
+          charge_known = 1;
+          charge_kind = OPK_FAULT_LATE;
+          add_charge(OPK_LANE_W, -1);
+        end
+        FLT_SPURIOUS_AW, FLT_SPURIOUS_W, FLT_SPURIOUS_IACK: begin
+          charge_known = 1;
+          charge_kind = OPK_FAULT_LONE;
+          if (fault.kind == FLT_SPURIOUS_IACK && fault.delay >= SlotDepth)
+            charge_kind = OPK_FAULT_AHEAD;
+          add_charge((fault.kind == FLT_SPURIOUS_AW) ? OPK_LANE_AW :
+                     (fault.kind == FLT_SPURIOUS_W) ? OPK_LANE_W : OPK_LANE_IACK, -1);
         end
         FLT_SPURIOUS_AR, FLT_SLOW_RREADY, FLT_SLOW_BREADY: begin
           charge_known = 1;
@@ -2207,6 +2323,11 @@ package opk_tb_pkg;
           code_lanes.push_back(record_lane(record_of_op(fault.at_op)));
           code_bit = pc_bit(fault.bit_index);
         end
+        FLT_FLIP_IACK: begin
+          code_kinds.push_back(OPK_FAULT_VALUE);
+          code_lanes.push_back(OPK_LANE_IACK);
+          code_bit = fault.bit_index;
+        end
         FLT_SLOW_RREADY: begin
           code_kinds.push_back(OPK_FAULT_LATE);
           code_lanes.push_back(OPK_LANE_AR);
@@ -2270,7 +2391,10 @@ package opk_tb_pkg;
     function bit same_op_values();
       foreach (faults[i]) begin
         if (faults[i].at_op != faults[0].at_op) return 0;
-        if (!(faults[i].kind inside {FLT_FLIP_WB, FLT_FLIP_W, FLT_FLIP_PC})) return 0;
+        if (!(faults[i].kind inside {FLT_FLIP_WB, FLT_FLIP_W, FLT_FLIP_PC, FLT_FLIP_IACK,
+                                     FLT_WRONG_ADDR}))
+          return 0;
+        if (faults[i].kind == FLT_WRONG_ADDR && prog.ops[faults[i].at_op].mem != MEM_LOAD) return 0;
         for (int j = 0; j < i; j++) if (faults[j].core == faults[i].core) return 0;
       end
       return 1;
@@ -2325,7 +2449,9 @@ package opk_tb_pkg;
       // One faulty core is masked and leaves the vote
       expect_codes(faults[0]);
       predict_charges(faults[0]);
-      if (charge_known && faults[0].kind inside {FLT_SKIP_IRQ, FLT_CORRUPT_REG, FLT_LATE}) begin
+      if (charge_known && faults[0].kind inside {FLT_SKIP_IRQ, FLT_CORRUPT_REG, FLT_LATE,
+                                                 FLT_RUN_AHEAD, FLT_LATE_W, FLT_SPURIOUS_AW,
+                                                 FLT_SPURIOUS_W, FLT_SPURIOUS_IACK}) begin
         code_kinds = '{charge_kind};
         code_lanes.delete();
         foreach (charge_lanes[i]) code_lanes.push_back(charge_lanes[i]);
@@ -2348,6 +2474,7 @@ package opk_tb_pkg;
         bit no_majority [NumLanes];
         same_slot = 1;
         min_records = record_of_op(first_op) + 1;
+        if (prog.ops[first_op].mem == MEM_LOAD) min_records = record_of_op(first_op);
         foreach (charged[l]) begin
           charged[l] = 0;
           no_majority[l] = 0;

@@ -876,6 +876,8 @@ module opk_tb_top;
       // Register, parity, code and walk tests
     end else if (more_setup(test, words)) begin
       // Register map sweep
+    end else if (cover_setup(test, words)) begin
+      // Bus-lane charges, decisions and self test in sequences
     end else begin
       fail("setup", "known test", test);
       prog = new();
@@ -2645,5 +2647,6 @@ module opk_tb_top;
 
 `include "opk_tb_regtests.svh"
 `include "opk_tb_regs_more.svh"
+`include "opk_tb_cover_more.svh"
 
 endmodule

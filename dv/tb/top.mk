@@ -12,7 +12,8 @@ TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/
 TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_review.svh \
   dv/tb/opk_tb_dual_top.svh dv/tb/opk_tb_rollback.svh dv/tb/opk_tb_mode_more.svh \
   dv/tb/opk_tb_dual_more.svh
-TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_regs_more.svh dv/tb/opk_tb_waivers.vlt
+TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_regs_more.svh dv/tb/opk_tb_cover_more.svh \
+  dv/tb/opk_tb_waivers.vlt
 TOP_COVERAGE_SCOPE := dv/coverage/coverage.vlt
 TOP_BUILDS   := large small
 TOP_JOBS       ?= $(or $(JOBS),2)
@@ -77,6 +78,15 @@ TOP_PARITY_REGS := mode stagger bucket_inc leak_period bucket_threshold pair_thr
 TOP_TESTS_ONE_SEED += regs_rules regs_same_w1c regs_same_clear walk_order walk_traffic \
   walk_miss_iack ecc_corr ecc_uncorr perm_code $(foreach reg,$(TOP_PARITY_REGS),parity_$(reg)) \
   regs_sweep status_resync_c0 status_resync_c1 status_resync_c2
+
+# Bus-lane charges and decisions on every lane, and the self test through a
+# resynchronization and a dual-mode session; the AHEAD runs on AW, W and AR
+# and the permanent decision on RET1 need the large build
+TOP_COVER_TESTS := cover_late_w_c1 cover_late_iack_c2 cover_lone_aw_c0 cover_lone_w_c1 \
+  cover_lone_iack_c2 cover_ahead_iack_c1 cover_flip_iack_c0 cover_perm_aw cover_perm_w \
+  cover_perm_ar cover_perm_iack cover_common_ar cover_common_iack walk_resync walk_dual
+TOP_COVER_TESTS_large := cover_ahead_aw_c2 cover_ahead_ar_c2 cover_perm_ret1
+TOP_TESTS_ONE_SEED += $(TOP_COVER_TESTS)
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
@@ -190,6 +200,7 @@ $(BUILD)/top_runs.txt: FORCE
 	  for seed in $(TOP_RANDOM_SEEDS); do echo "$$build +test=random_fault +seed=$$seed" >> $@; done; \
 	  for test in $(TOP_TESTS_ONE_SEED) $(TOP_TESTS_RESYNC); do echo "$$build +test=$$test +seed=1" >> $@; done; \
 	done
+	for test in $(TOP_COVER_TESTS_large); do echo "large +test=$$test +seed=1" >> $@; done
 	$(call top_dual_lines,$@)
 	for trace in $(TOP_TRACES_large); do \
 	  echo "large +test=trace +trace=$$trace +seed=1" >> $@; \

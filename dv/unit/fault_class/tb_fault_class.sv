@@ -267,6 +267,11 @@ module tb_fault_class
   bit          safe_done;
   int          quiet_since;
 
+  // Core bucket drain of the reference, once the phase is known
+  bit          leak_on;
+  int          leak_next;
+  int          leak_last;
+
   // Model outcomes over the whole run
   int          seen_transient;
   int          seen_permanent;
@@ -301,6 +306,9 @@ module tb_fault_class
     safe_seen = 0;
     safe_done = 0;
     quiet_since = 0;
+    leak_on = 0;
+    leak_next = Never;
+    leak_last = -1;
   endfunction
 
   function automatic void expect_safe(bit exact);
@@ -335,6 +343,13 @@ module tb_fault_class
     charged = '0;
     any_charge = 0;
     foreach (charges[c, l]) charges[c][l] = 0;
+
+    // Drain step of every non-zero core bucket
+    if (leak_on && step_no == leak_next) begin
+      for (int c = 0; c < NumCores; c++) if (model.bucket[c] != '0) model.bucket[c] -= 1'b1;
+      leak_last = step_no;
+      leak_next = step_no + int'(st.leak);
+    end
 
     // Retire reports driven last cycle, bus reports of this cycle
     for (int l = 0; l < NumLanes; l++) begin
@@ -1025,6 +1040,32 @@ module tb_fault_class
     if (value != 0) fail("bucket after the drain", "0", $sformatf("%0d", value));
   endtask
 
+  // One cycle before the drain phase is known. The output must hold the
+  // reference value, or show one drain step below it, which fixes the phase
+  // at the model step that the output reflects.
+  task automatic leak_advance(int core);
+    int value;
+    int held;
+    advance();
+    if (leak_on) return;
+    value = int'(bucket[core]);
+    held = int'(ring_at(step_no - LatBucket).bucket[core]);
+    if (value == held) return;
+    if (held == 0 || value != held - 1) begin
+      fail($sformatf("bucket core %0d before the first drain step", core),
+           $sformatf("%0d or %0d", held, held - 1), $sformatf("%0d", value));
+      return;
+    end
+    for (int s = step_no - LatBucket; s <= step_no; s++)
+      for (int c = 0; c < NumCores; c++)
+        if (ring[((s % RingDepth) + RingDepth) % RingDepth].bucket[c] != '0)
+          ring[((s % RingDepth) + RingDepth) % RingDepth].bucket[c] -= 1'b1;
+    for (int c = 0; c < NumCores; c++) if (model.bucket[c] != '0) model.bucket[c] -= 1'b1;
+    leak_on = 1;
+    leak_last = step_no - LatBucket;
+    leak_next = leak_last + int'(st.leak);
+  endtask
+
   task automatic case_leak(int unsigned case_seed);
     for (int core = 0; core < NumCores; core++) begin
       int period;
@@ -1041,32 +1082,38 @@ module tb_fault_class
       end_case();
     end
 
-    // Charge right after a drain step, so no drain meets it
+    // The reference adds the charges and drains its own bucket. The phase of
+    // the leak counter is the unit's own, so the first drain step seen at the
+    // output fixes it, and from then on the reference drains on its own every
+    // LEAK_PERIOD cycles. The last charge lands right after a drain step, so
+    // no drain meets it, and reaches a threshold set from the reference value.
     start_case("bucket_leak_threshold", case_seed + 10);
     bucket_exact = 0;
     st.leak = 16'd12;
     st.inc = 16'd8;
     st.threshold = 16'hFFFF;
     charge(OPK_LANE_RET0, 3'b010);
-    advance();
-    repair(1);
+    leak_advance(1);
+    for (int k = 0; k < 10; k++) begin
+      if (k == 8) st.readmit[1] = 1'b1;
+      leak_advance(1);
+    end
     charge(OPK_LANE_RET0, 3'b010);
-    advance();
-    repair(1);
-    begin
-      int value;
-      int guard;
-      value = int'(bucket[1]);
-      guard = 0;
-      while (int'(bucket[1]) == value && guard < 40) begin
-        advance();
-        guard++;
-      end
-      value = int'(bucket[1]);
-      model.bucket[1] = 16'(value);
-      st.threshold = 16'(value + 8);
+    leak_advance(1);
+    for (int k = 0; k < 10; k++) begin
+      if (k == 8) st.readmit[1] = 1'b1;
+      leak_advance(1);
+    end
+    for (int guard = 0; guard < 40 && !leak_on; guard++) leak_advance(1);
+    if (!leak_on) fail("drain step of bucket 1", "within 40 cycles", "none");
+    else begin
+      bucket_exact = 1;
+      for (int guard = 0; guard < 40 && step_no != leak_last; guard++) advance();
+      if (model.bucket[1] == '0) fail("reference bucket 1 before the last charge", "non-zero", "0");
+      st.threshold = model.bucket[1] + st.inc;
       charge(OPK_LANE_W, 3'b010);
       advance();
+      if (!model.permanent[1]) fail("reference decision of the last charge", "permanent", "transient");
     end
     end_case();
 
