@@ -119,11 +119,14 @@ The following table lists the findings, one per row.
        (section 11).
      - Self test enabled through a resynchronization and a dual-mode session,
        no self-test miss. The aligner and bus-voter unit tests drive self-test
-       requests with a reduced vote mask. Top-level ``self_test_r1_flip_wb_c1``
-       and ``self_test_r4_wrong_aw_c2`` run the self test through a
-       resynchronization in both builds.
-     - Unit and resynchronization parts exist and pass, dual-mode part
-       planned
+       requests with a reduced vote mask. Top-level ``walk_resync`` (flip_wb
+       on core 1) and ``walk_dual`` (entry, rollbacks on RET0 and W, rejoin)
+       run at SELF_TEST_RATE 1 in both builds. Every lane must pass further
+       positions of the walk order after each sequence, with no SELF_TEST
+       code and the fault-free voted streams. ``self_test_r1_flip_wb_c1``
+       and ``self_test_r4_wrong_aw_c2`` also run the self test through a
+       resynchronization.
+     - Exists, passes
    * - A mismatch during a slow power-up queued the rollback behind the rejoin,
        which timed out or deadlocked a held device read.
      - High

@@ -14,6 +14,7 @@
   bit          cover_on;
   string       cover_kind;
   int          cover_core;
+  tb_fault_t   cover_fault_of_run;
   bit          walk_seen     [NumLanes];
   logic [15:0] walk_last     [NumLanes];
 
@@ -147,25 +148,45 @@
       cover_kind = "walk_dual";
       add_result("walk");
     end else if (words[0] == "cover" && words.size() == 3 && words[1] == "perm") begin
-      prog = make_random(length, "", 0);
-      from = prog.ops.size() / 3;
+      // The permanent-fault run of the dual-mode harness on core 1, with
+      // its fault moved to the lane under test
+      string perm_words[$];
+      tb_fault_kind_e kind_of_lane;
+      int at;
+      int bit_index;
+      if (!(words[2] inside {"ret1", "aw", "w", "ar", "iack"})) return 0;
+      perm_words = '{"perm", "c1"};
+      void'(dual_setup("perm_c1", perm_words));
+      from = prog.ops.size() / 6;
+      bit_index = int'($urandom % Xlen);
       case (words[2])
         "ret1": begin
-          if (Lanes < 2) begin
-            fail("setup", "lane 1 in the build", "small build");
-            return 1;
-          end
-          add_fault(1, FLT_FLIP_WB, lane1_op(from), int'($urandom % Xlen));
+          kind_of_lane = FLT_FLIP_WB;
+          at = lane1_op(from);
+          if (Lanes < 2) fail("setup", "lane 1 in the build", "small build");
         end
-        "aw": single_fault("wrong_aw", 1, from);
-        "w": single_fault("flip_w", 1, from);
-        "ar": single_fault("wrong_ar", 1, from);
-        "iack": add_fault(1, FLT_FLIP_IACK, find_op(from, 3), int'($urandom % IrqCauseW));
-        default: return 0;
+        "aw", "ar": begin
+          kind_of_lane = FLT_WRONG_ADDR;
+          at = find_op(from, (words[2] == "aw") ? 1 : 2);
+          bit_index = 6;
+        end
+        "w": begin
+          kind_of_lane = FLT_FLIP_W;
+          at = find_op(from, 1);
+          if (at >= 0)
+            bit_index = 8 * int'(prog.ops[at].addr % cfg.bus_bytes) +
+                int'($urandom % (8 * prog.ops[at].size));
+        end
+        default: begin
+          kind_of_lane = FLT_FLIP_IACK;
+          at = find_op(from, 3);
+          bit_index = int'($urandom % IrqCauseW);
+        end
       endcase
-      prologue(RegBucketThreshold, OpkCtrlReset.bucket_inc);
-      regs_kind = "perm";
-      regs_codes_own = 1;
+      core_faults.delete();
+      dm.tmr_charges.delete();
+      static_fault(1, kind_of_lane, at, bit_index, 0);
+      if (core_faults.size() > 0) cover_fault_of_run = core_faults[0];
       cover_kind = "perm";
       add_result("cover");
     end else if (words[0] == "cover" && words.size() == 3 && words[1] == "common") begin
@@ -352,7 +373,7 @@
 
   // Every charge of the deciding slot is coded once with its kind, lane and
   // bit, and the decision names the lowest lane charged
-  function automatic void cover_check_charges(opk_fault_e decision);
+  function automatic void cover_check_charges(tb_model model, opk_fault_e decision);
     int count;
     int lowest;
     opk_fault_code_t code;
@@ -394,8 +415,17 @@
       return;
     end
     case (cover_kind)
-      "single": cover_check_charges(OPK_FAULT_TRANSIENT);
-      "perm": cover_check_charges(OPK_FAULT_PERMANENT);
+      "single": cover_check_charges(model, OPK_FAULT_TRANSIENT);
+
+      // The harness predicts these faults itself, so the model of the run
+      // does not hold them
+      "perm": begin
+        tb_model perm_model;
+        perm_model = new(cfg, prog);
+        perm_model.faults.push_back(cover_fault_of_run);
+        perm_model.predict();
+        cover_check_charges(perm_model, OPK_FAULT_PERMANENT);
+      end
       default: ;
     endcase
   endtask
