@@ -2168,7 +2168,9 @@ package opk_tb_pkg;
     // plus its offset of transfers ahead. The retire stream charges the group
     // that would fall the slot depth past the oldest open slot. A run of
     // stores or line fills, one per cycle, that reaches the slot depth on its
-    // bus lanes first charges them in one cycle, the stores on AW and W.
+    // bus lanes first charges them in one cycle, the stores on AW and W. A
+    // run that the ready stops short of the slot depth is not predicted
+    // here, and no test commands one.
     function void ahead_charges(tb_fault_t fault);
       int groups;
       int stores;
