@@ -535,8 +535,9 @@ cover_ahead_ar_c2      then issues 16 stores or 16 line fills, one per cycle. Wi
                        interface specification) lets it transfer exactly the slot depth
                        ahead, so AHEAD on AW and W in one cycle, or on AR
 cover_flip_iack_c0     flip_iack; VALUE on IACK with the flipped bit, TRANSIENT on IACK
-cover_perm_LANE        BUCKET_THRESHOLD equal to BUCKET_INC and one fault of core 1 on
-                       LANE: flip_wb of a lane-1 record (ret1, large build only),
+cover_perm_LANE        The perm_c1 run of the dual-mode harness (BUCKET_THRESHOLD equal
+                       to BUCKET_INC, entry on the permanent fault) with its fault moved
+                       to LANE: flip_wb of a lane-1 record (ret1, large build only),
                        wrong_aw (aw), flip_w (w), wrong_ar (ar) or flip_iack (iack);
                        PERMANENT on LANE
 cover_common_ar,       Cores 1 and 2 flip different bits of one read address or of one
