@@ -545,11 +545,12 @@ cover_common_iack      acknowledge cause; the slot keeps its majority and charge
                        cores, COMMON_CAUSE on AR or IACK, safe state
 =====================  ==================================================================
 
-AHEAD cannot be reached on AW, W or AR in the small build. A core there has at
-most 4 writes or reads without a response, and the copies of a core that runs
-ahead are never answered, so it cannot run the slot depth ahead. A core with an
-offset below 6 cycles cannot either, because the leading ready stops it 10
-slots plus its offset past the oldest open slot.
+The core engine keeps at most the build's outstanding limit of writes or reads
+without a response, 4 in the small build, and the copies of a core that runs
+ahead are never answered, so the cover runs reach AHEAD on AW, W and AR in the
+large build only. A core with an offset below 6 cycles cannot reach it either,
+because the leading ready stops it 10 slots plus its offset past the oldest
+open slot.
 
 6. Measurements
 ===============
