@@ -3,22 +3,38 @@ aw
 ar
 iack
 aw_w
+cover_iack
+cover_aw_w
 
 [options]
-mode bmc
+aw: mode bmc
+ar: mode bmc
+iack: mode bmc
+aw_w: mode bmc
+cover_iack: mode cover
+cover_aw_w: mode cover
 aw: depth 12
 ar: depth 12
-iack: depth 12
+iack: depth 13
+cover_iack: depth 13
 aw_w: depth 10
+cover_aw_w: depth 10
 
 [engines]
-abc bmc3
+aw: abc bmc3
+ar: abc bmc3
+iack: abc bmc3
+aw_w: abc bmc3
+cover_iack: smtbmc boolector
+cover_aw_w: smtbmc boolector
 
 [script]
 aw: read_slang -D SYNTHESIS -G Lanes=4'b0001 opk_pkg.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
 ar: read_slang -D SYNTHESIS -G Lanes=4'b0100 opk_pkg.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
 iack: read_slang -D SYNTHESIS -G Lanes=4'b1000 opk_pkg.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
+cover_iack: read_slang -D SYNTHESIS -G Lanes=4'b1000 opk_pkg.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
 aw_w: read_slang -D SYNTHESIS -G Lanes=4'b0011 opk_pkg.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
+cover_aw_w: read_slang -D SYNTHESIS -G Lanes=4'b0011 opk_pkg.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
 prep -top opk_bv_formal
 
 [files]

@@ -3,16 +3,23 @@
 # ============================================================================
 
 FORMAL_BUS_VOTER_BUILD := $(BUILD)/formal_bus_voter
+FORMAL_BUS_VOTER_TASKS := iack aw_w ar aw cover_iack cover_aw_w
 SBY ?= sby
 
-FORMAL_TARGETS += formal_bus_voter
+FORMAL_TARGETS += $(FORMAL_BUS_VOTER_TASKS:%=formal_bus_voter_%)
 
-# Bounded proof from reset (bus_voter.sby). Only a PASS status counts; an
-# undecided or failed run stops the target.
-formal_bus_voter:
+.PHONY: formal_bus_voter
+
+# Bounded proofs from reset, one task per lane group (bus_voter.sby): depth 12
+# on AW and AR, 13 on the acknowledge and 10 on AW with W. The cover tasks
+# must reach every cover point within the depth of their proof. Only a PASS
+# status counts.
+formal_bus_voter: $(FORMAL_BUS_VOTER_TASKS:%=formal_bus_voter_%)
+
+$(FORMAL_BUS_VOTER_TASKS:%=formal_bus_voter_%): formal_bus_voter_%:
 	@mkdir -p $(FORMAL_BUS_VOTER_BUILD)
-	@$(SBY) -f -d $(FORMAL_BUS_VOTER_BUILD)/bmc dv/formal/bus_voter/bus_voter.sby bmc \
-	  > $(FORMAL_BUS_VOTER_BUILD)/bmc.log 2>&1 || true
-	@grep -q '^PASS' $(FORMAL_BUS_VOTER_BUILD)/bmc/status 2>/dev/null || \
-	  (tail -5 $(FORMAL_BUS_VOTER_BUILD)/bmc.log; echo "formal_bus_voter: proof not passed"; exit 1)
-	@echo "RESULT formal_bus_voter PASS $$(grep -o 'Elapsed clock time.*' $(FORMAL_BUS_VOTER_BUILD)/bmc.log | tail -1)"
+	@$(SBY) -f -d $(FORMAL_BUS_VOTER_BUILD)/$* dv/formal/bus_voter/bus_voter.sby $* \
+	  > $(FORMAL_BUS_VOTER_BUILD)/$*.log 2>&1 || true
+	@grep -q '^PASS' $(FORMAL_BUS_VOTER_BUILD)/$*/status 2>/dev/null || \
+	  (tail -5 $(FORMAL_BUS_VOTER_BUILD)/$*.log; echo "formal_bus_voter_$*: proof not passed"; exit 1)
+	@echo "RESULT formal_bus_voter_$* PASS $$(grep -o 'Elapsed process time.*' $(FORMAL_BUS_VOTER_BUILD)/$*.log | tail -1)"

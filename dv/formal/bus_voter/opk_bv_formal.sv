@@ -132,9 +132,9 @@ module opk_bv_formal
 
   // Full vote mask, so core c runs at offset c * stagger
   always_comb begin
-    bad_mask = NumCores'(1) << bad_core;
+    bad_mask   = NumCores'(1) << bad_core;
     good_first = '1;
-    good_last = '0;
+    good_last  = '0;
     for (int c = 0; c < NumCores; c++) begin
       offset[c] = OffsetW'(c * ProofStagger);
       if (!bad_mask[c]) begin
@@ -148,22 +148,22 @@ module opk_bv_formal
   // Reference core
   // ==========================================================================
 
-  logic [NumBusLanes-1:0]           lead_ready;
-  logic [NumBusLanes-1:0]           ref_valid;
-  logic [NumBusLanes-1:0]           ref_take;
-  rec_t [NumBusLanes-1:0]           ref_rec;
-  logic [NumBusLanes-1:0]           ref_wait_q;
-  rec_t [NumBusLanes-1:0]           ref_rec_q;
-  ax_t                              ref_aw;
-  w_t                               ref_w;
-  count_t                           ref_bursts_q;
-  logic   [                    7:0] ref_beat_q;
-  logic                             ref_len;
-  logic                             w_len;
+  logic   [NumBusLanes-1:0] lead_ready;
+  logic   [NumBusLanes-1:0] ref_valid;
+  logic   [NumBusLanes-1:0] ref_take;
+  rec_t   [NumBusLanes-1:0] ref_rec;
+  logic   [NumBusLanes-1:0] ref_wait_q;
+  rec_t   [NumBusLanes-1:0] ref_rec_q;
+  ax_t                      ref_aw;
+  w_t                       ref_w;
+  count_t                   ref_bursts_q;
+  logic   [            7:0] ref_beat_q;
+  logic                     ref_len;
+  logic                     w_len;
 
-  logic lead_aw_ready;
-  logic lead_w_ready;
-  logic lead_ar_ready;
+  logic                     lead_aw_ready;
+  logic                     lead_w_ready;
+  logic                     lead_ar_ready;
 
   assign lead_ready = {1'b1, lead_ar_ready, lead_w_ready, lead_aw_ready};
 
@@ -257,11 +257,11 @@ module opk_bv_formal
     end
   end
 
-  logic [NumCores-1:0][NumBusLanes-1:0] core_valid;
-  logic [NumCores-1:0][NumBusLanes-1:0] core_ready;
-  rec_t [NumCores-1:0][NumBusLanes-1:0] core_rec;
-  logic [NumBusLanes-1:0]               bad_take;
-  rec_t [NumBusLanes-1:0]               bad_rec;
+  logic [   NumCores-1:0][NumBusLanes-1:0] core_valid;
+  logic [   NumCores-1:0][NumBusLanes-1:0] core_ready;
+  rec_t [   NumCores-1:0][NumBusLanes-1:0] core_rec;
+  logic [NumBusLanes-1:0]                  bad_take;
+  rec_t [NumBusLanes-1:0]                  bad_rec;
 
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
@@ -316,19 +316,19 @@ module opk_bv_formal
     end
   end
 
-  logic                                  m_aw_valid;
-  ax_t                                   m_aw;
-  logic                                  m_w_valid;
-  w_t                                    m_w;
-  logic                                  m_ar_valid;
-  ax_t                                   m_ar;
-  logic                                  iack_valid;
-  iack_t                                 iack;
-  logic          [   OutstandingW-1:0] wr_outstanding;
-  logic          [   OutstandingW-1:0] rd_outstanding;
-  logic                                  idle;
-  logic                                  idle_except_ar;
-  opk_vote_rpt_t [    NumBusLanes-1:0] rpt;
+  logic                             m_aw_valid;
+  ax_t                              m_aw;
+  logic                             m_w_valid;
+  w_t                               m_w;
+  logic                             m_ar_valid;
+  ax_t                              m_ar;
+  logic                             iack_valid;
+  iack_t                            iack;
+  logic          [OutstandingW-1:0] wr_outstanding;
+  logic          [OutstandingW-1:0] rd_outstanding;
+  logic                             idle;
+  logic                             idle_except_ar;
+  opk_vote_rpt_t [ NumBusLanes-1:0] rpt;
 
   opk_bus_voter #(
       .Cfg   (FormalCfg),
@@ -438,7 +438,7 @@ module opk_bv_formal
 
   // Per lane: the watched beat of the fault-free stream and of the faulty
   // core with their transfer cycles, the voted beats and the slot reports
-  time_t                     now_q;
+  time_t                    now_q;
   count_t [NumBusLanes-1:0] ref_count_q;
   count_t [NumBusLanes-1:0] bad_count_q;
   count_t [NumBusLanes-1:0] out_count_q;
@@ -513,11 +513,11 @@ module opk_bv_formal
   end
 
   // Expected report of the watched slot
-  logic   [NumBusLanes-1:0] exp_late;
-  rec_t   [NumBusLanes-1:0] exp_diff;
-  logic   [NumBusLanes-1:0][FirstBitW-1:0] exp_bit;
-  logic   [NumBusLanes-1:0] exp_multi;
-  time_t  [NumBusLanes-1:0] second_time;
+  logic [NumBusLanes-1:0] exp_late;
+  rec_t [NumBusLanes-1:0] exp_diff;
+  logic [NumBusLanes-1:0][FirstBitW-1:0] exp_bit;
+  logic [NumBusLanes-1:0] exp_multi;
+  time_t [NumBusLanes-1:0] second_time;
 
   always_comb begin
     for (int l = 0; l < NumBusLanes; l++) begin
@@ -537,6 +537,18 @@ module opk_bv_formal
       for (int b = RecW - 1; b >= 0; b--) begin
         if (exp_diff[l][b]) exp_bit[l] = FirstBitW'(b);
       end
+    end
+  end
+
+  logic [NumBusLanes-1:0] charge_known;
+  logic [NumBusLanes-1:0] value_match;
+
+  always_comb begin
+    for (int l = 0; l < NumBusLanes; l++) begin
+      charge_known[l] = rpt[l].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE, OPK_FAULT_AHEAD,
+                                            OPK_FAULT_LONE};
+      value_match[l] = rpt[l].dis == bad_mask && rpt[l].kind == OPK_FAULT_VALUE
+          && rpt[l].first_bit == exp_bit[l] && rpt[l].multi_bit == exp_multi[l];
     end
   end
 
@@ -564,8 +576,7 @@ module opk_bv_formal
       if (rst_ni && rpt_valid[l]) begin
         a_rpt_core : assert ((rpt[l].dis & ~bad_mask) == '0 && !rpt[l].self_test);
         if (rpt[l].dis != '0) begin
-          a_rpt_kind : assert (rpt[l].kind inside {OPK_FAULT_VALUE, OPK_FAULT_LATE,
-                                                    OPK_FAULT_AHEAD, OPK_FAULT_LONE});
+          a_rpt_kind : assert (charge_known[l]);
         end
         if (!rpt_event[l]) begin
           a_rpt_forward : assert (rpt[l].forward);
@@ -580,14 +591,11 @@ module opk_bv_formal
       if (rst_ni && rpt_valid[l] && in_step_q[l]) begin
         a_rpt_no_event : assert (!rpt_event[l]);
         if (rpt_count_q[l] == watch) begin
-          a_rpt_after : assert (ref_seen_q[l]
-                                && now_q > ref_time_q[l] + TimeW'(good_last));
+          a_rpt_after : assert (ref_seen_q[l] && now_q > ref_time_q[l] + TimeW'(good_last));
           if (exp_late[l]) begin
             a_rpt_late : assert (rpt[l].dis == bad_mask && rpt[l].kind == OPK_FAULT_LATE);
           end else if (exp_diff[l] != '0) begin
-            a_rpt_value : assert (rpt[l].dis == bad_mask && rpt[l].kind == OPK_FAULT_VALUE
-                                  && rpt[l].first_bit == exp_bit[l]
-                                  && rpt[l].multi_bit == exp_multi[l]);
+            a_rpt_value : assert (value_match[l]);
           end else begin
             a_rpt_clean : assert (rpt[l].dis == '0);
           end
@@ -624,6 +632,42 @@ module opk_bv_formal
     end
     if (rst_ni && stop_ar_i) begin
       a_stop_ar : assert (!lead_ar_ready);
+    end
+  end
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  // Each charge kind of the faulty core and a third voted beat on every lane
+  // that carries traffic, and a two-beat burst on the voted master. A core
+  // transfers only under its ready, so only the acknowledge lane, which has
+  // none, can see an AHEAD charge.
+  for (genvar l = 0; l < NumBusLanes; l++) begin : g_cover
+    if (Lanes[l]) begin : g_on
+      always_comb begin
+        if (rst_ni && rpt_valid[l] && rpt[l].dis != '0) begin
+          c_value : cover (rpt[l].kind == OPK_FAULT_VALUE);
+          c_late : cover (rpt[l].kind == OPK_FAULT_LATE);
+          c_lone : cover (rpt[l].kind == OPK_FAULT_LONE);
+          if (l == BusLaneIack) begin
+            c_ahead : cover (rpt[l].kind == OPK_FAULT_AHEAD);
+          end
+        end
+        if (rst_ni) begin
+          c_third : cover (out_take[l] && out_count_q[l] == 5'd2);
+        end
+      end
+    end
+  end
+
+  logic first_burst_end;
+
+  assign first_burst_end = out_take[BusLaneW] && m_w.last && w_last_taken_q == '0;
+
+  always_comb begin
+    if (rst_ni && Lanes[BusLaneW]) begin
+      c_burst : cover (first_burst_end && out_count_q[BusLaneW] == 5'd1);
     end
   end
 
