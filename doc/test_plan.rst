@@ -635,20 +635,95 @@ taken, in order per ID, and returns read beats in order per ID. A full proof
 up to its depth in cycles from reset. A failed or undecided proof fails the
 target.
 
-Each harness also has a cover task, which must reach a free, a head held by a
-snapshot, a full buffer, a discard of held entries and two open writes of one
-ID in the store-hold buffer, and merged beats of a burst, of a read behind
-another read of its ID and of a wrap burst in the read merge. The harnesses
-were run on copies of the RTL with a planted fault, and each copy failed. In
-the store-hold buffer a bounded run of depth 14 caught a drain of unreleased
-entries, a free under a snapshot, an early response without a handshake, a W
-beat sent twice, a response search that starts at entry 0 and a write that
-does not wait for older writes to its word, and the progress proof caught
-responses of one ID that are never marked. In the read merge a bounded
-run caught a slot that takes a beat without waiting for older reads of its ID
-and one that starts with no older read counted (depth 6), and a slot freed at
-its first beat (depth 8). A classifier that
-counts the absent lane failed ``formal_fault_class``.
+The bus voter harness drives one fault-free request stream on the leading
+timeline and hands it, with the leading readies, to the two fault-free cores at
+their offsets. The vote mask is full in TMR mode, so core c runs at offset c x
+S. The third core is free on every lane in every cycle, so its requests may
+differ in value, come early, late or never, or be extra, and it transfers
+whenever its own delayed ready is high. The fault-free core holds a request
+until it is taken and issues bursts of one or two beats, as a fixed pattern of
+lengths gives them, with WLAST on the last beat. The chip's readies are free.
+It reports a write done only after its AW and WLAST and a read done only after
+its AR, and may raise the safe state in any cycle, after which it stays high.
+The stop inputs are free. The harness watches one symbolic position of each
+lane, so every position within the depth is checked. Each task carries traffic
+on its own lanes and holds the requests of the others low. The sizes are listed
+below.
+
+==================================  ==========================================
+Size                                Value
+==================================  ==========================================
+Slot depth                          8
+Window                              2 cycles
+Stagger S                           1, offsets 0, 1 and 2
+Outstanding transactions            2 per direction
+AW and AR record                    4 bits: 1-bit ID, 2-bit address, 1-bit
+                                    length
+W record                            4 bits: 2-bit data, 1 strobe, last
+Acknowledge record                  2-bit cause
+Hang time                           Any value of at least 2S + window (4)
+==================================  ==========================================
+
+The slot depth cannot be reduced further, because the leading ready keeps two
+times the largest stagger of the specification (6 slots) free whatever S is.
+Depth 8 keeps 2S + window + 2 within the slot depth, as the shipped builds do,
+and the window is at least 2S.
+
+The store-hold, read-merge and bus voter harnesses also have cover tasks, which
+must reach a free, a head held by a snapshot, a full buffer, a discard of held
+entries and two open writes of one ID in the store-hold buffer, merged beats of
+a burst, of a read behind another read of its ID and of a wrap burst in the
+read merge, and in the bus voter a VALUE, LATE and LONE charge and a third
+voted beat on every lane, an AHEAD charge on the acknowledge lane and a
+two-beat burst on the voted master (tasks ``cover_iack`` and ``cover_aw_w``, at
+the depth of their proofs). The harnesses were run on copies of the RTL with a
+planted fault, and each copy failed. In the store-hold buffer a bounded run of
+depth 14 caught a drain of unreleased entries, a free under a snapshot, an
+early response without a handshake, a W beat sent twice, a response search that
+starts at entry 0 and a write that does not wait for older writes to its word,
+and the progress proof caught responses of one ID that are never marked. In the
+read merge a bounded run caught a slot that takes a beat without waiting for
+older reads of its ID and one that starts with no older read counted (depth 6),
+and a slot freed at its first beat (depth 8). A classifier that counts the
+absent lane failed ``formal_fault_class``.
+
+The bus voter harness was run on copies of ``opk_bus_voter`` renamed and
+wrapped in a shell that plants one fault at its ports or in its configuration.
+These are deliberate test bugs. The following table lists the first failing
+assertion that ``abc bmc3`` reported for each, with its cycle from reset. For
+``a_rpt_no_event`` every other assertion was removed, because a report check of
+the same slot fails in the same cycle.
+
+==============================================  ======  ======  ==================
+Deliberate test bug                             Task    Cycle   Caught by
+==============================================  ======  ======  ==================
+Bit 0 of the voted AR inverted                  ar      4       ``a_out_value``
+Bit 1 of the voted acknowledge inverted         iack    3       ``a_out_value``
+WLAST of the voted W inverted                   aw_w    4       ``a_out_value``
+A voted AR in the first cycle after reset       ar      1       ``a_out_behind``
+Acknowledge copies of core 2 taken from core 1  iack    3       ``a_out_behind``
+Core 0 added to every charge                    ar      6       ``a_rpt_core``
+Every charge given as NO_MAJORITY               ar      6       ``a_rpt_kind``
+Forward flag cleared in every report            ar      6       ``a_rpt_forward``
+VALUE charges given as LONE                     ar      6       ``a_rpt_no_event``
+A clean report in the first cycle after reset   ar      1       ``a_rpt_after``
+LATE charges given as VALUE                     ar      7       ``a_rpt_late``
+LATE charges given as AHEAD                     ar      7       ``a_rpt_late``
+Window one cycle longer than the harness        ar      8       ``a_rpt_late``
+Reports with a charge dropped                   ar      7       ``a_rpt_value``
+Lowest differing bit one too high               ar      6       ``a_rpt_value``
+Multi-bit flag inverted                         ar      6       ``a_rpt_value``
+VALUE charges cleared                           ar      6       ``a_rpt_value``
+Core 1 charged in every clean report            ar      6       ``a_rpt_clean``
+Voted AR payload changed while held             ar      5       ``a_out_stable``
+Safe state ignored                              aw      4       ``a_safe_aw``
+Safe state ignored                              ar      4       ``a_safe_ar``
+Voted AW delayed by one cycle                   aw_w    4       ``a_w_after_aw``
+Writes reported done in every cycle             aw_w    8       ``a_wr_limit``
+Reads reported done in every cycle              ar      8       ``a_rd_limit``
+Stop of AW ignored                              aw      1       ``a_stop_aw``
+Stop of AW and AR ignored                       ar      1       ``a_stop_ar``
+==============================================  ======  ======  ==================
 
 The proofs are listed below. Each property of the store-hold buffer, the read
 merge and the classifier is also a concurrent assertion of the unit, which
@@ -728,11 +803,51 @@ runs in Verilator with ``make test``.
      - Bounded, depth 12
      - 176 s
      - ``formal_align_voter``
+   * - With one faulty core, the voted AW, W, AR and acknowledge streams are
+       the fault-free stream, in order, with no beat lost, repeated or voted
+       ahead of it.
+     - ``opk_bus_voter``, sizes as listed above
+     - Bounded, depth 12 (AW, AR), 13 (acknowledge), 10 (AW with W)
+     - 24 s, 36 s, 51 s, 41 s
+     - ``formal_bus_voter_aw``, ``_ar``, ``_iack``, ``_aw_w``;
+       ``a_out_value``, ``a_out_behind``
+   * - Every report charges the faulty core alone, with VALUE, LATE, AHEAD or
+       LONE, and every closed slot is forwarded.
+     - As above
+     - As above
+     - (same runs)
+     - ``a_rpt_core``, ``a_rpt_kind``, ``a_rpt_forward``
+   * - While the faulty core has sent no more beats than the fault-free core,
+       the n-th slot report comes after both fault-free copies of slot n and
+       charges the faulty core exactly when its n-th copy differs (VALUE, with
+       the lowest differing bit and the multi-bit flag) or is not in by the
+       window end (LATE), and no AHEAD or LONE charge is made.
+     - As above
+     - As above
+     - (same runs)
+     - ``a_rpt_after``, ``a_rpt_value``, ``a_rpt_late``, ``a_rpt_clean``,
+       ``a_rpt_no_event``
+   * - A voted beat held by the chip keeps its payload, no AW or AR newly
+       appears after the safe state rises, a W beat appears only once its AW
+       is on the voted master, at most the outstanding limit of transactions
+       is in flight per direction, and the AW and AR leading readies are low
+       while stopped.
+     - As above
+     - As above
+     - (same runs)
+     - ``a_out_stable``, ``a_safe_aw``, ``a_safe_ar``, ``a_w_after_aw``,
+       ``a_wr_limit``, ``a_rd_limit``, ``a_stop_aw``, ``a_stop_ar``
 
 The times are solver CPU times in ``make formal``, and the two cover tasks
-take 4 s together. With two proofs at a time on a machine shared with other
-jobs (load average about 28 on 8 cores), ``make -j 2 formal`` took 19 min
-54 s, of which the store-hold safety proof alone took 1,193 s.
+of the store-hold buffer and the read merge take 4 s together. With two proofs
+at a time on a machine shared with other jobs (load average about 28 on 8
+cores), ``make -j 2 formal`` took 19 min 54 s, of which the store-hold safety
+proof alone took 1,193 s. The bus voter tasks were timed with ``make
+formal_bus_voter``, which runs them one after another. Its six tasks took
+205 s of CPU time, of which the two cover tasks took 23 s and 24 s, and 4 min
+14 s of wall time at a load average of about 25 on 8 cores. A run before the
+last reformatting of the harness took 25 s, 31 s, 34 s and 30 s for the four
+proofs at a similar load, so the figures vary by up to half with the load.
 
 The merge proof checks that each byte comes from memory or from the right
 snapshot, not that it is the newest snapshot entry's byte. The full
@@ -740,8 +855,26 @@ comparison grew about fourfold in solver time per cycle and was stopped at
 depth 3. The read values are checked by the rollback unit test
 (``rollback_read_value``). The progress bound holds for a master that
 answers in bounded time and is proved on two entries only, because the proof
-on four entries was still open after a 10-minute run. The bus voter lanes
-have no proof.
+on four entries was still open after a 10-minute run.
+
+The bus voter proof is bounded. Depth 12 covers the slot depth, two times the
+stagger and the window on the AW and AR lanes, and the acknowledge lane runs to
+depth 13, the first depth at which an AHEAD charge is reported. The AW and W
+task stops at depth 10, because depth 12 alone took 203 s of CPU time. A core
+transfers only while its own ready is high, and the leading ready keeps every
+core within the slots, so no AHEAD charge was reached on AR within depth 14 and
+only the acknowledge lane exercises one. The lanes are proved one at a time
+(AW with W), so traffic on AR and on the acknowledge lane never meets traffic
+on another lane. Stagger 0, 2 and 3, dual mode, changes of the vote mask and
+self-test requests are not covered. The check of each slot report stops once
+the faulty core has sent more beats than the fault-free core, because a copy
+dropped as AHEAD leaves its slot count behind, and from then on a report is
+checked only for charging the faulty core alone. No property shows that a beat
+is voted within a bound, so a beat that stays in its slot fails no check
+within the depth. A k-induction proof would need invariants on the voter's
+internal state, and an ``abc pdr`` run on the AR lane, with an earlier harness
+in which the stagger and the order of the cores also varied, was stopped after
+12 minutes with some of its properties still open.
 
 The equivalence proof of mutant M21 on the small build ties the counter
 inputs of the absent lane to zero, which ``formal_fault_class`` shows that
