@@ -19,6 +19,7 @@ set units {
 }
 set parts {
   opk_ram_1r1w opk_store_hold opk_read_merge opk_epoch opk_resync_copy
+  opk_resync_pc_cmp opk_resync_cores opk_resync_cycle
   opk_mode_cmd opk_mode_qch opk_qch_ctrl
 }
 
