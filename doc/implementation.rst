@@ -163,9 +163,11 @@ No multicycle path is set.
 3. Results per build
 ====================
 
-The following table gives the results measured by ``make synth`` with the
-rollback unit, the sequence engine and the mode and power manager in
-``opk_tmr_top``. A cell count includes flops, clock gates and macros. Area is
+The following table gives the results measured by ``make synth`` on the RTL
+with the retire report registers of the classifier, the safe-state stop and the
+removal of dropped write bursts in the bus voter, the close watchdog and the
+device-read halt flag of the rollback unit, and the sequence engine in four
+modules. A cell count includes flops, clock gates and macros. Area is
 the Liberty cell area reported by Yosys ``stat``, macros included. Recovery and
 removal are not checked before placement (section 2).
 
@@ -177,26 +179,26 @@ removal are not checked before placement (section 2).
      - Large
      - Small
    * - Cells
-     - 300,808
-     - 178,084
+     - 301,369
+     - 177,012
    * - Flops
-     - 52,260
-     - 30,462
+     - 52,321
+     - 30,503
    * - Clock gates (``ICGx1``)
-     - 727
-     - 676
+     - 730
+     - 678
    * - Flops behind a clock gate
-     - 50,857 (97.3%)
-     - 29,032 (95.3%)
+     - 50,910 (97.3%)
+     - 29,065 (95.3%)
    * - ``fakeregfile_128x64`` macros
      - 4
      - 0
    * - Cell area
-     - 40,446 um2
-     - 23,300 um2
+     - 40,514 um2
+     - 23,215 um2
    * - Worst setup slack, register and port paths
-     - +162.6 ps
-     - +389.9 ps
+     - +145.7 ps
+     - +259.0 ps
    * - Worst hold slack, register and port paths
      - +51.3 ps
      - +56.8 ps
@@ -204,13 +206,14 @@ removal are not checked before placement (section 2).
      - 0
      - 0
 
-The worst hold path of the large build runs from ``rd_code_q`` of
-``u_shadow_state`` to the write data of a shadow-bank macro. In the small build
-it runs from the input ``m_b_resp_i[1]`` straight into ``b_err_q`` of the
-store-hold buffer, with no cell between, so its slack rests on the minimum
-input delay of section 2. The two builds were synthesized one after the other
-on a machine shared with other jobs. The large build took 23 minutes and the
-small build 12 minutes.
+``make synth`` exits with an error in both builds, because the array check of
+section 5 fails. Setup and hold pass. The worst hold path of the large build
+runs from ``rd_code_q`` of ``u_shadow_state`` to the write data of a
+shadow-bank macro. In the small build it runs from the input ``m_b_resp_i[1]``
+straight into ``b_err_q`` of the store-hold buffer, with no cell between, so
+its slack rests on the minimum input delay of section 2. The two builds were
+synthesized side by side, one Yosys process each, on a machine shared with
+other jobs. The large build took 41 minutes and the small build 21 minutes.
 
 4. Flops per unit
 =================
@@ -222,23 +225,22 @@ instance that holds it, and logic flattened into a unit counts toward that
 unit. A flop is counted as gated when its clock pin is driven by the ``GCLK``
 of an ``ICGx1`` in the same module, so it is loaded only in a cycle in which
 its enable (a valid beat or a register write) is asserted. Area is the Yosys
-``stat`` area of each module.
+``stat`` area of each module. All figures were measured by ``make synth``.
 
 Below a unit, the following parts keep their own module and are listed in rows
 of their own:
 
 - the store-hold buffer (``u_store_hold``), the read merge (``u_read_merge``)
   and the epoch unit (``u_epoch``) of the rollback unit,
-- the state-copy walk (``u_copy``) of the sequence engine,
+- the state-copy walk (``u_copy``), the resume PC compare (``u_pc_cmp``), the
+  core commands (``u_cores``) and the mcycle count enable (``u_cycle``) of the
+  sequence engine,
 - the command stage (``u_mode_cmd``), the Q-Channel phase (``u_mode_qch``) and
   the three Q-Channel controllers (``g_qch[c].u_qch_ctrl``) of the mode and
   power manager,
 - the RAM wrappers (``u_ram``) of the shadow state.
 
-The resume PC compare (``u_pc_cmp``), the core commands (``u_cores``) and the
-cycle count (``u_cycle``) of the sequence engine are modules of their own in
-the RTL, but they are flattened into ``u_resync`` and counted in its row. A part
-row counts the cells of its own module only. A unit row counts its own
+A part row counts the cells of its own module only. A unit row counts its own
 module together with every part row that follows it. The top-level flops are
 the Q-Channel synchronizer, nine inputs at two stages. The following table
 gives the large build.
@@ -255,12 +257,12 @@ gives the large build.
      - Macros
      - Area (um2)
    * - ``u_input_dist``
-     - 13,392
+     - 13,443
      - 1,987
      - 58
      - 99.0%
      - 0
-     - 1,653.6
+     - 1,661.6
    * - ``u_retire_align``
      - 90,327
      - 21,604
@@ -269,33 +271,33 @@ gives the large build.
      - 0
      - 12,880.3
    * - ``u_wb_voter``
-     - 24,073
-     - 475
+     - 24,098
+     - 476
      - 4
      - 99.6%
      - 0
-     - 2,403.9
+     - 2,395.1
    * - ``u_bus_voter``
-     - 92,587
+     - 92,449
      - 16,261
      - 253
      - 94.9%
      - 0
-     - 11,864.9
+     - 11,846.6
    * - ``u_rollback``
-     - 44,542
-     - 6,926
-     - 91
-     - 99.0%
+     - 44,862
+     - 6,945
+     - 92
+     - 98.9%
      - 0
-     - 5,674.7
+     - 5,712.2
    * - ``u_rollback.u_epoch``
-     - 234
-     - 25
-     - 2
-     - 68.0%
+     - 312
+     - 41
+     - 3
+     - 70.7%
      - 0
-     - 29.8
+     - 42.1
    * - ``u_rollback.u_read_merge``
      - 22,714
      - 2,621
@@ -304,19 +306,19 @@ gives the large build.
      - 0
      - 2,846.6
    * - ``u_rollback.u_store_hold``
-     - 20,886
+     - 21,093
      - 4,243
      - 39
      - 99.1%
      - 0
-     - 2,719.8
+     - 2,744.3
    * - ``u_shadow_state``
-     - 21,346
+     - 21,190
      - 3,083
      - 110
      - 99.4%
      - 4
-     - 4,071.0
+     - 4,062.4
    * - ``u_shadow_state.g_bank[0].u_ram``
      - 4
      - 0
@@ -332,12 +334,12 @@ gives the large build.
      - 2
      - 550.5
    * - ``u_resync``
-     - 1,637
-     - 291
+     - 1,707
+     - 294
      - 11
-     - 80.1%
+     - 80.3%
      - 0
-     - 226.7
+     - 234.0
    * - ``u_resync.u_copy``
      - 307
      - 118
@@ -345,13 +347,34 @@ gives the large build.
      - 88.1%
      - 0
      - 49.7
+   * - ``u_resync.u_cores``
+     - 181
+     - 23
+     - 0
+     - 0.0%
+     - 0
+     - 23.2
+   * - ``u_resync.u_cycle``
+     - 62
+     - 11
+     - 1
+     - 81.8%
+     - 0
+     - 9.5
+   * - ``u_resync.u_pc_cmp``
+     - 691
+     - 66
+     - 1
+     - 100%
+     - 0
+     - 86.3
    * - ``u_mode_pwr``
-     - 882
+     - 887
      - 141
      - 5
      - 51.1%
      - 0
-     - 119.7
+     - 120.5
    * - ``u_mode_pwr.u_mode_cmd``
      - 97
      - 0
@@ -360,12 +383,12 @@ gives the large build.
      - 0
      - 9.1
    * - ``u_mode_pwr.u_mode_qch``
-     - 162
+     - 165
      - 30
      - 1
      - 13.3%
      - 0
-     - 23.5
+     - 23.8
    * - ``u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
      - 11
      - 1
@@ -388,12 +411,12 @@ gives the large build.
      - 0
      - 1.3
    * - ``u_fault_class``
-     - 6,412
-     - 710
-     - 38
-     - 97.0%
+     - 6,775
+     - 748
+     - 40
+     - 97.2%
      - 0
-     - 833.9
+     - 881.3
    * - ``u_cfg_regs``
      - 1,964
      - 199
@@ -402,26 +425,27 @@ gives the large build.
      - 0
      - 239.8
    * - ``u_err_sig``
-     - 3,591
+     - 3,610
      - 565
      - 33
      - 95.2%
      - 0
-     - 468.4
+     - 471.1
    * - Top level
-     - 55
+     - 57
      - 18
      - 0
      - 0.0%
      - 0
-     - 9.2
+     - 9.4
 
 The mode and power manager keeps about half of its flops outside a clock gate,
 and each Q-Channel controller holds one flop (``qreqn_q``), because its state
 is decoded from that flop and the synchronized ``QACCEPTn`` and ``QDENY``. The
-command stage holds no flop. The same counts for the small build follow. Its
-shadow bank (64 x 39, 2,496 bits) is below the macro threshold and is built
-from flops.
+command stage holds no flop. The core commands of the sequence engine hold 23
+flops and no clock gate. The same counts for the small build follow. Its shadow
+bank (64 x 39, 2,496 bits) is below the macro threshold and is built from
+flops.
 
 .. list-table::
    :header-rows: 1
@@ -449,54 +473,54 @@ from flops.
      - 0
      - 4,183.0
    * - ``u_wb_voter``
-     - 7,726
+     - 7,305
      - 142
      - 2
      - 99.3%
      - 0
-     - 797.5
+     - 730.5
    * - ``u_bus_voter``
-     - 67,687
+     - 67,168
      - 11,564
      - 237
      - 92.8%
      - 0
-     - 8,607.9
+     - 8,596.4
    * - ``u_rollback``
-     - 34,121
-     - 5,483
-     - 86
-     - 97.5%
+     - 33,649
+     - 5,502
+     - 87
+     - 97.4%
      - 0
-     - 4,413.4
+     - 4,371.9
    * - ``u_rollback.u_epoch``
-     - 222
-     - 25
-     - 2
-     - 68.0%
+     - 299
+     - 41
+     - 3
+     - 70.7%
      - 0
-     - 28.9
+     - 41.7
    * - ``u_rollback.u_read_merge``
-     - 18,325
+     - 17,857
      - 2,586
      - 40
      - 96.9%
      - 0
-     - 2,370.0
+     - 2,326.0
    * - ``u_rollback.u_store_hold``
-     - 15,053
+     - 14,937
      - 2,835
      - 39
      - 98.7%
      - 0
-     - 1,955.7
+     - 1,942.0
    * - ``u_shadow_state``
-     - 16,741
+     - 16,759
      - 3,928
      - 136
      - 99.4%
      - 0
-     - 2,480.5
+     - 2,482.1
    * - ``u_shadow_state.g_bank[0].u_ram``
      - 7,866
      - 2,535
@@ -505,12 +529,12 @@ from flops.
      - 0
      - 1,217.7
    * - ``u_resync``
-     - 1,254
-     - 227
+     - 1,347
+     - 230
      - 11
-     - 74.4%
+     - 74.8%
      - 0
-     - 178.5
+     - 183.5
    * - ``u_resync.u_copy``
      - 255
      - 86
@@ -518,13 +542,34 @@ from flops.
      - 83.7%
      - 0
      - 39.7
+   * - ``u_resync.u_cores``
+     - 179
+     - 23
+     - 0
+     - 0.0%
+     - 0
+     - 23.0
+   * - ``u_resync.u_cycle``
+     - 62
+     - 11
+     - 1
+     - 81.8%
+     - 0
+     - 9.5
+   * - ``u_resync.u_pc_cmp``
+     - 385
+     - 34
+     - 1
+     - 100%
+     - 0
+     - 46.1
    * - ``u_mode_pwr``
-     - 887
+     - 881
      - 141
      - 5
      - 51.1%
      - 0
-     - 120.6
+     - 120.0
    * - ``u_mode_pwr.u_mode_cmd``
      - 94
      - 0
@@ -561,12 +606,12 @@ from flops.
      - 0
      - 1.3
    * - ``u_fault_class``
-     - 5,953
-     - 623
-     - 34
-     - 96.8%
+     - 6,119
+     - 642
+     - 35
+     - 96.9%
      - 0
-     - 763.0
+     - 783.5
    * - ``u_cfg_regs``
      - 1,992
      - 199
@@ -575,30 +620,31 @@ from flops.
      - 0
      - 244.4
    * - ``u_err_sig``
-     - 3,337
+     - 3,404
      - 530
      - 31
      - 95.5%
      - 0
-     - 434.4
+     - 442.1
    * - Top level
-     - 52
+     - 54
      - 18
      - 0
      - 0.0%
      - 0
-     - 8.8
+     - 9.0
 
 5. Arrays above 4,096 bits
 ==========================
 
 Every register array of more than 4,096 bits must be a macro. The check counts
 the flop bits of each register in ``coarse.json``, with the generate copies of
-one register taken as one array. The arrays above the limit are listed below.
+one register taken as one array. The arrays above the limit measured by ``make
+synth`` are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 14 14 26
+   :widths: 40 12 12 36
 
    * - Array
      - Large
@@ -614,24 +660,34 @@ one register taken as one array. The arrays above the limit are listed below.
      - Flops, limit not met
    * - ``u_bus_voter.u_ar_lane.slot_q``
      - 4,416
-     - below limit
+     - 3,904 (below)
      - Flops, limit not met in the large build
    * - ``u_bus_voter.u_aw_lane.slot_q``
      - 4,416
-     - below limit
+     - 3,904 (below)
      - Flops, limit not met in the large build
-   * - ``u_shadow_state.g_bank[].u_ram`` (128 x 72 each)
+   * - ``u_shadow_state.g_bank[].u_ram`` (128 x 72 large, 64 x 39 small)
      - 9,216 each
      - 2,496 each
      - Two ``fakeregfile_128x64`` per bank in the large build, flops in the
        small build
 
-Every array of the three sequence units is below the limit. The largest are
-the merge overlays of ``u_read_merge`` (``slot_overlay_q``, 2,304 bits in both
-builds) and the entry words of ``u_store_hold`` (``word_q``, 2,304 bits in the
-large build and 1,152 in the small build). A register whose fields also drive
-output ports is counted under its own name, so a packed entry array is not
-split over the ports that read it.
+The four arrays kept in flops share one reason. Each core owns a ring of 16
+slots, which it writes on its own handshake, and two slots of every ring are
+read in the same cycle, the slot under decision and the slot at the close
+pointer. Both reads feed the compare of the three copies in the cycle in which
+their pointer selects them. ``fakeregfile_128x64`` has one read port with a
+registered output, so a macro needs either a second copy of each ring or a read
+stage ahead of the decision, and either is a change of the RTL of the retire
+aligner or the bus lane. A 16-slot ring would also fill only 16 of the 128 rows
+of a macro.
+
+Every array of the rollback unit and the sequence engine is below the limit.
+The largest are the merge overlays of ``u_read_merge`` (``slot_overlay_q``,
+2,304 bits in both builds) and the entry words of ``u_store_hold``
+(``word_q``, 2,304 bits in the large build and 1,152 in the small build). A
+register whose fields also drive output ports is counted under its own name,
+so a packed entry array is not split over the ports that read it.
 
 6. Worst setup paths
 ====================
@@ -639,11 +695,12 @@ split over the ports that read it.
 The ten worst register paths of each build, one per endpoint, start at the
 ``qreqn_q`` flop of a Q-Channel controller and end in the retire aligner. The
 controller decodes ``run_o`` from that flop, and ``u_mode_pwr`` turns it into
-the vote mask of the aligner in one to three further cells. The path then takes
+the vote mask of the aligner in one or two further cells. The path then takes
 the aligner's slot decision through ``u_wb_voter`` and back into
-``u_retire_align``. In the large build 382 ps of the 2,300 ps arrival are spent
-before the path leaves ``u_mode_pwr``. The table below gives the worst path of
-each endpoint group. Depth is the number of cells after the launching flop.
+``u_retire_align``. In the large build 347 ps of the 2,317 ps arrival are spent
+before the path leaves ``u_mode_pwr``, and in the small build 348 ps of
+2,208 ps. The table below gives the worst path of each endpoint group measured
+by ``make synth``. Depth is the number of cells after the launching flop.
 
 .. list-table::
    :header-rows: 1
@@ -655,26 +712,29 @@ each endpoint group. Depth is the number of cells after the launching flop.
      - Start
      - End
    * - Large
-     - +162.6 ps
-     - 50
+     - +145.7 ps
+     - 45
      - ``u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
-     - ``u_retire_align/dec_offset_q[3]`` (also ``[2:0]``, up to +170.3 ps)
+     - ``u_retire_align/dec_offset_q[3]`` (also ``[2:0]``, up to +153.4 ps)
    * - Large
-     - +171.3 ps
-     - 50
+     - +154.4 ps
+     - 45
      - ``u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
      - ``u_retire_align/forward_q[7]`` (also ``[15:13]``, ``[3]``, ``[1]``, up
-       to +174.9 ps)
+       to +158.0 ps)
    * - Small
-     - +389.9 ps
-     - 43
+     - +259.0 ps
+     - 47
      - ``u_mode_pwr/u_mode_qch/g_qch[0].u_qch_ctrl/qreqn_q``
-     - ``u_retire_align/forward_q[13]`` (also ``[15:14]``, ``[12]``,
-       ``[10:9]``, ``[5:4]``, ``[1:0]``, up to +406.8 ps)
+     - ``u_retire_align/forward_q[13]`` (also ``[15:14]``, ``[12:11]``,
+       ``[9]``, ``[5:4]``, ``[1:0]``, up to +275.9 ps)
 
 The full paths are in ``setup_paths.rpt`` of each build. No register or port
 path fails at 2,500 ps, so no stage was added. The margin of the large build
-(6.5% of the period) is before any wire delay, clock skew or uncertainty.
+(5.8% of the period) is before any wire delay, clock skew or uncertainty. On
+the previous RTL the same paths had +162.6 ps in the large build and +389.9 ps
+in the small build. The cause of the loss of 131 ps in the small build was not
+analysed.
 
 7. Unmet items and limits
 =========================
@@ -703,8 +763,7 @@ error.
        clock-to-QN of the launching flop (section 2). The worst hold path of
        the small build enters at ``m_b_resp_i[1]`` with no cell before its
        flop. By its report it would fail by 11.2 ps with a minimum input delay
-       of 0 ps. An earlier run without the sequence units failed hold on 31
-       inputs by up to 14.7 ps at 0 ps.
+       of 0 ps.
    * - Macro pin polarity
      - The active-high use of ``wen_in`` and ``wmask_in`` is an assumption
        (section 1.3).
@@ -713,12 +772,6 @@ error.
    * - Place and route
      - Not run. No figure here includes wire delay, clock tree skew or
        placement.
-   * - Later RTL changes
-     - The figures of sections 3 to 6 and 10 were measured before three
-       changes and were not measured again. The fault classifier holds the
-       retire reports for one cycle (report registers of lanes RET0 and
-       RET1), the bus voter stops address decisions in the safe state, and a
-       bus lane closes a decided slot at its window end.
 
 8. Flops for upset tests
 ========================
