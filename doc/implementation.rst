@@ -53,6 +53,10 @@ The steps below are carried out once per build.
      - ``syn/flop_table.py``
      - Cell, flop, clock gate and area figures per unit, the array check
        and the result lines.
+   * - 7
+     - OpenSTA, ``syn/rollback_paths.tcl``
+     - Worst path of each path group of the rollback unit, run separately by
+       ``make synth_paths`` (section 9.5).
 
 Groups of fewer than four enabled flops keep their hold multiplexer, because an
 ``ICGx1`` (0.262 um2) has nearly the area of a ``DFFHQNx1`` (0.292 um2). Keeping
@@ -910,10 +914,9 @@ the capture of a test, when ``capture_valid_q`` is set and
 ====================
 
 The rollback unit (``opk_rollback``) is instantiated by ``opk_tmr_top``
-between the bus voter and the voted master. The tables of sections 3 to 8 were
-measured before that and have not been repeated. This section gives the
+between the bus voter and the voted master. This section gives the
 organisation of the unit, which follows from the RTL, the figures of its unit
-test and the timing of its paths in the small build.
+test and the timing of its paths in both builds.
 
 9.1 Organisation
 ----------------
@@ -1092,42 +1095,68 @@ run by the top-level test ``reset_stale``.
 9.5 Timing
 ----------
 
-The paths of the unit were timed on the small-build netlist of ``make synth``
-with the constraints of section 2. ``make synth`` prints only the worst paths
-of the whole block, so the figures below were read from that netlist with
-OpenSTA ``report_checks`` restricted to each group. The large build was not
-synthesized. The AR request comes from the output flops of the bus voter's AR
-lane, so the snapshot compare starts at a flop and no pipeline stage is needed.
-The table below gives the worst path of each group.
+The paths of the unit were timed by ``make synth_paths``, which runs OpenSTA
+with ``syn/rollback_paths.tcl`` on the netlists of ``make synth`` and the
+constraints of section 2. ``make synth`` prints only the worst paths of the
+whole block, so each group below is restricted by its start and end points. The
+AR request comes from the output flops of the bus voter's AR lane, so the
+snapshot compare starts at a flop and no pipeline stage is needed. The table
+below gives the worst path of each group.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 44 14 14 28
 
    * - Path
-     - Slack
+     - Large
+     - Small
      - End
    * - AR lane output flop to ``m_ar_valid_o``, through the snapshot compare
-     - +583.1 ps
+     - +577.6 ps
+     - +588.4 ps
      - Output port
    * - AR lane output flop through ``s_ar_ready_o`` back into the AR lane
-     - +989.0 ps
+     - +1,023.2 ps
+     - +999.9 ps
      - ``u_ar_lane.forward_q``
    * - ``m_ar_ready_i`` through ``s_ar_ready_o`` into the AR lane
-     - +1,335.0 ps
+     - +1,370.5 ps
+     - +1,336.3 ps
      - ``u_ar_lane.forward_q``
    * - ``m_r_id_i`` through the slot select and byte multiplexer
-     - +1,095.2 ps
+     - +1,106.9 ps
+     - +1,040.6 ps
      - Response buffer entry
    * - Store-hold head pointer to ``m_aw_addr_o``
-     - +1,091.3 ps
+     - +991.9 ps
+     - +1,065.3 ps
      - Output port
    * - ``m_b_valid_i`` into the store-hold buffer
-     - +1,057.8 ps
+     - +1,175.3 ps
+     - +1,172.5 ps
      - ``owed_q``
+   * - Any flop of the epoch unit
+     - +1,342.0 ps
+     - +1,392.1 ps
+     - ``u_resync.quiet_q``
+   * - Any path into the epoch unit
+     - +1,192.0 ps
+     - +1,155.3 ps
+     - ``close_req_o``
+   * - Any flop of the rollback unit
+     - +494.6 ps
+     - +520.1 ps
+     - ``u_resync.quiet_q`` (large), ``m_ar_valid_o`` (small)
+   * - Any path into the rollback unit
+     - +833.1 ps
+     - +739.3 ps
+     - ``u_read_merge.slot_overlay_q``
 
-The worst setup slack of the small build as a whole is +347.6 ps, on a path
-outside the unit.
+The worst paths that leave the unit start at the head pointer of the
+store-hold buffer. Every path from or to a flop of the epoch unit, the close
+watchdog and the halt-open flag included, has more than 1,150 ps of slack. The
+worst setup slack of each build as a whole is given
+in section 3, on a path outside the unit.
 
 10. Power
 =========

@@ -21,7 +21,7 @@ SYNTH_CELLS   := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
                  SEQ_RVT_SS_nldm_220123
 SYNTH_LIBS    := $(foreach cell,$(SYNTH_CELLS),$(SYNTH_DIR)/lib/asap7sc7p5t_$(cell).lib)
 
-.PHONY: synth
+.PHONY: synth synth_paths
 .PRECIOUS: $(SYNTH_DIR)/%/netlist.v $(SYNTH_DIR)/%/sta.txt
 
 synth: $(foreach build,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(build)/summary.txt)
@@ -53,3 +53,15 @@ $(SYNTH_DIR)/%/sta.txt: $(SYNTH_DIR)/%/netlist.v syn/sta.tcl $(SYNTH_SDC)
 
 $(SYNTH_DIR)/%/summary.txt: $(SYNTH_DIR)/%/sta.txt syn/flop_table.py
 	@$(PYTHON) syn/flop_table.py --build $* --dir $(@D) > $@
+
+# Path groups of the rollback unit, on the netlists of make synth
+synth_paths: $(foreach build,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(build)/rollback_paths.txt)
+	@for file in $^; do echo "== $$file"; cat $$file; done
+
+$(SYNTH_DIR)/%/rollback_paths.txt: $(SYNTH_DIR)/%/netlist.v syn/rollback_paths.tcl $(SYNTH_SDC)
+	@echo "paths $*"
+	@SYNTH_OUT=$(@D) SYNTH_SDC=$(SYNTH_SDC) SYNTH_MACRO_LIB=$(SYNTH_MACRO) \
+	  SYNTH_CELL_LIBS="$(SYNTH_LIBS)" \
+	  $(STA) -no_splash -exit syn/rollback_paths.tcl > $(@D)/rollback_paths.log 2>&1
+	@grep '^path ' $(@D)/rollback_paths.log > $@
+	@test $$(wc -l < $@) -eq 10
