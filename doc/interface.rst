@@ -1761,3 +1761,9 @@ epoch.
   safe-halt glue of the top move into ``opk_mode_pwr`` and ``opk_resync``,
   and the Q-Channel synchronizer stays in the top. ``settled_i`` is the AND of the aligner, writeback voter and
   bus voter being idle and the classifier's ``idle_o``.
+* ``opk_bus_voter``: ``idle_o`` is high when no AW burst waits for its W beats
+  and every lane is idle. A lane is idle when it holds no undecided or open
+  slot, its voted output register is empty and no report is in its capture
+  stage. A report in the stage after it is on ``rpt_i`` of the classifier,
+  whose ``idle_o`` covers it, so no lane report is between the two idle
+  conditions in any cycle.

@@ -140,14 +140,6 @@ module opk_bus_lane
 
   assign lead_ready_o = (vote_mask_i != '0) && (&below_limit);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      runs_ahead_q <= '0;
-    end else begin
-      runs_ahead_q <= runs_ahead;
-    end
-  end
-
   // Payload storage
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCores; c++) begin
@@ -321,21 +313,31 @@ module opk_bus_lane
   // Next state
   // ==========================================================================
 
+  core_mask_t             count_load;
+  logic       [Depth-1:0] slot_load;
+
   always_comb begin
     head_d   = head_q + ptr_t'(close_go);
     decide_d = decide_q + ptr_t'(decide_go);
 
     for (int c = 0; c < NumCores; c++) begin
       if (!vote_mask_i[c]) begin
-        count_d[c] = head_d;
-      end else if (handshake[c] && !ahead[c]) begin
-        count_d[c] = count_q[c] + 1'b1;
+        count_d[c]    = head_d;
+        count_load[c] = count_q[c] != head_d;
       end else begin
-        count_d[c] = count_q[c];
+        count_d[c]    = count_q[c] + 1'b1;
+        count_load[c] = handshake[c] && !ahead[c];
       end
     end
 
     for (int i = 0; i < Depth; i++) begin
+      // Only an open window, a new copy, a mask change, a lone drop or the
+      // close changes a slot, so a closed slot keeps its clock gated
+      slot_load[i] = window_q[i] || two_of_three(present[i])
+                  || (((have_q[i] | lost_q[i]) & ~vote_mask_i) != '0)
+                  || (lone_go && (decide_index == SlotIdxW'(i)))
+                  || (close_go && (head_index == SlotIdxW'(i)));
+
       // A core outside the vote mask drops its copies and its late or lone
       // marks, because it restarts at the oldest open slot when it returns
       have_d[i]   = have_q[i] & vote_mask_i;
@@ -344,8 +346,11 @@ module opk_bus_lane
       age_d[i]    = (window_q[i] && !expired[i]) ? age_q[i] + 1'b1 : age_q[i];
 
       for (int c = 0; c < NumCores; c++) begin
-        if (store[c] && (write_index[c] == SlotIdxW'(i)) && !lost_q[i][c] && !expired[i]) begin
-          have_d[i][c] = 1'b1;
+        if (store[c] && (write_index[c] == SlotIdxW'(i))) begin
+          slot_load[i] = 1'b1;
+          if (!lost_q[i][c] && !expired[i]) begin
+            have_d[i][c] = 1'b1;
+          end
         end
       end
 
@@ -369,33 +374,59 @@ module opk_bus_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q   <= '0;
-      decide_q <= '0;
-      count_q  <= '0;
-      have_q   <= '0;
-      lost_q   <= '0;
-      window_q <= '0;
-      age_q    <= '0;
-    end else begin
-      head_q   <= head_d;
-      decide_q <= decide_d;
-      count_q  <= count_d;
-      have_q   <= have_d;
-      lost_q   <= lost_d;
-      window_q <= window_d;
-      age_q    <= age_d;
+      head_q <= '0;
+    end else if (close_go) begin
+      head_q <= head_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      forward_q <= '0;
-    end else begin
-      for (int i = 0; i < Depth; i++) begin
-        if (decide_go && (decide_index == SlotIdxW'(i))) begin
-          forward_q[i] <= decide_forward;
-        end
+      decide_q <= '0;
+    end else if (decide_go) begin
+      decide_q <= decide_d;
+    end
+  end
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[c] <= '0;
+      end else if (count_load[c]) begin
+        count_q[c] <= count_d[c];
       end
+    end
+  end
+
+  for (genvar i = 0; i < Depth; i++) begin : g_slot_state
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        have_q[i]   <= '0;
+        lost_q[i]   <= '0;
+        window_q[i] <= 1'b0;
+        age_q[i]    <= '0;
+      end else if (slot_load[i]) begin
+        have_q[i]   <= have_d[i];
+        lost_q[i]   <= lost_d[i];
+        window_q[i] <= window_d[i];
+        age_q[i]    <= age_d[i];
+      end
+    end
+  end
+
+  // One enable for the whole vector, so that the flags share a clock gate
+  logic [Depth-1:0] forward_d;
+
+  always_comb begin
+    forward_d = forward_q;
+    forward_d[decide_index] = decide_forward;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= '0;
+    end else if (decide_go) begin
+      forward_q <= forward_d;
     end
   end
 
@@ -403,17 +434,19 @@ module opk_bus_lane
   // Voted output register
   // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q   <= 1'b0;
-      out_forward_q <= 1'b0;
-    end else if (flush_i) begin
-      out_valid_q <= 1'b0;
+  logic out_valid_d;
+  logic out_forward_d;
+
+  always_comb begin
+    out_valid_d   = out_valid_q;
+    out_forward_d = out_forward_q;
+    if (flush_i) begin
+      out_valid_d = 1'b0;
     end else if (load_out) begin
-      out_valid_q   <= 1'b1;
-      out_forward_q <= decide_forward;
+      out_valid_d   = 1'b1;
+      out_forward_d = decide_forward;
     end else if (out_ready_i) begin
-      out_valid_q <= 1'b0;
+      out_valid_d = 1'b0;
     end
   end
 
@@ -426,7 +459,6 @@ module opk_bus_lane
   assign out_valid_o   = out_valid_q;
   assign out_forward_o = out_forward_q;
   assign out_rec_o     = out_rec_q;
-  assign idle_o        = lane_empty && !out_valid_q;
 
   // ==========================================================================
   // Event charges
@@ -436,21 +468,12 @@ module opk_bus_lane
 
   assign event_take = !close_go && event_pending;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lone_pending_q  <= '0;
-      ahead_pending_q <= '0;
-    end else begin
-      lone_pending_q <= (event_take ? '0 : lone_pending_q) | (lone_go ? lone_charge : '0);
-      ahead_pending_q <= (event_take ? '0 : ahead_pending_q) | ahead | (runs_ahead & ~runs_ahead_q);
-    end
-  end
-
   // ==========================================================================
   // Report stage A: capture
   // ==========================================================================
 
   logic                           capture_valid_q;
+  logic                           capture_valid_d;
   report_source_e                 capture_source_q;
   rec_t           [ NumCores-1:0] capture_copy_q;
   core_mask_t                     capture_present_q;
@@ -463,11 +486,11 @@ module opk_bus_lane
   logic                           capture_test_ok_q;
   logic                           capture_load;
 
-  assign capture_load = close_go || test_go;
+  assign capture_load    = close_go || test_go;
+  assign capture_valid_d = close_go || test_go || event_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_valid_q   <= 1'b0;
       capture_source_q  <= ReportClose;
       capture_present_q <= '0;
       capture_late_q    <= '0;
@@ -476,7 +499,6 @@ module opk_bus_lane
       capture_forward_q <= 1'b0;
       capture_test_ok_q <= 1'b0;
     end else begin
-      capture_valid_q <= close_go || test_go || event_take;
       if (close_go) begin
         capture_source_q <= ReportClose;
         capture_present_q <= present[head_index];
@@ -614,11 +636,44 @@ module opk_bus_lane
     report_d.dis = charged;
   end
 
+  // ==========================================================================
+  // Control flags
+  // ==========================================================================
+
+  // The small flags of the lane share one enable, which is low whenever
+  // nothing arrives and no report or voted beat is in flight
+  logic       control_load;
+  core_mask_t lone_pending_d;
+  core_mask_t ahead_pending_d;
+
+  assign lone_pending_d = (event_take ? '0 : lone_pending_q) | (lone_go ? lone_charge : '0);
+  assign ahead_pending_d = (event_take ? '0 : ahead_pending_q) | ahead
+                         | (runs_ahead & ~runs_ahead_q);
+
+  assign control_load = event_take || lone_go || (ahead != '0) || (runs_ahead != runs_ahead_q)
+                     || capture_valid_d || capture_valid_q || report_valid_q
+                     || (out_valid_d != out_valid_q) || load_out;
+
+  // A report in its capture stage has not reached the classifier yet
+  assign idle_o = lane_empty && !out_valid_q && !capture_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_valid_q <= 1'b0;
-    end else begin
-      report_valid_q <= report_d.valid;
+      runs_ahead_q    <= '0;
+      lone_pending_q  <= '0;
+      ahead_pending_q <= '0;
+      capture_valid_q <= 1'b0;
+      report_valid_q  <= 1'b0;
+      out_valid_q     <= 1'b0;
+      out_forward_q   <= 1'b0;
+    end else if (control_load) begin
+      runs_ahead_q    <= runs_ahead;
+      lone_pending_q  <= lone_pending_d;
+      ahead_pending_q <= ahead_pending_d;
+      capture_valid_q <= capture_valid_d;
+      report_valid_q  <= report_d.valid;
+      out_valid_q     <= out_valid_d;
+      out_forward_q   <= out_forward_d;
     end
   end
 

@@ -303,7 +303,9 @@ module opk_bus_voter
       if (burst_pop) begin
         burst_read_q <= (burst_read_q == BurstPtrW'(BurstDepth - 1)) ? '0 : burst_read_q + 1'b1;
       end
-      burst_count_q <= burst_count_q + BurstCountW'(burst_push) - BurstCountW'(burst_pop);
+      if (burst_push != burst_pop) begin
+        burst_count_q <= burst_push ? burst_count_q + 1'b1 : burst_count_q - 1'b1;
+      end
     end
   end
 

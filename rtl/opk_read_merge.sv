@@ -325,19 +325,31 @@ module opk_read_merge
   assign r_stale        = id_count_q[r_id] == '0;
   assign r_last_counted = r_last_fire && !r_stale;
 
-  for (genvar i = 0; i < NumIds; i++) begin : g_id_count
-    logic up;
-    logic down;
+  // The counts load together on any read taken or finished, so that they
+  // share one clock gate
+  count_t [NumIds-1:0] id_count_d;
 
-    assign up   = ar_take_i && (ar_i.id == IdW'(i));
-    assign down = r_last_counted && (r_id == IdW'(i));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        id_count_q[i] <= '0;
-      end else if (up != down) begin
-        id_count_q[i] <= up ? id_count_q[i] + 1'b1 : id_count_q[i] - 1'b1;
+  always_comb begin
+    for (int i = 0; i < NumIds; i++) begin
+      logic up;
+      logic down;
+      up   = ar_take_i && (ar_i.id == IdW'(i));
+      down = r_last_counted && (r_id == IdW'(i));
+      if (up && !down) begin
+        id_count_d[i] = id_count_q[i] + 1'b1;
+      end else if (down && !up) begin
+        id_count_d[i] = id_count_q[i] - 1'b1;
+      end else begin
+        id_count_d[i] = id_count_q[i];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_count_q <= '0;
+    end else if (ar_take_i || r_last_counted) begin
+      id_count_q <= id_count_d;
     end
   end
 
@@ -383,6 +395,24 @@ module opk_read_merge
   // Slot state
   // ==========================================================================
 
+  // Slot flags and counters change only on a read taken or a read beat, and
+  // load together under that enable
+  logic     [Slots-1:0]            slot_active_d;
+  count_t   [Slots-1:0]            slot_skip_d;
+  logic     [Slots-1:0][BeatW-1:0] slot_beat_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_active_q <= '0;
+      slot_beat_q   <= '0;
+      slot_skip_q   <= '0;
+    end else if (alloc || r_fire_i) begin
+      slot_active_q <= slot_active_d;
+      slot_beat_q   <= slot_beat_d;
+      slot_skip_q   <= slot_skip_d;
+    end
+  end
+
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     logic take;
     logic ends;
@@ -393,27 +423,22 @@ module opk_read_merge
     assign older_ends = r_last_fire && slot_active_q[s] && (slot_id_q[s] == r_id)
                      && (slot_skip_q[s] != '0);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        slot_active_q[s] <= 1'b0;
-      end else if (take || ends) begin
-        slot_active_q[s] <= take;
+    always_comb begin
+      slot_active_d[s] = slot_active_q[s];
+      slot_beat_d[s]   = slot_beat_q[s];
+      slot_skip_d[s]   = slot_skip_q[s];
+      if (take || ends) begin
+        slot_active_d[s] = take;
       end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        slot_beat_q[s] <= '0;
-        slot_skip_q[s] <= '0;
-      end else if (take) begin
-        slot_beat_q[s] <= '0;
-        slot_skip_q[s] <= ar_skip;
+      if (take) begin
+        slot_beat_d[s] = '0;
+        slot_skip_d[s] = ar_skip;
       end else begin
         if (r_fire_i && slot_select[s]) begin
-          slot_beat_q[s] <= slot_beat_q[s] + 1'b1;
+          slot_beat_d[s] = slot_beat_q[s] + 1'b1;
         end
         if (older_ends) begin
-          slot_skip_q[s] <= slot_skip_q[s] - 1'b1;
+          slot_skip_d[s] = slot_skip_q[s] - 1'b1;
         end
       end
     end

@@ -208,6 +208,7 @@ module opk_retire_align
   logic [Depth-1:0]               decided_d;
   logic [Depth-1:0]               forward_d;
   logic [Depth-1:0]               stamp_en;
+  logic [Depth-1:0]               slot_load;
 
   always_comb begin
     for (int m = 0; m < Depth; m++) begin
@@ -238,6 +239,12 @@ module opk_retire_align
         decided_d[m] = 1'b0;
         forward_d[m] = 1'b0;
       end
+
+      // Only a copy, a decision, a drop, a core entering or the close
+      // changes a slot
+      slot_load[m] = (((present_q[m] | excl_q[m]) & enter) != '0) || (discard[m] != '0)
+                  || (slot_write[m] != '0) || (dec_valid_o && dec_take_i && dec_slot == SlotW'(m))
+                  || (close_now && close_ptr_q == SlotW'(m));
     end
   end
 
@@ -246,11 +253,13 @@ module opk_retire_align
   // ==========================================================================
 
   logic [NumCores-1:0][RelW-1:0] rel_d;
+  logic [NumCores-1:0]           rel_load;
 
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
       logic counted;
       counted = arrive[c] && !ahead[c];
+      rel_load[c] = vote_mask_i[c] ? (enter[c] || counted || close_now) : (rel_q[c] != '0);
       if (!vote_mask_i[c]) begin
         rel_d[c] = '0;
       end else if (position[c] == RelMin && close_now && !counted) begin
@@ -278,33 +287,70 @@ module opk_retire_align
 
   assign busy = (slot_live != '0) || (ahead_q != '0) || (lone_q != '0);
 
+  // Mask copy and charges, one enable for the group
+  logic flag_load;
+
+  assign flag_load = (vote_mask_i != mask_q) || ((arrive & ahead) != ahead_q) || (lone_any != lone_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mask_q       <= '0;
-      close_ptr_q  <= '0;
+      mask_q  <= '0;
+      ahead_q <= '0;
+      lone_q  <= '0;
+    end else if (flag_load) begin
+      mask_q  <= vote_mask_i;
+      ahead_q <= arrive & ahead;
+      lone_q  <= lone_any;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_ptr_q <= '0;
+    end else if (close_now) begin
+      close_ptr_q <= close_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       dec_offset_q <= '0;
-      rel_q        <= '0;
-      now_q        <= '0;
-      present_q    <= '0;
-      excl_q       <= '0;
-      decided_q    <= '0;
-      forward_q    <= '0;
-      ahead_q      <= '0;
-      lone_q       <= '0;
-    end else begin
-      mask_q       <= vote_mask_i;
-      close_ptr_q  <= close_ptr_q + SlotW'(close_now);
-      dec_offset_q <= dec_offset_q + DecOffsetW'(dec_advance) - DecOffsetW'(close_now);
-      rel_q        <= rel_d;
-      present_q    <= present_d;
-      excl_q       <= excl_d;
-      decided_q    <= decided_d;
-      forward_q    <= forward_d;
-      ahead_q      <= arrive & ahead;
-      lone_q       <= lone_any;
-      // The time base runs while any slot is live or is being written
-      if (busy || write != '0) begin
-        now_q <= now_q + 1'b1;
+    end else if (dec_advance != close_now) begin
+      dec_offset_q <= dec_advance ? dec_offset_q + 1'b1 : dec_offset_q - 1'b1;
+    end
+  end
+
+  // The time base runs while any slot is live or is being written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else if (busy || write != '0) begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_rel
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rel_q[c] <= '0;
+      end else if (rel_load[c]) begin
+        rel_q[c] <= rel_d[c];
+      end
+    end
+  end
+
+  for (genvar m = 0; m < Depth; m++) begin : g_slot_state
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        present_q[m] <= '0;
+        excl_q[m]    <= '0;
+        decided_q[m] <= 1'b0;
+        forward_q[m] <= 1'b0;
+      end else if (slot_load[m]) begin
+        present_q[m] <= present_d[m];
+        excl_q[m]    <= excl_d[m];
+        decided_q[m] <= decided_d[m];
+        forward_q[m] <= forward_d[m];
       end
     end
   end

@@ -166,19 +166,46 @@ module opk_shadow_state
   logic [    CodeW-1:0]                 resume_pc_code_q;
   logic [PrivCodeW-1:0]                 resume_priv_code_q;
 
+  // Stage flags and sequence strobes load together, and only when one of
+  // them changes, so that a steady idle stage keeps its clock gated
+  logic [Lanes-1:0] lane_valid_d;
+  logic             close_d;
+  logic             stage_load;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_valid_d[lane] = voted_i[lane].valid && !voted_i[lane].trap_valid;
+    end
+  end
+
+  assign close_d = epoch_close_i | (dual_q & ~dual_mode_i);
+  assign stage_load = ({lane_valid_d, rd_we, csr_we, trap} != {lane_valid_q, rd_we_q, csr_we_q, trap_q})
+                   || ({count_cycle_i, halt_capture_i, close_d, rollback_i, dual_mode_i}
+                       != {count_q, capture_q, close_q, rollback_q, dual_q});
+
+  // Leaving dual mode closes the open epoch, because TMR mode keeps the
+  // verified copy equal to the live one
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_valid_q <= '0;
       rd_we_q      <= '0;
       csr_we_q     <= '0;
       trap_q       <= '0;
-    end else begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        lane_valid_q[lane] <= voted_i[lane].valid && !voted_i[lane].trap_valid;
-      end
-      rd_we_q  <= rd_we;
-      csr_we_q <= csr_we;
-      trap_q   <= trap;
+      count_q      <= 1'b0;
+      capture_q    <= 1'b0;
+      close_q      <= 1'b0;
+      rollback_q   <= 1'b0;
+      dual_q       <= 1'b0;
+    end else if (stage_load) begin
+      lane_valid_q <= lane_valid_d;
+      rd_we_q      <= rd_we;
+      csr_we_q     <= csr_we;
+      trap_q       <= trap;
+      count_q      <= count_cycle_i;
+      capture_q    <= halt_capture_i;
+      close_q      <= close_d;
+      rollback_q   <= rollback_i;
+      dual_q       <= dual_mode_i;
     end
   end
 
@@ -201,23 +228,6 @@ module opk_shadow_state
     end
   end
 
-  // Leaving dual mode closes the open epoch, because TMR mode keeps the
-  // verified copy equal to the live one
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q    <= 1'b0;
-      capture_q  <= 1'b0;
-      close_q    <= 1'b0;
-      rollback_q <= 1'b0;
-      dual_q     <= 1'b0;
-    end else begin
-      count_q    <= count_cycle_i;
-      capture_q  <= halt_capture_i;
-      close_q    <= epoch_close_i | (dual_q & ~dual_mode_i);
-      rollback_q <= rollback_i;
-      dual_q     <= dual_mode_i;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (halt_capture_i) begin
@@ -379,19 +389,15 @@ module opk_shadow_state
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
       source_q     <= SourceZero;
       read_bank_q  <= 1'b0;
       read_pc_q    <= 1'b0;
       priv_valid_q <= 1'b0;
     end else if (rs_req_i) begin
-      read_valid_q <= 1'b1;
       source_q     <= source;
       read_bank_q  <= read_reg_bank;
       read_pc_q    <= (rs_kind_i == OPK_RESTORE_PC);
       priv_valid_q <= (rs_kind_i == OPK_RESTORE_PC) && priv_read_valid;
-    end else begin
-      read_valid_q <= 1'b0;
     end
   end
 
@@ -453,13 +459,6 @@ module opk_shadow_state
   logic [Xlen-1:0] rs_data_q;
   logic            rs_priv_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rs_valid_q <= 1'b0;
-    end else begin
-      rs_valid_q <= read_valid_q;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
@@ -479,14 +478,30 @@ module opk_shadow_state
   logic ecc_corr_q;
   logic ecc_uncorr_q;
 
+  logic ecc_corr_d;
+  logic ecc_uncorr_d;
+
+  assign ecc_corr_d = flags_corr | csr_corr | (data_used & read_single) | (priv_used & priv_single);
+  assign ecc_uncorr_d = flags_uncorr | csr_uncorr | (data_used & read_double)
+                      | (priv_used & priv_double);
+
+  // Read valids and error pulses, one enable for the group
+  logic pulse_load;
+
+  assign pulse_load = rs_req_i || read_valid_q || rs_valid_q
+                   || ({ecc_corr_d, ecc_uncorr_d} != {ecc_corr_q, ecc_uncorr_q});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      rs_valid_q   <= 1'b0;
       ecc_corr_q   <= 1'b0;
       ecc_uncorr_q <= 1'b0;
-    end else begin
-      ecc_corr_q <= flags_corr | csr_corr | (data_used & read_single) | (priv_used & priv_single);
-      ecc_uncorr_q <= flags_uncorr | csr_uncorr | (data_used & read_double)
-                    | (priv_used & priv_double);
+    end else if (pulse_load) begin
+      read_valid_q <= rs_req_i;
+      rs_valid_q   <= read_valid_q;
+      ecc_corr_q   <= ecc_corr_d;
+      ecc_uncorr_q <= ecc_uncorr_d;
     end
   end
 

@@ -435,19 +435,26 @@ module opk_store_hold
 
   assign okay_owed_o = owed_q != '0;
 
-  for (genvar e = 0; e < Entries; e++) begin : g_done
-    logic set;
-    logic clear;
+  // One enable for every entry, so that the flags share a clock gate
+  logic [Entries-1:0] done_d;
 
-    assign set   = b_hit_any && b_hit[e];
-    assign clear = alloc_i && (tail_q[IdxW-1:0] == IdxW'(e));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        done_q[e] <= 1'b0;
-      end else if (set || clear) begin
-        done_q[e] <= set;
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      if (b_hit_any && b_hit[e]) begin
+        done_d[e] = 1'b1;
+      end else if (alloc_i && (tail_q[IdxW-1:0] == IdxW'(e))) begin
+        done_d[e] = 1'b0;
+      end else begin
+        done_d[e] = done_q[e];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else if (b_hit_any || alloc_i) begin
+      done_q <= done_d;
     end
   end
 

@@ -16,7 +16,8 @@ POWER_TB_TIME := $(shell expr $(SYNTH_PERIOD) / 10)ps
 # optimization, because the netlist gives close to 1 GB of it. Yosys writes
 # some output buses as copies of their own bits, which Verilator takes for a
 # combinational loop (UNOPTFLAT).
-POWER_VERILATOR_FLAGS := --binary --timing --assert -j 4 --build-jobs 4 \
+POWER_JOBS    ?= 4
+POWER_VERILATOR_FLAGS := --binary --timing --assert -j $(POWER_JOBS) --build-jobs $(POWER_JOBS) \
   --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
   --trace --trace-underscore -Wno-PINNOTFOUND -Wno-UNOPTFLAT \
@@ -82,7 +83,7 @@ $(POWER_DIR)/%.txt: $(POWER_DIR)/%.vcd syn/power.tcl $(SYNTH_SDC)
 	@POWER_OUT=$(@D) POWER_WINDOW=$(*F) POWER_NETLIST=$(SYNTH_DIR)/$(*D)/netlist.v \
 	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_MACRO_LIB=$(SYNTH_MACRO) SYNTH_CELL_LIBS="$(SYNTH_LIBS)" \
 	  $(STA) -no_splash -exit syn/power.tcl > $(@D)/$(*F)_sta.log 2>&1
-	@grep -E '^(annotation|group|unit|window|clocked) ' $(@D)/$(*F)_sta.log > $@
+	@grep -E '^(annotation|group|unit|window|clocked|flops) ' $(@D)/$(*F)_sta.log > $@
 	@grep -q '^window ' $@
 
 # Idle against traffic, dynamic power (internal and switching) of the design

@@ -99,6 +99,57 @@ set flops  0
 set scene  [sta::cmd_scene]
 set totals [dict create]
 set rows   [dict create]
+
+# Clock edges of a flop are counted against the clock pin of the clock gates,
+# which is never gated
+set period_activity 0.0
+foreach pin [get_pins -hierarchical */CLK] {
+  if {[string match ICG* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set activity [lindex [get_property $pin activity] 0]
+    if {$activity > $period_activity} {
+      set period_activity $activity
+    }
+  }
+}
+if {$period_activity <= 0.0} {
+  error "no clock activity on the clock gates"
+}
+
+# Flops and clocked flop cycles per unit. The store-hold buffer, the read
+# merge, the delay lines and the shadow CSR words are split from their units.
+set parts {
+  u_store_hold u_read_merge u_deliver_line u_align_line u_csr
+}
+set tally [dict create]
+foreach pin [get_pins -hierarchical */CLK] {
+  set inst [get_cells -of_objects $pin]
+  if {[string match ICG* [get_property $inst ref_name]]} {
+    continue
+  }
+  set name  [get_full_name $inst]
+  set group top
+  foreach unit $units {
+    if {[string match $unit/* $name]} {
+      set group $unit
+    }
+  }
+  foreach part $parts {
+    if {[string match *${part}* $name]} {
+      set group $part
+    }
+  }
+  set cycles [expr {[lindex [get_property $pin activity] 0] / $period_activity}]
+  dict update tally $group row {
+    lassign [expr {[info exists row] ? $row : {0 0 0.0}}] count clocked sum
+    set row [list [incr count] [expr {$clocked + ($cycles > 0.0)}] [expr {$sum + $cycles}]]
+  }
+}
+foreach group [lsort [dict keys $tally]] {
+  lassign [dict get $tally $group] count clocked sum
+  puts [format "flops %-7s %-16s %6d flops %6d clocked %9.2f flops per cycle %6.2f %%" \
+    $window $group $count $clocked $sum [expr {100.0 * $sum / $count}]]
+}
+
 foreach pin [get_pins -hierarchical */CLK] {
   set inst [get_cells -of_objects $pin]
   if {[string match ICG* [get_property $inst ref_name]]} {

@@ -27,7 +27,7 @@ $1 == "window" {
   print build, $0
 }
 
-$1 == "clocked" {
+$1 == "clocked" || $1 == "flops" {
   print build, $0
 }
 
