@@ -18,7 +18,7 @@ POWER_TB_TIME := $(shell expr $(SYNTH_PERIOD) / 10)ps
 # combinational loop (UNOPTFLAT).
 POWER_JOBS    ?= 4
 POWER_VERILATOR_FLAGS := --binary --timing --assert -j $(POWER_JOBS) --build-jobs $(POWER_JOBS) \
-  --x-assign unique --x-initial unique -Irtl -Idv/tb --top-module opk_tb_top \
+  --x-assign unique --x-initial unique -Irtl --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
   --trace --trace-underscore -Wno-PINNOTFOUND -Wno-UNOPTFLAT \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -41,17 +41,41 @@ $(POWER_DIR)/cells.v: $(SYNTH_LIBS)
 	@$(YOSYS) -q -p "$(foreach lib,$(SYNTH_LIBS),read_liberty -ignore_miss_func $(lib);) \
 	  write_verilog -noattr $@"
 
+# The register tests reach into flops of the configuration registers, the
+# shadow mcycle word and the IACK lane, whose names the netlist does not keep.
+# The gate-level copy of the testbench reads zero there and drops the upsets.
+# Only fault_free runs on it, which uses none of these tests. The copy fails
+# if the number of rewritten references changes.
+POWER_TB_DIR    := $(POWER_DIR)/tb
+POWER_TB_REWRITE := \
+  -e 's/dut\.u_cfg_regs\.\(parity_q\|ctrl_q\)\[index\] <= !dut\.u_cfg_regs\.\(parity_q\|ctrl_q\)\[index\];/begin end/' \
+  -e 's/dut\.u_cfg_regs\.parity_error_q/1'"'"'b0/g' \
+  -e 's/word = dut\.u_shadow_state\.u_csr\.g_word\[8\]\.g_on\.u_word\.slot_q\[slot\];/word = '"'"'0;/' \
+  -e 's/dut\.u_shadow_state\.u_csr\.g_word\[8\]\.g_on\.u_word\.slot_q\[slot\] <= word;/;/' \
+  -e 's/force dut\.u_bus_voter\.u_iack_lane\.capture_test_ok_q = 1'"'"'b0;/;/' \
+  -e 's/release dut\.u_bus_voter\.u_iack_lane\.capture_test_ok_q;/;/'
+
+$(POWER_TB_DIR)/opk_tb_top.sv: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_TB_REGS_HEADER)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@cp dv/tb/*.sv dv/tb/*.svh $(@D)
+	@count=$$(grep -c -E 'dut\.(u_cfg_regs\.(parity|ctrl)|u_shadow_state\.u_csr|u_bus_voter\.u_iack_lane)' \
+	  $(@D)/opk_tb_regtests.svh); \
+	  test "$$count" -eq 13 || { echo "gate-level testbench: $$count lines to rewrite, 13 expected"; exit 1; }
+	@sed -i $(POWER_TB_REWRITE) $(@D)/opk_tb_regtests.svh
+	@! grep -n -E 'dut\.(u_cfg_regs\.(parity|ctrl)|u_shadow_state\.u_csr|u_bus_voter\.u_iack_lane)' \
+	  $(@D)/opk_tb_regtests.svh || { echo "gate-level testbench: references left"; exit 1; }
+
 # The netlist takes the place of the RTL, so only the packages are read from
 # the file list. The netlist has no Build parameter, so the override in the
 # testbench is waived.
 $(POWER_DIR)/%/opk_tb_top: $(SYNTH_DIR)/%/netlist.v $(POWER_DIR)/cells.v syn/power_cells.v \
-                           $(TOP_TB_FILES) $(TOP_TB_INCLUDES)
+                           $(POWER_TB_DIR)/opk_tb_top.sv
 	@mkdir -p $(@D)
 	@echo "gate-level testbench $*"
 	@grep -e '^+' -e '_pkg\.sv$$' rtl/opk_$*.f > $(@D)/packages.f
-	@$(VERILATOR) $(POWER_VERILATOR_FLAGS) $(if $(filter small,$*),-DOPK_TB_SMALL) \
+	@$(VERILATOR) $(POWER_VERILATOR_FLAGS) -I$(POWER_TB_DIR) $(if $(filter small,$*),-DOPK_TB_SMALL) \
 	  -f $(@D)/packages.f \
-	  $< $(POWER_DIR)/cells.v syn/power_cells.v $(TOP_TB_FILES) \
+	  $< $(POWER_DIR)/cells.v syn/power_cells.v $(TOP_TB_FILES:dv/tb/%=$(POWER_TB_DIR)/%) \
 	  --Mdir $(@D)/obj -o ../opk_tb_top > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 
