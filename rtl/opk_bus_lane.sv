@@ -343,7 +343,7 @@ module opk_bus_lane
       have_d[i]   = have_q[i] & vote_mask_i;
       lost_d[i]   = lost_q[i] & vote_mask_i;
       window_d[i] = window_q[i] | two_of_three(present[i]);
-      age_d[i]    = (window_q[i] && !expired[i]) ? age_q[i] + 1'b1 : age_q[i];
+      age_d[i]    = age_q[i] + AgeW'(window_q[i] && !expired[i]);
 
       for (int c = 0; c < NumCores; c++) begin
         if (store[c] && (write_index[c] == SlotIdxW'(i))) begin
@@ -414,13 +414,14 @@ module opk_bus_lane
     end
   end
 
-  // One enable for the whole vector, so that the flags share a clock gate
+  // One enable for the whole vector, so that the flags share a clock gate.
+  // The next value is written without a hold mux, which synthesis would
+  // otherwise turn into one enable per flag.
   logic [Depth-1:0] forward_d;
+  logic [Depth-1:0] decide_select;
 
-  always_comb begin
-    forward_d = forward_q;
-    forward_d[decide_index] = decide_forward;
-  end
+  assign decide_select = Depth'(1) << decide_index;
+  assign forward_d = (forward_q & ~decide_select) | (decide_select & {Depth{decide_forward}});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,18 +438,9 @@ module opk_bus_lane
   logic out_valid_d;
   logic out_forward_d;
 
-  always_comb begin
-    out_valid_d   = out_valid_q;
-    out_forward_d = out_forward_q;
-    if (flush_i) begin
-      out_valid_d = 1'b0;
-    end else if (load_out) begin
-      out_valid_d   = 1'b1;
-      out_forward_d = decide_forward;
-    end else if (out_ready_i) begin
-      out_valid_d = 1'b0;
-    end
-  end
+  // Written without hold muxes, so that both flags stay in the control group
+  assign out_valid_d   = !flush_i && (load_out || (out_valid_q && !out_ready_i));
+  assign out_forward_d = (out_forward_q && !load_out) || (decide_forward && load_out);
 
   always_ff @(posedge clk_i) begin
     if (load_out) begin

@@ -296,16 +296,13 @@ module opk_bus_voter
       burst_write_q <= '0;
       burst_read_q  <= '0;
       burst_count_q <= '0;
-    end else begin
-      if (burst_push) begin
-        burst_write_q <= (burst_write_q == BurstPtrW'(BurstDepth - 1)) ? '0 : burst_write_q + 1'b1;
-      end
-      if (burst_pop) begin
-        burst_read_q <= (burst_read_q == BurstPtrW'(BurstDepth - 1)) ? '0 : burst_read_q + 1'b1;
-      end
-      if (burst_push != burst_pop) begin
-        burst_count_q <= burst_push ? burst_count_q + 1'b1 : burst_count_q - 1'b1;
-      end
+    end else if (burst_push || burst_pop) begin
+      // Written without hold muxes, so that the queue keeps one enable
+      burst_write_q <= (burst_push && (burst_write_q == BurstPtrW'(BurstDepth - 1)))
+                     ? '0 : burst_write_q + BurstPtrW'(burst_push);
+      burst_read_q <= (burst_pop && (burst_read_q == BurstPtrW'(BurstDepth - 1)))
+                    ? '0 : burst_read_q + BurstPtrW'(burst_pop);
+      burst_count_q <= burst_count_q + BurstCountW'(burst_push) - BurstCountW'(burst_pop);
     end
   end
 
@@ -362,17 +359,24 @@ module opk_bus_voter
   // Outstanding transactions
   // ==========================================================================
 
+  // Both counts share one enable and are written without hold muxes
+  logic wr_up;
+  logic wr_down;
+  logic rd_up;
+  logic rd_down;
+
+  assign wr_up   = m_aw_valid_o && m_aw_ready_i;
+  assign wr_down = m_b_done_i && (wr_count_q != '0);
+  assign rd_up   = m_ar_valid_o && m_ar_ready_i;
+  assign rd_down = m_r_done_i && (rd_count_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_count_q <= '0;
       rd_count_q <= '0;
-    end else begin
-      if ((m_aw_valid_o && m_aw_ready_i) != (m_b_done_i && (wr_count_q != '0))) begin
-        wr_count_q <= (m_aw_valid_o && m_aw_ready_i) ? wr_count_q + 1'b1 : wr_count_q - 1'b1;
-      end
-      if ((m_ar_valid_o && m_ar_ready_i) != (m_r_done_i && (rd_count_q != '0))) begin
-        rd_count_q <= (m_ar_valid_o && m_ar_ready_i) ? rd_count_q + 1'b1 : rd_count_q - 1'b1;
-      end
+    end else if (wr_up || wr_down || rd_up || rd_down) begin
+      wr_count_q <= wr_count_q + OutstandingW'(wr_up) - OutstandingW'(wr_down);
+      rd_count_q <= rd_count_q + OutstandingW'(rd_up) - OutstandingW'(rd_down);
     end
   end
 

@@ -335,13 +335,7 @@ module opk_read_merge
       logic down;
       up   = ar_take_i && (ar_i.id == IdW'(i));
       down = r_last_counted && (r_id == IdW'(i));
-      if (up && !down) begin
-        id_count_d[i] = id_count_q[i] + 1'b1;
-      end else if (down && !up) begin
-        id_count_d[i] = id_count_q[i] - 1'b1;
-      end else begin
-        id_count_d[i] = id_count_q[i];
-      end
+      id_count_d[i] = id_count_q[i] + count_t'(up && !down) - count_t'(down && !up);
     end
   end
 
@@ -396,7 +390,8 @@ module opk_read_merge
   // ==========================================================================
 
   // Slot flags and counters change only on a read taken or a read beat, and
-  // load together under that enable
+  // load together under that enable. Their next values are written without a
+  // hold mux, which synthesis would otherwise split into one enable per slot.
   logic     [Slots-1:0]            slot_active_d;
   count_t   [Slots-1:0]            slot_skip_d;
   logic     [Slots-1:0][BeatW-1:0] slot_beat_d;
@@ -423,25 +418,9 @@ module opk_read_merge
     assign older_ends = r_last_fire && slot_active_q[s] && (slot_id_q[s] == r_id)
                      && (slot_skip_q[s] != '0);
 
-    always_comb begin
-      slot_active_d[s] = slot_active_q[s];
-      slot_beat_d[s]   = slot_beat_q[s];
-      slot_skip_d[s]   = slot_skip_q[s];
-      if (take || ends) begin
-        slot_active_d[s] = take;
-      end
-      if (take) begin
-        slot_beat_d[s] = '0;
-        slot_skip_d[s] = ar_skip;
-      end else begin
-        if (r_fire_i && slot_select[s]) begin
-          slot_beat_d[s] = slot_beat_q[s] + 1'b1;
-        end
-        if (older_ends) begin
-          slot_skip_d[s] = slot_skip_q[s] - 1'b1;
-        end
-      end
-    end
+    assign slot_active_d[s] = take | (slot_active_q[s] & !ends);
+    assign slot_beat_d[s] = take ? '0 : slot_beat_q[s] + BeatW'(r_fire_i && slot_select[s]);
+    assign slot_skip_d[s] = take ? ar_skip : slot_skip_q[s] - count_t'(older_ends);
 
     always_ff @(posedge clk_i) begin
       if (take) begin

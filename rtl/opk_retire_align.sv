@@ -216,15 +216,14 @@ module opk_retire_align
       logic [NumCores-1:0] counted;
       logic [         1:0] kept_count;
       logic [         1:0] counted_count;
+      logic                take;
 
       excl_d[m]    = (excl_q[m] & ~enter) | discard[m];
       present_d[m] = (present_q[m] & ~enter) | slot_write[m];
-      decided_d[m] = decided_q[m];
-      forward_d[m] = forward_q[m];
-      if (dec_valid_o && dec_take_i && dec_slot == SlotW'(m)) begin
-        decided_d[m] = 1'b1;
-        forward_d[m] = dec_forward_i;
-      end
+      // Written without a hold mux, so that the slot keeps one enable
+      take         = dec_valid_o && dec_take_i && dec_slot == SlotW'(m);
+      decided_d[m] = decided_q[m] | take;
+      forward_d[m] = (forward_q[m] & !take) | (dec_forward_i & take);
 
       // Stamp the first voting copy (hang timer) and the second (window)
       kept          = present_q[m] & ~enter & vote_mask_i & ~excl_d[m];
@@ -243,7 +242,7 @@ module opk_retire_align
       // Only a copy, a decision, a drop, a core entering or the close
       // changes a slot
       slot_load[m] = (((present_q[m] | excl_q[m]) & enter) != '0) || (discard[m] != '0)
-                  || (slot_write[m] != '0) || (dec_valid_o && dec_take_i && dec_slot == SlotW'(m))
+                  || (slot_write[m] != '0) || take
                   || (close_now && close_ptr_q == SlotW'(m));
     end
   end
@@ -369,17 +368,30 @@ module opk_retire_align
   // Copy storage
   // ==========================================================================
 
-  for (genvar c = 0; c < NumCores; c++) begin : g_core
-    for (genvar m = 0; m < Depth; m++) begin : g_slot
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          lane_valid_q[c][m] <= '0;
-        end else if (slot_write[m][c]) begin
-          for (int l = 0; l < Lanes; l++) begin
-            lane_valid_q[c][m][l] <= core_ret_i[c][l].valid;
-          end
+  // Lane valids of every slot load under one enable, without a hold mux
+  logic [NumCores-1:0][Depth-1:0][Lanes-1:0] lane_valid_d;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      for (int m = 0; m < Depth; m++) begin
+        for (int l = 0; l < Lanes; l++) begin
+          lane_valid_d[c][m][l] = (lane_valid_q[c][m][l] & !slot_write[m][c])
+                                | (core_ret_i[c][l].valid & slot_write[m][c]);
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= '0;
+    end else if (write != '0) begin
+      lane_valid_q <= lane_valid_d;
+    end
+  end
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+    for (genvar m = 0; m < Depth; m++) begin : g_slot
 
       for (genvar l = 0; l < Lanes; l++) begin : g_lane
         lane_t entry_q;

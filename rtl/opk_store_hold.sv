@@ -435,20 +435,21 @@ module opk_store_hold
 
   assign okay_owed_o = owed_q != '0;
 
-  // One enable for every entry, so that the flags share a clock gate
+  // One enable for every entry, so that the flags share a clock gate. The
+  // next value is written without a hold mux, which synthesis would otherwise
+  // split into one enable per flag.
   logic [Entries-1:0] done_d;
+  logic [Entries-1:0] done_set;
+  logic [Entries-1:0] done_clear;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      if (b_hit_any && b_hit[e]) begin
-        done_d[e] = 1'b1;
-      end else if (alloc_i && (tail_q[IdxW-1:0] == IdxW'(e))) begin
-        done_d[e] = 1'b0;
-      end else begin
-        done_d[e] = done_q[e];
-      end
+      done_set[e]   = b_hit_any && b_hit[e];
+      done_clear[e] = alloc_i && (tail_q[IdxW-1:0] == IdxW'(e));
     end
   end
+
+  assign done_d = done_set | (done_q & ~done_clear);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
