@@ -15,9 +15,12 @@ POWER_TB_TIME := $(shell expr $(SYNTH_PERIOD) / 10)ps
 # Flags of the top-level testbench without coverage. The C++ is built without
 # optimization, because the netlist gives close to 1 GB of it. Yosys writes
 # some output buses as copies of their own bits, which Verilator takes for a
-# combinational loop (UNOPTFLAT).
+# combinational loop (UNOPTFLAT). The gate and DFG optimizations are off, as
+# in the RTL build, because on a flat netlist they take most of the Verilator
+# time. A run whose checks fail gives no power figure.
 POWER_JOBS    ?= 4
 POWER_VERILATOR_FLAGS := --binary --timing --assert -j $(POWER_JOBS) --build-jobs $(POWER_JOBS) \
+  -fno-gate -fno-dfg \
   --x-assign unique --x-initial unique -Irtl --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
   --trace --trace-underscore -Wno-PINNOTFOUND -Wno-UNOPTFLAT \
