@@ -1080,11 +1080,14 @@ outside the unit.
 =========
 
 Power is taken from OpenSTA ``report_power`` on the small build, with the
-switching activity of a gate-level run of the top-level testbench. The figures
-below were measured by ``make power`` (``syn/power.mk``), which uses the
-netlist of ``make synth`` and writes its output under ``build/power/<build>``.
-The target is not part of ``make ci``. It fails while the idle figure misses
-its limit.
+switching activity of a gate-level run of the top-level testbench. Figures
+below name the target that measured them. ``make power`` (``syn/power.mk``)
+uses the netlist of ``make synth`` and writes its output under
+``build/power/<build>``. The target is not part of ``make ci``. It fails while
+the idle figure misses its limit.
+
+The requirement is an idle dynamic power below 10% of the dynamic power at the
+full TMR retire rate.
 
 10.1 Method
 -----------
@@ -1093,6 +1096,14 @@ The netlist takes the place of the RTL below the top-level testbench. The cell
 models are written by Yosys ``read_liberty`` from the same Liberty files as
 synthesis. ``ICGx1_ASAP7_75t_R`` is described by a state table, which Yosys
 does not read, so its latch and AND are modelled in ``syn/power_cells.v``.
+
+The register tests of the testbench reach into flops of the configuration
+registers, the shadow mcycle word and the IACK lane, whose names the netlist
+does not keep. ``make power`` therefore builds from a copy of the testbench in
+which these references read zero and the upsets are dropped. The copy fails if
+the number of rewritten lines changes. Only ``fault_free`` runs on the netlist,
+and it uses none of these tests. The gate-level build runs without the gate
+and DFG optimizations of Verilator, as the RTL build does.
 
 The test ``fault_free`` (seed 1) is run twice on the netlist, and each run
 writes one window of 1,000 cycles as VCD. The idle run goes through the whole
@@ -1118,15 +1129,208 @@ The testbench clock has a period of 10 time units of 1 ps. The timescale of
 each VCD is rewritten to 250 ps, so that the period is the 2,500 ps of
 ``syn/opk_tmr.sdc``. OpenSTA reads each window with ``read_vcd -scope
 opk_tb_top/dut`` onto the netlist, the SDC and the slow-corner libraries of
-``make synth``. Every one of the 620,583 cell pins is annotated from the VCD in
-both windows (``report_activity_annotation``), so no pin falls back to a
-default activity. Dynamic power is the sum of internal and switching power.
+``make synth``. Dynamic power is the sum of internal and switching power.
 
-10.2 Results
+Besides the groups and units of ``report_power``, ``syn/power.tcl`` writes one
+``flops`` line per unit and window. It gives the flops of the unit, the flops
+whose clock pin toggles in the window, and the clocked flop cycles per cycle,
+which is the clock activity of each flop divided by that of the clock pin of a
+clock gate, summed over the flops of the unit. The store-hold buffer, the read
+merge, the two delay lines of the input distributor and the shadow CSR words
+are split from their units.
+
+10.2 Clock enables
+------------------
+
+A flop counts as gated when its clock pin is driven by a clock gate. The
+``clockgate`` step of the flow gates a group of at least four flops that share
+one load enable. A flop written in every cycle, or in a group of fewer than
+four, keeps a hold mux and sees every clock edge, also while idle.
+
+The following registers were changed so that their enable is low whenever no
+slot, beat or entry is written. Each change loads the same values in the same
+cycles as before, so the behaviour at the ports is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - Unit
+     - Registers
+     - Load enable
+   * - Bus lanes (``u_bus_voter``)
+     - Per-slot copy, late and window flags and window age
+     - Open window, copy arriving, mask change, lone drop or close of the slot
+   * - Bus lanes
+     - Oldest and decision pointers, per-core counts
+     - Close, decision, accepted beat, or a count away from the oldest slot
+       for a core outside the mask
+   * - Bus lanes
+     - Forward flags of the slots
+     - Decision
+   * - Bus lanes
+     - Pending charges, lead history, capture and report valids, voted output
+       valid and forward flag
+     - Any of them changing, one enable for the group
+   * - ``u_bus_voter``
+     - AW burst queue pointers and count, outstanding counts
+     - Queue push or pop, transfer or completion
+   * - ``u_retire_align``
+     - Per-slot presence, exclusion, decided and forward flags
+     - Copy arriving, decision, lone drop, core entering or close of the slot
+   * - ``u_retire_align``
+     - Lane valids of the stored copies
+     - Any copy written
+   * - ``u_retire_align``
+     - Core positions, close pointer, decision offset, mask copy and charges
+     - A change of the value
+   * - ``u_read_merge``
+     - Outstanding reads per ID, slot flags and counters
+     - Read taken or read beat
+   * - ``u_store_hold``
+     - Done flags of the entries
+     - Write response or entry allocation
+   * - ``u_shadow_state``
+     - Stage flags and sequence strobes, read valids and ECC pulses
+     - A change of the value
+   * - Shadow words (``opk_shadow_word``)
+     - Flag word
+     - A change of the flags or a correction
+
+Next values of a register group are written without a hold mux (an AND-OR or
+an increment by a flag), because ``opt_dff`` in Yosys would otherwise turn the
+mux into an enable of its own per flag and split the group below four flops.
+
+The mcycle word of the shadow state steps in every cycle while the cores run,
+so its 39 data flops stay clocked while idle. Its flag word is no longer
+rewritten with its own value.
+
+The table below gives the flops of each unit of the small build before and
+after the change, as counted in the netlist of ``make synth`` by the rule of
+section 4. An ungated flop is clocked in every one of the 1,000 cycles of the
+idle window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 13 13 13 13 14
+
+   * - Instance
+     - Flops
+     - Ungated before
+     - Ungated after
+     - ICGs before
+     - ICGs after
+   * - ``u_bus_voter``
+     - 11,564
+     - 834
+     - 12
+     - 237
+     - 315
+   * - ``u_retire_align``
+     - 6,388
+     - 215
+     - 0
+     - 65
+     - 88
+   * - ``u_read_merge``
+     - 2,586
+     - 81
+     - 5
+     - 40
+     - 42
+   * - ``u_store_hold``
+     - 2,835
+     - 37
+     - 5
+     - 39
+     - 40
+   * - ``u_shadow_state`` with its RAM wrapper
+     - 3,928
+     - 25
+     - 12
+     - 136
+     - 138
+   * - ``u_input_dist``
+     - 1,219
+     - 19
+     - 19
+     - 58
+     - 58
+   * - ``u_wb_voter``
+     - 142
+     - 1
+     - 1
+     - 2
+     - 2
+   * - ``u_mode_pwr`` with its parts
+     - 141
+     - 69
+     - 69
+     - 5
+     - 5
+   * - ``u_resync`` with its copy walk
+     - 227
+     - 58
+     - 58
+     - 11
+     - 11
+   * - ``u_err_sig``
+     - 530
+     - 24
+     - 24
+     - 31
+     - 31
+   * - ``u_fault_class``
+     - 642
+     - 20
+     - 20
+     - 35
+     - 35
+   * - ``u_cfg_regs``
+     - 199
+     - 13
+     - 13
+     - 11
+     - 11
+   * - ``u_rollback`` with its epoch unit
+     - 81
+     - 24
+     - 24
+     - 8
+     - 8
+   * - Top level (Q-Channel synchronizer)
+     - 18
+     - 18
+     - 18
+     - 0
+     - 0
+   * - Total
+     - 30,500
+     - 1,438
+     - 280
+     - 678
+     - 784
+
+The flop count of a unit is that of the netlist after the change. The
+ungated flops left in the changed units are registers of fewer than four flops
+per enable (the capture source and self-test flags of the bus lanes, the flags
+of the response buffers and the core reset) and the CSR slot stage of the
+shadow state (9 flops), which synthesis maps without an enable.
+
+10.3 Results
 ------------
 
-The following table gives the dynamic power of each window by the groups of
-``report_power``. The clock group holds the 673 clock gates.
+``make power`` was started on the netlist of the changed RTL, but its
+gate-level build had not finished when this section was written, so no idle
+or traffic figure of the changed design has been measured. On the RTL before
+the change, ``make power`` stopped in the gate-level build at the register
+tests named in section 10.1, which is why the testbench copy was added.
+
+The last figures measured by ``make power`` are those of the netlist before
+the change, in which the mode and power manager, the sequence engine, the
+rollback unit and the Q-Channel synchronizer were still flattened into the top
+level. The following table gives its dynamic power by the groups of
+``report_power``. The clock group held the 673 clock gates of that netlist.
 
 .. list-table::
    :header-rows: 1
@@ -1151,92 +1355,37 @@ The following table gives the dynamic power of each window by the groups of
      - 0.314 mW
      - 0.355 mW
 
-Idle dynamic power is 38.7% of the traffic figure. The requirement is less
-than 10%, so it is not met.
+Idle dynamic power was 38.7% of the traffic figure against the limit of 10%.
+In that idle window 1,428 ungated flops took 0.583 mW (0.41 uW each), and the
+clock pins of the clock gates took most of the clock group (0.13 uW per gate).
 
-10.3 Idle power per unit
-------------------------
+The idle figure of the changed netlist is estimated from the counts of
+section 10.2 and these per-flop and per-gate figures: 280 ungated flops give
+0.114 mW, the 784 clock gates 0.103 mW, the 39 data flops of the mcycle word
+0.017 mW and the combinational logic 0.016 mW, together 0.25 mW or 13.7% of
+the traffic figure. This is an estimate and not a measurement. It shows that
+the 10% limit is still missed.
 
-The dynamic power of each unit instance in both windows is given below. In
-the netlist that was measured, the mode and power manager, the sequence engine,
-the rollback unit and the Q-Channel synchronizer were flattened into the top
-level. ``make synth`` now keeps the first three as units (section 4), and
-``make power`` has not been run on that netlist.
+10.4 Remaining idle power
+-------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
+The estimate leaves two contributors of about equal size:
 
-   * - Instance
-     - Traffic
-     - Idle
-   * - ``u_bus_voter``
-     - 0.429 mW
-     - 0.369 mW
-   * - Top level
-     - 0.133 mW
-     - 0.126 mW
-   * - ``u_retire_align``
-     - 0.849 mW
-     - 0.096 mW
-   * - ``u_shadow_state``
-     - 0.224 mW
-     - 0.067 mW
-   * - ``u_err_sig``
-     - 0.016 mW
-     - 0.016 mW
-   * - ``u_input_dist``
-     - 0.079 mW
-     - 0.015 mW
-   * - ``u_fault_class``
-     - 0.013 mW
-     - 0.012 mW
-   * - ``u_cfg_regs``
-     - 0.007 mW
-     - 0.007 mW
-   * - ``u_wb_voter``
-     - 0.083 mW
-     - 0.001 mW
+- The clock pins of the clock gates, which toggle in every cycle whether the
+  gate is open or not. The bus voter holds 315 of the 784, most of them on
+  the payload of the slots (48 per lane).
+- The 226 ungated flops outside the units changed here: the mode and power
+  manager with its Q-Channel parts (69), the sequence engine (58), the error
+  signaling (24), the rollback and epoch units (24), the fault classifier
+  (20), the Q-Channel synchronizer (18) and the configuration registers (13).
 
-Idle power is dominated by flops that are clocked in every cycle. In the idle
-window 1,475 of the 30,442 flops see clock edges, and their dynamic power is
-0.603 mW, 85% of the idle figure. 1,428 of them are the flops that are not
-behind a clock gate and take 0.583 mW. The other 47 are ``slot_q`` and
-``flag_q`` flops of the shadow CSR words (``u_csr``), whose clock gate enable
-stays asserted while idle. The largest groups of ungated flops are listed
-below. Each of them is clocked in every cycle of the idle window.
+Meeting the limit needs both. The registers of the other units can take the
+same shared enables as in section 10.2. A clock gate through
+``opk_clock_gate`` ahead of the per-slot gates of each bus lane, the retire
+slots and the store-hold entries, enabled by any write of the array, would stop
+their clock pins while idle.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 54 20 26
-
-   * - Registers
-     - Flops
-     - Idle power
-   * - ``u_bus_voter``, ``have_q``, ``lost_q`` and ``age_q`` of the AW, W, AR
-       and IACK lanes
-     - 576
-     - 0.235 mW
-   * - ``u_bus_voter``, ``window_q``, ``forward_q``, ``decide_q`` and
-       ``head_q`` of the four lanes
-     - 184
-     - 0.074 mW
-   * - ``u_retire_align``, ``excl_q``, ``present_q``, ``lane_valid_q``,
-       ``rel_q``, ``forward_q`` and ``decided_q``
-     - 197
-     - 0.080 mW
-   * - Top level, mostly ``u_rollback.u_read_merge`` (``id_count_q`` and the
-       slot registers), ``u_rollback.u_store_hold.done_q``, ``u_mode_pwr`` and
-       ``u_resync`` state
-     - 278
-     - 0.113 mW
-
-The per-register list is written to ``idle_clocked.rpt``. Without the clocked
-flops, the idle window would keep 0.105 mW of dynamic power, mostly the clock
-pins of the clock gates. This is 5.7% of the traffic figure, an estimate from
-the same report and not a measurement of a changed design.
-
-10.4 Limits
+10.5 Limits
 -----------
 
 The figures are pre-layout, so they include no wire capacitance and no clock
