@@ -1311,7 +1311,11 @@ idle window.
      - 678
      - 784
 
-The flop count of a unit is that of the netlist after the change. The
+The counts after the change match the summary of ``make synth`` (30,500
+flops, 784 clock gates, 30,220 gated flops). That run gives a worst setup
+slack of +214.0 ps at 2,500 ps, on a path that ends at the forward flags of the
+retire slots, and a worst hold slack of +56.8 ps. The flop count of a unit is
+that of the netlist after the change. The
 ungated flops left in the changed units are registers of fewer than four flops
 per enable (the capture source and self-test flags of the bus lanes, the flags
 of the response buffers and the core reset) and the CSR slot stage of the
