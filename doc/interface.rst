@@ -489,8 +489,9 @@ A store whose retire record and W beat are both decided in cycle t with all
 copies in, for example, closes both slots in cycle t + 1, and the two reports
 meet in the classifier in cycle t + 3.
 
-A bus lane is not idle while the report of a close is in its capture stage,
-in the cycle after the close. The settled condition of the sequences (section
+A bus lane is not idle while a report (of a close, a charge or a self test)
+is in its capture stage, in the cycle after the close, charge or test. The
+settled condition of the sequences (section
 16.6) therefore stays low until the report is on the classifier input, where
 the classifier's own idle condition covers it.
 
