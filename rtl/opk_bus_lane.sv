@@ -333,17 +333,16 @@ module opk_bus_lane
     for (int i = 0; i < Depth; i++) begin
       // Only an open window, a new copy, a mask change, a lone drop or the
       // close changes a slot, so a closed slot keeps its clock gated
-      slot_load[i] = window_q[i] || two_of_three(present[i])
-                  || (((have_q[i] | lost_q[i]) & ~vote_mask_i) != '0)
-                  || (lone_go && (decide_index == SlotIdxW'(i)))
-                  || (close_go && (head_index == SlotIdxW'(i)));
+      slot_load[i] = window_q[i] || two_of_three(present[i]) ||
+          (((have_q[i] | lost_q[i]) & ~vote_mask_i) != '0) ||
+          (lone_go && (decide_index == SlotIdxW'(i))) || (close_go && (head_index == SlotIdxW'(i)));
 
       // A core outside the vote mask drops its copies and its late or lone
       // marks, because it restarts at the oldest open slot when it returns
-      have_d[i]   = have_q[i] & vote_mask_i;
-      lost_d[i]   = lost_q[i] & vote_mask_i;
+      have_d[i] = have_q[i] & vote_mask_i;
+      lost_d[i] = lost_q[i] & vote_mask_i;
       window_d[i] = window_q[i] | two_of_three(present[i]);
-      age_d[i]    = age_q[i] + AgeW'(window_q[i] && !expired[i]);
+      age_d[i] = age_q[i] + AgeW'(window_q[i] && !expired[i]);
 
       for (int c = 0; c < NumCores; c++) begin
         if (store[c] && (write_index[c] == SlotIdxW'(i))) begin

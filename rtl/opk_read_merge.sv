@@ -333,7 +333,7 @@ module opk_read_merge
     for (int i = 0; i < NumIds; i++) begin
       logic up;
       logic down;
-      up   = ar_take_i && (ar_i.id == IdW'(i));
+      up = ar_take_i && (ar_i.id == IdW'(i));
       down = r_last_counted && (r_id == IdW'(i));
       id_count_d[i] = id_count_q[i] + count_t'(up && !down) - count_t'(down && !up);
     end
@@ -392,9 +392,9 @@ module opk_read_merge
   // Slot flags and counters change only on a read taken or a read beat, and
   // load together under that enable. Their next values are written without a
   // hold mux, which synthesis would otherwise split into one enable per slot.
-  logic     [Slots-1:0]            slot_active_d;
-  count_t   [Slots-1:0]            slot_skip_d;
-  logic     [Slots-1:0][BeatW-1:0] slot_beat_d;
+  logic   [Slots-1:0]            slot_active_d;
+  count_t [Slots-1:0]            slot_skip_d;
+  logic   [Slots-1:0][BeatW-1:0] slot_beat_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

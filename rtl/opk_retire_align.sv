@@ -218,12 +218,12 @@ module opk_retire_align
       logic [         1:0] counted_count;
       logic                take;
 
-      excl_d[m]    = (excl_q[m] & ~enter) | discard[m];
-      present_d[m] = (present_q[m] & ~enter) | slot_write[m];
+      excl_d[m]     = (excl_q[m] & ~enter) | discard[m];
+      present_d[m]  = (present_q[m] & ~enter) | slot_write[m];
       // Written without a hold mux, so that the slot keeps one enable
-      take         = dec_valid_o && dec_take_i && dec_slot == SlotW'(m);
-      decided_d[m] = decided_q[m] | take;
-      forward_d[m] = (forward_q[m] & !take) | (dec_forward_i & take);
+      take          = dec_valid_o && dec_take_i && dec_slot == SlotW'(m);
+      decided_d[m]  = decided_q[m] | take;
+      forward_d[m]  = (forward_q[m] & !take) | (dec_forward_i & take);
 
       // Stamp the first voting copy (hang timer) and the second (window)
       kept          = present_q[m] & ~enter & vote_mask_i & ~excl_d[m];

@@ -168,9 +168,9 @@ module opk_shadow_state
 
   // Stage flags and sequence strobes load together, and only when one of
   // them changes, so that a steady idle stage keeps its clock gated
-  logic [Lanes-1:0] lane_valid_d;
-  logic             close_d;
-  logic             stage_load;
+  logic [    Lanes-1:0]                 lane_valid_d;
+  logic                                 close_d;
+  logic                                 stage_load;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin

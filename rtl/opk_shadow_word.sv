@@ -93,10 +93,10 @@ module opk_shadow_word
   // Corrected flags are written back on every use. A word with an
   // uncorrectable error is held so that each later use reports it again.
   assign flag_update = we_i | close_i | rollback_i;
-  assign flag_use    = flag_update | read_i;
+  assign flag_use = flag_update | read_i;
   // A clean flag word that would be written with its own value is left alone,
   // so that a counter word stepping every cycle keeps its flags unclocked
-  assign flag_en     = flag_use & ~flag_double & ((flag_update & (flags_next != flags)) | flag_single);
+  assign flag_en = flag_use & ~flag_double & ((flag_update & (flags_next != flags)) | flag_single);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
