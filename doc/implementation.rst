@@ -1149,7 +1149,10 @@ four, keeps a hold mux and sees every clock edge, also while idle.
 
 The following registers were changed so that their enable is low whenever no
 slot, beat or entry is written. Each change loads the same values in the same
-cycles as before, so the behaviour at the ports is unchanged.
+cycles as before, so the behaviour at the ports is unchanged. The one
+intended change is the idle condition of the bus lanes, which now also waits
+for a report in the capture stage (interface specification, sections 5.5 and
+16.6) and so can hold the settled condition of a sequence one cycle longer.
 
 .. list-table::
    :header-rows: 1
