@@ -435,19 +435,27 @@ module opk_store_hold
 
   assign okay_owed_o = owed_q != '0;
 
-  for (genvar e = 0; e < Entries; e++) begin : g_done
-    logic set;
-    logic clear;
+  // One enable for every entry, so that the flags share a clock gate. The
+  // next value is written without a hold mux, which synthesis would otherwise
+  // split into one enable per flag.
+  logic [Entries-1:0] done_d;
+  logic [Entries-1:0] done_set;
+  logic [Entries-1:0] done_clear;
 
-    assign set   = b_hit_any && b_hit[e];
-    assign clear = alloc_i && (tail_q[IdxW-1:0] == IdxW'(e));
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      done_set[e]   = b_hit_any && b_hit[e];
+      done_clear[e] = alloc_i && (tail_q[IdxW-1:0] == IdxW'(e));
+    end
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        done_q[e] <= 1'b0;
-      end else if (set || clear) begin
-        done_q[e] <= set;
-      end
+  assign done_d = done_set | (done_q & ~done_clear);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else if (b_hit_any || alloc_i) begin
+      done_q <= done_d;
     end
   end
 
