@@ -34,6 +34,7 @@ FORMAL_TARGETS :=
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
 -include syn/power.mk
+-include syn/pnr.mk
 
 .PHONY: all ci lint lint_verilator lint_slang test coverage elab $(BUILDS:%=elab_%) formal mutants synth \
         clean $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL_TARGETS)

@@ -1,0 +1,92 @@
+# ============================================================================
+# pnr.mk  OpenROAD flow layout of the units, one at a time
+# ============================================================================
+
+OPENROAD_FLOW ?= $(FLOW_HOME)
+PNR_BUILD     ?= small
+PNR_CORES     ?= 2
+PNR_UNITS     ?= u_mode_pwr u_resync u_cfg_regs u_err_sig u_fault_class u_wb_voter \
+                 u_input_dist u_shadow_state u_retire_align u_rollback u_bus_voter
+
+PNR_DIR       := $(BUILD)/pnr/$(PNR_BUILD)
+PNR_SOURCES   := rtl/opk_$(PNR_BUILD).f $(wildcard rtl/*.sv rtl/*.svh) \
+                 syn/pnr/config.mk syn/pnr/unit.tcl syn/pnr/opk_unit.sdc
+
+# The flow runs with its own make, which must not see the options of this one
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory \
+  -C $(OPENROAD_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+  WORK_HOME=$(abspath $(PNR_DIR)/$*) PNR_REPO=$(CURDIR) PNR_BUILD=$(PNR_BUILD) \
+  PNR_UNIT=$* NUM_CORES=$(PNR_CORES)
+PNR_LOGS = $(abspath $(PNR_DIR)/$*)/logs/asap7/$(PNR_BUILD)_$(patsubst u_%,%,$*)/base
+PNR_REPORTS = $(abspath $(PNR_DIR)/$*)/reports/asap7/$(PNR_BUILD)_$(patsubst u_%,%,$*)/base
+
+.PHONY: pnr
+.PRECIOUS: $(PNR_DIR)/%/flow.done $(PNR_DIR)/%/summary.txt
+
+pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/summary.txt)
+	@cat $^
+	@! grep -q '^RESULT .* FAIL' $^
+
+# ----------------------------------------------------------------------------
+# Flow
+# ----------------------------------------------------------------------------
+
+# Synthesis to the final report, without the GDS merge
+$(PNR_DIR)/%/flow.done: $(PNR_SOURCES)
+	@mkdir -p $(@D)
+	@echo "pnr $(PNR_BUILD) $*"
+	@start=$$(date +%s); \
+	$(PNR_FLOW) $(PNR_LOGS)/6_report.log > $(@D)/flow.log 2>&1 \
+	  || { tail -30 $(@D)/flow.log; exit 1; }; \
+	echo "runtime $$(( $$(date +%s) - start ))" > $@
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+
+$(PNR_DIR)/%/summary.txt: $(PNR_DIR)/%/flow.done syn/pnr/summary.tcl
+	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/summary.tcl) RUN_LOG_NAME_STEM=summary \
+	  > $(@D)/summary.log 2>&1 || { tail -30 $(@D)/summary.log; exit 1; }
+	@test -f $(PNR_REPORTS)/5_route_drc.rpt || { echo "no DRC report for $*"; exit 1; }
+	@{ cat $(@D)/flow.done; \
+	   grep -E '^(cells|area|core_area|utilization|unrouted|setup_|hold_)' $(@D)/summary.log; \
+	   echo "drc $$(grep -c 'violation type' $(PNR_REPORTS)/5_route_drc.rpt)"; \
+	} | awk -v unit=$* -v build=$(PNR_BUILD) -f syn/pnr/result.awk > $@
+
+# ----------------------------------------------------------------------------
+# Netlist checks
+# ----------------------------------------------------------------------------
+
+IVERILOG      ?= iverilog
+VVP           ?= vvp
+GATE_BUILD    ?= small
+GATE_TEST     ?= +test=fault_free +seed=1
+GATE_DIR      := $(BUILD)/gate/$(GATE_BUILD)
+
+.PHONY: gate_xcheck gate_test
+
+# Icarus run of the synthesized top from an unknown reset, with the cell
+# models of make power
+gate_xcheck: $(GATE_DIR)/xcheck.log
+	@grep -E '^(X|MEASURE|RESULT) ' $<
+	@grep -q '^RESULT gate_reset_x_.* PASS' $<
+
+$(GATE_DIR)/xcheck.log: $(SYNTH_DIR)/$(GATE_BUILD)/netlist.v $(POWER_DIR)/cells.v syn/power_cells.v \
+                        dv/gate/xcheck_tb.py
+	@mkdir -p $(@D)
+	@echo "gate xcheck $(GATE_BUILD)"
+	@$(PYTHON) dv/gate/xcheck_tb.py --netlist $< --name $(GATE_BUILD) > $(@D)/xcheck_tb.sv
+	@$(IVERILOG) -g2012 -o $(@D)/xcheck.vvp -s opk_gate_xcheck_tb $(@D)/xcheck_tb.sv $< \
+	  $(POWER_DIR)/cells.v syn/power_cells.v > $(@D)/xcheck_build.log 2>&1 \
+	  || { tail -20 $(@D)/xcheck_build.log; exit 1; }
+	@$(VVP) -n $(@D)/xcheck.vvp > $@ 2>&1 || { tail -20 $@; exit 1; }
+
+# One top-level test on the gate-level testbench of make power, without an
+# activity dump
+gate_test: $(POWER_DIR)/$(GATE_BUILD)/opk_tb_top
+	@mkdir -p $(GATE_DIR)
+	@echo "gate test $(GATE_BUILD) $(GATE_TEST)"
+	@(cd $(GATE_DIR) && $(abspath $<) $(GATE_TEST) > test.log 2>&1); \
+	  rc=$$?; grep -E '^(RESULT|MEASURE) ' $(GATE_DIR)/test.log; \
+	  grep -q '^RESULT ' $(GATE_DIR)/test.log || { echo "no result in test.log"; exit 1; }; \
+	  ! grep -q '^RESULT .* FAIL' $(GATE_DIR)/test.log && [ $$rc -eq 0 ]

@@ -1,0 +1,58 @@
+# ============================================================================
+# config.mk  OpenROAD flow settings for one unit of opk_tmr_top
+# ============================================================================
+
+# Set by syn/pnr.mk: PNR_REPO, PNR_BUILD (large or small), PNR_UNIT (instance
+# name below opk_tmr_top, such as u_fault_class)
+
+PNR_FILE_LIST := $(PNR_REPO)/rtl/opk_$(PNR_BUILD).f
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+export PLATFORM        = asap7
+export DESIGN_NICKNAME = $(PNR_BUILD)_$(patsubst u_%,%,$(PNR_UNIT))
+export PNR_UNIT
+
+# The flow elaborates the whole top, so that each unit gets the parameters of
+# its build, and the synthesis hook then makes the unit the top under the
+# name opk_tmr_top.
+export DESIGN_NAME            = opk_tmr_top
+export SYNTH_CANONICALIZE_TCL = $(PNR_REPO)/syn/pnr/unit.tcl
+
+export VERILOG_FILES        = $(addprefix $(PNR_REPO)/,$(shell grep '\.sv$$' $(PNR_FILE_LIST)))
+export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl
+export VERILOG_DEFINES      = -D OPK_ASAP7 $(shell sed -n 's/^+define+/-D /p' $(PNR_FILE_LIST))
+export SDC_FILE             = $(PNR_REPO)/syn/pnr/opk_unit.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# ----------------------------------------------------------------------------
+# Corners and macros
+# ----------------------------------------------------------------------------
+
+export CORNER           = WC
+export CORNERS          = WC BC
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+export ADDER_MAP_FILE   =
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement per unit
+# ----------------------------------------------------------------------------
+
+PNR_UTILIZATION         = 50
+PNR_DENSITY_ADDON       = 0.20
+PNR_UTILIZATION_u_bus_voter    = 45
+PNR_UTILIZATION_u_retire_align = 45
+
+export CORE_UTILIZATION       = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),$(PNR_UTILIZATION))
+export CORE_ASPECT_RATIO      = 1
+export CORE_MARGIN            = 2
+export PLACE_DENSITY_LB_ADDON = $(or $(PNR_DENSITY_ADDON_$(PNR_UNIT)),$(PNR_DENSITY_ADDON))
