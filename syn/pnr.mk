@@ -19,6 +19,7 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory 
   PNR_UNIT=$* NUM_CORES=$(PNR_CORES)
 PNR_LOGS = $(abspath $(PNR_DIR)/$*)/logs/asap7/$(PNR_BUILD)_$(patsubst u_%,%,$*)/base
 PNR_REPORTS = $(abspath $(PNR_DIR)/$*)/reports/asap7/$(PNR_BUILD)_$(patsubst u_%,%,$*)/base
+PNR_RESULTS = $(abspath $(PNR_DIR)/$*)/results/asap7/$(PNR_BUILD)_$(patsubst u_%,%,$*)/base
 
 .PHONY: pnr
 .PRECIOUS: $(PNR_DIR)/%/flow.done $(PNR_DIR)/%/summary.txt
@@ -36,7 +37,7 @@ $(PNR_DIR)/%/flow.done: $(PNR_SOURCES)
 	@mkdir -p $(@D)
 	@echo "pnr $(PNR_BUILD) $*"
 	@start=$$(date +%s); \
-	$(PNR_FLOW) $(PNR_LOGS)/6_report.log > $(@D)/flow.log 2>&1 \
+	$(PNR_FLOW) $(PNR_LOGS)/6_report.log $(PNR_RESULTS)/6_final.sdc > $(@D)/flow.log 2>&1 \
 	  || { tail -30 $(@D)/flow.log; exit 1; }; \
 	echo "runtime $$(( $$(date +%s) - start ))" > $@
 
@@ -44,14 +45,15 @@ $(PNR_DIR)/%/flow.done: $(PNR_SOURCES)
 # Summary
 # ----------------------------------------------------------------------------
 
-$(PNR_DIR)/%/summary.txt: $(PNR_DIR)/%/flow.done syn/pnr/summary.tcl
+$(PNR_DIR)/%/summary.txt: $(PNR_DIR)/%/flow.done syn/pnr/summary.tcl syn/pnr/result.awk
 	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/summary.tcl) RUN_LOG_NAME_STEM=summary \
-	  > $(@D)/summary.log 2>&1 || { tail -30 $(@D)/summary.log; exit 1; }
+	  > $(@D)/summary.log 2>&1 || { grep -v WARNING $(@D)/summary.log | tail -10; exit 1; }
 	@test -f $(PNR_REPORTS)/5_route_drc.rpt || { echo "no DRC report for $*"; exit 1; }
 	@{ cat $(@D)/flow.done; \
 	   grep -E '^(cells|area|core_area|utilization|unrouted|setup_|hold_)' $(@D)/summary.log; \
 	   echo "drc $$(grep -c 'violation type' $(PNR_REPORTS)/5_route_drc.rpt)"; \
-	} | awk -v unit=$* -v build=$(PNR_BUILD) -f syn/pnr/result.awk > $@
+	} | awk -v unit=$* -v build=$(PNR_BUILD) -f syn/pnr/result.awk > $@.tmp
+	@mv $@.tmp $@
 
 # ----------------------------------------------------------------------------
 # Netlist checks
