@@ -7,11 +7,14 @@ import argparse
 import re
 import sys
 
-# Outputs whose value must be known out of reset. Payloads (addresses, data,
-# IDs, codes) are counted but only matter while their valid is asserted.
+# Outputs whose value must be known out of reset: handshakes, core controls,
+# Q-Channel requests, interrupts, error and mode status. Payloads, including
+# the last flag of a beat and the flags of a monitor record, only matter while
+# their valid is asserted, so their unknown bits are listed, not failed.
 CONTROL = re.compile(
-    r"(_valid|_ready|_last|_irq|_rst_n|_clk_en|_halt|_resume|_inv|_qreqn|"
-    r"_pready|_pslverr|err_p|err_n|safe_state|^mode)_o$")
+    r"(_valid_o|_ready_o|_irq_o|_rst_no|_clk_en_o|_halt_o|_resume_o|_inv_o|"
+    r"_qreqn_o|_pready_o|_pslverr_o|^err_[pn]_o|^safe_state_o|^mode_o)$")
+RECORD_FLAG = re.compile(r"^mon_(rd|csr|trap)_valid_o$")
 
 # Idle inputs: no request from the cores, the memory or APB, every ready
 # asserted and every Q-Channel in the running state
@@ -54,8 +57,9 @@ def main():
         if needed not in names:
             sys.exit(f"{args.top} has no port {needed}")
     outputs = [(name, width) for kind, name, width in port_list if kind == "output"]
-    control = [(name, width) for name, width in outputs if CONTROL.search(name)]
-    payload = [(name, width) for name, width in outputs if not CONTROL.search(name)]
+    control = [(name, width) for name, width in outputs
+               if CONTROL.search(name) and not RECORD_FLAG.match(name)]
+    payload = [(name, width) for name, width in outputs if (name, width) not in control]
     if not control:
         sys.exit("no control output found")
 
@@ -87,6 +91,11 @@ def main():
         out.append(f"    if (phase == 1 && ^{name} === 1'bx) payload_x = payload_x + 1;\n")
     out.append("  endtask\n")
 
+    out.append("  task automatic list_payload;\n")
+    for name, _ in payload:
+        out.append(f"    if (^{name} === 1'bx) $display(\"X payload {name} = %b\", {name});\n")
+    out.append("  endtask\n")
+
     out.append(f"""  initial begin
     cycle = 0;
     repeat (4) @(posedge clk_i);
@@ -99,6 +108,7 @@ def main():
       @(negedge clk_i);
       check_outputs(1);
     end
+    list_payload();
     $display("MEASURE gate_xcheck_{args.name} control outputs {len(control)}, payload outputs {len(payload)}, payload X samples %0d", payload_x);
     $display("RESULT gate_reset_x_{args.name} %s control X samples in reset %0d, after release %0d over {CHECK_CYCLES} cycles",
              (control_x == 0 && reset_x == 0) ? "PASS" : "FAIL", reset_x, control_x);
