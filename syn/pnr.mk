@@ -46,7 +46,7 @@ $(PNR_DIR)/%/flow.done: $(PNR_SOURCES)
 # ----------------------------------------------------------------------------
 
 $(PNR_DIR)/%/summary.txt: $(PNR_DIR)/%/flow.done syn/pnr/summary.tcl syn/pnr/result.awk
-	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/summary.tcl) RUN_LOG_NAME_STEM=summary \
+	@$(PNR_FLOW) $(PNR_RESULTS)/6_final.sdc run RUN_SCRIPT=$(abspath syn/pnr/summary.tcl) RUN_LOG_NAME_STEM=summary \
 	  > $(@D)/summary.log 2>&1 || { grep -v WARNING $(@D)/summary.log | tail -10; exit 1; }
 	@test -f $(PNR_REPORTS)/5_route_drc.rpt || { echo "no DRC report for $*"; exit 1; }
 	@{ cat $(@D)/flow.done; \

@@ -55,16 +55,20 @@ puts [format "unrouted %d" $unrouted]
 # Timing per corner
 # ----------------------------------------------------------------------------
 
-foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner \
-      -group_path_count 1 -endpoint_path_count 1]
-    if { [llength $paths] == 0 } {
-      error "no $delay path at corner $corner"
-    }
-    set path [lindex $paths 0]
-    puts [format "%s_%s %.1f %s %s" $check $corner [get_property $path slack] \
-      [get_full_name [get_property $path startpoint]] \
-      [get_full_name [get_property $path endpoint]]]
+# Worst of every check, recovery and removal on rst_ni included
+proc worst_path {name corner delay} {
+  set paths [find_timing_paths -path_delay $delay -corner $corner \
+    -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if { [llength $paths] == 0 } {
+    error "no $delay path at corner $corner"
   }
+  set path [lindex $paths 0]
+  puts [format "%s_%s %.1f %s %s" $name $corner [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+
+foreach corner $::env(CORNERS) {
+  worst_path setup $corner max
+  worst_path hold  $corner min
 }
