@@ -1247,3 +1247,280 @@ keeps the block in TMR mode with every core running, and no power state of the
 mode and power manager is requested. The large build was not measured. Its
 gate-level run needs a model of ``fakeregfile_128x64`` with the pin names of
 the Liberty view.
+
+11. Layout
+==========
+
+The units of ``opk_tmr_top`` are placed and routed one at a time by the
+OpenROAD flow scripts on the small build. Both builds are above 40,000 cells,
+the largest block that the flow is run on whole, so each unit is a block of
+its own. Every unit is built from one flow configuration and one SDC, and the
+unit name selects its settings. The figures below were measured by ``make pnr`` (``syn/pnr.mk``),
+which writes its output under ``build/pnr/<build>/<unit>``. The target is not
+part of ``make ci``. It fails on an unrouted net, a router DRC violation or a
+negative setup or hold slack at either corner.
+
+11.1 Flow
+---------
+
+Each unit runs through the stock flow from synthesis to the final report,
+without the GDS merge. The flow elaborates the whole top from the file list of
+the build, so that the unit gets the parameters and types of that build. The
+synthesis hook ``syn/pnr/unit.tcl`` then keeps the unit's module only and gives
+it the flow's design name, ``opk_tmr_top``. The settings of
+``syn/pnr/config.mk`` that differ from the platform defaults are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Setting
+     - Value
+     - Note
+   * - ``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``
+     - ``slang``, ``-noabc``
+     - The flow maps with its own ``abc`` step
+   * - ``VERILOG_DEFINES``
+     - ``OPK_ASAP7`` and the define of the file list
+     - Same as ``make synth``
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, ``WC BC``
+     - Optimization at the slow corner, timing at both
+   * - ``ADDITIONAL_LIBS``, ``ADDITIONAL_LEFS``
+     - ``fakeregfile_128x64``
+     - Used by the shadow banks of the large build only
+   * - ``MACRO_PLACE_HALO``
+     - 2 um, 2 um
+     -
+   * - ``CORE_UTILIZATION``
+     - 50% (45% for ``u_bus_voter`` and ``u_retire_align``)
+     - Per-unit value in ``syn/pnr/config.mk``
+   * - ``PLACE_DENSITY_LB_ADDON``
+     - 0.20
+     -
+   * - ``NUM_CORES``
+     - 2
+     - ``PNR_CORES`` of ``make pnr``
+
+The flow's synthesis has no clock-gating step, so every enabled flop keeps its
+hold multiplexer. A unit therefore has more cells than its row in section 4,
+where ``make synth`` places the flops behind ``ICGx1`` cells.
+
+11.2 Constraints
+----------------
+
+``syn/pnr/opk_unit.sdc`` serves every unit. Each unit port faces either a
+port of the block or another unit, and the values below apply to every port
+except ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock ``clk_i``
+     - 2,500 ps
+     - Reference clock of 400 MHz, as in section 2. No uncertainty is set.
+   * - Input delay, ``-max``
+     - 750 ps
+     - The driving unit or the block's neighbour is given 30% of the period,
+       the share of section 2.
+   * - Output delay, ``-max``
+     - 750 ps
+     - The same share for the receiving unit or neighbour. A path that enters
+       and leaves the unit without a flop has 40% of the period.
+   * - Input delay, ``-min``
+     - 32 ps
+     - Clock-to-QN of ``DFFHQNx1_ASAP7_75t_R`` at the fast corner, the
+       smallest entry of its table (32.2 ps), rounded down. The value serves
+       both corners.
+   * - Output delay, ``-min``
+     - -17 ps
+     - Hold time on D of ``DFFHQNx1_ASAP7_75t_R``, 16.6 ps at 5 ps slews at
+       the slow corner (10.0 ps at the fast corner), rounded up.
+   * - Driving cell, output load
+     - ``BUFx2_ASAP7_75t_R``, 3.898 fF
+     - As in section 2.
+
+The SDC holds no timing exception. The Q-Channel synchronizer stays at the top
+level, so no unit has an asynchronous input. ``rst_ni`` is deasserted
+synchronously to ``clk_i`` (interface specification, section 2.1) and is timed
+as a data input, with recovery and removal checked on every flop after the
+flow has buffered it.
+
+11.3 Results
+------------
+
+The following table gives the units that ``make pnr`` ran to the end on the
+small build. The cell count and area are those of the routed unit without
+fill, tap and decap cells, and utilization is that area over the core area.
+The slack is the worst over every path group, recovery and removal on
+``rst_ni`` included, with the parasitics that the flow extracts from the
+routed unit. Run time is the wall-clock time from synthesis to the final
+report. The units were run with one or two flow threads, as given, on a
+machine shared with other jobs, whose load average stayed above 20 on 8
+cores, so the times are well above those of an idle machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 10 9 15 15 6 8 7 5
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Utilization
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - DRC
+     - Nets routed
+     - Run time
+     - Threads
+   * - ``u_mode_pwr``
+     - 1,166
+     - 140.4
+     - 58.7%
+     - +670.6 / +4.6
+     - +848.8 / +17.1
+     - 0
+     - all
+     - 24 min
+     - 2
+   * - ``u_resync``
+     - 2,320
+     - 269.6
+     - 63.5%
+     - +601.1 / +9.6
+     - +826.7 / +15.3
+     - 0
+     - all
+     - 41 min
+     - 1
+   * - ``u_cfg_regs``
+     - 3,101
+     - 329.6
+     - 63.6%
+     - +1137.5 / +4.2
+     - +1474.2 / +16.8
+     - 0
+     - all
+     - 44 min
+     - 1
+
+Every unit in the table has every net routed, no violation in the router's
+DRC report and no negative slack at either corner. The worst setup paths start at an input, as listed below, and
+the worst hold paths run from an input straight into a flop, where the
+minimum input delay of 32 ps and the hold buffers of the flow meet the hold
+time with 4 ps to 10 ps to spare at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 35 35
+
+   * - Unit
+     - WC slack
+     - Start
+     - End
+   * - ``u_mode_pwr``
+     - +670.6 ps
+     - ``qacceptn_i[2]``
+     - ``vote_mask_o[2]`` (no flop between)
+   * - ``u_resync``
+     - +601.1 ps
+     - ``safe_i``
+     - ``seq_ready_o`` (no flop between)
+   * - ``u_cfg_regs``
+     - +1,137.5 ps
+     - ``apb_paddr_i[3]``
+     - ``apb_prdata_o[6]`` flop
+
+The other eight units did not finish in the time available and have no
+result. ``u_fault_class`` was stopped in detailed routing, ``u_err_sig`` was
+stopped in floorplanning to leave the processor to ``u_fault_class``, and
+``u_wb_voter``, ``u_input_dist``, ``u_shadow_state``, ``u_retire_align``,
+``u_rollback`` and ``u_bus_voter`` were not started. Detailed routing took
+most of each run (14 minutes of the 24 of ``u_mode_pwr``), and
+``u_fault_class`` (7,432 cells after synthesis) still had 177 violations
+after its third pass, 50 minutes into routing.
+
+11.4 Netlist checks
+-------------------
+
+Two checks run on the netlist of ``make synth``. Both are outside
+``make ci``, and their results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Target
+     - Check
+     - Result, small build
+   * - ``make gate_xcheck``
+     - Icarus run of the synthesized ``opk_tmr_top`` with the cell models of
+       ``make power``. ``rst_ni`` starts unknown, is asserted for 8 cycles
+       and released, with every other input idle. Every handshake and status
+       output must be known in the last reset cycle and in each of the 64
+       cycles after release.
+     - Passed. 27 outputs checked, none unknown.
+   * - ``make gate_test``
+     - The top-level test ``fault_free`` (seed 1) on the gate-level
+       testbench of ``make power``
+     - Not run. The testbench does not build on the netlist (section 11.5).
+
+The testbench of ``make gate_xcheck`` is written by ``dv/gate/xcheck_tb.py``
+from the port list of the netlist. The checked outputs are the valid and
+ready signals of every channel, ``core_rst_no``, ``core_clk_en_o``,
+``core_halt_o``, ``core_resume_o``, ``core_inv_o``, ``core_qreqn_o``,
+``core_irq_o``, ``apb_pready_o``, ``apb_pslverr_o``, the error pair,
+``safe_state_o`` and ``mode_o``. The other 44 outputs are payloads that count
+only while their valid is asserted, and the run lists those that are unknown.
+After reset, every AXI payload of the voted master and of the core responses,
+the state-port payloads and every field of the monitor record are unknown,
+including ``core_r_last_o``, ``m_w_last_o`` and the ``rd_valid``,
+``csr_valid`` and ``trap_valid`` flags of the record. The check was first run
+with these five flags in the checked list, and it failed on them in every
+cycle, so it does detect an unknown output.
+
+11.5 Limits
+-----------
+
+The following items are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Item
+     - Finding
+   * - Units not laid out
+     - Eight of the eleven units have no layout result (section 11.3), among
+       them the four largest (``u_shadow_state``, ``u_retire_align``,
+       ``u_rollback`` and ``u_bus_voter``). ``make pnr`` with its default
+       unit list runs all eleven in turn, which takes many hours on a shared
+       machine.
+   * - Paths between units
+     - Each unit is timed against the port budget of section 11.2. A path
+       that crosses more than one unit boundary without a flop, such as the
+       worst path of section 6 from ``u_mode_pwr`` through ``u_wb_voter``
+       into ``u_retire_align``, is covered only by the timing of ``make
+       synth`` before layout.
+   * - Top level
+     - The Q-Channel synchronizer and the glue logic of ``opk_tmr_top`` are
+       not part of any unit and were not laid out. No unit was assembled into
+       a layout of the whole block.
+   * - Large build
+     - Not run. Its shadow banks use ``fakeregfile_128x64``, which the
+       configuration reads, but macro placement was not tried.
+   * - Clock gating
+     - The flow's synthesis keeps the hold multiplexer of every enabled flop
+       instead of the ``ICGx1`` cells of ``make synth``.
+   * - Gate-level top-level test
+     - The top-level testbench reads registers inside the design by
+       hierarchical name (``u_cfg_regs.parity_q``, ``ctrl_q`` and
+       ``parity_error_q``, the ``u_csr`` words of ``u_shadow_state`` and
+       ``u_bus_voter.u_iack_lane``) for its upset tests. These names do not
+       exist in the netlist, so Verilator stops with 21 errors and
+       ``make gate_test`` fails. The gate-level build of ``make power`` stops
+       in the same way.

@@ -9,8 +9,8 @@ if { $module eq "" } {
   error "no instance $instance in $top"
 }
 
-# Drop the rest of the top and give the unit the flow's design name. The
-# Tcl rename would shadow the Yosys command of the same name.
+# Drop the rest of the top and give the unit the flow's design name. Both
+# commands go through yosys, because Tcl has a rename of its own.
 yosys hierarchy -top $module
 yosys rename $module $top
 hierarchy -check -top $top
