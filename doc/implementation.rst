@@ -1401,18 +1401,29 @@ cores, so the times are well above those of an idle machine.
      - 3,101
      - 329.6
      - 63.6%
-     - +1137.5 / +4.2
-     - +1474.2 / +16.8
+     - +1,137.5 / +4.2
+     - +1,474.2 / +16.8
      - 0
      - all
      - 44 min
      - 1
+   * - ``u_fault_class``
+     - 7,836
+     - 908.3
+     - 56.4%
+     - +342.0 / +7.0
+     - +835.4 / +13.3
+     - 0
+     - all
+     - 83 min
+     - 1
 
 Every unit in the table has every net routed, no violation in the router's
-DRC report and no negative slack at either corner. The worst setup paths start at an input, as listed below, and
-the worst hold paths run from an input straight into a flop, where the
-minimum input delay of 32 ps and the hold buffers of the flow meet the hold
-time with 4 ps to 10 ps to spare at the slow corner.
+DRC report and no negative slack at either corner. The worst setup paths
+start at an input, as listed below. The worst hold paths run from an input
+straight into a flop, where the minimum input delay of 32 ps and the hold
+buffers of the flow meet the hold time with 4 ps to 10 ps to spare at the
+slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -1434,15 +1445,18 @@ time with 4 ps to 10 ps to spare at the slow corner.
      - +1,137.5 ps
      - ``apb_paddr_i[3]``
      - ``apb_prdata_o[6]`` flop
+   * - ``u_fault_class``
+     - +342.0 ps
+     - ``leak_period_i[1]``
+     - ``permanent_o[1]`` flop
 
-The other eight units did not finish in the time available and have no
-result. ``u_fault_class`` was stopped in detailed routing, ``u_err_sig`` was
-stopped in floorplanning to leave the processor to ``u_fault_class``, and
-``u_wb_voter``, ``u_input_dist``, ``u_shadow_state``, ``u_retire_align``,
-``u_rollback`` and ``u_bus_voter`` were not started. Detailed routing took
-most of each run (14 minutes of the 24 of ``u_mode_pwr``), and
-``u_fault_class`` (7,432 cells after synthesis) still had 177 violations
-after its third pass, 50 minutes into routing.
+The other seven units have no result. ``u_err_sig`` was stopped in
+floorplanning to leave the processor to ``u_fault_class``, ``u_wb_voter`` was
+stopped after floorplanning when the time available ran out, and
+``u_input_dist``, ``u_shadow_state``, ``u_retire_align``, ``u_rollback`` and
+``u_bus_voter`` were not started. Detailed routing took most of each run, 57
+of the 83 minutes of ``u_fault_class``, whose first pass left 2,026
+violations for the later passes to repair.
 
 11.4 Netlist checks
 -------------------
@@ -1495,7 +1509,7 @@ The following items are open.
    * - Item
      - Finding
    * - Units not laid out
-     - Eight of the eleven units have no layout result (section 11.3), among
+     - Seven of the eleven units have no layout result (section 11.3), among
        them the four largest (``u_shadow_state``, ``u_retire_align``,
        ``u_rollback`` and ``u_bus_voter``). ``make pnr`` with its default
        unit list runs all eleven in turn, which takes many hours on a shared
