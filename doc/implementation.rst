@@ -1481,7 +1481,7 @@ Two checks run on the netlist of ``make synth``. Both are outside
    * - ``make gate_test``
      - The top-level test ``fault_free`` (seed 1) on the gate-level
        testbench of ``make power``
-     - Not run. The testbench does not build on the netlist (section 11.5).
+     - Not run (section 11.5).
 
 The testbench of ``make gate_xcheck`` is written by ``dv/gate/xcheck_tb.py``
 from the port list of the netlist. The checked outputs are the valid and
@@ -1531,10 +1531,11 @@ The following items are open.
      - The flow's synthesis keeps the hold multiplexer of every enabled flop
        instead of the ``ICGx1`` cells of ``make synth``.
    * - Gate-level top-level test
-     - The top-level testbench reads registers inside the design by
-       hierarchical name (``u_cfg_regs.parity_q``, ``ctrl_q`` and
-       ``parity_error_q``, the ``u_csr`` words of ``u_shadow_state`` and
-       ``u_bus_voter.u_iack_lane``) for its upset tests. These names do not
-       exist in the netlist, so Verilator stops with 21 errors and
-       ``make gate_test`` fails. The gate-level build of ``make power`` stops
-       in the same way.
+     - ``make gate_test`` has not passed. In the one attempt, Verilator stopped
+       with 21 errors, because the top-level testbench reads registers inside
+       the design by hierarchical name for its upset tests
+       (``u_cfg_regs.parity_q``, ``ctrl_q`` and ``parity_error_q``, the
+       ``u_csr`` words of ``u_shadow_state`` and ``u_bus_voter.u_iack_lane``),
+       and these names do not exist in the netlist. The gate-level build of
+       ``make power`` now rewrites these lines in a copy of the testbench,
+       and ``make gate_test`` uses that build, but it has not been run since.
