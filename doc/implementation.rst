@@ -1481,7 +1481,7 @@ Two checks run on the netlist of ``make synth``. Both are outside
    * - ``make gate_test``
      - The top-level test ``fault_free`` (seed 1) on the gate-level
        testbench of ``make power``
-     - Not run (section 11.5).
+     - Not passed, the build failed (section 11.5).
 
 The testbench of ``make gate_xcheck`` is written by ``dv/gate/xcheck_tb.py``
 from the port list of the netlist. The checked outputs are the valid and
