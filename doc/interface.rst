@@ -206,6 +206,12 @@ mon_*              out   lane    Voted retire monitor, one record per lane with
                                  ``mon_pc_o`` and so on)
 =================  ====  ======  =================================================
 
+Every output that is not a valid, ready, request or status signal carries
+payload and is defined only while its valid is high. This includes the
+qualifier fields of the monitor record (``mon_rd_valid_o``,
+``mon_csr_valid_o``, ``mon_trap_valid_o``) and the LAST bits of the AXI4
+channels, which can be unknown after reset until their first transfer.
+
 3. Timelines and latency
 ========================
 
