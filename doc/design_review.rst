@@ -354,3 +354,28 @@ failures of the first top-level runs. The following table lists the findings.
        model cannot predict FAULT_LOST for it. No top-level test exists, and
        the drop is left to a classifier unit test.
      - Partly covered
+   * - A retire report and a bus-lane report that appear on the classifier's
+       input in one cycle are taken one cycle apart. When the bus-lane report
+       requested the safe state, the retire report was neither counted nor
+       charged, so the counters read after the safe state missed a
+       disagreement that the same slots on two bus lanes would have recorded.
+     - Low
+     - Charging continues after the safe request until reset, with no
+       decision, and the codes queued after the request are listed (sections
+       6.2 to 6.4 and 16.6).
+     - Classifier unit test, random cases that straddle the safe request in
+       TMR and dual mode (``random_10`` and ``random_20`` of the large build
+       among them).
+     - Exists, passes
+   * - A mismatch held back by an open rollback never reached the second
+       classifier stage, so ``idle_o`` rose in the cycle after the report was
+       taken unless the report was still on the input. The classifier unit
+       testbench holds a bus-lane report on the input into that cycle, so it
+       saw ``idle_o`` high there for retire lanes only.
+     - Low
+     - A report that names a core in the vote mask stays in the classifier's
+       pipeline until the cycle after it is taken, on every lane, whether it
+       is charged or not (section 16.6).
+     - Classifier unit test, ``dual_mismatch`` on both builds and the random
+       dual-mode cases.
+     - Exists, passes

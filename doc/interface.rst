@@ -489,6 +489,12 @@ A store whose retire record and W beat are both decided in cycle t with all
 copies in, for example, closes both slots in cycle t + 1, and the two reports
 meet in the classifier in cycle t + 3.
 
+The cycle in which a report is taken also decides whether it is taken after a
+safe request (section 6.2). If the report of a slot that closes in cycle t
+requests the safe state, the report of any slot that closes in cycle t + 1 or
+later, on any lane, and every other charge taken after cycle t + 2 are taken
+after the request.
+
 6. Fault classification
 =======================
 
@@ -528,6 +534,18 @@ resynchronization or a rejoin. A transient decision in TMR mode starts a
 resynchronization (section 8). A permanent decision starts the entry to dual
 mode (section 10).
 
+Charging continues after a safe request until reset, because the counters and
+buckets are the record that software reads after a safe state. A report is
+taken after the safe request when the classifier takes it in the cycle after
+the one in which it took the report, late pulse or shadow-state error that
+requests the safe state (section 6.3), in any later cycle, or while the mode
+is safe. Such a report charges every core it names that is in the vote mask,
+including a core charged in the previous cycle and, in dual mode, a mismatch
+during an open rollback. Late pulses are charged the same way. The buckets
+follow the rules of the last mode before the safe state, so the core buckets
+are charged after TMR mode and the pair bucket after dual mode. No TRANSIENT,
+PERMANENT or ROLLBACK decision follows a report taken after the safe request.
+
 6.3 Common cause
 ----------------
 
@@ -551,7 +569,14 @@ close or at the close of a rejoin (section 9.1) are a mismatch too. The mode
 and power manager reports them to the classifier in the cycle of the close
 result, and they are charged like a mismatch of a voter lane. Mismatches that
 arrive after the one that started a rollback are not charged until that
-rollback completes.
+rollback completes, unless they are taken after the safe request (section
+6.2). After the safe request the pair bucket is charged once in each cycle
+with a mismatch.
+
+The classifier still checks the reports it takes after the safe request
+against these cases. A cycle whose reports meet one of the first four cases,
+or in which the pair bucket is charged to PAIR_THRESHOLD or above, queues
+another COMMON_CAUSE code, and the request itself has no further effect.
 
 6.4 Fault codes
 ---------------
@@ -622,6 +647,22 @@ A disagreement code and the TRANSIENT or PERMANENT decision it causes may
 reach the fault collection unit in either order. In one cycle the classifier
 queues at most one code per lane. A late pulse that meets a report charge on
 the same lane is charged as usual, but only the code of the report is queued.
+
+After the safe request the classifier keeps queuing codes. The following
+table lists which of its codes are queued for an event taken after the
+request.
+
+==========================================  ==========================================
+Code                                        After the safe request
+==========================================  ==========================================
+VALUE, LATE, AHEAD, LONE, NO_MAJORITY       Queued for every report or pulse charged
+COMMON_CAUSE                                Queued for every cycle that meets a case
+                                            of section 6.3 again (at most one per
+                                            cycle)
+TRANSIENT, PERMANENT, ROLLBACK              Never queued
+ECC_CORR, ECC_UNCORR                        Queued
+Sequence codes and BUS_ERROR                Passed on as before
+==========================================  ==========================================
 
 7. Shadow state
 ===============
@@ -1748,7 +1789,7 @@ epoch.
 * ``opk_fault_class``: inputs ``seq_fault_valid_i``, ``seq_fault_code_i``,
   ``bus_fault_valid_i``, ``bus_fault_code_i`` enter the code queue as sources
   of their own, and ``idle_o`` is high when no report is in its pipeline and
-  no decision is pending. Input ``pc_mismatch_i`` (from the manager) charges
+  no decision is pending (below). Input ``pc_mismatch_i`` (from the manager) charges
   the pair bucket for a resume-PC difference at a close, and output
   ``drop_count_o`` gives the codes lost in its queue each cycle, which
   ``opk_err_sig`` adds to FAULT_LOST. The writeback voter presents a report
@@ -1756,7 +1797,16 @@ epoch.
   after, so the classifier registers the reports of RET0 and RET1 for one
   cycle before it takes them. A retire report is therefore taken one cycle
   after it appears on ``rpt_i``, a bus-lane report in the cycle it appears,
-  and both two cycles after the close (section 5.5).
+  and both two cycles after the close (section 5.5). The classifier reads
+  ``mode_i`` in the safe mode too, and keeps charging and queuing codes
+  after its own or another unit's safe request (section 6.2). A report is
+  in the pipeline from the cycle in which it appears on ``rpt_i`` until it
+  is taken. A report that names a core in the vote mask, a late pulse of
+  such a core and a PC difference stay in it for one more cycle, whether
+  they are charged or held back (by an open rollback, or because the core
+  was charged in the previous cycle). This holds on every lane alike, so a
+  retire-lane mismatch that an open rollback holds back keeps ``idle_o`` low
+  in the cycle after it is taken, as the same mismatch on a bus lane does.
 * ``opk_tmr_top``: instantiates the three units. The release, mode and
   safe-halt glue of the top move into ``opk_mode_pwr`` and ``opk_resync``,
   and the Q-Channel synchronizer stays in the top. ``settled_i`` is the AND of the aligner, writeback voter and

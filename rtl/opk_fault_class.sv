@@ -80,6 +80,7 @@ module opk_fault_class
   // Condensed view of one cycle of reports
   typedef struct packed {
     logic                                           any;
+    logic                                           after_safe;
     logic [NumCores-1:0][NumLanes-1:0][ChargeW-1:0] charge;
     logic [NumCores-1:0]                            charged;
     slot_count_t [NumCores-1:0]                     slots;
@@ -136,11 +137,33 @@ module opk_fault_class
   logic   [ BucketW-1:0]              pair_bucket_q;
   logic   [NumCores-1:0][BucketW-1:0] bucket_q;
 
+  logic                               safe_set;
+  logic                               pair_rules_q;
+
+  // ==========================================================================
+  // Mode rules
+  // ==========================================================================
+
+  // Reports keep being charged after the safe request, under the rules of
+  // the mode that was left, so the safe mode of the manager keeps the last
+  // TMR or dual choice. Nothing taken after the request is decided.
+  logic                               safe_mode;
+  logic                               after_safe;
   logic                               tmr;
   logic                               dual;
 
-  assign tmr  = (mode_i == OPK_MODE_TMR) & ~safe_q;
-  assign dual = (mode_i == OPK_MODE_DUAL) & ~safe_q;
+  assign safe_mode  = (mode_i == OPK_MODE_SAFE);
+  assign after_safe = safe_q || safe_set || safe_mode;
+  assign tmr        = (mode_i == OPK_MODE_TMR) || (safe_mode && !pair_rules_q);
+  assign dual       = (mode_i == OPK_MODE_DUAL) || (safe_mode && pair_rules_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_rules_q <= 1'b0;
+    end else if (!safe_mode && (pair_rules_q != (mode_i == OPK_MODE_DUAL))) begin
+      pair_rules_q <= (mode_i == OPK_MODE_DUAL);
+    end
+  end
 
   // ==========================================================================
   // Report alignment
@@ -178,18 +201,24 @@ module opk_fault_class
   // ==========================================================================
 
   stage_t                stage_d;
+  logic                  named;
   logic                  pair_open;
   logic   [NumCores-1:0] eligible;
   logic   [NumCores-1:0] out_of_vote;
 
   // Cores charged last cycle are not yet in excluded_q and must not be
-  // charged twice. In dual mode one mismatch is taken per rollback.
+  // charged twice. In dual mode one mismatch is taken per rollback. Both
+  // limits serve the decisions, so they end with the safe request, and from
+  // then on every core in the vote mask is charged.
   assign out_of_vote = excluded_q | (stage_q.any ? stage_q.charged : '0);
-  assign pair_open   = dual && !rollback_pending_q && !(stage_q.any && stage_q.mismatch);
-  assign eligible    = tmr ? (vote_mask_i & ~out_of_vote) : pair_open ? vote_mask_i : '0;
+  assign pair_open   = dual && !after_safe && !rollback_pending_q && !(stage_q.any && stage_q.mismatch);
+  assign eligible    = after_safe ? vote_mask_i
+                     : tmr ? (vote_mask_i & ~out_of_vote) : pair_open ? vote_mask_i : '0;
 
   always_comb begin
-    stage_d = '0;
+    stage_d            = '0;
+    stage_d.after_safe = after_safe;
+    named              = ((late_r_i | late_b_i) & vote_mask_i) != '0;
 
     for (int l = 0; l < NumLanes; l++) begin
       // multi_bit and self_test_ok are read by the self test, not here
@@ -207,6 +236,7 @@ module opk_fault_class
       no_majority = counted && !rpt.forward && (rpt.kind == OPK_FAULT_NO_MAJORITY)
                   && (tmr || eligible != '0);
       dis = counted ? (rpt.dis & eligible) : '0;
+      named = named || (counted && ((rpt.dis & vote_mask_i) != '0));
       value_bit = no_majority || (rpt.kind == OPK_FAULT_VALUE);
       late = '0;
       if (l == int'(OPK_LANE_AR)) begin
@@ -264,15 +294,18 @@ module opk_fault_class
     end
 
     // Resume PCs that differ at a close are a mismatch with no lane
-    if (pc_mismatch_i && pair_open && !stage_d.mismatch) begin
+    if (pc_mismatch_i && (pair_open || (after_safe && dual)) && !stage_d.mismatch) begin
       stage_d.mismatch      = 1'b1;
       stage_d.mismatch_lane = '0;
     end
 
     stage_d.ecc_corr = ecc_corr_i;
     stage_d.ecc_uncorr = ecc_uncorr_i;
+    // A report held back from charging still passes stage 2, so idle_o
+    // treats it like a charge
     stage_d.any = (stage_d.charged != '0) || stage_d.common || stage_d.mismatch
-                || (stage_d.event_valid != '0) || ecc_corr_i || ecc_uncorr_i;
+                || (stage_d.event_valid != '0) || ecc_corr_i || ecc_uncorr_i
+                || named || pc_mismatch_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,7 +412,7 @@ module opk_fault_class
   logic                decide_permanent;
 
   assign decide      = stage_q.any && (stage_q.charged != '0) && !stage_q.common
-                     && !stage_q.mismatch && !safe_q;
+                     && !stage_q.mismatch && !stage_q.after_safe && !safe_q;
   assign decide_core = lowest_core(stage_q.charged);
   always_comb begin
     decide_permanent = 1'b0;
@@ -431,17 +464,19 @@ module opk_fault_class
   // Stage 2: dual-mode rollback and pair bucket
   // ==========================================================================
 
+  logic               pair_charge;
   logic               rollback;
   logic               pair_over;
   logic [BucketW-1:0] pair_drained;
   logic [  BucketW:0] pair_sum;
   logic [BucketW-1:0] pair_bucket_d;
 
-  assign rollback      = stage_q.any && stage_q.mismatch && !safe_q;
+  assign pair_charge   = stage_q.any && stage_q.mismatch;
+  assign rollback      = pair_charge && !stage_q.after_safe && !safe_q;
   assign pair_drained  = (leak && pair_bucket_q != '0) ? pair_bucket_q - 1'b1 : pair_bucket_q;
-  assign pair_sum      = {1'b0, pair_drained} + (rollback ? {1'b0, bucket_inc_i} : '0);
+  assign pair_sum      = {1'b0, pair_drained} + (pair_charge ? {1'b0, bucket_inc_i} : '0);
   assign pair_bucket_d = pair_sum[BucketW] ? BucketMax : pair_sum[BucketW-1:0];
-  assign pair_over     = rollback && (pair_bucket_d >= pair_threshold_i);
+  assign pair_over     = pair_charge && (pair_bucket_d >= pair_threshold_i);
   assign pair_bucket_o = pair_bucket_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -474,8 +509,6 @@ module opk_fault_class
   // Stage 2: safe state
   // ==========================================================================
 
-  logic safe_set;
-
   assign safe_set = (stage_q.any && (stage_q.common || stage_q.ecc_uncorr)) || pair_over;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -499,12 +532,12 @@ module opk_fault_class
     source_valid = '0;
     source_code  = '0;
 
-    if (stage_q.any && stage_q.common && !safe_q) begin
+    if (stage_q.any && stage_q.common) begin
       source_valid[SrcSafe]     = 1'b1;
       source_code[SrcSafe].kind = OPK_FAULT_COMMON_CAUSE;
       source_code[SrcSafe].core = OpkCoreNone;
       source_code[SrcSafe].lane = stage_q.common_lane;
-    end else if (pair_over && !safe_q) begin
+    end else if (pair_over) begin
       source_valid[SrcSafe]     = 1'b1;
       source_code[SrcSafe].kind = OPK_FAULT_COMMON_CAUSE;
       source_code[SrcSafe].core = OpkCoreNone;
@@ -663,7 +696,10 @@ module opk_fault_class
 
   a_excluded_not_charged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (stage_d.charged & (excluded_q | ~vote_mask_i)) == '0);
+      !after_safe |-> (stage_d.charged & (excluded_q | ~vote_mask_i)) == '0);
+
+  a_outside_mask_not_charged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (stage_d.charged & ~vote_mask_i) == '0);
 
   a_self_test_not_charged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
