@@ -233,9 +233,12 @@ module opk_fault_class
 
       rpt = lane_rpt[l];
       counted = opk_lane_present(Cfg, l) && rpt.valid && !rpt.self_test;
-      no_majority = counted && !rpt.forward && (rpt.kind == OPK_FAULT_NO_MAJORITY)
-                  && (tmr || eligible != '0);
       dis = counted ? (rpt.dis & eligible) : '0;
+
+      // After the safe request a slot without a majority counts only where it
+      // names a core in the vote mask, as every other report
+      no_majority = counted && !rpt.forward && (rpt.kind == OPK_FAULT_NO_MAJORITY)
+                  && (after_safe ? (dis != '0) : (tmr || eligible != '0));
       named = named || (counted && ((rpt.dis & vote_mask_i) != '0));
       value_bit = no_majority || (rpt.kind == OPK_FAULT_VALUE);
       late = '0;
