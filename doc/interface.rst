@@ -542,7 +542,9 @@ requests the safe state (section 6.3), in any later cycle, or while the mode
 is safe. Such a report charges every core it names that is in the vote mask,
 including a core charged in the previous cycle and, in dual mode, a mismatch
 during an open rollback. A report that names no core in the vote mask, a slot
-without a majority included, charges nothing and queues no code. Late pulses are charged the same way. The buckets
+without a majority included, charges nothing and queues no code. Neither does
+a slot without a majority while fewer than two cores are in the vote mask,
+because a single voting copy has nothing to agree with. Late pulses are charged the same way. The buckets
 follow the rules of the last mode before the safe state, so the core buckets
 are charged after TMR mode and the pair bucket after dual mode. No TRANSIENT,
 PERMANENT or ROLLBACK decision follows a report taken after the safe request.

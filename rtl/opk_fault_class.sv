@@ -202,6 +202,7 @@ module opk_fault_class
 
   stage_t                stage_d;
   logic                  named;
+  logic                  lone_vote;
   logic                  pair_open;
   logic   [NumCores-1:0] eligible;
   logic   [NumCores-1:0] out_of_vote;
@@ -212,6 +213,9 @@ module opk_fault_class
   // then on every core in the vote mask is charged.
   assign out_of_vote = excluded_q | (stage_q.any ? stage_q.charged : '0);
   assign pair_open   = dual && !after_safe && !rollback_pending_q && !(stage_q.any && stage_q.mismatch);
+  // A single voting copy has no majority to agree with, so in the safe state
+  // its slots close without one and are no disagreement
+  assign lone_vote = after_safe && (ones(vote_mask_i) < 2'd2);
   assign eligible    = after_safe ? vote_mask_i
                      : tmr ? (vote_mask_i & ~out_of_vote) : pair_open ? vote_mask_i : '0;
 
@@ -232,7 +236,8 @@ module opk_fault_class
       logic                         value_bit;
 
       rpt = lane_rpt[l];
-      counted = opk_lane_present(Cfg, l) && rpt.valid && !rpt.self_test;
+      counted = opk_lane_present(Cfg, l) && rpt.valid && !rpt.self_test &&
+          !(lone_vote && !rpt.forward && (rpt.kind == OPK_FAULT_NO_MAJORITY));
       dis = counted ? (rpt.dis & eligible) : '0;
 
       // After the safe request a slot without a majority counts only where it
