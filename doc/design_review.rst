@@ -379,3 +379,15 @@ failures of the first top-level runs. The following table lists the findings.
      - Classifier unit test, ``dual_mismatch`` on both builds and the random
        dual-mode cases.
      - Exists, passes
+   * - With charging kept after the safe request, the top-level runs
+       ``same_cycle`` and ``common_lane`` (seed 2) read NO_MAJORITY codes, a
+       second COMMON_CAUSE code and a charge of the one good core after the
+       safe state. With a single core left in the vote mask its slots close
+       without a majority, and reports of excluded cores closed the same way.
+     - Low
+     - After the safe request a slot without a majority is charged only where
+       it names a core in the vote mask and at least two cores vote (section
+       6.2).
+     - Top-level ``same_cycle``, ``common_lane`` and ``common_lane_low``,
+       seeds 1 and 2, small build.
+     - Exists, see the status of the last top-level run
