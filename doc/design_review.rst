@@ -389,5 +389,5 @@ failures of the first top-level runs. The following table lists the findings.
        it names a core in the vote mask and at least two cores vote (section
        6.2).
      - Top-level ``same_cycle``, ``common_lane`` and ``common_lane_low``,
-       seeds 1 and 2, small build.
-     - Exists, see the status of the last top-level run
+       small and large builds.
+     - Exists, passes
