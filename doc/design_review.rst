@@ -395,3 +395,40 @@ failures of the first top-level runs. The following table lists the findings.
        and ``rejoin_loss_after``. The engine is a model there, so the
        invalidate wait is not exercised, and no top-level test exists.
      - Partly covered
+   * - A retire report and a bus-lane report that appear on the classifier's
+       input in one cycle are taken one cycle apart. When the bus-lane report
+       requested the safe state, the retire report was neither counted nor
+       charged, so the counters read after the safe state missed a
+       disagreement that the same slots on two bus lanes would have recorded.
+     - Low
+     - Charging continues after the safe request until reset, with no
+       decision, and the codes queued after the request are listed (sections
+       6.2 to 6.4 and 16.6).
+     - Classifier unit test, random cases that straddle the safe request in
+       TMR and dual mode (``random_10`` and ``random_20`` of the large build
+       among them).
+     - Exists, passes
+   * - A mismatch held back by an open rollback never reached the second
+       classifier stage, so ``idle_o`` rose in the cycle after the report was
+       taken unless the report was still on the input. The classifier unit
+       testbench holds a bus-lane report on the input into that cycle, so it
+       saw ``idle_o`` high there for retire lanes only.
+     - Low
+     - A report that names a core in the vote mask stays in the classifier's
+       pipeline until the cycle after it is taken, on every lane, whether it
+       is charged or not (section 16.6).
+     - Classifier unit test, ``dual_mismatch`` on both builds and the random
+       dual-mode cases.
+     - Exists, passes
+   * - With charging kept after the safe request, the top-level runs
+       ``same_cycle`` and ``common_lane`` (seed 2) read NO_MAJORITY codes, a
+       second COMMON_CAUSE code and a charge of the one good core after the
+       safe state. With a single core left in the vote mask its slots close
+       without a majority, and reports of excluded cores closed the same way.
+     - Low
+     - After the safe request a slot without a majority is charged only where
+       it names a core in the vote mask and at least two cores vote (section
+       6.2).
+     - Top-level ``same_cycle``, ``common_lane`` and ``common_lane_low``,
+       small and large builds.
+     - Exists, passes
