@@ -512,8 +512,8 @@
       end
       default: ;
     endcase
-    dual_counters = !dual_reset_test && !dual_safe_expected;
-    if (dual_counters) add_result("counters");
+    dual_counters = 1;
+    add_result("counters");
     add_result("epoch");
     return 1;
   endfunction

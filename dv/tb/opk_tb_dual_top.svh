@@ -21,6 +21,25 @@
   tb_mode_model    dm;
   tb_dual_plant    dplant;
 
+  // STATUS sequence bits against the sequences of the model
+  int              stat_polls;
+  bit              stat_rejoin_prev;
+  int              stat_rejoin_from;
+  int              stat_rejoin_closed;
+  int              stat_dual_from;
+  bit              stat_rollback_open;
+  int              stat_rollback_from;
+  int              stat_rollback_closed;
+  int              stat_rollback_polls;
+  bit              stat_rollback_high;
+  int              stat_rollbacks_judged;
+  bit              stat_resync_open;
+  int              stat_resync_from;
+  int              stat_resync_polls;
+  bit              stat_resync_high;
+  int              stat_resyncs_judged;
+  int              stat_fired_prev;
+
   // Plant settings applied at every start of the program
   bit              knob_defer;
   int unsigned     knob_r_latency;
@@ -254,6 +273,15 @@
     return fp ? value : (value & cfg.xmask());
   endfunction
 
+  // Retires before a record position, trap records not counted
+  function automatic logic [63:0] ref_minstret(int position);
+    logic [63:0] count;
+    count = '0;
+    for (int r = 0; r < position && r < model.exp_ret.size(); r++)
+      if (!model.exp_ret[r].trap_valid) count++;
+    return count & cfg.xmask();
+  endfunction
+
   // Restored state must be that of the voted stream at the restore point
   function automatic void check_state_writes(int core, int position);
     foreach (obs_sw[core][i]) begin
@@ -269,6 +297,12 @@
             fail($sformatf("core %0d state write %s%0d at record %0d", core,
                            (item.target == 2'd1) ? "f" : "x", item.index, position), $sformatf(
                  "%h", expected), $sformatf("%h", item.value));
+        end
+        2'd2: begin
+          if (item.index == CsrMinstret && (item.value & cfg.xmask()) != ref_minstret(position))
+            fail($sformatf("core %0d restored minstret at record %0d", core, position), $sformatf(
+                 "%0d", ref_minstret(position)), $sformatf("%0d", item.value & cfg.xmask()));
+          if (item.index == CsrMinstret) more_minstret_written(core, position, item.value);
         end
         2'd3: begin
           if (position < model.exp_ret.size() &&
@@ -544,8 +578,9 @@
       default: ;
     endcase
     mode_more_setup();
-    dual_counters = !dual_reset_test && !dual_safe_expected;
-    if (dual_counters) add_result("counters");
+    dual_counters = 1;
+    add_result("counters");
+    add_result("status");
 
     // Epoch rules report apart, so that a close in the wrong place does not
     // hide the rest of the run
@@ -611,6 +646,7 @@
     epoch_rate_start();
     mode_prev = OPK_MODE_TMR;
     if (dm != null) dm.reset();
+    status_track_start();
   endfunction
 
   // ==========================================================================
@@ -740,6 +776,7 @@
       if (mode == OPK_MODE_SAFE) dm.safe_reached();
     end
     mode_prev = mode;
+    status_track();
 
     // The error response of the bus error test is its fault event
     if (knob_error_word != '1 && dplant.error_left == 0) mark_event();
@@ -885,6 +922,7 @@
         for (int l = 0; l < int'(Lanes); l++) begin
           if (core_ret_valid[c][l]) begin
             port_time[c][obs_pos[c] + lanes] = cycle;
+            more_ret_seen(c, l, obs_pos[c] + lanes);
             if (port_trace)
               $display("TRACE cycle=%0d core %0d lane %0d record %0d pc %h", cycle, c, l,
                        obs_pos[c] + lanes, core_ret_pc[c][l]);
@@ -1006,7 +1044,7 @@
     start = cycle;
     ok = 1;
     while (mode != target) begin
-      @(posedge clk);
+      status_poll();
       if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail(what, $sformatf("mode_o %0d within %0d cycles", target, limit), $sformatf(
@@ -1255,7 +1293,7 @@
     start = cycle;
     ok = 1;
     while (mismatch_pending || iack_flip_armed || (watch_mismatch && !watch_fired)) begin
-      @(posedge clk);
+      status_poll();
       if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail("rollback", $sformatf("both pair cores restarted within %0d cycles", limit),
@@ -1302,6 +1340,135 @@
       fail($sformatf("STATUS in the first cycle after a reset %s", when), "TMR, no sequence",
            $sformatf("%h", rdata));
   endtask
+
+  // ==========================================================================
+  // STATUS sequence bits
+  // ==========================================================================
+
+  // A request reaches the manager within a few cycles of the MODE write or
+  // the QACTIVE change, and the rejoin bit is judged only after this margin
+  localparam int StatusRequestCycles = 16;
+
+  // A rollback ends at the release of the pair, a few cycles before the
+  // harness sees both cores restart
+  localparam int StatusEndCycles = 8;
+
+  // Polls inside a window that must include one with the bit set
+  localparam int StatusMinPolls = 8;
+
+  function automatic void status_track_start();
+    stat_polls = 0;
+    stat_rollbacks_judged = 0;
+    stat_resyncs_judged = 0;
+    stat_rejoin_prev = 0;
+    stat_rejoin_from = -1;
+    stat_rejoin_closed = -1000;
+    stat_dual_from = -1;
+    stat_rollback_open = 0;
+    stat_rollback_from = -1;
+    stat_rollback_closed = -1000;
+    stat_resync_open = 0;
+    stat_fired_prev = 0;
+  endfunction
+
+  // Windows of the sequences, opened and closed from the model and the
+  // harness's own port observation
+  function automatic void status_track();
+    if (dm.rejoin_open && !stat_rejoin_prev) stat_rejoin_from = cycle;
+    if (!dm.rejoin_open && stat_rejoin_prev) stat_rejoin_closed = cycle;
+    stat_rejoin_prev = dm.rejoin_open;
+    if (mode == OPK_MODE_DUAL && stat_dual_from < 0) stat_dual_from = cycle;
+    if (mode != OPK_MODE_DUAL) stat_dual_from = -1;
+
+    // Rollback: from the mismatch to the restart of the pair
+    if (mismatch_pending && !stat_rollback_open && dm.mode == OPK_MODE_DUAL) begin
+      stat_rollback_open = 1;
+      stat_rollback_from = cycle;
+      stat_rollback_polls = 0;
+      stat_rollback_high = 0;
+    end
+    if (stat_rollback_open && !mismatch_pending) begin
+      stat_rollback_open = 0;
+      stat_rollback_closed = cycle;
+      if (!dm.safe && stat_rollback_polls >= StatusMinPolls) begin
+        stat_rollbacks_judged++;
+        hit("status.rollback_polled");
+        if (!stat_rollback_high)
+          sub_fail("status", $sformatf("STATUS rollback bit during the rollback from cycle %0d",
+                   stat_rollback_from), $sformatf("set in one of %0d reads", stat_rollback_polls),
+                   "never set");
+      end
+    end
+
+    // Resynchronization: from a transient TMR charge to the release of all
+    // three cores
+    if (watch_fired && !stat_fired_prev && !watch_mismatch && dm.mode == OPK_MODE_TMR &&
+        !dm.permanent[watch_core]) begin
+      stat_resync_open = 1;
+      stat_resync_from = cycle;
+      stat_resync_polls = 0;
+      stat_resync_high = 0;
+    end
+    stat_fired_prev = watch_fired;
+    if (stat_resync_open && obs_release_time[0] > stat_resync_from &&
+        obs_release_time[1] > stat_resync_from && obs_release_time[2] > stat_resync_from) begin
+      stat_resync_open = 0;
+      if (!dm.safe && stat_resync_polls >= StatusMinPolls) begin
+        stat_resyncs_judged++;
+        hit("status.resync_polled");
+        if (!stat_resync_high)
+          sub_fail("status", $sformatf("STATUS resynchronization bit during the resynchronization from cycle %0d",
+                   stat_resync_from), $sformatf("set in one of %0d reads", stat_resync_polls),
+                   "never set");
+      end
+    end
+  endfunction
+
+  // One STATUS read judged against the open windows. The read returns the
+  // state of its setup cycle, which lies between the call and the return.
+  task automatic status_poll();
+    logic [31:0] rdata;
+    int read_from;
+    read_from = cycle;
+    reg_read(RegStatus, rdata);
+    status_judge(rdata, read_from);
+  endtask
+
+  function automatic void status_judge(logic [31:0] rdata, int read_from);
+    stat_polls++;
+    if (rdata[1:0] == OPK_MODE_SAFE || dm.safe) return;
+
+    // Rollback bit: set during a rollback, clear outside one
+    if (stat_rollback_open && read_from > stat_rollback_from) begin
+      stat_rollback_polls++;
+      if (rdata[16]) stat_rollback_high = 1;
+    end
+    if (rdata[16] && !stat_rollback_open && read_from > stat_rollback_closed + StatusEndCycles)
+      sub_fail("status", "STATUS rollback bit", "clear with no rollback in progress", $sformatf(
+               "set, last rollback ended at cycle %0d", stat_rollback_closed));
+
+    // Resynchronization bit
+    if (stat_resync_open && read_from > stat_resync_from) begin
+      stat_resync_polls++;
+      if (rdata[15]) stat_resync_high = 1;
+    end
+
+    // Rejoin bit: set from the request until the release into TMR mode,
+    // which also changes the mode field. A refused request (permanent
+    // dropped core) is no rejoin.
+    if (rdata[1:0] == OPK_MODE_DUAL) begin
+      if (dm.rejoin_open && stat_rejoin_from >= 0 && stat_dual_from >= 0 &&
+          read_from > stat_rejoin_from + StatusRequestCycles &&
+          read_from > stat_dual_from + StatusRequestCycles && !rdata[17])
+        sub_fail("status", "STATUS rejoin bit", $sformatf(
+                 "set from the rejoin request at cycle %0d", stat_rejoin_from), "clear");
+      if (!dm.rejoin_open && rdata[17] && read_from > stat_rejoin_closed + StatusEndCycles)
+        sub_fail("status", "STATUS rejoin bit", "clear with no rejoin requested", "set");
+      if (dm.rejoin_open && rdata[17]) hit("status.rejoin_seen");
+    end
+    if (rdata[16]) hit("status.rollback_seen");
+    if (rdata[15]) hit("status.resync_seen");
+  endfunction
 
   // ==========================================================================
   // Tests
@@ -1860,11 +2027,15 @@
   // core out of the vote mask is never charged. The buckets of a core
   // charged in dual mode are left unchecked, because the pair bucket is the
   // only bucket that dual mode defines. A resume PC difference has no lane,
-  // and whether it moves a counter is left open, so the RET0 counters of the
-  // pair are not checked after one.
+  // and whether it moves a counter is left open, so each RET0 counter of the
+  // pair may exceed its count by the number of such differences. A mismatch
+  // whose lane depends on timing moves each counter of a pair core by at
+  // most one and charges at least one counter of the pair.
   task automatic dual_check_counters();
     int          expected      [NumCores][NumLanes];
-    bit          open_lane     [NumCores][NumLanes];
+    int          open_lane     [NumCores][NumLanes];
+    int          open_total;
+    int          open_seen;
     int          either        [NumCores];
     int          bucket_charges[NumCores];
     bit          bucket_known  [NumCores];
@@ -1874,6 +2045,8 @@
     logic [31:0] increment;
     increment = regs.read(RegBucketInc);
     leaks = int'(cycle) / 65535;
+    open_total = 0;
+    open_seen = 0;
     for (int c = 0; c < int'(NumCores); c++) begin
       either[c] = 0;
       bucket_charges[c] = 0;
@@ -1896,11 +2069,12 @@
       int alt_lane;
       int first_bit;
       charge_fields(dm.mismatches[i], 1, lane, alt_lane, first_bit);
+      if (lane == LaneOpen) open_total++;
       for (int c = 0; c < int'(NumCores); c++) begin
         if (!dm.mismatches[i].mask[c]) continue;
         bucket_known[c] = 0;
-        if (lane == LaneOpen) for (int l = 0; l < int'(NumLanes); l++) open_lane[c][l] = 1;
-        else if (lane < 0) open_lane[c][OPK_LANE_RET0] = 1;
+        if (lane == LaneOpen) for (int l = 0; l < int'(NumLanes); l++) open_lane[c][l]++;
+        else if (lane < 0) open_lane[c][OPK_LANE_RET0]++;
         else if (alt_lane >= 0) either[c]++;
         else expected[c][lane]++;
       end
@@ -1913,7 +2087,14 @@
         reg_read(counter_addr(c, l), rdata);
         seen[c][l] = int'(rdata);
         if (either[c] > 0 && l inside {OPK_LANE_RET0, OPK_LANE_RET1}) continue;
-        if (open_lane[c][l]) continue;
+        if (open_lane[c][l] > 0) begin
+          if (seen[c][l] < expected[c][l] || seen[c][l] > expected[c][l] + open_lane[c][l])
+            check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf(
+                       "%0d to %0d", expected[c][l], expected[c][l] + open_lane[c][l]), $sformatf(
+                       "%0d", seen[c][l]));
+          else open_seen += seen[c][l] - expected[c][l];
+          continue;
+        end
         if (seen[c][l] != expected[c][l])
           check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf("%0d", expected[c][l]),
                      $sformatf("%0d", seen[c][l]));
@@ -1928,6 +2109,9 @@
                      "%0d", total), $sformatf("%0d + %0d", seen[c][OPK_LANE_RET0],
                      seen[c][OPK_LANE_RET1]));
       end
+      if (c == int'(NumCores) - 1 && open_seen < open_total)
+        check_fail("counters moved by mismatches of open lane", $sformatf("at least %0d", open_total),
+                   $sformatf("%0d", open_seen));
 
       // A bucket drains by one per leak period of 65535 cycles at most
       if (bucket_known[c]) begin
@@ -1963,19 +2147,22 @@
       check_status("at the end");
     end
 
-    // Pair bucket, fault status against the codes received
+    // Pair bucket against the model. LEAK_PERIOD is at its largest, so the
+    // bucket cannot drain in a run shorter than one period; a longer run has
+    // no exact prediction and fails here.
     reg_read(RegPairBucket, rdata);
-    if (!dual_reset_test && !dm.safe &&
-        (int'(rdata) > dm.pair_bucket || int'(rdata) < dm.pair_bucket - int'(cycle) / 65535))
-      fail("PAIR_BUCKET", $sformatf("%0d, less at most one per 65535 cycles", dm.pair_bucket),
-           $sformatf("%0d", rdata));
+    if (int'(cycle) >= 65535)
+      fail("PAIR_BUCKET", "a run shorter than one leak period of 65535 cycles", $sformatf(
+           "cycle %0d", cycle));
+    else if (int'(rdata) != dm.pair_bucket)
+      fail("PAIR_BUCKET", $sformatf("%0d", dm.pair_bucket), $sformatf("%0d", rdata));
     kinds = '0;
     foreach (codes[i]) kinds[codes[i].kind] = 1'b1;
     reg_read(RegFaultStatus, rdata);
     if (!dual_reset_test && (rdata & FaultKindMask) != kinds)
       fail("FAULT_STATUS", $sformatf("%h, the kinds received", kinds), $sformatf("%h", rdata));
 
-    if (dual_counters && !dm.safe) begin
+    if (dual_counters) begin
       apb_result = "counters";
       dual_check_counters();
       apb_result = "";
@@ -2008,6 +2195,8 @@
     end
     if (rollback_measure_test())
       $display("INFO most reads in flight at the plant %0d of %0d", load_peak, Cfg.outstanding);
+    $display("MEASURE status_sequence_polls build=%s polls=%0d rollbacks_judged=%0d resyncs_judged=%0d",
+             cfg.build_name, stat_polls, stat_rollbacks_judged, stat_resyncs_judged);
     rollback_report();
     if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test && !dual_more_no_figure() &&
         (!dm.safe || rollback_measure_test())) begin

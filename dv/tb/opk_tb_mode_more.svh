@@ -19,6 +19,12 @@
   int                more_rejoin_start;
   int                more_rejoin_cycles      [$];
 
+  // minstret of the rejoined core
+  bit                more_minstret_on;
+  bit                more_minstret_armed;
+  int                more_minstret_reads;
+  int                more_minstret_restores;
+
   // Dual-mode R and interrupt latency toward the pair
   bit                more_latency_prev;
   int unsigned       more_read_voted         [$];
@@ -57,6 +63,10 @@
     more_poll_count = 0;
     more_rejoin_start = -1;
     more_rejoin_cycles.delete();
+    more_minstret_on = 0;
+    more_minstret_armed = 0;
+    more_minstret_reads = 0;
+    more_minstret_restores = 0;
     for (int c = 0; c < int'(NumCores); c++) begin
       more_read_max[c] = -1000;
       more_irq_max[c] = -1000;
@@ -85,10 +95,17 @@
                             "mode_deny_continue", "mode_rollback_exit", "mode_rollback_continue",
                             "mode_rollback_qactive", "mode_write_entry", "mode_write_copy",
                             "mode_reset_tmr", "mode_reset_safe", "mode_reset_copy",
-                            "mode_reset_denied"}))
+                            "mode_reset_denied", "mode_rejoin_minstret"}))
       return;
     more_on = 1;
     add_result("ports");
+
+    // minstret reads all through the run, none of mcycle
+    if (dual_test == "mode_rejoin_minstret") begin
+      more_minstret_on = 1;
+      add_result("minstret");
+      prog = more_counter_program(4000);
+    end
 
     // Longer program for the tests with several rounds
     if (dual_test inside {"mode_round_trip", "mode_deny_write", "mode_deny_qactive",
@@ -100,6 +117,57 @@
       dm.pair_threshold = 16;
       dual_safe_expected = 1;
     end
+  endfunction
+
+  function automatic tb_program more_counter_program(int length);
+    tb_seq_gen gen;
+    void'($urandom(cfg.seed));
+    gen = new(cfg);
+    gen.prologue();
+    while (gen.prog.ops.size() < length) begin
+      gen.random_body(gen.prog.ops.size() + gen.rand_range(20, 60), 1);
+      gen.counter_read(0);
+    end
+    gen.end_op();
+    gen.prog.name = "minstret";
+    return gen.prog;
+  endfunction
+
+  // ==========================================================================
+  // minstret of the rejoined core
+  // ==========================================================================
+
+  // The rejoin restores core 2 with the count of the voted stream at the
+  // restore point, the same as the pair cores
+  function automatic void more_minstret_written(int core, int position, logic [63:0] value);
+    if (!more_minstret_on || core != 2 || more_rejoin_start < 0 || more_minstret_armed) return;
+    more_minstret_restores++;
+    $display("INFO cycle=%0d core 2 minstret written %0d at record %0d", cycle, value & cfg.xmask(),
+             position);
+  endfunction
+
+  // Every minstret read that the rejoined core retires returns the count
+  // of the program up to that read
+  function automatic void more_ret_seen(int core, int lane, int position);
+    int op;
+    logic [63:0] expected;
+    logic [63:0] seen;
+    if (!more_minstret_on || !more_minstret_armed || core != 2) return;
+    if (position < 0 || position >= model.exp_ret_op.size()) return;
+    if ((64'(core_ret_pc[core][lane]) & cfg.xmask()) != (model.exp_ret[position].pc & cfg.xmask())) begin
+      sub_fail("minstret", $sformatf("core 2 record %0d after the rejoin", position), $sformatf(
+               "PC %h", model.exp_ret[position].pc & cfg.xmask()), $sformatf(
+               "%h", core_ret_pc[core][lane]));
+      return;
+    end
+    op = model.exp_ret_op[position];
+    if (prog.ops[op].counter != CsrMinstret) return;
+    expected = prog.ops[op].rec.rd_value & cfg.xmask();
+    seen = 64'(core_ret_rd_value[core][lane]) & cfg.xmask();
+    more_minstret_reads++;
+    if (seen != expected)
+      sub_fail("minstret", $sformatf("core 2 minstret read at record %0d after the rejoin", position),
+               $sformatf("%0d", expected), $sformatf("%0d", seen));
   endfunction
 
   // ==========================================================================
@@ -140,6 +208,8 @@
     logic [31:0] rdata;
     logic [2:0]  mask;
     logic [2:0]  qrun;
+    int          read_from;
+    read_from = cycle;
     reg_read(RegStatus, rdata);
     more_poll_count++;
     mask = rdata[4:2];
@@ -167,6 +237,7 @@
       sub_fail("ports", "STATUS rollback bit", "clear in TMR mode", "set");
     if (rdata[15] && rdata[1:0] == OPK_MODE_DUAL)
       sub_fail("ports", "STATUS resynchronization bit", "clear in dual mode", "set");
+    status_judge(rdata, read_from);
     more_status_prev = rdata;
     more_status_prev_cycle = cycle;
   endtask
@@ -539,6 +610,30 @@
         end
         if (ok) wait_dropped_settled(4000, ok);
         if (ok) check_status("after the entry requested during the copy phase");
+      end
+
+      // Rejoin, then the minstret reads of core 2
+      "mode_rejoin_minstret": begin
+        set_policy(2, PolicyAccept, 40, 30);
+        more_wait_records(300, 20000, ok);
+        if (ok) more_enter(ok);
+        if (ok) wait_dropped_settled(4000, ok);
+        if (ok) more_wait_records(int'(mon_count) + 400, 40000, ok);
+        if (ok) more_rejoin_register(6000, ok);
+        if (ok) begin
+          more_minstret_armed = 1;
+          more_wait_records(int'(mon_count) + 600, 40000, ok);
+        end
+        if (ok) more_wait_cycles(20);
+        if (ok) check_status("after the rejoin");
+        if (ok && more_minstret_restores != 1)
+          sub_fail("minstret", "minstret writes to core 2 at the rejoin", "1", $sformatf(
+                   "%0d", more_minstret_restores));
+        if (ok && more_minstret_reads < 5)
+          sub_fail("minstret", "minstret reads of core 2 after the rejoin", "at least 5", $sformatf(
+                   "%0d", more_minstret_reads));
+        $display("INFO cycle=%0d core 2 minstret reads checked after the rejoin %0d", cycle,
+                 more_minstret_reads);
       end
 
       // Block resets, each with an access in the first cycle after it

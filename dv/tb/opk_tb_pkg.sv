@@ -1044,6 +1044,7 @@ package opk_tb_pkg;
 
   typedef struct {
     int           fill_op;
+    bit           refill;
     int           beats_left;
     logic [127:0] beats[$];
   } tb_read_t;
@@ -1137,6 +1138,11 @@ package opk_tb_pkg;
     bit                  store_waiting_at_halt;
     int unsigned         invalidates;
     int unsigned         refills;
+
+    // Line fills queued but not handed over at a halt, with the op the
+    // core stood at
+    int                  abandoned_fill  [ $];
+    int                  abandoned_at    [ $];
 
     function new(tb_cfg cfg_in, int index_in, tb_program prog_in);
       cfg   = cfg_in;
@@ -1319,6 +1325,7 @@ package opk_tb_pkg;
       if (fault_at(FLT_WRONG_ADDR, op_index, fault)) request.addr[fault.bit_index] ^= 1'b1;
       ar_queue.push_back(request);
       pending.fill_op = fill_op;
+      pending.refill = fill_op >= 0 && fill_op != op_index;
       pending.beats_left = int'(request.len) + 1;
       reads[int'(request.id)].push_back(pending);
       reads_open++;
@@ -1515,8 +1522,13 @@ package opk_tb_pkg;
         request = ar_queue.pop_back();
         id = int'(request.id);
         if (reads.exists(id) && reads[id].size() > 0) begin
-          void'(reads[id].pop_back());
+          tb_read_t dropped;
+          dropped = reads[id].pop_back();
           reads_open--;
+          if (dropped.fill_op >= 0 && !dropped.refill) begin
+            abandoned_fill.push_front(dropped.fill_op);
+            abandoned_at.push_front(op_index);
+          end
         end
       end
       if (load_issued && !load_done) begin
@@ -1859,6 +1871,8 @@ package opk_tb_pkg;
     int               exp_aw_op          [$];
     tb_w_t            exp_w              [$];
     tb_ax_t           exp_ar             [$];
+    int               exp_ar_op          [$];
+    int               exp_ar_fill        [$];
     logic       [4:0] exp_iack           [$];
 
     // Classifier prediction
@@ -1917,12 +1931,14 @@ package opk_tb_pkg;
       exp_aw_op.delete();
       exp_w.delete();
       exp_ar.delete();
+      exp_ar_op.delete();
+      exp_ar_fill.delete();
       exp_iack.delete();
       foreach (prog.ops[i]) begin
         tb_op_t op;
         op = prog.ops[i];
         if (op.kind == OP_FILL) begin
-          exp_ar.push_back(make_ax(cfg, op));
+          push_ar(i, i);
           continue;
         end
         if (op.kind == OP_STALL || op.kind == OP_END) continue;
@@ -1931,15 +1947,20 @@ package opk_tb_pkg;
           exp_aw_op.push_back(i);
           exp_w.push_back(make_w(cfg, op));
         end
-        if (op.mem == MEM_LOAD) begin
-          exp_ar.push_back(make_ax(cfg, op));
-        end
+        if (op.mem == MEM_LOAD) push_ar(i, -1);
         if (op.kind == OP_IRQ) exp_iack.push_back(5'(op.rec.trap_cause[4:0]));
         exp_ret.push_back(op.rec);
         exp_lane.push_back(lane);
         exp_ret_op.push_back(i);
         lane = (op.pair && cfg.lanes > 1 && lane == 0) ? 1 : 0;
       end
+    endfunction
+
+    // Read issued at op at_op, for the line of fill op fill (-1 for a load)
+    function void push_ar(int at_op, int fill);
+      exp_ar.push_back(make_ax(cfg, prog.ops[(fill >= 0) ? fill : at_op]));
+      exp_ar_op.push_back(at_op);
+      exp_ar_fill.push_back(fill);
     endfunction
 
     function int record_of_op(int op_index);
@@ -2266,6 +2287,10 @@ package opk_tb_pkg;
       end
     endfunction
 
+    function void clear_counters();
+      foreach (exp_counter[c, l]) exp_counter[c][l] = 0;
+    endfunction
+
     // Every fault is a value fault on one op, each on its own core
     function bit same_op_values();
       foreach (faults[i]) begin
@@ -2402,18 +2427,55 @@ package opk_tb_pkg;
       bit refilled[int];
       tb_ax_t kept[$];
       start = map.resume_op(k);
-      for (int i = 0; i < issued && i < exp_ar.size(); i++) kept.push_back(exp_ar[i]);
-      exp_ar = kept;
+      while (exp_ar.size() > issued) begin
+        void'(exp_ar.pop_back());
+        void'(exp_ar_op.pop_back());
+        void'(exp_ar_fill.pop_back());
+      end
       for (int i = start; i < prog.ops.size(); i++) begin
         tb_op_t op;
         op = prog.ops[i];
-        if (op.kind == OP_FILL) exp_ar.push_back(make_ax(cfg, op));
+        if (op.kind == OP_FILL) push_ar(i, i);
         if (op.kind == OP_USE && op.fill < start && !refilled.exists(op.fill)) begin
-          exp_ar.push_back(make_ax(cfg, prog.ops[op.fill]));
+          push_ar(i, op.fill);
           refilled[op.fill] = 1;
         end
-        if (op.kind == OP_REC && op.mem == MEM_LOAD) exp_ar.push_back(make_ax(cfg, op));
+        if (op.kind == OP_REC && op.mem == MEM_LOAD) push_ar(i, -1);
       end
+    endfunction
+
+    // A line fill that the cores queued but had not handed over when a halt
+    // took effect at op at_op. The core drops it and, its L1 keeping every
+    // other line, fetches the line again at the first use after the halt,
+    // which is its place in the read stream. Returns 0 when no unissued read
+    // of that fill is left in the stream.
+    function bit abandon_fill(int fill, int at_op, int issued);
+      int from;
+      int use_op;
+      int to;
+      from = -1;
+      for (int i = issued; i < exp_ar.size(); i++)
+        if (exp_ar_fill[i] == fill && exp_ar_op[i] == fill) begin
+          from = i;
+          break;
+        end
+      if (from < 0) return 0;
+      exp_ar.delete(from);
+      exp_ar_op.delete(from);
+      exp_ar_fill.delete(from);
+      use_op = -1;
+      for (int i = at_op; i < prog.ops.size(); i++)
+        if (prog.ops[i].kind == OP_USE && prog.ops[i].fill == fill) begin
+          use_op = i;
+          break;
+        end
+      if (use_op < 0) return 1;
+      to = from;
+      while (to < exp_ar.size() && exp_ar_op[to] <= use_op) to++;
+      exp_ar.insert(to, make_ax(cfg, prog.ops[fill]));
+      exp_ar_op.insert(to, use_op);
+      exp_ar_fill.insert(to, fill);
+      return 1;
     endfunction
   endclass
 

@@ -24,6 +24,7 @@
   int unsigned regs_edges;
   int          regs_flop;
   int          trial_codes;
+  bit          regs_counter_cleared;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) regs_edges <= 0;
@@ -83,6 +84,7 @@
     regs_done = 0;
     regs_codes_own = 0;
     regs_flop = -1;
+    regs_counter_cleared = 0;
     if (words[0] == "parity" && words.size() >= 2) begin
       string name;
       name = words[1];
@@ -491,6 +493,7 @@
       reg_read(read_addr, rdata);
       if (counter) expected = (offset < 0);
       else expected = (offset <= 0);
+      regs_counter_cleared = counter && !expected;
       if (counter) hit($sformatf("same_cycle.counter_clear.%0d", offset + 1));
       else hit($sformatf("same_cycle.w1c.%0d", offset + 1));
       if (((rdata & mask) != 0) != expected)
@@ -984,6 +987,16 @@
       end
       default: ;
     endcase
+
+    // Counters of the kinds that leave the full register check out. Parity,
+    // ECC and self-test events charge no counter, and a clear that came after
+    // the charge of a same-cycle run leaves zero.
+    if (regs_kind != "" && !check_counters) begin
+      apb_result = "counters";
+      if (regs_counter_cleared) model.clear_counters();
+      check_counter_values();
+      apb_result = "";
+    end
   endtask
 
   // ==========================================================================

@@ -1102,6 +1102,7 @@ module opk_tb_top;
       end
       seq_after_cores();
       review_after_cores();
+      abandoned_reads();
 
       // Plant
       begin
@@ -1436,6 +1437,29 @@ module opk_tb_top;
   function automatic int lead_core();
     foreach (model.excluded[i]) if (model.excluded[i] == 0) return 1;
     return 0;
+  endfunction
+
+  // Fills abandoned at a halt move to their first use in the read stream.
+  // The voting cores see the same readies at their offsets, so the leading
+  // one stands for all of them.
+  function automatic void abandoned_reads();
+    int lead;
+    lead = dual_active() ? dm.lead() : lead_core();
+    for (int c = 0; c < int'(NumCores); c++) begin
+      while (cores[c].abandoned_fill.size() > 0) begin
+        int fill;
+        int at_op;
+        fill = cores[c].abandoned_fill.pop_front();
+        at_op = cores[c].abandoned_at.pop_front();
+        if (c != lead) continue;
+        if (model.abandon_fill(fill, at_op, int'(ar_count)))
+          $display("INFO cycle=%0d core %0d abandoned the fill of op %0d at op %0d", cycle, c, fill,
+                   at_op);
+        else
+          $display("INFO cycle=%0d core %0d abandoned the fill of op %0d at op %0d, no unissued read of it",
+                   cycle, c, fill, at_op);
+      end
+    end
   endfunction
 
   // Nothing is accepted or issued while in reset
@@ -2110,6 +2134,21 @@ module opk_tb_top;
     reg_expect(RegPairBucket, 0);
   endtask
 
+  // Every COUNTER register against the model alone
+  task automatic check_counter_values();
+    logic [31:0] rdata;
+    if (!model.counters_known || !model.counter_exact)
+      check_fail("counter prediction", "exact for this test", "left open by the model");
+    for (int c = 0; c < int'(NumCores); c++)
+      for (int l = 0; l < int'(NumLanes); l++) begin
+        if (!opk_lane_present(Cfg, l)) continue;
+        reg_read(counter_addr(c, l), rdata);
+        if (int'(rdata) != model.exp_counter[c][l])
+          check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf("%0d", model.exp_counter[c][l]),
+                     $sformatf("%0d", rdata));
+      end
+  endtask
+
   // COUNTER_CLEAR clears every counter and leaves the buckets, then W1C
   task automatic check_counter_clear();
     logic [31:0] rdata;
@@ -2204,7 +2243,10 @@ module opk_tb_top;
     if (seq_test) seq_end_checks();
     review_end_checks();
     apb_result = "counters";
-    if (check_counters && model.counters_known) check_counter_registers();
+    if (check_counters) begin
+      if (model.counters_known) check_counter_registers();
+      else check_fail("counter prediction", "made by the model", "none");
+    end
     if (cfg.test == "counter_clear") check_counter_clear();
     if (cfg.test == "signal_mask") check_fault_status_clear();
     apb_result = "safe";
@@ -2362,7 +2404,7 @@ module opk_tb_top;
     end
     start_run();
     add_result("signal");
-    if (check_counters && model.counters_known) add_result("counters");
+    if (check_counters || regs_kind != "") add_result("counters");
     if (model.safe_expected) add_result("safe");
     $display(
         "INFO test=%s build=%s seed=%0d ops=%0d records=%0d aw=%0d ar=%0d iack=%0d faults=%0d safe_expected=%0d",
