@@ -661,6 +661,14 @@
     endcase
   endfunction
 
+  function automatic bit qch_lost(int core);
+    case (core)
+      0: return qch[0].forbidden;
+      1: return qch[1].forbidden;
+      default: return qch[2].forbidden;
+    endcase
+  endfunction
+
   function automatic opk_qch_state_e qch_state(int core);
     case (core)
       0: return qch[0].state;
@@ -842,7 +850,9 @@
         fail($sformatf("core %0d quiescence request", c), "after its reset took effect",
              "core out of reset");
       run_out_cycles[c] = run ? 0 : run_out_cycles[c] + 1;
-      if (core_rst_n[c] && run_out_cycles[c] > 4)
+      // A loss of the run state without a request may meet a core the
+      // block has released (a rejoin past its command issue)
+      if (core_rst_n[c] && run_out_cycles[c] > 4 && !qch_lost(c))
         fail($sformatf("core %0d", c), "held in reset while its Q-Channel is not in run",
              "out of reset");
       if (!qch_powered(c) && (core_halt[c] || core_resume[c] || core_sw_valid[c] || core_inv[c]))

@@ -18,6 +18,7 @@
   int                more_poll_count;
   int                more_rejoin_start;
   int                more_rejoin_cycles      [$];
+  bit                more_withdrawn          [NumCores];
 
   // minstret of the rejoined core
   bit                more_minstret_on;
@@ -73,6 +74,7 @@
       more_out_cycles[c] = 0;
       more_rst_prev[c] = 0;
       more_qreqn_prev[c] = 1;
+      more_withdrawn[c] = 0;
     end
     more_latency_prev = 0;
     more_split(dual_test);
@@ -95,7 +97,9 @@
                             "mode_deny_continue", "mode_rollback_exit", "mode_rollback_continue",
                             "mode_rollback_qactive", "mode_write_entry", "mode_write_copy",
                             "mode_reset_tmr", "mode_reset_safe", "mode_reset_copy",
-                            "mode_reset_denied", "mode_rejoin_minstret"}))
+                            "mode_reset_denied", "mode_rejoin_minstret", "mode_qch_late_deny",
+                            "mode_qch_late_accept", "mode_qch_withdraw", "mode_safe_status",
+                            "mode_qch_deny_copy"}))
       return;
     more_on = 1;
     add_result("ports");
@@ -112,7 +116,7 @@
                           "mode_deny_continue"})
       prog = make_random(12000, "fills", 0);
     if (more_words[1] == "reset") dual_reset_test = 1;
-    if (dual_test == "mode_reset_safe") begin
+    if (dual_test inside {"mode_reset_safe", "mode_safe_status"}) begin
       prologue(RegPairThreshold, 32'h10);
       dm.pair_threshold = 16;
       dual_safe_expected = 1;
@@ -190,11 +194,13 @@
         if (core_rst_n[c] && !more_rst_prev[c]) more_last_release <= cycle;
         if (core_resume[c]) more_last_release <= cycle;
 
-        // QREQn falls only in run, and rises only once stopped or denied
+        // QREQn falls only in run, and rises only once stopped or denied. An
+        // answer withdrawn while QREQn was low still counts as the answer.
         if (more_qreqn_prev[c] && !core_qreqn[c] && !(core_qacceptn[c] && !core_qdeny[c]))
           sub_fail("ports", $sformatf("core %0d QREQn fall", c), "only with QACCEPTn high and QDENY low",
                    $sformatf("QACCEPTn %b QDENY %b", core_qacceptn[c], core_qdeny[c]));
-        if (!more_qreqn_prev[c] && core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c])
+        if (!more_qreqn_prev[c] && core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c] &&
+            !more_withdrawn[c])
           sub_fail("ports", $sformatf("core %0d QREQn rise", c), "only with QACCEPTn low or QDENY high",
                    "QACCEPTn high, QDENY low");
         more_rst_prev[c] <= core_rst_n[c];
@@ -636,6 +642,178 @@
                  more_minstret_reads);
       end
 
+      // QDENY rises on the stopped channel of the dropped core: no deny bit,
+      // no QCH_DENY, the core counts as powered off and powers up at the
+      // rejoin
+      "mode_qch_late_deny": begin
+        set_policy(2, PolicyAccept, 40, 30);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
+        if (ok) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
+        if (ok) begin
+          more_wait_cycles(20);
+          mark_event();
+          qch[2].cmd_late_deny = 1;
+          hit("mode.qch.late_deny");
+          more_wait_cycles(200);
+          check_status("after QDENY rose on the stopped channel");
+          check_dropped_held("after QDENY rose on the stopped channel");
+          more_wait_records(int'(mon_count) + 300, 40000, ok);
+        end
+        if (ok) more_rejoin_register(6000, ok);
+        if (ok && qch[2].exits != 1)
+          fail("core 2 power-up at the rejoin", "one exit handshake", $sformatf("%0d", qch[2].exits));
+        if (ok) more_wait_cycles(20);
+        if (ok) check_status("after the rejoin that followed the late deny");
+      end
+
+      // QACCEPTn falls on the denied channel: the core stays denied with its
+      // deny bit, one QCH_DENY, and rejoins without power-up
+      "mode_qch_late_accept": begin
+        set_policy(2, PolicyDeny, 40, 30);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
+        if (ok) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok) begin
+          more_wait_cycles(20);
+          mark_event();
+          qch[2].cmd_late_accept = 1;
+          hit("mode.qch.late_accept");
+          more_wait_cycles(200);
+          check_status("after QACCEPTn fell on the denied channel");
+          check_dropped_held("after QACCEPTn fell on the denied channel");
+          more_wait_records(int'(mon_count) + 300, 40000, ok);
+        end
+        if (ok) more_rejoin_register(6000, ok);
+        if (ok) more_wait_cycles(20);
+        if (ok) check_status("after the rejoin that followed the late accept");
+        more_deny_codes(1);
+      end
+
+      // Accept withdrawn, then deny withdrawn, each followed by a rejoin
+      // that raises QREQn with the channel showing no answer
+      "mode_qch_withdraw": begin
+        set_policy(2, PolicyAccept, 40, 30);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
+        if (ok) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
+        if (ok) begin
+          more_wait_cycles(20);
+          mark_event();
+          more_withdrawn[2] = 1;
+          qch[2].cmd_withdraw = 1;
+          hit("mode.qch.withdraw_accept");
+          more_wait_cycles(200);
+          check_status("after the accept was withdrawn");
+          check_dropped_held("after the accept was withdrawn");
+          more_wait_records(int'(mon_count) + 300, 40000, ok);
+        end
+        if (ok) more_rejoin_register(6000, ok);
+        more_withdrawn[2] = 0;
+        if (ok) more_wait_cycles(20);
+        if (ok) check_status("after the rejoin that followed the withdrawn accept");
+        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok) begin
+          dm.deny[2] = 1'b0;
+          set_policy(2, PolicyDeny, 40, 30);
+          more_enter(ok);
+        end
+        if (ok) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok) begin
+          more_wait_cycles(20);
+          mark_event();
+          more_withdrawn[2] = 1;
+          qch[2].cmd_withdraw = 1;
+          hit("mode.qch.withdraw_deny");
+          more_wait_cycles(200);
+          check_status("after the deny was withdrawn");
+          check_dropped_held("after the deny was withdrawn");
+          more_wait_records(int'(mon_count) + 300, 40000, ok);
+        end
+        if (ok) more_rejoin_register(6000, ok);
+        more_withdrawn[2] = 0;
+        if (ok) more_wait_cycles(20);
+        if (ok) check_status("after the rejoin that followed the withdrawn deny");
+        more_deny_codes(1);
+      end
+
+      // QDENY rises on core 2 in the copy phase of its rejoin, after the
+      // rejoin command was issued: the rejoin completes into TMR mode with
+      // core 2 out of the vote mask, and core 2 is resynchronized once
+      // QDENY falls, with no TRANSIENT code and no counter charge
+      "mode_qch_deny_copy": begin
+        set_policy(2, PolicyAccept, 40, 30);
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
+        if (ok) wait_dropped_settled(4000, ok);
+        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok) begin
+          mark_event();
+          dm.rejoin();
+          more_rejoin_start = cycle;
+          mode_write(0);
+          more_wait_copy(6000, ok);
+        end
+        if (ok) begin
+          dm.need(OPK_FAULT_RESYNC_DONE, 2);
+          qch[2].deny_raise_cycles = 300;
+          qch[2].cmd_deny_raise = 1;
+          hit("mode.qch.deny_copy");
+          more_wait_mode(OPK_MODE_TMR, 4000, "rejoin completed after the loss in the copy phase", ok);
+        end
+        if (ok) begin
+          logic [31:0] rdata;
+          more_wait_cycles(30);
+          reg_read(RegStatus, rdata);
+          if (qch_state(2) == OPK_Q_CONTINUE && rdata[4:2] != 3'b011)
+            fail("STATUS vote mask after the rejoin with core 2 out of run", "011", $sformatf(
+                 "%b", rdata[4:2]));
+          start = cycle;
+          while (qch_state(2) != OPK_Q_RUN && int'(cycle) - start < 2000) more_poll();
+          more_wait_cycles(3000);
+          check_status("after the resynchronization of core 2");
+        end
+      end
+
+      // Safe state from the pair bucket while the quiescence request of the
+      // entry waits for its answer. STATUS in the safe state, a deny that
+      // arrives there, and a MODE write of TMR that starts no rejoin.
+      "mode_safe_status": begin
+        set_policy(2, PolicyDeny, 40, 30);
+        qch[2].hold_answer = 1;
+        more_wait_records(200, 20000, ok);
+        if (ok) more_enter(ok);
+        if (ok) wait_request(2, 2000, ok);
+        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok) inject_mismatch(0, "ret0", 2, ok);
+        if (ok) begin
+          start = cycle;
+          while (!safe_seen && int'(cycle) - start < 4000) @(posedge clk);
+          if (!safe_seen) begin
+            fail("safe state", "requested by the pair bucket", "none");
+            ok = 0;
+          end
+        end
+        if (ok) begin
+          more_wait_cycles(20);
+          more_safe_status("in the safe state with the request of core 2 pending");
+          mark_event();
+          qch[2].cmd_answer = 1;
+          hit("mode.safe.deny");
+          more_wait_cycles(100);
+          if (qch[2].denies != 1)
+            fail("core 2 deny in the safe state", "given by the controller", "none");
+          more_safe_status("after the deny in the safe state");
+          mode_write(0);
+          more_wait_cycles(300);
+          if (core_qreqn[2])
+            fail("MODE write of TMR in the safe state", "no rejoin, QREQn of core 2 low", "high");
+          more_safe_status("after a MODE write of TMR in the safe state");
+        end
+        qch[2].hold_answer = 0;
+        more_deny_codes(1);
+      end
+
       // Block resets, each with an access in the first cycle after it
       "mode_reset_tmr": begin
         more_wait_records(800, 20000, ok);
@@ -692,6 +870,41 @@
 
       default: fail("setup", "mode test sequence", dual_test);
     endcase
+  endtask
+
+  // QCH_DENY codes: one per deny given by the controller, whatever the
+  // channel's inputs did after it
+  function automatic void more_deny_codes(int expected);
+    int count;
+    count = 0;
+    foreach (codes[i]) if (codes[i].kind == OPK_FAULT_QCH_DENY) count++;
+    if (count != expected)
+      code_fail($sformatf("%0d QCH_DENY code%s", expected, (expected == 1) ? "" : "s"), $sformatf(
+                "%0d", count));
+  endfunction
+
+  // STATUS in the safe state. The vote mask is the model's mask when the
+  // safe state started less the cores out of run, and the sequence bits
+  // read zero. The excluded field follows the classifier and is not judged.
+  task automatic more_safe_status(string when);
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    logic [31:0] care;
+    logic [2:0]  run;
+    for (int c = 0; c < int'(NumCores); c++)
+      run[c] = core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c];
+    expected = '0;
+    expected[1:0] = OPK_MODE_SAFE;
+    expected[4:2] = dm.mask & run;
+    expected[7:5] = run;
+    expected[13:11] = dm.permanent;
+    expected[14] = 1'b1;
+    expected[20:18] = dm.deny;
+    care = 32'h003F_F8FF;
+    reg_read(RegStatus, rdata);
+    if ((rdata & care) != (expected & care))
+      fail($sformatf("STATUS %s", when), $sformatf("%h under mask %h", expected & care, care),
+           $sformatf("%h", rdata));
   endtask
 
   // Reset of the block in the safe state. The run then starts over and

@@ -39,6 +39,13 @@ module opk_tb_qch (
   bit          cmd_accept_drop;
   int unsigned accept_drop_cycles;
   bit          cmd_deny_raise;
+  int unsigned deny_raise_cycles;
+
+  // Answer changes while QREQn stays low: QDENY rising after the accept,
+  // QACCEPTn falling after the deny, and the first answer withdrawn
+  bit          cmd_late_deny;
+  bit          cmd_late_accept;
+  bit          cmd_withdraw;
 
   // Answer of a pending request held until commanded
   bit          hold_answer;
@@ -60,6 +67,7 @@ module opk_tb_qch (
   int unsigned answer_exit;
   bit          powered;
   bit          forbidden;
+  bit          changed;
   int unsigned since_change;
   int unsigned random_state;
 
@@ -84,6 +92,10 @@ module opk_tb_qch (
     cmd_accept_drop = 0;
     accept_drop_cycles = 100;
     cmd_deny_raise = 0;
+    deny_raise_cycles = 0;
+    cmd_late_deny = 0;
+    cmd_late_accept = 0;
+    cmd_withdraw = 0;
     hold_answer = 0;
     cmd_answer = 0;
     requests = 0;
@@ -169,6 +181,7 @@ module opk_tb_qch (
       state <= OPK_Q_RUN;
       powered <= 1'b1;
       forbidden <= 1'b0;
+      changed <= 1'b0;
       since_change <= 0;
     end else begin
       cycle_now <= cycle_now + 1;
@@ -176,8 +189,9 @@ module opk_tb_qch (
       since_change <= (qreqn_i != qreqn_q) ? 0 : since_change + 1;
       if (qreqn_i && hold_count < hold_cycles) hold_count <= hold_count + 1;
 
-      // Controller rules: QREQn falls only in run, rises only when stopped or denied
-      if (qreqn_i != qreqn_q && !forbidden && !(boot_hold && hold_count < hold_cycles)) begin
+      // Controller rules: QREQn falls only in run, rises only when stopped or
+      // denied. A changed answer leaves the rise to the block.
+      if (qreqn_i != qreqn_q && !forbidden && !changed && !(boot_hold && hold_count < hold_cycles)) begin
         if (!qreqn_i && !(accept_q && !deny_q))
           protocol_error($sformatf("QREQn fell with QACCEPTn %b QDENY %b", accept_q, deny_q));
         if (qreqn_i && accept_q && !deny_q)
@@ -202,6 +216,7 @@ module opk_tb_qch (
             cmd_deny_raise <= 1'b0;
             forbidden <= 1'b1;
             deny_q <= 1'b1;
+            drop_left <= deny_raise_cycles;
             state <= OPK_Q_CONTINUE;
           end
         end
@@ -227,7 +242,22 @@ module opk_tb_qch (
         end
         OPK_Q_STOPPED: begin
           count <= 0;
-          if (qreqn_i) state <= OPK_Q_EXIT;
+          if (qreqn_i && accept_q && !deny_q) begin
+            powered <= 1'b1;
+            changed <= 1'b0;
+            exits <= exits + 1;
+            state <= OPK_Q_RUN;
+          end else if (qreqn_i) begin
+            state <= OPK_Q_EXIT;
+          end else if (cmd_late_deny) begin
+            cmd_late_deny <= 1'b0;
+            changed <= 1'b1;
+            deny_q <= 1'b1;
+          end else if (cmd_withdraw) begin
+            cmd_withdraw <= 1'b0;
+            changed <= 1'b1;
+            accept_q <= 1'b1;
+          end
         end
         OPK_Q_EXIT: begin
           // A forbidden drop ends on its own timer and the domain powers up
@@ -244,6 +274,8 @@ module opk_tb_qch (
           end else if (count >= answer_exit) begin
             count <= 0;
             accept_q <= 1'b1;
+            deny_q <= 1'b0;
+            changed <= 1'b0;
             powered <= 1'b1;
             exits <= exits + 1;
             if (qactive_drop_at_run) qactive_level <= 1'b0;
@@ -254,18 +286,36 @@ module opk_tb_qch (
         end
         OPK_Q_DENIED: begin
           count <= 0;
-          if (qreqn_i) state <= OPK_Q_CONTINUE;
+          if (qreqn_i && accept_q && !deny_q) begin
+            changed <= 1'b0;
+            state <= OPK_Q_RUN;
+          end else if (qreqn_i) begin
+            state <= OPK_Q_CONTINUE;
+          end else if (cmd_late_accept) begin
+            cmd_late_accept <= 1'b0;
+            changed <= 1'b1;
+            accept_q <= 1'b0;
+          end else if (cmd_withdraw) begin
+            cmd_withdraw <= 1'b0;
+            changed <= 1'b1;
+            deny_q <= 1'b0;
+          end
         end
         OPK_Q_CONTINUE: begin
           if (forbidden) begin
-            deny_q <= 1'b0;
-            forbidden <= 1'b0;
-            state <= OPK_Q_RUN;
+            if (drop_left > 0) drop_left <= drop_left - 1;
+            else begin
+              deny_q <= 1'b0;
+              forbidden <= 1'b0;
+              state <= OPK_Q_RUN;
+            end
           end else if (!qreqn_i) begin
             state <= OPK_Q_DENIED;
           end else if (count >= answer_exit) begin
             count <= 0;
             deny_q <= 1'b0;
+            accept_q <= 1'b1;
+            changed <= 1'b0;
             if (qactive_drop_at_run) qactive_level <= 1'b0;
             state <= OPK_Q_RUN;
           end else begin

@@ -2109,6 +2109,9 @@ module opk_tb_top;
           else if (seen[c][l] != 0 && !model.counter_lane_ok[l])
             check_fail($sformatf("COUNTER[%0d][%0d]", c, l), "0 (lane not charged by the fault)",
                        $sformatf("%0d", seen[c][l]));
+          else if (seen[c][l] > 1)
+            check_fail($sformatf("COUNTER[%0d][%0d]", c, l), "at most 1, one charge before the core leaves the vote",
+                       $sformatf("%0d", seen[c][l]));
           total += seen[c][l];
         end else begin
           if (seen[c][l] != model.exp_counter[c][l])

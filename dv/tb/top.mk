@@ -108,6 +108,8 @@ TOP_MODE_TESTS := mode_round_trip mode_deny_write mode_deny_qactive mode_deny_co
   mode_rollback_exit mode_rollback_continue mode_rollback_qactive mode_write_entry \
   mode_write_copy mode_reset_tmr mode_reset_safe mode_reset_copy mode_reset_denied \
   $(foreach core,0 1 2,mode_perm_deny_c$(core)) \
+  mode_rejoin_minstret mode_qch_late_deny mode_qch_late_accept mode_qch_withdraw mode_safe_status \
+  mode_qch_deny_copy \
   $(foreach test,mode_round_trip mode_deny_write mode_rollback_exit,$(test)_s0 $(test)_s3)
 TOP_DUAL_TESTS += $(TOP_MODE_TESTS)
 TOP_ROLLBACK_SEEDS := 1 2
