@@ -107,7 +107,13 @@ Every record on the monitor port must equal the next record of the fault-free
 stream, on the same lane, and every voted AW, W, AR and acknowledge must equal
 the next one of its stream. With at most one faulty core the streams must be
 complete and exact. With two faulty cores the model names the slot that must
-not be forwarded, and the streams must be exact up to it. The voted master must
+not be forwarded, and the streams must be exact up to it. The read stream
+follows the L1 of the core models (core contract rule 5). A line fill that the
+leading voting core had queued but not handed over when a halt took effect is
+taken from its place and expected at the first use of its line after the halt,
+because the core keeps every other line. After a restore, which invalidates the
+L1, every line filled before the resume point is expected again at its first
+use. A missing, extra or changed read still fails the run. The voted master must
 hold valid and payload while its ready is low. During reset every ready and
 valid output must be low, the cores must be held in reset and the safe state
 must be low. The safe state must be requested exactly when the model predicts
@@ -192,11 +198,19 @@ the classifier in one cycle.
 
 The counter readout at the end of a run compares every COUNTER of every core
 and present lane, BUCKET0 to BUCKET2, FAULT_STATUS, FAULT_LOST and PAIR_BUCKET
-with the model. A faulty core is charged once, because it leaves the vote at its
+with the model. Every top-level run ends with a readout of every COUNTER. The
+register tests that leave the rest of the readout out (parity_REG, walk_order,
+walk_traffic, walk_miss_iack, ecc_corr, ecc_uncorr, regs_rules and the two
+regs_same runs) compare every COUNTER with the model, which expects zero,
+because parity, ECC and self-test events charge no counter. The exception is
+regs_same_w1c, which keeps the single charge of its fault, whereas the last
+round of regs_same_clear writes COUNTER_CLEAR after the charge. The dual-mode
+readout is given in section 4.1. A faulty core is charged once, because it leaves the vote at its
 first charge, and its bucket holds BUCKET_INC. For the faults whose first lane
 depends on timing (hang, late, corrupt_reg, skip_irq) the model gives the lanes
-and kinds that may be charged, and the bucket must equal BUCKET_INC times the
-counters read. The charge of each fault is listed below.
+and kinds that may be charged, each counter of the faulty core must read at most
+1 and equal the disagreement codes of its lane, and the bucket must equal
+BUCKET_INC times the counters read. The charge of each fault is listed below.
 
 ==================  =====================  ==================================
 Fault               Counter                FAULT_STATUS
@@ -344,6 +358,22 @@ of the fault-free program. Every epoch counted at the leading pair core's port
 must stay within EPOCH_LEN retires (result ``NAME_epoch``), and every rollback
 is measured against 400 cycles except in the dual_kind tests, where the ports
 do not show the cycle of the mismatch.
+
+Every dual-mode run, those that end in the safe state or pass through a block
+reset included, ends with a readout of every COUNTER (result
+``NAME_counters``). A single fault in TMR mode charges its core on its lane,
+and a mismatch in dual mode charges both pair cores on its lane. Where the lane
+of a mismatch depends on timing (the dual_kind tests), each counter of a pair
+core may exceed the model's count by at most the number of such mismatches,
+and together they must move by at least that number. A resume PC difference
+has no lane, and whether it moves the RET0 counter is left open by the
+interface specification, so RET0 of each pair core may exceed its count by the
+number of such differences. PAIR_BUCKET must equal BUCKET_INC times the
+mismatches of the model. LEAK_PERIOD is set to 65535 in every dual-mode run,
+so the bucket cannot drain, and a run of 65535 cycles or more fails this check
+because it has no exact prediction. The buckets of the pair cores are not
+judged after a dual-mode mismatch, because the interface specification defines
+only the pair bucket for dual mode.
 
 The table below maps the dual-mode requirements to the tests that cover them.
 Every test runs on both builds with seed 1, and the status comes from the run
@@ -589,9 +619,9 @@ is not listed fails the run.
 
 A failing dual-mode test stops at its first failure, and
 ``dv/tb/known_issues.txt`` gives that failure, so its checks beyond it have not
-run. The buckets of the pair cores are not checked in dual mode, and after a
-mismatch of a dual_kind test the counters of the pair cores are not checked,
-because its lane depends on timing. The protocol cases that depend on an exact
+run. The buckets of the pair cores are not checked after a dual-mode mismatch,
+and after a mismatch of a dual_kind test or a resume PC difference the counters
+of the pair cores are held within bounds only (section 4.1). The protocol cases that depend on an exact
 cycle (PC-2, PC-4, PC-8, PC-10, PC-14) place the fault by program position or
 by events at the ports. In ``pc10`` and ``pc11`` the load issues before the
 close of its store passes, so no voted read meets a released write and the
@@ -619,7 +649,9 @@ is not checked, only its core, lane and bit and the window edge of
 rready_window_in and rready_window_out, for read data only. Where the lane of
 a first disagreement depends on timing (a load or store that differs first
 after a register corruption, or a hung core with a request waiting), the
-counter check falls back to the codes seen.
+counter check falls back to the codes seen, each counter bounded by 1 and by
+the lanes the model allows. The expected count on each lane is then not the
+model's own.
 
 9. Formal proofs
 ================
@@ -779,16 +811,18 @@ Register fields         regs, regs_rules,              Partly. MODE request and 
                         dual_rejoin_qactive,           faulty core excluded and out of the vote
                         rollback_latency, regs_sweep,  mask, then three cores voting. STATUS is
                         status_resync_cN               compared under a mask at idle points of
-                                                       the dual-mode runs, so its rollback and
-                                                       rejoin bits are only seen low.
-                                                       PAIR_BUCKET is compared with a bound,
-                                                       not exactly.
+                                                       the dual-mode runs, and its sequence
+                                                       bits are polled during rollbacks,
+                                                       rejoins and resynchronizations
+                                                       (section 11.3). PAIR_BUCKET is
+                                                       compared exactly in every dual-mode
+                                                       run.
 Tied inputs             none                           Open. No test or check looks for tied
                                                        inputs of the register file or the
                                                        error signaling. Fields that tests see
-                                                       change cannot be tied, but the rollback
-                                                       and rejoin bits of STATUS are never
-                                                       seen high.
+                                                       change cannot be tied, and the
+                                                       rollback and rejoin bits of STATUS
+                                                       must be seen high (section 11.3).
 Register header         none                           Open. The header was read against
                                                        section 12 of the interface
                                                        specification by hand and matched. No
@@ -804,13 +838,14 @@ Configuration parity    parity_REG, 12 registers       Covered, a field bit and 
 Fault codes             next table, unit_fault_class   Partly. Exact values for the kinds named
                                                        in the next table, the field rule of
                                                        section 6.4 for the others.
-Counters                every run, unit_fault_class    Open. Runs of the register kinds parity,
-                                                       walk, ecc, walk_miss, rules, same and
-                                                       walk_traffic and every dual-mode run skip
-                                                       the counter readout. Runs whose first
-                                                       lane depends on timing check the
-                                                       counters against the codes. The unit
-                                                       test checks every counter in every cycle.
+Counters                every run, unit_fault_class    Partly. Every run reads every COUNTER
+                                                       at its end against the model (section
+                                                       3). Runs whose first lane depends on
+                                                       timing hold the counters to the codes
+                                                       within the model's lanes, and dual-mode
+                                                       mismatches of open lane or resume PC
+                                                       to bounds (section 4.1). The unit test
+                                                       checks every counter in every cycle.
 TRANSIENT bit           every run, unit_fault_class    Covered by the field rule, bit 0.
 LATE response cycle     rready_window_in,              Open at the top. The window edge is
                         rready_window_out              checked for read data only, not the
@@ -904,6 +939,30 @@ mode_reset_denied        Block reset in dual mode with the dropped core denied
 mode_reset_copy          Block reset in the copy phase of a rejoin
 mode_reset_safe          Safe state from the pair bucket (PAIR_THRESHOLD 16), then a
                          block reset; the program runs again without a safe state
+mode_rejoin_minstret     Rejoin by a MODE write in a program with a minstret read every
+                         20 to 60 operations. Every minstret read that core 2 retires
+                         after the rejoin must return the count of the program up to
+                         it, and the minstret written to every core at a restore must
+                         equal the non-trap records before the restore point (result
+                         ``NAME_minstret``)
+mode_qch_late_deny       QDENY rises on the stopped channel of core 2 with QREQn low;
+                         no deny bit and no QCH_DENY, core 2 held in reset, and the
+                         rejoin powers it up with one exit handshake
+mode_qch_late_accept     QACCEPTn falls on the denied channel of core 2 with QREQn low;
+                         the deny bit stays set with one QCH_DENY, and the rejoin runs
+                         without power-up
+mode_qch_withdraw        The accept, then in a second round the deny, is withdrawn with
+                         QREQn low; the channel keeps its first answer, and each rejoin
+                         raises QREQn and completes
+mode_qch_deny_copy       QDENY rises on core 2 in the copy phase of its rejoin and falls
+                         300 cycles later; the rejoin completes into TMR mode with core
+                         2 out of the vote mask, and core 2 is resynchronized with
+                         RESYNC_DONE and no TRANSIENT code or counter charge
+mode_safe_status         Safe state from the pair bucket while the entry's quiescence
+                         request of core 2 waits for its answer; STATUS in the safe
+                         state, a deny that arrives there (deny bit and QCH_DENY), and
+                         a MODE write of TMR that starts no rejoin (result
+                         ``NAME_safe_status``)
 =======================  ==============================================================
 
 Every block reset of these tests and of the reset_* tests is followed by a
@@ -1001,6 +1060,31 @@ cycles, and the result ``NAME_ports`` fails on any of the following.
 The release offsets of every release in a dual-mode run are checked by the
 port observer against the mask of the reference model (section 4).
 
+The sequence bits of STATUS are judged in result ``NAME_status`` of every
+dual-mode and mode run. The STATUS polls of the mode tests, and the waits of
+every dual-mode test for a rollback or a mode change, which poll STATUS too,
+are each held against the sequence that the model and the port observer say is under
+way, as listed below. The interface specification gives the set and clear
+points of the rejoin bit only, so the rollback and resynchronization bits are
+judged by the windows of their sequences.
+
+* The rejoin bit must read 1 in every read that shows dual mode from 16
+  cycles after the rejoin request and after dual mode was reached until the
+  read that shows TMR mode, a rollback in between included. It must read 0 in
+  dual mode with no rejoin requested, a MODE write of TMR with a permanently
+  faulty dropped core included.
+* The rollback bit must read 1 in at least one read between the mismatch and
+  the restart of both pair cores, judged for every rollback with at least 8
+  reads in that window, and 0 from 8 cycles after the restart until the next
+  mismatch.
+* The resynchronization bit must read 1 in at least one read between a
+  transient fault in TMR mode and the release of all three cores, judged for
+  every resynchronization with at least 8 reads in that window.
+
+The reads of the safe state are left to the checks of the tests that reach
+it. ``MEASURE status_sequence_polls`` gives the reads and the windows judged
+in each run.
+
 11.4 Figures
 ------------
 
@@ -1055,20 +1139,10 @@ sections 9.2 and 9.3), so the S + 2 bound of its section 3.2 cannot hold for
 them at the voted master and is not measured. The held write response toward the
 cores is not a voted beat and is not measured either.
 
-mode_deny_qactive, mode_deny_write_s0 and mode_deny_write_s3 fail on the small
-build in their second round, right after the second entry, on the voted read
-stream. They pass every round on the large build, and mode_deny_write passes
-on both builds at S = 2. In the traced run of mode_deny_qactive the entry halt
-found three line fills that the cores had queued but not handed over, and the
-cores abandoned them as core contract rule 5 allows. After the release the
-cores fetched these lines again at their first use, which came after the
-refill of a line used earlier, whereas the reference model expects the fills
-in the order of their fill operations. The ports show nothing against the
-specification here. The failure is a limit of the reference read stream, which
-any dual-mode entry or close that abandons a fill can meet, and it stays
-listed in ``dv/tb/known_issues.txt`` until the model accepts such a read at
-the first use of its line. The two mode_deny_write runs fail on the same two
-reads and were not traced.
+The entry halt of mode_deny_qactive, mode_deny_write_s0 and mode_deny_write_s3
+on the small build finds line fills that the cores had queued but not handed
+over, and the cores fetch them again at their first use after the release.
+The reference read stream expects them there (section 3), and these runs pass.
 
 A deny that arrives after an accept, during the exit handshake, or in the
 copy phase of a rejoin is a change that the protocol forbids, and the

@@ -116,6 +116,7 @@
                           "mode_deny_continue"})
       prog = make_random(12000, "fills", 0);
     if (more_words[1] == "reset") dual_reset_test = 1;
+    if (dual_test == "mode_safe_status") add_result("safe_status");
     if (dual_test inside {"mode_reset_safe", "mode_safe_status"}) begin
       prologue(RegPairThreshold, 32'h10);
       dm.pair_threshold = 16;
@@ -144,7 +145,7 @@
   // The rejoin restores core 2 with the count of the voted stream at the
   // restore point, the same as the pair cores
   function automatic void more_minstret_written(int core, int position, logic [63:0] value);
-    if (!more_minstret_on || core != 2 || more_rejoin_start < 0 || more_minstret_armed) return;
+    if (!more_minstret_on || core != 2 || more_rejoin_start < 0) return;
     more_minstret_restores++;
     $display("INFO cycle=%0d core 2 minstret written %0d at record %0d", cycle, value & cfg.xmask(),
              position);
@@ -252,10 +253,11 @@
   // Waits that poll STATUS
   // ==========================================================================
 
+  // Polling stops at a failure, because the end checks then take the APB
   task automatic more_wait_cycles(int count);
     int start;
     start = cycle;
-    while (int'(cycle) - start < count) more_poll();
+    while (int'(cycle) - start < count && !dual_stop()) more_poll();
   endtask
 
   task automatic more_wait_records(int count, int limit, output bit ok);
@@ -622,20 +624,20 @@
       "mode_rejoin_minstret": begin
         set_policy(2, PolicyAccept, 40, 30);
         more_wait_records(300, 20000, ok);
-        if (ok) more_enter(ok);
-        if (ok) wait_dropped_settled(4000, ok);
-        if (ok) more_wait_records(int'(mon_count) + 400, 40000, ok);
-        if (ok) more_rejoin_register(6000, ok);
-        if (ok) begin
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) wait_dropped_settled(4000, ok);
+        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 400, 40000, ok);
+        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
+        if (ok && !dual_stop()) begin
           more_minstret_armed = 1;
           more_wait_records(int'(mon_count) + 600, 40000, ok);
         end
-        if (ok) more_wait_cycles(20);
-        if (ok) check_status("after the rejoin");
-        if (ok && more_minstret_restores != 1)
+        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) check_status("after the rejoin");
+        if (ok && !dual_stop() && more_minstret_restores != 1)
           sub_fail("minstret", "minstret writes to core 2 at the rejoin", "1", $sformatf(
                    "%0d", more_minstret_restores));
-        if (ok && more_minstret_reads < 5)
+        if (ok && !dual_stop() && more_minstret_reads < 5)
           sub_fail("minstret", "minstret reads of core 2 after the rejoin", "at least 5", $sformatf(
                    "%0d", more_minstret_reads));
         $display("INFO cycle=%0d core 2 minstret reads checked after the rejoin %0d", cycle,
@@ -648,9 +650,9 @@
       "mode_qch_late_deny": begin
         set_policy(2, PolicyAccept, 40, 30);
         more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
-        if (ok) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
-        if (ok) begin
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
+        if (ok && !dual_stop()) begin
           more_wait_cycles(20);
           mark_event();
           qch[2].cmd_late_deny = 1;
@@ -660,11 +662,11 @@
           check_dropped_held("after QDENY rose on the stopped channel");
           more_wait_records(int'(mon_count) + 300, 40000, ok);
         end
-        if (ok) more_rejoin_register(6000, ok);
-        if (ok && qch[2].exits != 1)
+        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
+        if (ok && !dual_stop() && qch[2].exits != 1)
           fail("core 2 power-up at the rejoin", "one exit handshake", $sformatf("%0d", qch[2].exits));
-        if (ok) more_wait_cycles(20);
-        if (ok) check_status("after the rejoin that followed the late deny");
+        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) check_status("after the rejoin that followed the late deny");
       end
 
       // QACCEPTn falls on the denied channel: the core stays denied with its
@@ -672,9 +674,9 @@
       "mode_qch_late_accept": begin
         set_policy(2, PolicyDeny, 40, 30);
         more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
-        if (ok) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
-        if (ok) begin
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok && !dual_stop()) begin
           more_wait_cycles(20);
           mark_event();
           qch[2].cmd_late_accept = 1;
@@ -684,9 +686,9 @@
           check_dropped_held("after QACCEPTn fell on the denied channel");
           more_wait_records(int'(mon_count) + 300, 40000, ok);
         end
-        if (ok) more_rejoin_register(6000, ok);
-        if (ok) more_wait_cycles(20);
-        if (ok) check_status("after the rejoin that followed the late accept");
+        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
+        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) check_status("after the rejoin that followed the late accept");
         more_deny_codes(1);
       end
 
@@ -695,9 +697,9 @@
       "mode_qch_withdraw": begin
         set_policy(2, PolicyAccept, 40, 30);
         more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
-        if (ok) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
-        if (ok) begin
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
+        if (ok && !dual_stop()) begin
           more_wait_cycles(20);
           mark_event();
           more_withdrawn[2] = 1;
@@ -708,18 +710,18 @@
           check_dropped_held("after the accept was withdrawn");
           more_wait_records(int'(mon_count) + 300, 40000, ok);
         end
-        if (ok) more_rejoin_register(6000, ok);
+        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
         more_withdrawn[2] = 0;
-        if (ok) more_wait_cycles(20);
-        if (ok) check_status("after the rejoin that followed the withdrawn accept");
-        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
-        if (ok) begin
+        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) check_status("after the rejoin that followed the withdrawn accept");
+        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok && !dual_stop()) begin
           dm.deny[2] = 1'b0;
           set_policy(2, PolicyDeny, 40, 30);
           more_enter(ok);
         end
-        if (ok) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
-        if (ok) begin
+        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok && !dual_stop()) begin
           more_wait_cycles(20);
           mark_event();
           more_withdrawn[2] = 1;
@@ -730,10 +732,10 @@
           check_dropped_held("after the deny was withdrawn");
           more_wait_records(int'(mon_count) + 300, 40000, ok);
         end
-        if (ok) more_rejoin_register(6000, ok);
+        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
         more_withdrawn[2] = 0;
-        if (ok) more_wait_cycles(20);
-        if (ok) check_status("after the rejoin that followed the withdrawn deny");
+        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) check_status("after the rejoin that followed the withdrawn deny");
         more_deny_codes(1);
       end
 
@@ -744,24 +746,24 @@
       "mode_qch_deny_copy": begin
         set_policy(2, PolicyAccept, 40, 30);
         more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
-        if (ok) wait_dropped_settled(4000, ok);
-        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
-        if (ok) begin
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) wait_dropped_settled(4000, ok);
+        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok && !dual_stop()) begin
           mark_event();
           dm.rejoin();
           more_rejoin_start = cycle;
           mode_write(0);
           more_wait_copy(6000, ok);
         end
-        if (ok) begin
+        if (ok && !dual_stop()) begin
           dm.need(OPK_FAULT_RESYNC_DONE, 2);
           qch[2].deny_raise_cycles = 300;
           qch[2].cmd_deny_raise = 1;
           hit("mode.qch.deny_copy");
           more_wait_mode(OPK_MODE_TMR, 4000, "rejoin completed after the loss in the copy phase", ok);
         end
-        if (ok) begin
+        if (ok && !dual_stop()) begin
           logic [31:0] rdata;
           more_wait_cycles(30);
           reg_read(RegStatus, rdata);
@@ -782,11 +784,11 @@
         set_policy(2, PolicyDeny, 40, 30);
         qch[2].hold_answer = 1;
         more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
-        if (ok) wait_request(2, 2000, ok);
-        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
-        if (ok) inject_mismatch(0, "ret0", 2, ok);
-        if (ok) begin
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) wait_request(2, 2000, ok);
+        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok && !dual_stop()) inject_mismatch(0, "ret0", 2, ok);
+        if (ok && !dual_stop()) begin
           start = cycle;
           while (!safe_seen && int'(cycle) - start < 4000) @(posedge clk);
           if (!safe_seen) begin
@@ -794,7 +796,7 @@
             ok = 0;
           end
         end
-        if (ok) begin
+        if (ok && !dual_stop()) begin
           more_wait_cycles(20);
           more_safe_status("in the safe state with the request of core 2 pending");
           mark_event();
@@ -804,7 +806,7 @@
           if (qch[2].denies != 1)
             fail("core 2 deny in the safe state", "given by the controller", "none");
           more_safe_status("after the deny in the safe state");
-          mode_write(0);
+          if (!dual_stop()) mode_write(0);
           more_wait_cycles(300);
           if (core_qreqn[2])
             fail("MODE write of TMR in the safe state", "no rejoin, QREQn of core 2 low", "high");
@@ -891,6 +893,7 @@
     logic [31:0] expected;
     logic [31:0] care;
     logic [2:0]  run;
+    if (dual_stop()) return;
     for (int c = 0; c < int'(NumCores); c++)
       run[c] = core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c];
     expected = '0;
@@ -903,8 +906,8 @@
     care = 32'h003F_F8FF;
     reg_read(RegStatus, rdata);
     if ((rdata & care) != (expected & care))
-      fail($sformatf("STATUS %s", when), $sformatf("%h under mask %h", expected & care, care),
-           $sformatf("%h", rdata));
+      sub_fail("safe_status", $sformatf("STATUS %s", when), $sformatf("%h under mask %h",
+               expected & care, care), $sformatf("%h", rdata));
   endtask
 
   // Reset of the block in the safe state. The run then starts over and
