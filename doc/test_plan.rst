@@ -1031,6 +1031,17 @@ Mask and offsets change only at a release      Port checks of section 9.3,     P
                                                release offsets of section 4    mode_* runs
 Every Q-Channel output change follows the      Power-controller model in every Passes
 protocol                                       dual-mode run, port checks
+minstret of the rejoined core, and minstret    mode_rejoin_minstret, state     Passes on the small
+written at every restore                       writes of every dual-mode run   build
+STATUS rejoin, rollback and                    ``NAME_status`` of every        Passes in the runs
+resynchronization bits during their sequences  dual-mode and mode run          of section 11.6
+QDENY after an accept, QACCEPTn after a deny   mode_qch_late_deny,             See section 11.6
+and withdrawn answers while QREQn is low       mode_qch_late_accept,
+                                               mode_qch_withdraw
+Loss of the dropped core's run state in the    mode_qch_deny_copy              See section 11.6
+copy phase of its rejoin
+STATUS in the safe state, a deny there, no     mode_safe_status                See section 11.6
+rejoin started by a MODE write of TMR
 =============================================  ==============================  ==================
 
 11.3 Port checks
@@ -1068,11 +1079,15 @@ way, as listed below. The interface specification gives the set and clear
 points of the rejoin bit only, so the rollback and resynchronization bits are
 judged by the windows of their sequences.
 
-* The rejoin bit must read 1 in every read that shows dual mode from 16
-  cycles after the rejoin request and after dual mode was reached until the
-  read that shows TMR mode, a rollback in between included. It must read 0 in
-  dual mode with no rejoin requested, a MODE write of TMR with a permanently
-  faulty dropped core included.
+* The rejoin bit must read 1 in at least one read between the rejoin request
+  and the release into TMR mode, judged for every rejoin with at least 8 reads
+  in dual mode in that window. Once read as 1, it must read 1 in every read
+  that shows dual mode until the read that shows TMR mode, a rollback in
+  between included. It must read 0 in dual mode with no rejoin requested, a
+  MODE write of TMR with a permanently faulty dropped core included. A request
+  that arrives during an epoch close may be taken when the close ends, and
+  the interface specification does not say whether the bit rises at the
+  request or when it is taken, so the cycle of the rise is not judged.
 * The rollback bit must read 1 in at least one read between the mismatch and
   the restart of both pair cores, judged for every rollback with at least 8
   reads in that window, and 0 from 8 cycles after the restart until the next

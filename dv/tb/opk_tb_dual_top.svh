@@ -24,9 +24,11 @@
   // STATUS sequence bits against the sequences of the model
   int              stat_polls;
   bit              stat_rejoin_prev;
+  bit              stat_rejoin_seen;
+  int              stat_rejoin_polls;
+  int              stat_rejoins_judged;
   int              stat_rejoin_from;
   int              stat_rejoin_closed;
-  int              stat_dual_from;
   bit              stat_rollback_open;
   int              stat_rollback_from;
   int              stat_rollback_closed;
@@ -1355,10 +1357,6 @@
   // STATUS sequence bits
   // ==========================================================================
 
-  // A request reaches the manager within a few cycles of the MODE write or
-  // the QACTIVE change, and the rejoin bit is judged only after this margin
-  localparam int StatusRequestCycles = 16;
-
   // A rollback ends at the release of the pair, a few cycles before the
   // harness sees both cores restart
   localparam int StatusEndCycles = 8;
@@ -1371,9 +1369,11 @@
     stat_rollbacks_judged = 0;
     stat_resyncs_judged = 0;
     stat_rejoin_prev = 0;
+    stat_rejoin_seen = 0;
+    stat_rejoin_polls = 0;
+    stat_rejoins_judged = 0;
     stat_rejoin_from = -1;
     stat_rejoin_closed = -1000;
-    stat_dual_from = -1;
     stat_rollback_open = 0;
     stat_rollback_from = -1;
     stat_rollback_closed = -1000;
@@ -1384,11 +1384,22 @@
   // Windows of the sequences, opened and closed from the model and the
   // harness's own port observation
   function automatic void status_track();
-    if (dm.rejoin_open && !stat_rejoin_prev) stat_rejoin_from = cycle;
-    if (!dm.rejoin_open && stat_rejoin_prev) stat_rejoin_closed = cycle;
+    if (dm.rejoin_open && !stat_rejoin_prev) begin
+      stat_rejoin_from = cycle;
+      stat_rejoin_seen = 0;
+      stat_rejoin_polls = 0;
+    end
+    if (!dm.rejoin_open && stat_rejoin_prev) begin
+      stat_rejoin_closed = cycle;
+      if (!dm.safe && stat_rejoin_polls >= StatusMinPolls) begin
+        stat_rejoins_judged++;
+        if (!stat_rejoin_seen)
+          sub_fail("status", $sformatf("STATUS rejoin bit during the rejoin from cycle %0d",
+                   stat_rejoin_from), $sformatf("set in one of %0d reads", stat_rejoin_polls),
+                   "never set");
+      end
+    end
     stat_rejoin_prev = dm.rejoin_open;
-    if (mode == OPK_MODE_DUAL && stat_dual_from < 0) stat_dual_from = cycle;
-    if (mode != OPK_MODE_DUAL) stat_dual_from = -1;
 
     // Rollback: from the mismatch to the restart of the pair
     if (mismatch_pending && !stat_rollback_open && dm.mode == OPK_MODE_DUAL) begin
@@ -1463,15 +1474,19 @@
       if (rdata[15]) stat_resync_high = 1;
     end
 
-    // Rejoin bit: set from the request until the release into TMR mode,
-    // which also changes the mode field. A refused request (permanent
-    // dropped core) is no rejoin.
+    // Rejoin bit: once set, it stays set until the release into TMR mode,
+    // which also changes the mode field. A request that waits for a close
+    // to end may be taken late, so the bit is only required to rise during
+    // the rejoin. A refused request (permanent dropped core) is no rejoin.
     if (rdata[1:0] == OPK_MODE_DUAL) begin
-      if (dm.rejoin_open && stat_rejoin_from >= 0 && stat_dual_from >= 0 &&
-          read_from > stat_rejoin_from + StatusRequestCycles &&
-          read_from > stat_dual_from + StatusRequestCycles && !rdata[17])
-        sub_fail("status", "STATUS rejoin bit", $sformatf(
-                 "set from the rejoin request at cycle %0d", stat_rejoin_from), "clear");
+      if (dm.rejoin_open && stat_rejoin_from >= 0 && read_from > stat_rejoin_from) begin
+        stat_rejoin_polls++;
+        if (stat_rejoin_seen && !rdata[17])
+          sub_fail("status", "STATUS rejoin bit", $sformatf(
+                   "set until the release into TMR mode, once set in the rejoin from cycle %0d",
+                   stat_rejoin_from), "clear");
+        if (rdata[17]) stat_rejoin_seen = 1;
+      end
       if (!dm.rejoin_open && rdata[17] && read_from > stat_rejoin_closed + StatusEndCycles)
         sub_fail("status", "STATUS rejoin bit", "clear with no rejoin requested", "set");
       if (dm.rejoin_open && rdata[17]) hit("status.rejoin_seen");
@@ -2205,8 +2220,9 @@
     end
     if (rollback_measure_test())
       $display("INFO most reads in flight at the plant %0d of %0d", load_peak, Cfg.outstanding);
-    $display("MEASURE status_sequence_polls build=%s polls=%0d rollbacks_judged=%0d resyncs_judged=%0d",
-             cfg.build_name, stat_polls, stat_rollbacks_judged, stat_resyncs_judged);
+    $display("MEASURE status_sequence_polls build=%s polls=%0d rejoins_judged=%0d rollbacks_judged=%0d resyncs_judged=%0d",
+             cfg.build_name, stat_polls, stat_rejoins_judged, stat_rollbacks_judged,
+             stat_resyncs_judged);
     rollback_report();
     if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test && !dual_more_no_figure() &&
         (!dm.safe || rollback_measure_test())) begin
