@@ -1159,10 +1159,12 @@ on the small build finds line fills that the cores had queued but not handed
 over, and the cores fetch them again at their first use after the release.
 The reference read stream expects them there (section 3), and these runs pass.
 
-A deny that arrives after an accept, during the exit handshake, or in the
-copy phase of a rejoin is a change that the protocol forbids, and the
-interface specification gives no outcome for the dropped core in these
-cases, so they are not tested. PC-3 places the late acknowledge with a random
+Answers that change while QREQn is low, and a loss of the dropped core's run
+state in the copy phase of its rejoin, are tested against section 10.2 of the
+interface specification (section 11.6). A QDENY that rises during the exit
+handshake (QREQn high, QACCEPTn low), and a loss of the run state between the
+channel reaching run and the reset of the pair cores, where either outcome of
+that section may apply, are not tested. PC-3 places the late acknowledge with a random
 delay, and whether it arrives after the restore is printed but not required.
 Only pc8b on the large build had reads in flight at the mismatch, and the
 loaded rollback figures are those of section 7.
