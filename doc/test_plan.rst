@@ -1031,10 +1031,10 @@ Mask and offsets change only at a release      Port checks of section 9.3,     P
                                                release offsets of section 4    mode_* runs
 Every Q-Channel output change follows the      Power-controller model in every Passes
 protocol                                       dual-mode run, port checks
-minstret of the rejoined core, and minstret    mode_rejoin_minstret, state     Passes on the small
-written at every restore                       writes of every dual-mode run   build
-STATUS rejoin, rollback and                    ``NAME_status`` of every        Passes in the runs
-resynchronization bits during their sequences  dual-mode and mode run          of section 11.6
+minstret of the rejoined core, and minstret    mode_rejoin_minstret, state     Passes
+written at every restore                       writes of every dual-mode run
+STATUS rejoin, rollback and                    ``NAME_status`` of every        See section 11.6
+resynchronization bits during their sequences  dual-mode and mode run
 QDENY after an accept, QACCEPTn after a deny   mode_qch_late_deny,             See section 11.6
 and withdrawn answers while QREQn is low       mode_qch_late_accept,
                                                mode_qch_withdraw
@@ -1168,6 +1168,53 @@ that section may apply, are not tested. PC-3 places the late acknowledge with a 
 delay, and whether it arrives after the restore is printed but not required.
 Only pc8b on the large build had reads in flight at the mismatch, and the
 loaded rollback figures are those of section 7.
+
+11.6 Power rules and safe-state STATUS
+--------------------------------------
+
+The tests of answers that change while QREQn is low, of a loss of the run
+state in a rejoin and of STATUS in the safe state follow sections 10.2 and
+10.3 of the interface specification. They were run with seed 1 on both builds
+of this revision, and on the small build once more with the mode and power
+manager and Q-Channel controller that implement these sections. The table
+below gives the results.
+
+=======================  ==========================  ==========================
+Test                     Both builds                 Small build, manager of
+                                                     sections 10.2 and 10.3
+=======================  ==========================  ==========================
+mode_qch_late_deny       Passes                      Passes
+mode_qch_late_accept     Passes                      Passes
+mode_qch_withdraw        Fails, known issue: the     Passes
+                         rejoin after a withdrawn
+                         accept does not complete
+mode_qch_deny_copy       Fails, known issue: core 2  Fails in the same way
+                         is released alone with the
+                         state of the rejoin copy
+mode_safe_status         ``NAME_safe_status`` fails, Passes
+                         known issue: the rollback
+                         bit reads 1 in the safe
+                         state
+mode_rejoin_minstret     Passes                      Passes
+=======================  ==========================  ==========================
+
+In mode_qch_deny_copy QDENY rises on core 2 in the copy phase and falls 300
+cycles later. The pair is released into TMR mode while core 2 stays in reset.
+When QDENY falls, core 2 is released alone with the state written in the
+rejoin copy, 60 records behind the pair, and is charged AHEAD with a TRANSIENT
+decision. Section 10.2 requires a resynchronization of the core with RESYNC_DONE
+once its domain runs again.
+
+The sample runs of this revision judged the rejoin bit by an earlier rule,
+which required it 16 cycles after the request. That rule failed in
+mode_round_trip_s3 and mode_deny_write_s3 (small build) and in mode_deny_write
+and mode_deny_continue (large build), and every other STATUS result of the
+sample passed. In the traced run of mode_round_trip_s3 the MODE write of TMR
+met an epoch close, and the rejoin bit rose right after the close resumed the
+pair, 69 cycles after the write. The rule of section 11.3 fixes only the
+points that the interface specification gives. It was run in the six runs
+of the right-hand column above and in mode_round_trip_s3 and
+mode_deny_write_s3 with that manager, and passed in all of them.
 
 12. Code coverage
 =================
