@@ -619,7 +619,11 @@ is not listed fails the run.
 
 A failing dual-mode test stops at its first failure, and
 ``dv/tb/known_issues.txt`` gives that failure, so its checks beyond it have not
-run. The buckets of the pair cores are not checked after a dual-mode mismatch,
+run. The dual-mode counter prediction lacks the charge of the second fault
+of PC-2 and keeps, after the block reset of reset_resync, the charge of a fault
+that does not fire again, so ``pc2_s0``, ``pc2_s3`` and ``reset_resync`` fail
+their ``NAME_counters`` result and are listed as known issues. The buckets of
+the pair cores are not checked after a dual-mode mismatch,
 and after a mismatch of a dual_kind test or a resume PC difference the counters
 of the pair cores are held within bounds only (section 4.1). The protocol cases that depend on an exact
 cycle (PC-2, PC-4, PC-8, PC-10, PC-14) place the fault by program position or
