@@ -18,6 +18,13 @@
   int                more_poll_count;
   int                more_rejoin_start;
   int                more_rejoin_cycles      [$];
+  bit                more_withdrawn          [NumCores];
+
+  // minstret of the rejoined core
+  bit                more_minstret_on;
+  bit                more_minstret_armed;
+  int                more_minstret_reads;
+  int                more_minstret_restores;
 
   // Dual-mode R and interrupt latency toward the pair
   bit                more_latency_prev;
@@ -57,12 +64,17 @@
     more_poll_count = 0;
     more_rejoin_start = -1;
     more_rejoin_cycles.delete();
+    more_minstret_on = 0;
+    more_minstret_armed = 0;
+    more_minstret_reads = 0;
+    more_minstret_restores = 0;
     for (int c = 0; c < int'(NumCores); c++) begin
       more_read_max[c] = -1000;
       more_irq_max[c] = -1000;
       more_out_cycles[c] = 0;
       more_rst_prev[c] = 0;
       more_qreqn_prev[c] = 1;
+      more_withdrawn[c] = 0;
     end
     more_latency_prev = 0;
     more_split(dual_test);
@@ -85,21 +97,82 @@
                             "mode_deny_continue", "mode_rollback_exit", "mode_rollback_continue",
                             "mode_rollback_qactive", "mode_write_entry", "mode_write_copy",
                             "mode_reset_tmr", "mode_reset_safe", "mode_reset_copy",
-                            "mode_reset_denied"}))
+                            "mode_reset_denied", "mode_rejoin_minstret", "mode_qch_late_deny",
+                            "mode_qch_late_accept", "mode_qch_withdraw", "mode_safe_status",
+                            "mode_qch_deny_copy"}))
       return;
     more_on = 1;
     add_result("ports");
+
+    // minstret reads all through the run, none of mcycle
+    if (dual_test == "mode_rejoin_minstret") begin
+      more_minstret_on = 1;
+      add_result("minstret");
+      prog = more_counter_program(4000);
+    end
 
     // Longer program for the tests with several rounds
     if (dual_test inside {"mode_round_trip", "mode_deny_write", "mode_deny_qactive",
                           "mode_deny_continue"})
       prog = make_random(12000, "fills", 0);
     if (more_words[1] == "reset") dual_reset_test = 1;
-    if (dual_test == "mode_reset_safe") begin
+    if (dual_test == "mode_safe_status") add_result("safe_status");
+    if (dual_test inside {"mode_reset_safe", "mode_safe_status"}) begin
       prologue(RegPairThreshold, 32'h10);
       dm.pair_threshold = 16;
       dual_safe_expected = 1;
     end
+  endfunction
+
+  function automatic tb_program more_counter_program(int length);
+    tb_seq_gen gen;
+    void'($urandom(cfg.seed));
+    gen = new(cfg);
+    gen.prologue();
+    while (gen.prog.ops.size() < length) begin
+      gen.random_body(gen.prog.ops.size() + gen.rand_range(20, 60), 1);
+      gen.counter_read(0);
+    end
+    gen.end_op();
+    gen.prog.name = "minstret";
+    return gen.prog;
+  endfunction
+
+  // ==========================================================================
+  // minstret of the rejoined core
+  // ==========================================================================
+
+  // The rejoin restores core 2 with the count of the voted stream at the
+  // restore point, the same as the pair cores
+  function automatic void more_minstret_written(int core, int position, logic [63:0] value);
+    if (!more_minstret_on || core != 2 || more_rejoin_start < 0) return;
+    more_minstret_restores++;
+    $display("INFO cycle=%0d core 2 minstret written %0d at record %0d", cycle, value & cfg.xmask(),
+             position);
+  endfunction
+
+  // Every minstret read that the rejoined core retires returns the count
+  // of the program up to that read
+  function automatic void more_ret_seen(int core, int lane, int position);
+    int op;
+    logic [63:0] expected;
+    logic [63:0] seen;
+    if (!more_minstret_on || !more_minstret_armed || core != 2) return;
+    if (position < 0 || position >= model.exp_ret_op.size()) return;
+    if ((64'(core_ret_pc[core][lane]) & cfg.xmask()) != (model.exp_ret[position].pc & cfg.xmask())) begin
+      sub_fail("minstret", $sformatf("core 2 record %0d after the rejoin", position), $sformatf(
+               "PC %h", model.exp_ret[position].pc & cfg.xmask()), $sformatf(
+               "%h", core_ret_pc[core][lane]));
+      return;
+    end
+    op = model.exp_ret_op[position];
+    if (prog.ops[op].counter != CsrMinstret) return;
+    expected = prog.ops[op].rec.rd_value & cfg.xmask();
+    seen = 64'(core_ret_rd_value[core][lane]) & cfg.xmask();
+    more_minstret_reads++;
+    if (seen != expected)
+      sub_fail("minstret", $sformatf("core 2 minstret read at record %0d after the rejoin", position),
+               $sformatf("%0d", expected), $sformatf("%0d", seen));
   endfunction
 
   // ==========================================================================
@@ -122,11 +195,13 @@
         if (core_rst_n[c] && !more_rst_prev[c]) more_last_release <= cycle;
         if (core_resume[c]) more_last_release <= cycle;
 
-        // QREQn falls only in run, and rises only once stopped or denied
+        // QREQn falls only in run, and rises only once stopped or denied. An
+        // answer withdrawn while QREQn was low still counts as the answer.
         if (more_qreqn_prev[c] && !core_qreqn[c] && !(core_qacceptn[c] && !core_qdeny[c]))
           sub_fail("ports", $sformatf("core %0d QREQn fall", c), "only with QACCEPTn high and QDENY low",
                    $sformatf("QACCEPTn %b QDENY %b", core_qacceptn[c], core_qdeny[c]));
-        if (!more_qreqn_prev[c] && core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c])
+        if (!more_qreqn_prev[c] && core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c] &&
+            !more_withdrawn[c])
           sub_fail("ports", $sformatf("core %0d QREQn rise", c), "only with QACCEPTn low or QDENY high",
                    "QACCEPTn high, QDENY low");
         more_rst_prev[c] <= core_rst_n[c];
@@ -140,6 +215,8 @@
     logic [31:0] rdata;
     logic [2:0]  mask;
     logic [2:0]  qrun;
+    int          read_from;
+    read_from = cycle;
     reg_read(RegStatus, rdata);
     more_poll_count++;
     mask = rdata[4:2];
@@ -167,6 +244,7 @@
       sub_fail("ports", "STATUS rollback bit", "clear in TMR mode", "set");
     if (rdata[15] && rdata[1:0] == OPK_MODE_DUAL)
       sub_fail("ports", "STATUS resynchronization bit", "clear in dual mode", "set");
+    status_judge(rdata, read_from);
     more_status_prev = rdata;
     more_status_prev_cycle = cycle;
   endtask
@@ -175,10 +253,11 @@
   // Waits that poll STATUS
   // ==========================================================================
 
+  // Polling stops at a failure, because the end checks then take the APB
   task automatic more_wait_cycles(int count);
     int start;
     start = cycle;
-    while (int'(cycle) - start < count) more_poll();
+    while (int'(cycle) - start < count && !dual_stop()) more_poll();
   endtask
 
   task automatic more_wait_records(int count, int limit, output bit ok);
@@ -541,6 +620,202 @@
         if (ok) check_status("after the entry requested during the copy phase");
       end
 
+      // Rejoin, then the minstret reads of core 2
+      "mode_rejoin_minstret": begin
+        set_policy(2, PolicyAccept, 40, 30);
+        more_wait_records(300, 20000, ok);
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) wait_dropped_settled(4000, ok);
+        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 400, 40000, ok);
+        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
+        if (ok && !dual_stop()) begin
+          more_minstret_armed = 1;
+          more_wait_records(int'(mon_count) + 600, 40000, ok);
+        end
+        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) check_status("after the rejoin");
+        if (ok && !dual_stop() && more_minstret_restores != 1)
+          sub_fail("minstret", "minstret writes to core 2 at the rejoin", "1", $sformatf(
+                   "%0d", more_minstret_restores));
+        if (ok && !dual_stop() && more_minstret_reads < 5)
+          sub_fail("minstret", "minstret reads of core 2 after the rejoin", "at least 5", $sformatf(
+                   "%0d", more_minstret_reads));
+        $display("INFO cycle=%0d core 2 minstret reads checked after the rejoin %0d", cycle,
+                 more_minstret_reads);
+      end
+
+      // QDENY rises on the stopped channel of the dropped core: no deny bit,
+      // no QCH_DENY, the core counts as powered off and powers up at the
+      // rejoin
+      "mode_qch_late_deny": begin
+        set_policy(2, PolicyAccept, 40, 30);
+        more_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
+        if (ok && !dual_stop()) begin
+          more_wait_cycles(20);
+          mark_event();
+          qch[2].cmd_late_deny = 1;
+          hit("mode.qch.late_deny");
+          more_wait_cycles(200);
+          check_status("after QDENY rose on the stopped channel");
+          check_dropped_held("after QDENY rose on the stopped channel");
+          more_wait_records(int'(mon_count) + 300, 40000, ok);
+        end
+        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
+        if (ok && !dual_stop() && qch[2].exits != 1)
+          fail("core 2 power-up at the rejoin", "one exit handshake", $sformatf("%0d", qch[2].exits));
+        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) check_status("after the rejoin that followed the late deny");
+      end
+
+      // QACCEPTn falls on the denied channel: the core stays denied with its
+      // deny bit, one QCH_DENY, and rejoins without power-up
+      "mode_qch_late_accept": begin
+        set_policy(2, PolicyDeny, 40, 30);
+        more_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok && !dual_stop()) begin
+          more_wait_cycles(20);
+          mark_event();
+          qch[2].cmd_late_accept = 1;
+          hit("mode.qch.late_accept");
+          more_wait_cycles(200);
+          check_status("after QACCEPTn fell on the denied channel");
+          check_dropped_held("after QACCEPTn fell on the denied channel");
+          more_wait_records(int'(mon_count) + 300, 40000, ok);
+        end
+        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
+        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) check_status("after the rejoin that followed the late accept");
+        more_deny_codes(1);
+      end
+
+      // Accept withdrawn, then deny withdrawn, each followed by a rejoin
+      // that raises QREQn with the channel showing no answer
+      "mode_qch_withdraw": begin
+        set_policy(2, PolicyAccept, 40, 30);
+        more_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
+        if (ok && !dual_stop()) begin
+          more_wait_cycles(20);
+          mark_event();
+          more_withdrawn[2] = 1;
+          qch[2].cmd_withdraw = 1;
+          hit("mode.qch.withdraw_accept");
+          more_wait_cycles(200);
+          check_status("after the accept was withdrawn");
+          check_dropped_held("after the accept was withdrawn");
+          more_wait_records(int'(mon_count) + 300, 40000, ok);
+        end
+        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
+        more_withdrawn[2] = 0;
+        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) check_status("after the rejoin that followed the withdrawn accept");
+        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok && !dual_stop()) begin
+          dm.deny[2] = 1'b0;
+          set_policy(2, PolicyDeny, 40, 30);
+          more_enter(ok);
+        end
+        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok && !dual_stop()) begin
+          more_wait_cycles(20);
+          mark_event();
+          more_withdrawn[2] = 1;
+          qch[2].cmd_withdraw = 1;
+          hit("mode.qch.withdraw_deny");
+          more_wait_cycles(200);
+          check_status("after the deny was withdrawn");
+          check_dropped_held("after the deny was withdrawn");
+          more_wait_records(int'(mon_count) + 300, 40000, ok);
+        end
+        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
+        more_withdrawn[2] = 0;
+        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) check_status("after the rejoin that followed the withdrawn deny");
+        more_deny_codes(1);
+      end
+
+      // QDENY rises on core 2 in the copy phase of its rejoin, after the
+      // rejoin command was issued: the rejoin completes into TMR mode with
+      // core 2 out of the vote mask, and core 2 is resynchronized once
+      // QDENY falls, with no TRANSIENT code and no counter charge
+      "mode_qch_deny_copy": begin
+        set_policy(2, PolicyAccept, 40, 30);
+        more_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) wait_dropped_settled(4000, ok);
+        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok && !dual_stop()) begin
+          mark_event();
+          dm.rejoin();
+          more_rejoin_start = cycle;
+          mode_write(0);
+          more_wait_copy(6000, ok);
+        end
+        if (ok && !dual_stop()) begin
+          dm.need(OPK_FAULT_RESYNC_DONE, 2);
+          qch[2].deny_raise_cycles = 300;
+          qch[2].cmd_deny_raise = 1;
+          hit("mode.qch.deny_copy");
+          more_wait_mode(OPK_MODE_TMR, 4000, "rejoin completed after the loss in the copy phase", ok);
+        end
+        if (ok && !dual_stop()) begin
+          logic [31:0] rdata;
+          more_wait_cycles(30);
+          reg_read(RegStatus, rdata);
+          if (qch_state(2) == OPK_Q_CONTINUE && rdata[4:2] != 3'b011)
+            fail("STATUS vote mask after the rejoin with core 2 out of run", "011", $sformatf(
+                 "%b", rdata[4:2]));
+          start = cycle;
+          while (qch_state(2) != OPK_Q_RUN && int'(cycle) - start < 2000) more_poll();
+          more_wait_cycles(3000);
+          check_status("after the resynchronization of core 2");
+        end
+      end
+
+      // Safe state from the pair bucket while the quiescence request of the
+      // entry waits for its answer. STATUS in the safe state, a deny that
+      // arrives there, and a MODE write of TMR that starts no rejoin.
+      "mode_safe_status": begin
+        set_policy(2, PolicyDeny, 40, 30);
+        qch[2].hold_answer = 1;
+        more_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) more_enter(ok);
+        if (ok && !dual_stop()) wait_request(2, 2000, ok);
+        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok && !dual_stop()) inject_mismatch(0, "ret0", 2, ok);
+        if (ok && !dual_stop()) begin
+          start = cycle;
+          while (!safe_seen && int'(cycle) - start < 4000) @(posedge clk);
+          if (!safe_seen) begin
+            fail("safe state", "requested by the pair bucket", "none");
+            ok = 0;
+          end
+        end
+        if (ok && !dual_stop()) begin
+          more_wait_cycles(20);
+          more_safe_status("in the safe state with the request of core 2 pending");
+          mark_event();
+          qch[2].cmd_answer = 1;
+          hit("mode.safe.deny");
+          more_wait_cycles(100);
+          if (qch[2].denies != 1)
+            fail("core 2 deny in the safe state", "given by the controller", "none");
+          more_safe_status("after the deny in the safe state");
+          if (!dual_stop()) mode_write(0);
+          more_wait_cycles(300);
+          if (core_qreqn[2])
+            fail("MODE write of TMR in the safe state", "no rejoin, QREQn of core 2 low", "high");
+          more_safe_status("after a MODE write of TMR in the safe state");
+        end
+        qch[2].hold_answer = 0;
+        more_deny_codes(1);
+      end
+
       // Block resets, each with an access in the first cycle after it
       "mode_reset_tmr": begin
         more_wait_records(800, 20000, ok);
@@ -597,6 +872,42 @@
 
       default: fail("setup", "mode test sequence", dual_test);
     endcase
+  endtask
+
+  // QCH_DENY codes: one per deny given by the controller, whatever the
+  // channel's inputs did after it
+  function automatic void more_deny_codes(int expected);
+    int count;
+    count = 0;
+    foreach (codes[i]) if (codes[i].kind == OPK_FAULT_QCH_DENY) count++;
+    if (count != expected)
+      code_fail($sformatf("%0d QCH_DENY code%s", expected, (expected == 1) ? "" : "s"), $sformatf(
+                "%0d", count));
+  endfunction
+
+  // STATUS in the safe state. The vote mask is the model's mask when the
+  // safe state started less the cores out of run, and the sequence bits
+  // read zero. The excluded field follows the classifier and is not judged.
+  task automatic more_safe_status(string when);
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    logic [31:0] care;
+    logic [2:0]  run;
+    if (dual_stop()) return;
+    for (int c = 0; c < int'(NumCores); c++)
+      run[c] = core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c];
+    expected = '0;
+    expected[1:0] = OPK_MODE_SAFE;
+    expected[4:2] = dm.mask & run;
+    expected[7:5] = run;
+    expected[13:11] = dm.permanent;
+    expected[14] = 1'b1;
+    expected[20:18] = dm.deny;
+    care = 32'h003F_F8FF;
+    reg_read(RegStatus, rdata);
+    if ((rdata & care) != (expected & care))
+      sub_fail("safe_status", $sformatf("STATUS %s", when), $sformatf("%h under mask %h",
+               expected & care, care), $sformatf("%h", rdata));
   endtask
 
   // Reset of the block in the safe state. The run then starts over and
