@@ -69,9 +69,12 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 | `make coverage` | Line and branch coverage of `rtl/` and the test-plan cover points, from the data that `make test` wrote; exclusions in `dv/coverage/exclusions.tsv` |
 | `make mutants` | The rows of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make mutant_proofs` | eqy proofs of the table rows that are equivalent (outside CI) |
-| `make formal` | SymbiYosys proofs of the store-hold buffer, read merge, absent classifier lane and single-fault masking |
+| `make formal` | SymbiYosys proofs of the store-hold buffer, read merge, absent classifier lane, single-fault masking of the aligner and voter, and single-fault masking of the bus voter |
 | `make model` | rumur protocol models, Debian package `rumur` (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
+| `make pnr` | OpenROAD flow layout of the small build's units one at a time, from one configuration and one SDC, timed at the slow and fast corners, needs `FLOW_HOME` (outside CI) |
+| `make gate_xcheck` | Icarus run of the synthesized small build from an unknown reset, checking that every control output is known (outside CI) |
+| `make gate_test` | One top-level test on the gate-level netlist of the small build (outside CI) |
 | `make power` | OpenSTA `report_power` on gate-level activity of a top-level test, traffic and idle windows, small build (outside CI) |
 
 `make ci` runs `make test` with lint and elab beside it, then `make coverage`,
@@ -133,6 +136,7 @@ buckets.
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` | full proofs on 4 entries (progress on 2) | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
+| Single-fault masking of the bus voter: voted AW, W, AR and acknowledge streams equal the fault-free stream, every report names only the faulty core, 4-bit records, 8 slots, stagger 1 | `make formal` (`formal_bus_voter`) | bounded proofs, depth 12 (AW, AR), 13 (acknowledge), 10 (AW with W); each of the 18 assertions fails on at least one of 27 planted faults | proof |
 | Classifier with the absent lane of the small build: counters of RET1 stay zero from reset | `make formal` | full proof (k-induction) | proof |
 | Protocol models, mode and store hold | `make model` | no error, 321 k and 1.54 M states | no deadlock or violation |
 
