@@ -196,6 +196,7 @@ module tb_fault_class
   bit          auto_mask;
   bit          bucket_exact;
   bit          pair_exact;
+  string       trace_case;
 
   function automatic void fail(string what, string expected, string seen);
     case_errors++;
@@ -611,6 +612,53 @@ module tb_fault_class
   endfunction
 
   // ==========================================================================
+  // Port trace
+  // ==========================================================================
+
+  // Prints the unit's inputs and outputs of every cycle of the cases whose
+  // full name (with the build) equals +trace=<name>
+  function automatic bit tracing();
+    return trace_case != "" && trace_case == {case_name, "_", BuildName};
+  endfunction
+
+  function automatic void trace_outputs();
+    string line;
+    if (!tracing()) return;
+    line = $sformatf("TRACE %0d out safe %0b roll %0b resync %0b perm %0b excl %b idle %0b pair %0d", step_no,
+                     safe_req, rollback_req, resync_req, perm_req, excluded, idle, pair_bucket);
+    if (fault_valid === 1'b1) line = {line, " code ", code_text(fault_code)};
+    if (drop_count != '0) line = {line, $sformatf(" drop %0d", drop_count)};
+    $display("%s", line);
+  endfunction
+
+  function automatic void trace_inputs();
+    string line;
+    if (!tracing()) return;
+    line = $sformatf("TRACE %0d in %s mask %b", step_no, st.mode.name(), st.mask);
+    for (int l = 0; l < NumLanes; l++)
+    if (lane_ok(l) && st.rpt[l].valid && !st.rpt[l].self_test && st.rpt[l].dis != '0)
+      line = {line, $sformatf(" rpt l%0d dis %b %s bit %0d", l, st.rpt[l].dis, st.rpt[l].kind.name(),
+                              st.rpt[l].first_bit)};
+    if (st.late_r != '0) line = {line, $sformatf(" late_r %b", st.late_r)};
+    if (st.late_b != '0) line = {line, $sformatf(" late_b %b", st.late_b)};
+    if (st.pc_mismatch) line = {line, " pc_mismatch"};
+    if (st.rollback_done) line = {line, " rollback_done"};
+    if (st.readmit != '0) line = {line, $sformatf(" readmit %b", st.readmit)};
+    if (st.ecc_corr || st.ecc_uncorr) line = {line, $sformatf(" ecc %0b%0b", st.ecc_uncorr, st.ecc_corr)};
+    if (st.seq_valid) line = {line, " seq ", code_text(st.seq_code)};
+    if (st.bus_valid) line = {line, " bus ", code_text(st.bus_code)};
+    if (st.clear) line = {line, " clear"};
+    $display("%s", line);
+  endfunction
+
+  function automatic void trace_expected(int first);
+    if (!tracing()) return;
+    for (int i = first; i < expected.size(); i++)
+      $display("TRACE %0d model %s source %0d%s", step_no, code_text(expected[i].code), expected[i].source,
+               expected[i].required ? "" : " optional");
+  endfunction
+
+  // ==========================================================================
   // Stimulus
   // ==========================================================================
 
@@ -673,11 +721,18 @@ module tb_fault_class
       @(negedge clk);
       step_no++;
       check_outputs();
+      trace_outputs();
       if (auto_mask && st.mode == OPK_MODE_TMR) st.mask = ~model.excluded;
       if (has_event() || retire_waiting()) quiet_since = 0;
       else if (quiet_since == 0) quiet_since = step_no;
       drive();
-      model_step();
+      trace_inputs();
+      begin
+        int queued;
+        queued = expected.size();
+        model_step();
+        trace_expected(queued);
+      end
       clear_events();
       for (int l = 0; l < NumLanes; l++) if (next_rpt[l].valid) st.rpt[l] = next_rpt[l];
       st.late_r = next_late_r;
@@ -1484,6 +1539,7 @@ module tb_fault_class
   initial begin
     int unsigned base;
     if (!$value$plusargs("seed=%d", base)) base = 1;
+    if (!$value$plusargs("trace=%s", trace_case)) trace_case = "";
     base = base + (Small ? 1000 : 0);
     failures = 0;
     case_count = 0;
