@@ -519,17 +519,26 @@ module tb_fault_class
     return ring[((step % RingDepth) + RingDepth) % RingDepth];
   endfunction
 
-  // A code is taken by the oldest matching expectation. Codes of one source
+  // A code is taken by the oldest matching required expectation, or else by
+  // the oldest matching optional one. An optional code that never left (a
+  // held-back mismatch) stays in the list, and a later required code with
+  // the same fields must not be matched against it. Codes of one source
   // leave in the order they entered, and among the codes of one cycle the
   // sequence, ECC, bus-error and lane sources leave in that order.
   function automatic void match_code();
     int index;
     index = -1;
     foreach (expected[i])
-    if (expected[i].code == fault_code && expected[i].step < step_no) begin
+    if (expected[i].code == fault_code && expected[i].step < step_no && expected[i].required) begin
       index = i;
       break;
     end
+    if (index < 0)
+      foreach (expected[i])
+      if (expected[i].code == fault_code && expected[i].step < step_no) begin
+        index = i;
+        break;
+      end
     if (index < 0) begin
       fail("fault code", "none", code_text(fault_code));
       return;
