@@ -10,6 +10,9 @@ FAULT_CLASS_SRC  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_fault_class.sv \
                     $(FAULT_CLASS_DIR)/tb_fault_class.sv
 FAULT_CLASS_SEED ?= 1
 
+# The port activity of one case is printed by running a binary by hand with
+# +trace=<case>_<build> (random_14_large, for example) next to +seed.
+
 # Testbench only: the model adds int charges to 16-bit counters
 FAULT_CLASS_VFLAGS := --binary $(UNIT_COVERAGE) --timing --assert -j 2 -I$(RTL_DIR) --top-module tb_fault_class \
                       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
