@@ -154,17 +154,18 @@ with its reason. The failing tests stay in the suite and are listed in
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
 | Idle power below 10 % of full-rate TMR | Missed target | Idle dynamic power is 38.7 % of full-rate TMR on the small build (`make power`, gate-level activity of `fault_free`, with the sequence units in the netlist). Sequential power takes 85 % of the idle figure, most of it in the bus-voter lane state (`doc/implementation.rst` section 10). The large build was not measured. |
 | Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner keeps 21,120 bits of copies in flops (large build) and the W, AW and AR slots of the bus voter 9,280 and 4,416 bits each, above the 4,096-bit threshold for a RAM macro, because each slot array is read at two places every cycle (`make synth`). |
-| Reset recovery and removal before layout | Not checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Layout was not run, so recovery and removal are unchecked. Hold is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
+| Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the four units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
-| Formal proofs of the rollback unit | Reduced | The read-merge data check is bounded (depth 6) and checks that bytes come from the read's own snapshot, not that each is the newest entry's. The drain step bound is proved on 2 entries. The bus voter lanes have no proof (test plan, section 9). |
+| Formal proofs of the rollback unit and bus voter | Reduced | The read-merge data check is bounded (depth 6) and checks that bytes come from the read's own snapshot, not that each is the newest entry's. The drain step bound is proved on 2 entries. The bus-voter proof is bounded (depth 10 to 13) at stagger 1 in TMR mode, without vote-mask changes, dual mode or self test, and has no bound on when a beat is voted; a full proof with `abc pdr` did not close within 12 minutes. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Permanent fault with a denied quiescence, small build | Failing test | `mode_perm_deny_c0` to `c2` fail on the small build: 3,000 cycles after the MODE write of TMR the vote mask reads empty with the permanent core excluded, and a device read follows with an older write unanswered. The large build passes. Not traced. |
-| Fills abandoned at a dual-mode entry | Testbench | `mode_deny_qactive`, `mode_deny_write_s0` and `mode_deny_write_s3` fail on the small build in their second round, because the reference model expects line fills that the entry halt abandoned (core contract rule 5) in their original order, while the cores fetch them again at first use. |
-| Classifier unit cases | Open | Eleven cases of the classifier unit testbench fail (`dv/known_issues.txt`). A retire report taken in the cycle after the safe request is not charged, while section 6.2 of the specification charges every report, and `idle_o` treats a retire charge blocked by an open rollback differently from a bus-lane one. The specification does not settle either point. The case `bucket_leak_threshold` copies the design's bucket value into its model before the threshold check, so it checks the compare, not the value. |
-| Test-plan cover points | Not hit | 24 of the 120 cover points of the test plan are never hit, listed with reasons in `dv/coverage/known_misses.txt`: fault codes on lanes that no test drives (AHEAD, LONE and LATE on several bus lanes, PERMANENT beyond RET0, SELF_TEST on lanes other than IACK) and the cycle watchdog, which only a failing run reaches. |
+| Classifier unit case at another seed | Testbench | With `FAULT_CLASS_SEED=3` the classifier unit case `charged_while_excluded_d1_small` fails: a LATE code taken one cycle after another core's code on the same lane finds the lane's code source still occupied and is counted as lost, which the unit reference does not predict because it keeps no pending code per source. The specification does not give the cycle in which a lane code enters its source relative to the decision codes of the same report. Seeds 1 to 8 were run on both builds; this is the only failing case (`dv/known_issues.txt`). |
+| Test-plan cover points | Not hit | 6 of the 122 cover points of the test plan are never hit, listed with reasons in `dv/coverage/known_misses.txt`: SELF_TEST on lanes RET0 to AR, which needs a broken voter compare that no port stimulus can make (section 11 of the specification), and the cycle watchdog, which only a failing run reaches. |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). |
 | Top-level file length | Missed rule | `rtl/opk_tmr_top.sv` holds 863 lines that are neither blank nor comments, most of them instance port connections, above the split guideline of about 600 lines of logic. The other RTL files are below it. |
-| Bus-lane idle and the report stage | Open | A bus lane reports idle while its report is still in its capture stage, so the settled condition of the sequences can be true for one cycle while a bus report is on its way to the classifier. Not tested. |
 | Synthesis figures | Not rerun | The `make synth` figures above were taken before the last changes to the classifier (retire report register), the bus voter (safe-state stop, removal of dropped write bursts), the rollback unit (close watchdog, device-read halt flag) and the split of the sequence engine. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` took 37 minutes with the formal proofs run before coverage and mutants, above the 30-minute aim. The recipe now runs the proofs beside the mutant run, which was not timed in a full run. |
-| Place and route | Not run | `make pnr` is not set up. |
+| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC. Four of eleven units were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier). The error signaling, writeback voter, input distributor, shadow state, retire aligner, rollback unit and bus voter have no layout result, the large build was not laid out, and paths that cross units without a flop are timed only before layout by `make synth`. |
+| Gate-level top-level test | Not run | `make gate_test` runs `fault_free` on the gate-level netlist of the small build. Its build did not finish in the time available, so the synthesized netlist has not passed a top-level test. `make gate_xcheck` passes (every control output known from the last reset cycle on). |
+| Loss of a core's run state after a rejoin issue | Failing test | `mode_qch_deny_copy` fails on both builds. A QDENY that rises on the dropped core in the copy phase of its rejoin keeps the core in reset at the release, but when QDENY falls the core leaves reset with the state of the rejoin copy and votes at once, instead of being resynchronized with the other cores (section 10.2). The sequence engine's run bit of the core stays set after the release and the vote mask takes the core back as soon as its channel runs. The same gap applies to any core whose domain leaves and regains its run state in TMR mode. The voters charge the stale core and resynchronize it, so the voted streams stay correct, but the test's codes and counters differ from the specification. |
+| Counter and bucket prediction | Partly exact | The reference model reads every COUNTER register at the end of every top-level test and compares PAIR_BUCKET exactly, but a TMR fault whose first charged lane depends on timing is held to at most one charge per counter, dual-mode mismatches on a timing-dependent lane and resume-PC differences are bounded, and the pair-core buckets after a dual-mode mismatch are not compared. The specification does not say whether a resume-PC difference moves a counter, whether pair-core buckets grow in dual mode, or where the leak period starts counting. |
