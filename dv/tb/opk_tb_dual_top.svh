@@ -42,6 +42,13 @@
   int              stat_resyncs_judged;
   int              stat_fired_prev;
 
+  // Pair holds seen at the ports, for STATUS reads that meet a close
+  localparam logic [31:0] VoteMaskField   = 32'h0000_001C;
+  localparam int          StatusHoldGrace = 4;
+  localparam int          StatusHoldTries = 4;
+  logic [2:0]      pair_halt_open;
+  int              pair_hold_last;
+
   // Plant settings applied at every start of the program
   bit              knob_defer;
   int unsigned     knob_r_latency;
@@ -220,7 +227,8 @@
         fail($sformatf("device read %0d on the voted master", ar_count), "issued once",
              "issued again");
       dev_ar_done[int'(ar_count)] = 1;
-      if (mode == OPK_MODE_DUAL && wr_open_total != 0)
+      // Write responses are counted by the port observer, which stops with the run
+      if (mode == OPK_MODE_DUAL && !obs_frozen && wr_open_total != 0)
         fail("device read in dual mode", "after every older write response", $sformatf(
              "%0d writes unanswered", wr_open_total));
     end
@@ -546,6 +554,7 @@
           second.reg_index = 0;
           second.delay = 20;
           core_faults.push_back(second);
+          dm.tmr_charge(second);
         end
         dual_safe_expected = 1;
       end
@@ -1031,6 +1040,20 @@
     if (running && rst_n && dual_on && dm != null && !obs_frozen) dual_observe();
   end
 
+  // Pair held at the ports: a halt sent and not yet resumed, or a reset
+  always @(posedge clk) begin
+    if (!rst_n || dm == null) begin
+      pair_halt_open = '0;
+      pair_hold_last = -1000;
+    end else begin
+      for (int c = 0; c < int'(NumCores); c++) begin
+        if (core_halt[c]) pair_halt_open[c] = 1'b1;
+        if (core_resume[c] || !core_rst_n[c]) pair_halt_open[c] = 1'b0;
+      end
+      if (((pair_halt_open | ~core_rst_n) & dm.mask) != '0) pair_hold_last = int'(cycle);
+    end
+  end
+
   // ==========================================================================
   // Sequence steps
   // ==========================================================================
@@ -1108,14 +1131,33 @@
     end
   endtask
 
+  // A close keeps the pair out of the vote mask from its boundary until the
+  // release reaches the leading core. A STATUS read that meets a hold of the
+  // pair at the ports is checked without the vote mask and made again once
+  // the pair runs. A vote mask of 000 outside such a hold still fails.
   task automatic check_status(string when);
     logic [31:0] rdata;
     logic [31:0] care;
+    logic [31:0] expected;
+    int          start;
     care = dm.status_care();
-    reg_read(RegStatus, rdata);
-    if ((rdata & care) != (dm.status_value() & care))
-      fail($sformatf("STATUS %s", when), $sformatf("%h under mask %h", dm.status_value() & care,
-           care), $sformatf("%h", rdata));
+    expected = dm.status_value();
+    for (int tries = 0; tries < StatusHoldTries; tries++) begin
+      start = int'(cycle);
+      reg_read(RegStatus, rdata);
+      if (!(dm.mode == OPK_MODE_DUAL && expected[4:2] != 3'b000 && care[4:2] == 3'b111 &&
+            rdata[4:2] == 3'b000 && pair_hold_last >= start - StatusHoldGrace))
+        break;
+      if ((rdata & care & ~VoteMaskField) != (expected & care & ~VoteMaskField)) break;
+      hit("dual.status_in_close");
+      start = int'(cycle);
+      while (int'(cycle) - pair_hold_last <= StatusHoldGrace && int'(cycle) - start < 4000)
+        @(posedge clk);
+      if (int'(cycle) - start >= 4000) break;
+    end
+    if ((rdata & care) != (expected & care))
+      fail($sformatf("STATUS %s", when), $sformatf("%h under mask %h", expected & care, care),
+           $sformatf("%h", rdata));
   endtask
 
   task automatic check_dropped_held(string when);
@@ -1330,6 +1372,25 @@
     end
   endtask
 
+  function automatic bit same_fault(tb_fault_t first, tb_fault_t second);
+    return first.core == second.core && first.kind == second.kind &&
+           first.at_op == second.at_op && first.bit_index == second.bit_index;
+  endfunction
+
+  // The reset clears the counters, and the restarted program arms only the
+  // faults of its setup again, so only their charges are kept
+  function automatic void reset_charges();
+    tb_charge_t kept[$];
+    foreach (dm.tmr_charges[i]) begin
+      bit armed;
+      armed = 0;
+      foreach (core_faults[f]) if (same_fault(core_faults[f], dm.tmr_charges[i].fault)) armed = 1;
+      foreach (faults[f]) if (same_fault(faults[f], dm.tmr_charges[i].fault)) armed = 1;
+      if (armed) kept.push_back(dm.tmr_charges[i]);
+    end
+    dm.tmr_charges = kept;
+  endfunction
+
   // Block and plant reset, then a register access in the first cycle
   task automatic block_reset(string when);
     logic [31:0] rdata;
@@ -1341,6 +1402,7 @@
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1;
+    reset_charges();
     start_run();
     regs.reset();
     dm.needs.delete();
