@@ -1141,10 +1141,10 @@
     logic [31:0] expected;
     int          start;
     care = dm.status_care();
-    expected = dm.status_value();
     for (int tries = 0; tries < StatusHoldTries; tries++) begin
       start = int'(cycle);
       reg_read(RegStatus, rdata);
+      expected = dm.status_value();
       if (!(dm.mode == OPK_MODE_DUAL && expected[4:2] != 3'b000 && care[4:2] == 3'b111 &&
             rdata[4:2] == 3'b000 && pair_hold_last >= start - StatusHoldGrace))
         break;
