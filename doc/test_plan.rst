@@ -673,10 +673,8 @@ is not listed fails the run.
 
 A failing dual-mode test stops at its first failure, and
 ``dv/tb/known_issues.txt`` gives that failure, so its checks beyond it have not
-run. The dual-mode counter prediction lacks the charge of the second fault
-of PC-2 and keeps, after the block reset of reset_resync, the charge of a fault
-that does not fire again, so ``pc2_s0``, ``pc2_s3`` and ``reset_resync`` fail
-their ``NAME_counters`` result and are listed as known issues. The buckets of
+run. The dual-mode counter prediction holds both faults of PC-2 and drops, at
+a block reset, the charges of faults that are not armed again. The buckets of
 the pair cores are not checked after a dual-mode mismatch,
 and after a mismatch of a dual_kind test or a resume PC difference the counters
 of the pair cores are held within bounds only (section 4.1). The protocol cases that depend on an exact
@@ -1187,15 +1185,12 @@ TMR to dual by register, traffic throughout,   dual_entry, dual_exit,          P
 streams equal to the fault-free program        mode_round_trip
 Dual to TMR by register, same checks           dual_exit, dual_qch_random,     Passes
                                                mode_round_trip
-Rejoin on QACTIVE, same checks                 dual_rejoin_qactive,            Passes, except
-                                               mode_round_trip,                mode_deny_qactive
-                                               mode_deny_qactive               on the small build
-                                                                               (section 9.5)
-Deny of a pending request arriving before,     mode_deny_write at S = 0, 2     Passes, except
-at or after the rejoin request                 and 3, mode_deny_qactive,       mode_deny_qactive
-                                               dual_deny_edge, pc7_s0, pc7_s3  and mode_deny_write
-                                                                               at S = 0 and 3 on
-                                                                               the small build
+Rejoin on QACTIVE, same checks                 dual_rejoin_qactive,            Passes
+                                               mode_round_trip,
+                                               mode_deny_qactive
+Deny of a pending request arriving before,     mode_deny_write at S = 0, 2     Passes
+at or after the rejoin request                 and 3, mode_deny_qactive,
+                                               dual_deny_edge, pc7_s0, pc7_s3
 Rejoin of a channel already denied, QDENY      dual_deny_entry,                Passes
 falling 0 to 600 cycles after QREQn rises      mode_deny_continue
 Deny of the quiescence request at dual entry   dual_deny_entry,                Passes
@@ -1376,29 +1371,20 @@ loaded rollback figures are those of section 7.
 
 The tests of answers that change while QREQn is low, of a loss of the run
 state in a rejoin and of STATUS in the safe state follow sections 10.2 and
-10.3 of the interface specification. They were run with seed 1 on both builds
-of this revision, and on the small build once more with the mode and power
-manager and Q-Channel controller that implement these sections. The table
-below gives the results.
+10.3 of the interface specification. They run with seed 1 on both builds in
+``make test``. The table below gives the results.
 
-=======================  ==========================  ==========================
-Test                     Both builds                 Small build, manager of
-                                                     sections 10.2 and 10.3
-=======================  ==========================  ==========================
-mode_qch_late_deny       Passes                      Passes
-mode_qch_late_accept     Passes                      Passes
-mode_qch_withdraw        Fails, known issue: the     Passes
-                         rejoin after a withdrawn
-                         accept does not complete
-mode_qch_deny_copy       Fails, known issue: core 2  Fails in the same way
-                         is released alone with the
+=======================  ======================================================
+Test                     Result
+=======================  ======================================================
+mode_qch_late_deny       Passes
+mode_qch_late_accept     Passes
+mode_qch_withdraw        Passes
+mode_qch_deny_copy       Fails, known issue: core 2 is released alone with the
                          state of the rejoin copy
-mode_safe_status         ``NAME_safe_status`` fails, Passes
-                         known issue: the rollback
-                         bit reads 1 in the safe
-                         state
-mode_rejoin_minstret     Passes                      Passes
-=======================  ==========================  ==========================
+mode_safe_status         Passes
+mode_rejoin_minstret     Passes
+=======================  ======================================================
 
 In mode_qch_deny_copy QDENY rises on core 2 in the copy phase and falls 300
 cycles later. The pair is released into TMR mode while core 2 stays in reset.
@@ -1407,16 +1393,11 @@ rejoin copy, 60 records behind the pair, and is charged AHEAD with a TRANSIENT
 decision. Section 10.2 requires a resynchronization of the core with RESYNC_DONE
 once its domain runs again.
 
-The sample runs of this revision judged the rejoin bit by an earlier rule,
-which required it 16 cycles after the request. That rule failed in
-mode_round_trip_s3 and mode_deny_write_s3 (small build) and in mode_deny_write
-and mode_deny_continue (large build), and every other STATUS result of the
-sample passed. In the traced run of mode_round_trip_s3 the MODE write of TMR
-met an epoch close, and the rejoin bit rose right after the close resumed the
-pair, 69 cycles after the write. The rule of section 11.3 fixes only the
-points that the interface specification gives. It was run in the six runs
-of the right-hand column above and in mode_round_trip_s3 and
-mode_deny_write_s3 with that manager, and passed in all of them.
+The rejoin bit is judged by the rule of section 11.3, which fixes only the
+points that the interface specification gives. A MODE write of TMR that meets
+an epoch close raises the bit only after the close resumes the pair (69 cycles
+after the write in mode_round_trip_s3 on the small build), so a fixed delay
+from the request is not required.
 
 12. Code coverage
 =================
