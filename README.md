@@ -158,7 +158,6 @@ with its reason. The failing tests stay in the suite and are listed in
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
 | Formal proofs of the rollback unit and bus voter | Reduced | The read-merge data check is bounded (depth 6) and checks that bytes come from the read's own snapshot, not that each is the newest entry's. The drain step bound is proved on 2 entries. The bus-voter proof is bounded (depth 10 to 13) at stagger 1 in TMR mode, without vote-mask changes, dual mode or self test, and has no bound on when a beat is voted; a full proof with `abc pdr` did not close within 12 minutes. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
-| Permanent fault with a denied quiescence, small build | Failing test | `mode_perm_deny_c0` to `c2` fail on the small build: 3,000 cycles after the MODE write of TMR the vote mask reads empty with the permanent core excluded, and a device read follows with an older write unanswered. The large build passes. Not traced. |
 | Classifier unit case at another seed | Testbench | With `FAULT_CLASS_SEED=3` the classifier unit case `charged_while_excluded_d1_small` fails: a LATE code taken one cycle after another core's code on the same lane finds the lane's code source still occupied and is counted as lost, which the unit reference does not predict because it keeps no pending code per source. The specification does not give the cycle in which a lane code enters its source relative to the decision codes of the same report. Seeds 1 to 8 were run on both builds; this is the only failing case (`dv/known_issues.txt`). |
 | Test-plan cover points | Not hit | 6 of the 122 cover points of the test plan are never hit, listed with reasons in `dv/coverage/known_misses.txt`: SELF_TEST on lanes RET0 to AR, which needs a broken voter compare that no port stimulus can make (section 11 of the specification), and the cycle watchdog, which only a failing run reaches. |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). |
