@@ -495,8 +495,10 @@ A store whose retire record and W beat are both decided in cycle t with all
 copies in, for example, closes both slots in cycle t + 1, and the two reports
 meet in the classifier in cycle t + 3.
 
-A bus lane is not idle while a report (of a close, a charge or a self test)
-is in its capture stage, in the cycle after the close, charge or test. The
+A bus lane is not idle while the report of a close or a charge is in its
+capture stage, in the cycle after the close or charge. A self-test report does
+not keep the lane busy, because the walk can take every idle slot and a
+sequence that waits for the lanes to settle would never start. The
 settled condition of the sequences (section 16.6) therefore stays low until the report is on the classifier input, where
 the classifier's own idle condition covers it.
 
@@ -1936,7 +1938,8 @@ epoch.
   bus voter being idle and the classifier's ``idle_o``.
 * ``opk_bus_voter``: ``idle_o`` is high when no AW burst waits for its W beats
   and every lane is idle. A lane is idle when it holds no undecided or open
-  slot, its voted output register is empty and no report is in its capture
-  stage. A report in the stage after it is on ``rpt_i`` of the classifier,
+  slot, its voted output register is empty and no close or charge report is
+  in its capture stage (a self-test report is left out, section 5.5). A report
+  in the stage after it is on ``rpt_i`` of the classifier,
   whose ``idle_o`` covers it, so no lane report is between the two idle
   conditions in any cycle.

@@ -645,8 +645,11 @@ module opk_bus_lane
                      || capture_valid_d || capture_valid_q || report_valid_q
                      || (out_valid_d != out_valid_q) || load_out;
 
-  // A report in its capture stage has not reached the classifier yet
-  assign idle_o = lane_empty && !out_valid_q && !capture_valid_q;
+  // A close or charge report in its capture stage has not reached the
+  // classifier yet. Self-test captures are left out, because the walk can
+  // take every idle slot and would otherwise keep the lane busy for good.
+  assign idle_o = lane_empty && !out_valid_q
+                && !(capture_valid_q && (capture_source_q != ReportSelfTest));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
