@@ -219,6 +219,49 @@ its slack rests on the minimum input delay of section 2. The two builds were
 synthesized side by side, one Yosys process each, on a machine shared with
 other jobs. The large build took 41 minutes and the small build 21 minutes.
 
+``make synth`` was run again on both builds after the answer decode of the
+Q-Channel controllers, the safe-state vote mask of the mode and power manager,
+charging after the safe request in the classifier and the load enables of
+section 10.2. The following table gives that run. The per-unit tables of
+section 4 and the paths of section 6 are those of the earlier run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Quantity
+     - Large
+     - Small
+   * - Cells
+     - 301,523
+     - 179,290
+   * - Flops
+     - 52,335
+     - 30,517
+   * - Clock gates (``ICGx1``)
+     - 812
+     - 784
+   * - Flops behind a clock gate
+     - 52,049 (99.5%)
+     - 30,224 (99.0%)
+   * - Cell area
+     - 40,584 um2
+     - 23,418 um2
+   * - Worst setup slack
+     - -88.6 ps (19 endpoints)
+     - +97.7 ps
+   * - Worst hold slack
+     - +51.3 ps
+     - +56.8 ps
+
+The large build fails setup. Its worst path starts at ``qreqn_q`` of the
+Q-Channel controller of core 1, passes the answer decode and the vote mask of
+``u_mode_pwr``, and ends at ``dec_offset_q`` of ``u_retire_align`` after the
+writeback voter, 51 cells deep. In the small build the corresponding path
+starts at ``safe_q`` of ``u_err_sig`` and keeps +97.7 ps. The path is to be
+shortened in the RTL by registering the run state of each channel, decoded
+from the synchronizer stage before the last.
+
 4. Flops per unit
 =================
 

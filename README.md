@@ -126,13 +126,16 @@ buckets.
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.4 % of lines, 99.2 % of branch arms; 96 of 120 test-plan cover points hit, 24 listed as known misses | 90 %, every cover point |
 | Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 33 killed (M19 and M20 by the classifier unit testbench); M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 on both builds); M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, no other load | `.ci/run` | 2,223 s (37 minutes): tests with lint and elab 19 minutes, formal 9 minutes, then coverage and mutants | 30 minutes |
-| Idle dynamic power against full-rate TMR, small build | `make power` | 38.7 % (0.708 mW against 1.831 mW) | below 10 % |
-| Setup slack at 2,500 ps, slow corner, before layout, large / small | `make synth` | +162.6 ps / +389.9 ps | no negative slack |
-| Hold slack, slow corner, before layout, large / small | `make synth` | +51.3 ps / +56.8 ps | no negative slack |
-| Cells, flops, clock gates, large build | `make synth` | 300,808, 52,260, 727 | |
-| Cells, flops, clock gates, small build | `make synth` | 178,084, 30,462, 676 | |
-| Cell area, large / small | `make synth` | 40,446 um2 / 23,300 um2 | |
-| Flops behind a clock gate, large / small | `make synth` | 97.3 % / 95.3 % | |
+| Idle dynamic power against full-rate TMR, small build, before the clock-enable changes of the lanes, aligner, read merge, store-hold buffer and shadow state | `make power` | 38.7 % (0.708 mW against 1.831 mW) | below 10 % |
+| Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +97.7 ps (from the safe-state flop of the error signaling through the vote mask into the retire aligner) | no negative slack |
+| Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
+| Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | -88.6 ps, 19 failing endpoints (TNS -417.9 ps), from the QREQn flop of a Q-Channel controller through the vote mask, the aligner and the writeback voter into the aligner's offset decode | no negative slack |
+| Hold slack, slow corner, before layout, large build | `make synth` | +51.3 ps | no negative slack |
+| Cells, flops, clock gates, large build | `make synth` | 301,523, 52,335, 812 (99.5 % of flops behind a clock gate) | |
+| Cell area, large build | `make synth` | 40,584 um2 | |
+| Cells, flops, clock gates, small build | `make synth` | 179,290, 30,517, 784 | |
+| Cell area, small build | `make synth` | 23,418 um2 | |
+| Flops behind a clock gate, small build | `make synth` | 99.0 % (95.3 % before the clock-enable changes) | |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` | full proofs on 4 entries (progress on 2) | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
@@ -152,8 +155,8 @@ with its reason. The failing tests stay in the suite and are listed in
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
-| Idle power below 10 % of full-rate TMR | Missed target | Idle dynamic power is 38.7 % of full-rate TMR on the small build (`make power`, gate-level activity of `fault_free`, with the sequence units in the netlist). Sequential power takes 85 % of the idle figure, most of it in the bus-voter lane state (`doc/implementation.rst` section 10). The large build was not measured. |
-| Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner keeps 21,120 bits of copies in flops (large build) and the W, AW and AR slots of the bus voter 9,280 and 4,416 bits each, above the 4,096-bit threshold for a RAM macro, because each slot array is read at two places every cycle (`make synth`). |
+| Idle power below 10 % of full-rate TMR | Missed target | Idle dynamic power was 38.7 % of full-rate TMR on the small build (`make power`, gate-level activity of `fault_free`). Load enables were then added to the bus-lane slot state, aligner flags, read-merge counts, store-hold flags and shadow-state stages, which cut the flops outside any clock gate from 1,438 to 280 of 30,517 (`make synth`). `make power` was not repeated on that netlist because its gate-level Verilator build did not finish in the time available, so no new figure is claimed. The clock pins of the 784 clock gates and the ungated flops of the sequence, mode and error units remain (`doc/implementation.rst` section 10). |
+| Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. `make synth` reports them and fails its array check. |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the four units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
 | Formal proofs of the rollback unit and bus voter | Reduced | The read-merge data check is bounded (depth 6) and checks that bytes come from the read's own snapshot, not that each is the newest entry's. The drain step bound is proved on 2 entries. The bus-voter proof is bounded (depth 10 to 13) at stagger 1 in TMR mode, without vote-mask changes, dual mode or self test, and has no bound on when a beat is voted; a full proof with `abc pdr` did not close within 12 minutes. |
@@ -162,7 +165,7 @@ with its reason. The failing tests stay in the suite and are listed in
 | Test-plan cover points | Not hit | 6 of the 122 cover points of the test plan are never hit, listed with reasons in `dv/coverage/known_misses.txt`: SELF_TEST on lanes RET0 to AR, which needs a broken voter compare that no port stimulus can make (section 11 of the specification), and the cycle watchdog, which only a failing run reaches. |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). |
 | Top-level file length | Missed rule | `rtl/opk_tmr_top.sv` holds 863 lines that are neither blank nor comments, most of them instance port connections, above the split guideline of about 600 lines of logic. The other RTL files are below it. |
-| Synthesis figures | Not rerun | The `make synth` figures above were taken before the last changes to the classifier (retire report register), the bus voter (safe-state stop, removal of dropped write bursts), the rollback unit (close watchdog, device-read halt flag) and the split of the sequence engine. |
+| Setup timing of the large build | Failing | `make synth` of the large build fails setup by 88.6 ps at 400 MHz on 19 endpoints. The path starts at the QREQn flop of a Q-Channel controller, passes the answer decode added to the controller and the vote mask of the mode and power manager, and ends in the offset decode and forward flags of the retire aligner after the writeback voter (51 cells). Before that decode was added the same path had +145.7 ps. The fix belongs in the RTL (the run state of each channel can be decoded one cycle earlier from the synchronizer stage before the last and registered) and has not been made. The small build meets setup with +97.7 ps on the corresponding path from the safe-state flop. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` took 37 minutes with the formal proofs run before coverage and mutants, above the 30-minute aim. The recipe now runs the proofs beside the mutant run, which was not timed in a full run. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC. Four of eleven units were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier). The error signaling, writeback voter, input distributor, shadow state, retire aligner, rollback unit and bus voter have no layout result, the large build was not laid out, and paths that cross units without a flop are timed only before layout by `make synth`. |
 | Gate-level top-level test | Not run | `make gate_test` runs `fault_free` on the gate-level netlist of the small build. Its build did not finish in the time available, so the synthesized netlist has not passed a top-level test. `make gate_xcheck` passes (every control output known from the last reset cycle on). |
