@@ -1445,19 +1445,19 @@ regression are missing. The report (``coverage/report.txt`` in the build
 folder) gives the figures per file, the largest uncovered regions and the
 branch arms never taken. The merged data is also written as an lcov file.
 
-The figures below were measured by ``make coverage`` after ``make test`` (690
+The figures below were measured by ``make coverage`` after ``make test`` (735
 top-level runs and seven unit testbenches) in the last clean-clone CI run. The
-24 cover points never hit are listed with their reasons in
-``dv/coverage/known_misses.txt``: 23 pairs of fault-code kind and lane (AHEAD,
-LONE, PERMANENT and SELF_TEST on most lanes) and ``watchdog.expired``, which
-only a run that fails on its cycle watchdog can hit.
+6 cover points never hit are listed with their reasons in
+``dv/coverage/known_misses.txt``: SELF_TEST on lanes RET0 to AR, which needs a
+broken voter compare, and ``watchdog.expired``, which only a run that fails on
+its cycle watchdog can hit.
 
 =========================  ==============  ==========  ========
 Figure                     Covered         Excluded    Limit
 =========================  ==============  ==========  ========
-Lines                      2816 of 2832    26          90 %
+Lines                      2862 of 2878    26          90 %
                            (99.4 %)
-Branch arms                1034 of 1042    24          90 %
+Branch arms                1040 of 1048    24          90 %
                            (99.2 %)
-Test-plan cover points     96 of 120       none        120
+Test-plan cover points     116 of 122      none        122
 =========================  ==============  ==========  ========

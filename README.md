@@ -122,8 +122,8 @@ buckets.
 | The same, small build | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 194 cycles (3 reads outstanding) / 179 cycles (4) | at most 400 |
 | Longest epoch counted at the core ports, full retire rate, S = 3, large / small | `make test` (`rollback_latency`) | 233 / 236 retires | at most EPOCH_LEN (256) |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 112 to 163 / 79 to 82 cycles; the rejoin completes 2,593 to 2,688 cycles after its request | at most 400 |
-| Test results, unit testbenches and 690 top-level runs, both builds | `make test` | 3,878 results passed, 0 unexpected failures, 49 failing results listed as known (`dv/known_issues.txt`, `dv/tb/known_issues.txt`) | |
-| Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.4 % of lines, 99.2 % of branch arms; 96 of 120 test-plan cover points hit, 24 listed as known misses | 90 %, every cover point |
+| Test results, unit testbenches and 735 top-level runs, both builds | `make test` | 4,454 results passed (3,601 of them top-level), 0 unexpected failures, 10 failing results listed as known (`dv/tb/known_issues.txt`) | |
+| Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.4 % of lines, 99.2 % of branch arms; 116 of 122 test-plan cover points hit, 6 listed as known misses | 90 %, every cover point |
 | Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 33 killed (M19 and M20 by the classifier unit testbench); M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 on both builds); M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, no other load | `.ci/run` | 2,223 s (37 minutes): tests with lint and elab 19 minutes, formal 9 minutes, then coverage and mutants | 30 minutes |
 | Idle dynamic power against full-rate TMR, small build, before the clock-enable changes of the lanes, aligner, read merge, store-hold buffer and shadow state | `make power` | 38.7 % (0.708 mW against 1.831 mW) | below 10 % |
