@@ -846,6 +846,10 @@ module opk_tb_top;
       prologue(RegSignalMask, FaultKindMask & ~((32'd1 << OPK_FAULT_VALUE) |
                                                 (32'd1 << OPK_FAULT_TRANSIENT) |
                                                 (32'd1 << OPK_FAULT_RESYNC_DONE)));
+    end else if (stuck_setup(test, words)) begin
+      // Self-test compare stuck on one lane
+    end else if (throughput_setup(test, words)) begin
+      // Trace throughput in TMR and dual mode
     end else if (words[0] == "self" && words.size() >= 3 && words[1] == "test") begin
       // self_test_rN, or self_test_rN_KIND_cC with one fault
       prog = make_random(length, "", 0);
@@ -960,6 +964,7 @@ module opk_tb_top;
     core0_irq_rise.delete();
     dual_start_run();
     regs_start_run();
+    stuck_start_run();
   endfunction
 
   // ==========================================================================
@@ -1930,6 +1935,10 @@ module opk_tb_top;
       dual_check_codes();
       return;
     end
+    if (stuck_own_codes()) begin
+      stuck_check_codes();
+      return;
+    end
     check_code_fields();
     if (regs_own_codes()) begin
       regs_check_codes();
@@ -2299,6 +2308,7 @@ module opk_tb_top;
     end
     if (dual_active()) dual_report_measures();
     if (dual_active()) mode_more_report();
+    throughput_report();
   endfunction
 
   function automatic void check_measures();
@@ -2693,5 +2703,7 @@ module opk_tb_top;
 `include "opk_tb_regtests.svh"
 `include "opk_tb_regs_more.svh"
 `include "opk_tb_cover_more.svh"
+`include "opk_tb_self_test.svh"
+`include "opk_tb_throughput.svh"
 
 endmodule

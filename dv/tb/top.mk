@@ -11,7 +11,7 @@ TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/
   dv/tb/opk_tb_top.sv
 TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_review.svh \
   dv/tb/opk_tb_dual_top.svh dv/tb/opk_tb_rollback.svh dv/tb/opk_tb_mode_more.svh \
-  dv/tb/opk_tb_dual_more.svh
+  dv/tb/opk_tb_dual_more.svh dv/tb/opk_tb_self_test.svh dv/tb/opk_tb_throughput.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_regs_more.svh dv/tb/opk_tb_cover_more.svh \
   dv/tb/opk_tb_waivers.vlt
 TOP_COVERAGE_SCOPE := dv/coverage/coverage.vlt
@@ -87,6 +87,15 @@ TOP_COVER_TESTS := cover_late_w_c1 cover_late_iack_c2 cover_lone_aw_c0 cover_lon
   cover_perm_ar cover_perm_iack cover_common_ar cover_common_iack walk_resync walk_dual
 TOP_COVER_TESTS_large := cover_ahead_aw_c2 cover_ahead_ar_c2 cover_perm_ret1
 TOP_TESTS_ONE_SEED += $(TOP_COVER_TESTS)
+
+# Self-test compare stuck on each voter lane of the build, and the trace
+# throughput in TMR and dual mode with the epoch close triggers. The store
+# trace runs at a memory latency of 20 cycles, because at 40 its dual-mode run
+# passes the 65,535 cycles within which the harness predicts the pair bucket.
+TOP_STUCK_LANES_large := ret0 ret1 aw w ar iack
+TOP_STUCK_LANES_small := ret0 aw w ar iack
+TOP_THROUGHPUT_RUNS   := steering stress_mem:+latency=20
+
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
@@ -177,7 +186,7 @@ endef
 # Run order, longest groups first. The dual-mode runs that end on their cycle
 # watchdog take about 50 s and the traces up to 15 s, against 1 s to 5 s for
 # most runs, so they start first to keep the end of the run list short.
-TOP_RUN_ORDER := +test=dual_ +test=mode_ +test=rollback_ +test=trace +test=seq_ +test=resync_ \
+TOP_RUN_ORDER := +test=dual_ +test=mode_ +test=rollback_ +test=throughput_ +test=trace +test=seq_ +test=resync_ \
   +test=fcu_overflow +test=random_fault
 
 # Stable sort of a run list by the first group in TOP_RUN_ORDER that each line
@@ -203,6 +212,16 @@ $(BUILD)/top_runs.txt: FORCE
 	  for test in $(TOP_TESTS_ONE_SEED) $(TOP_TESTS_RESYNC); do echo "$$build +test=$$test +seed=1" >> $@; done; \
 	done
 	for test in $(TOP_COVER_TESTS_large); do echo "large +test=$$test +seed=1" >> $@; done
+	for build in $(TOP_BUILDS); do \
+	  lanes="$(TOP_STUCK_LANES_large)"; \
+	  [ $$build = small ] && lanes="$(TOP_STUCK_LANES_small)"; \
+	  for lane in $$lanes; do echo "$$build +test=self_test_stuck_$$lane +seed=1" >> $@; done; \
+	  for run in $(TOP_THROUGHPUT_RUNS); do \
+	    trace=$${run%%:*}; extra=$$(echo "$$run" | sed -n 's/^[^:]*://p'); \
+	    echo "$$build +test=throughput_tmr_$$trace +seed=1 $$extra" | sed 's/ *$$//' >> $@; \
+	    echo "$$build +test=throughput_dual_$$trace +seed=1 $$extra" | sed 's/ *$$//' >> $@; \
+	  done; \
+	done
 	$(call top_dual_lines,$@)
 	for trace in $(TOP_TRACES_large); do \
 	  echo "large +test=trace +trace=$$trace +seed=1" >> $@; \
