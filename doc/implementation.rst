@@ -948,7 +948,8 @@ writes a non-zero SELF_TEST_RATE. The first IACK test after reset then misses
 at walk position (0, 0), which gives one SELF_TEST code with core 0, lane IACK
 (5) and first_bit 0, requests the safe state and drives the pair low. Forcing
 ``u_wb_voter.st_ok`` to 0 makes the first retire-lane test miss instead, which
-in the large build is RET0 or RET1, whichever is tested first. A testbench that
+in the large build is RET0 or RET1, whichever is tested first. Forcing one bit
+``st_ok[l]`` makes only retire lane l miss. A testbench that
 prefers a deposit to a force can clear ``capture_test_ok_q`` in the cycle after
 the capture of a test, when ``capture_valid_q`` is set and
 ``capture_source_q`` is ``ReportSelfTest``.

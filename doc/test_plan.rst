@@ -321,6 +321,18 @@ regs_same_*            clear of FAULT_STATUS and of a counter against COUNTER_CL
 parity_REG             Upset of a field bit and of the parity bit of each register
 walk_order,            The self-test walk position and pass count of every lane
 walk_traffic           against the order of the interface specification, section 11
+self_test_stuck_LANE   The self-test compare of LANE (ret0, ret1 in the large build, aw,
+                       w, ar and iack) is held failing through its upset point
+                       (implementation description, section 8.3). The walk passes 1 to
+                       2 W positions under traffic at SELF_TEST_RATE 4 and is held at
+                       rate 0, the compare is forced and the rate restored. Exactly one
+                       SELF_TEST code with the lane and the held position must follow
+                       within one walk period, then the safe state, FAULT_STATUS with
+                       the SELF_TEST bit alone and the walk held, and the voted streams
+                       are the fault-free ones
+throughput_MODE_NAME   Trace NAME (steering, stress_mem) of the build in TMR mode
+                       (MODE tmr) or with a dual-mode entry at record 200 (MODE dual);
+                       retire rate and epoch closes, measurement only (section 6)
 perm_code              A permanent decision on one charge; codes field by field
 fcu_overflow           Seven transient faults, each repaired, with the collection unit
                        held off; the 16 oldest codes, OVERFLOW and FAULT_LOST
@@ -612,6 +624,26 @@ mismatch. Their mismatch is a read address, so no pair copy of it shows at the
 ports, and its cycle is taken as S + 1 cycles after the leading core built the
 request, when the partner's copy can first be at the voter.
 
+The throughput tests replay a trace of the build and print ``MEASURE
+throughput`` with the voted retires per cycle on the monitor port, from the
+600th record to the last. The same records are measured in TMR mode
+(``throughput_tmr_NAME``) and in dual mode (``throughput_dual_NAME``), whose
+entry at record 200 has ended by then. The dual-mode run also prints ``MEASURE
+epoch_rate`` with the epoch closes per 1,000 retires and ``MEASURE
+close_triggers`` with the share of closes by trigger. A close is counted at the
+halt acknowledge of the leading pair core and attributed to the earliest
+condition seen at that core's ports since its last release or resume and before
+the halt was sent. The conditions are the fourth normal write address (the
+high-water mark of 4 held entries), the retire at which the epoch count plus
+the margin of the implementation description (section 9.3) reaches EPOCH_LEN,
+a device read address, an interrupt acknowledge, a device write address and 64
+cycles without a retire while anything is held. A device read address clears
+the write count, because its bracket releases the older entries. Every rule is
+judged inside the block on the slot of the trailing copy, which the ports do
+not show, so a close whose second condition lies within 2 S + 4 cycles of the
+first is also counted as ambiguous. The throughput tests have no bound and
+fail only on the checks of their harness or when no figure was measured.
+
 7. Results
 ==========
 
@@ -664,6 +696,72 @@ large  off (_no_bp)            4               12                178
 small  on and off              0               --                --
 =====  ======================  ==============  ================  ==========
 
+The throughput figures below are the ``MEASURE`` lines of the throughput runs
+of the ``top_tests`` run list (seed 1, S = 2), each run on its own. Both modes
+are measured over the same records, from the 600th to the last. The steering
+trace runs at the plant's read latency of 40 cycles and the store trace at 20
+cycles.
+
+=====  ==========  =======  ===========  ===========  =====  ============
+Build  Trace       Latency  TMR          Dual         Ratio  Epochs per
+                            (retires     (retires            1,000
+                            per cycle)   per cycle)          retires
+=====  ==========  =======  ===========  ===========  =====  ============
+large  steering    40       0.326        0.242        0.74   41.7
+large  stress_mem  20       0.121        0.113        0.93   47.8
+small  steering    40       0.291        0.217        0.75   44.8
+small  stress_mem  20       0.107        0.105        0.98   37.8
+=====  ==========  =======  ===========  ===========  =====  ============
+
+The closes in the same window split by trigger as listed below, in percent of
+the closes of the run. No close met the EPOCH_LEN rule or the idle rule, and
+every close met at least one condition. The last column counts the closes with
+a second condition within 2 S + 4 cycles of the first.
+
+=====  ==========  ======  ==========  ======  ======  ======  =========
+Build  Trace       Closes  High-water  Device  Device  IACK    Ambiguous
+                           mark        read    write
+=====  ==========  ======  ==========  ======  ======  ======  =========
+large  steering    162     0.0         43.8    50.6    5.6     9
+large  stress_mem  139     49.6        30.2    20.1    0.0     28
+small  steering    156     0.0         44.2    50.6    5.1     0
+small  stress_mem  145     48.3        31.0    20.7    0.0     30
+=====  ==========  ======  ==========  ======  ======  ======  =========
+
+High-water closes do not dominate. The steering loop reads the torque sensor
+and writes the gate driver in every period, so device accesses close every
+epoch before four normal writes are held. The store trace closes most often at
+the high-water mark, but at just under half of its closes, because its device
+reads and writes close the rest. The store trace runs at 20 cycles because at
+40 cycles its dual-mode run takes more than 65,535 cycles, beyond which the
+dual-mode harness cannot predict the pair bucket.
+
+The self_test_stuck runs gave the figures below. Each run received exactly one
+code, SELF_TEST on the forced lane with the position that the walk held when
+the compare was forced. The delay is counted from the write that restores
+SELF_TEST_RATE to the code on the collection port, and its limit is one walk
+period of 3 W positions at the pace that the run measured before the force.
+
+=====  =====  ===========  =========  =======
+Build  Lane   Position     Delay      Limit
+              (core, bit)  (cycles)   (cycles)
+=====  =====  ===========  =========  =======
+large  RET0   0, 193       8          5442
+large  RET1   0, 203       8          4573
+large  AW     2, 62        9          1477
+large  W      1, 129       9          3085
+large  AR     2, 62        9          1518
+large  IACK   2, 4         9          100
+small  RET0   0, 48        181        2232
+small  AW     1, 11        9          1098
+small  W      2, 47        9          1542
+small  AR     1, 10        9          1236
+small  IACK   0, 0         9          98
+=====  =====  ===========  =========  =======
+
+The RET0 test of the small build waited 172 cycles longer for an idle cycle of
+the retire lane, in which 178 records were voted with the compare forced.
+
 Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 ``top_tests`` reports them as KNOWN and does not fail on them. A failure that
 is not listed fails the run.
@@ -690,9 +788,11 @@ responses return in order. ``dual_read_unanswered``, ``dual_read_unissued`` and
 because the cores are released later, and checks a register read there.
 
 Shadow-state ECC errors and a self-test miss cannot be caused from the ports.
-``ecc_corr``, ``ecc_uncorr`` and ``walk_miss_iack`` raise ECC_CORR, ECC_UNCORR
-and SELF_TEST through the upset points that the implementation description
-(section 8) names, and SELF_TEST only on the acknowledge lane. The bucket leak is not exercised (LEAK_PERIOD is raised in every
+``ecc_corr``, ``ecc_uncorr``, ``walk_miss_iack`` and ``self_test_stuck_LANE``
+raise ECC_CORR, ECC_UNCORR and SELF_TEST through the upset points that the
+implementation description (section 8) names. A stuck compare is forced only
+while the walk is held at SELF_TEST_RATE 0, so a miss of a test already in
+flight is not exercised. The bucket leak is not exercised (LEAK_PERIOD is raised in every
 faulty run). The error pair is checked against the first signaled code offered
 to the collection unit, not against the cycle of the fault inside the block,
 and a voted AW or AR is accepted up to the cycle after ``safe_state_o`` rises.
@@ -1041,8 +1141,8 @@ LATE response cycle     rready_window_in,              Open at the top. The wind
                                                        cycle of the charge.
 Self-test walk          walk_order, walk_traffic,      Covered. walk_order reads each lane
                         walk_miss_iack, walk_resync,   through 3 W + 1 passed positions.
-                        walk_dual                      walk_resync and walk_dual run at
-                                                       SELF_TEST_RATE 1 through a
+                        walk_dual,                     walk_resync and walk_dual run at
+                        self_test_stuck_LANE           SELF_TEST_RATE 1 through a
                                                        resynchronization and through a
                                                        dual-mode session (entry, rollbacks
                                                        on RET0 and W, rejoin). Every lane must
@@ -1051,7 +1151,8 @@ Self-test walk          walk_order, walk_traffic,      Covered. walk_order reads
                                                        walk order with a count that never
                                                        falls, no SELF_TEST code may appear,
                                                        and the streams are the fault-free
-                                                       ones.
+                                                       ones. A miss is raised on every lane
+                                                       by a forced compare only.
 ======================  =============================  ==========================================
 
 The fault kinds of section 6.4 are raised and checked by the tests below. The
@@ -1083,7 +1184,8 @@ WATCHDOG       seq_no_ack, rollback_watchdog       Field rule
 ECC_CORR       ecc_corr                            Exactly one code, field rule
 ECC_UNCORR     ecc_uncorr                          Exactly one code, field rule
 CFG_PARITY     parity_REG                          Exact value
-SELF_TEST      walk_miss_iack                      Exact value, the position of the walk
+SELF_TEST      walk_miss_iack,                     Exact value, the position of the walk
+               self_test_stuck_LANE
 QCH_DENY       dual_deny_entry, dual_deny_edge     Core of the deny, field rule
 BUS_ERROR      dual_bus_error                      Core 3 and lane AW, bit 0
 OVERFLOW       fcu_overflow                        Core 3, position after the 16 oldest
