@@ -697,7 +697,8 @@ small  on and off              0               --                --
 =====  ======================  ==============  ================  ==========
 
 The throughput figures below are the ``MEASURE`` lines of the throughput runs
-of the ``top_tests`` run list (seed 1, S = 2), each run on its own. Both modes
+of the ``top_tests`` run list (seed 1, S = 2), run through its script without
+the other tests. Both modes
 are measured over the same records, from the 600th to the last. The steering
 trace runs at the plant's read latency of 40 cycles and the store trace at 20
 cycles.
