@@ -140,8 +140,21 @@ module opk_bus_lane
 
   assign lead_ready_o = (vote_mask_i != '0) && (&below_limit);
 
-  // Payload storage
-  always_ff @(posedge clk_i) begin
+  // Payload storage, behind one gate for the whole array so that the clock
+  // pins of the per-slot gates stop while no core hands over a beat
+  logic payload_clk_en;
+  logic payload_clk;
+
+  assign payload_clk_en = handshake != '0;
+
+  opk_clock_gate u_payload_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (payload_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (payload_clk)
+  );
+
+  always_ff @(posedge payload_clk) begin
     for (int c = 0; c < NumCores; c++) begin
       for (int i = 0; i < Depth; i++) begin
         if (store[c] && (write_index[c] == SlotIdxW'(i))) begin
@@ -397,8 +410,23 @@ module opk_bus_lane
     end
   end
 
+  // Slot state behind one gate, open while any slot holds a copy, a mark or a
+  // decision, or a beat arrives. The enable comes from flops and the handshake.
+  logic slot_clk_en;
+  logic slot_clk;
+
+  assign slot_clk_en = (have_q != '0) || (lost_q != '0) || (window_q != '0) || (head_q != decide_q)
+                    || (handshake != '0);
+
+  opk_clock_gate u_slot_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (slot_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (slot_clk)
+  );
+
   for (genvar i = 0; i < Depth; i++) begin : g_slot_state
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge slot_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         have_q[i]   <= '0;
         lost_q[i]   <= '0;
@@ -735,6 +763,13 @@ module opk_bus_lane
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) decide_go |-> !test_go)
   else $error("opk_bus_lane: decision in a self-test cycle");
+
+  // Group gates open for every write behind them
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store != '0 |-> payload_clk_en)
+  else $error("opk_bus_lane: payload written with its group gate closed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_load != '0 |-> slot_clk_en)
+  else $error("opk_bus_lane: slot state written with its group gate closed");
 
   // Voted output holds until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)

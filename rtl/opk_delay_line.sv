@@ -17,7 +17,18 @@ module opk_delay_line #(
   assign tap_o[0] = d_i;
 
   // A stage loads only when its input differs from what it holds, so an
-  // idle or steady line gets no clock edges
+  // idle or steady line gets no clock edges. The stage gates sit behind one
+  // gate that opens while any stage is about to change.
+  logic [Depth-1:0] stage_change;
+  logic             line_clk;
+
+  opk_clock_gate u_line_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (stage_change != '0),
+      .test_en_i(1'b0),
+      .clk_o    (line_clk)
+  );
+
   for (genvar s = 0; s < Depth; s++) begin : g_stage
     logic [Width-1:0] stage_d;
 
@@ -27,10 +38,12 @@ module opk_delay_line #(
       assign stage_d = stage_q[s-1];
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    assign stage_change[s] = stage_d != stage_q[s];
+
+    always_ff @(posedge line_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         stage_q[s] <= '0;
-      end else if (stage_d != stage_q[s]) begin
+      end else if (stage_change[s]) begin
         stage_q[s] <= stage_d;
       end
     end

@@ -115,8 +115,21 @@ module opk_resp_buf
   assign m_ready_o = ready_q;
   assign write     = m_valid_i & ready_q & (|holder);  // discarded with no holder
 
+  // One gate ahead of the per-entry gates, open in a cycle with a beat taken
+  logic entry_clk_en;
+  logic entry_clk;
+
+  assign entry_clk_en = m_valid_i & ready_q;
+
+  opk_clock_gate u_entry_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (entry_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (entry_clk)
+  );
+
   for (genvar e = 0; e < Entries; e++) begin : g_entry
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge entry_clk) begin
       if (write && (write_q.idx == IdxW'(e))) begin
         entry_q[e] <= m_beat_i;
       end

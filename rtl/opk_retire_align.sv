@@ -338,8 +338,24 @@ module opk_retire_align
     end
   end
 
+  // Slot flags and stamps behind one gate, open while any slot holds a copy
+  // or a decision, a copy arrives or the mask changes. The enable comes from
+  // flops and the input valids, off the decision path.
+  logic slot_clk_en;
+  logic slot_clk;
+
+  assign slot_clk_en = (present_q != '0) || (decided_q != '0) || (arrive != '0)
+                    || (vote_mask_i != mask_q);
+
+  opk_clock_gate u_slot_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (slot_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (slot_clk)
+  );
+
   for (genvar m = 0; m < Depth; m++) begin : g_slot_state
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge slot_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         present_q[m] <= '0;
         excl_q[m]    <= '0;
@@ -355,7 +371,7 @@ module opk_retire_align
   end
 
   for (genvar m = 0; m < Depth; m++) begin : g_stamp
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge slot_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         stamp_q[m] <= '0;
       end else if (stamp_en[m]) begin
@@ -390,13 +406,24 @@ module opk_retire_align
     end
   end
 
+  // One gate per core ahead of the per-slot gates of its copies, open only
+  // in a cycle with a record on the first lane of that core
+  logic [NumCores-1:0] copy_clk;
+
   for (genvar c = 0; c < NumCores; c++) begin : g_core
+    opk_clock_gate u_copy_clock_gate (
+        .clk_i    (clk_i),
+        .en_i     (core_ret_i[c][0].valid),
+        .test_en_i(1'b0),
+        .clk_o    (copy_clk[c])
+    );
+
     for (genvar m = 0; m < Depth; m++) begin : g_slot
 
       for (genvar l = 0; l < Lanes; l++) begin : g_lane
         lane_t entry_q;
 
-        always_ff @(posedge clk_i) begin
+        always_ff @(posedge copy_clk[c]) begin
           if (slot_write[m][c] && core_ret_i[c][l].valid) begin
             entry_q <= core_ret_i[c][l];
           end
@@ -451,6 +478,16 @@ module opk_retire_align
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) write[c] |-> position[c] < RelDepth)
     else $error("opk_retire_align: core %0d wrote outside the open range", c);
+  end
+
+  // Group gates open for every write behind them
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (slot_load != '0) || (stamp_en != '0) |-> slot_clk_en)
+  else $error("opk_retire_align: slot state written with its group gate closed");
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_assert_copy_gate
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write[c] |-> core_ret_i[c][0].valid)
+    else $error("opk_retire_align: copy of core %0d written with its group gate closed", c);
   end
 
   for (genvar m = 0; m < Depth; m++) begin : g_assert_slot

@@ -277,11 +277,22 @@ module opk_shadow_state
   logic [   Lanes-1:0][CodeW-1:0] bank_rdata;
 
   for (genvar bank = 0; bank < Lanes; bank++) begin : g_bank
+    // The row gates of the RAM sit behind one gate per bank, open for a
+    // write or a read of that bank
+    logic ram_clk;
+
+    opk_clock_gate u_ram_clock_gate (
+        .clk_i    (clk_i),
+        .en_i     (rd_we_q[bank] || bank_re[bank]),
+        .test_en_i(1'b0),
+        .clk_o    (ram_clk)
+    );
+
     opk_ram_1r1w #(
         .Depth(RamDepth),
         .Width(CodeW)
     ) u_ram (
-        .clk_i  (clk_i),
+        .clk_i  (ram_clk),
         .we_i   (rd_we_q[bank]),
         .waddr_i({write_slot[bank], rd_reg_q[bank]}),
         .wdata_i(rd_code_q[bank]),

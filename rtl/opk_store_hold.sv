@@ -185,18 +185,29 @@ module opk_store_hold
   assign alloc_word.data = alloc_w_i.data[alloc_lane*WordW+:WordW];
   assign alloc_word.strb = alloc_w_i.strb[alloc_lane*WordBytes+:WordBytes];
 
+  // The per-entry gates sit behind one gate that opens on an allocation, so
+  // that their clock pins stop between stores
+  logic entry_clk;
+
+  opk_clock_gate u_entry_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (alloc_i),
+      .test_en_i(1'b0),
+      .clk_o    (entry_clk)
+  );
+
   for (genvar e = 0; e < Entries; e++) begin : g_entry
     logic load;
 
     assign load = alloc_i && (tail_q[IdxW-1:0] == IdxW'(e));
 
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge entry_clk) begin
       if (load) begin
         meta_q[e] <= alloc_meta;
       end
     end
 
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge entry_clk) begin
       if (load) begin
         word_q[e] <= alloc_word;
       end

@@ -5,7 +5,7 @@
 ALIGN_VOTER_DIR   := dv/unit/align_voter
 ALIGN_VOTER_BUILD := $(BUILD)/unit_align_voter
 ALIGN_VOTER_SEED  ?= 1
-ALIGN_VOTER_RTL   := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_majority.sv $(RTL_DIR)/opk_first_bit.sv \
+ALIGN_VOTER_RTL   := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_clock_gate.sv $(RTL_DIR)/opk_majority.sv $(RTL_DIR)/opk_first_bit.sv \
                      $(RTL_DIR)/opk_retire_align.sv $(RTL_DIR)/opk_wb_voter.sv
 ALIGN_VOTER_TB    := $(ALIGN_VOTER_DIR)/tb_align_voter.sv
 ALIGN_VOTER_DEPS  := $(ALIGN_VOTER_RTL) $(ALIGN_VOTER_TB) $(ALIGN_VOTER_DIR)/av_model.svh \

@@ -6,7 +6,7 @@ BUILD ?= build
 
 BUS_VOTER_DIR  := dv/unit/bus_voter
 BUS_VOTER_OUT  := $(BUILD)/unit_bus_voter
-BUS_VOTER_SRC  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_bus_lane.sv $(RTL_DIR)/opk_bus_voter.sv \
+BUS_VOTER_SRC  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_clock_gate.sv $(RTL_DIR)/opk_bus_lane.sv $(RTL_DIR)/opk_bus_voter.sv \
                   $(BUS_VOTER_DIR)/tb_bus_voter.sv
 BUS_VOTER_VLT  := $(BUS_VOTER_DIR)/tb_waivers.vlt
 BUS_VOTER_SEED ?= 1

@@ -6,7 +6,7 @@ BUILD ?= build
 
 ROLLBACK_DIR  := dv/unit/rollback
 ROLLBACK_OUT  := $(BUILD)/unit_rollback
-ROLLBACK_RTL  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_store_hold.sv $(RTL_DIR)/opk_read_merge.sv \
+ROLLBACK_RTL  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_clock_gate.sv $(RTL_DIR)/opk_store_hold.sv $(RTL_DIR)/opk_read_merge.sv \
                  $(RTL_DIR)/opk_epoch.sv $(RTL_DIR)/opk_rollback.sv
 ROLLBACK_SRC  := $(ROLLBACK_RTL) $(ROLLBACK_DIR)/tb_rollback.sv
 ROLLBACK_SEED ?= 1

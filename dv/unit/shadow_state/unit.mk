@@ -13,6 +13,7 @@ SHADOW_STATE_SOURCES := \
   $(RTL_DIR)/opk_secded_pkg.sv \
   $(RTL_DIR)/opk_secded_enc.sv \
   $(RTL_DIR)/opk_secded_dec.sv \
+  $(RTL_DIR)/opk_clock_gate.sv \
   $(RTL_DIR)/opk_ram_1r1w.sv \
   $(RTL_DIR)/opk_shadow_word.sv \
   $(RTL_DIR)/opk_shadow_reg_flags.sv \
