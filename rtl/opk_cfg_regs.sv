@@ -377,18 +377,49 @@ module opk_cfg_regs
     parity_write                 = parity_of(ctrl_write);
   end
 
+  // Registers of fewer than four flops share one enable with the flags
+  // below. Their next values are written without a hold mux, because a mux
+  // would give each register an enable of its own again.
+  localparam reg_mask_t SmallRegs = (reg_mask_t'(1) << RegMode) | (reg_mask_t'(1) << RegStagger)
+                                  | (reg_mask_t'(1) << RegControl) | (reg_mask_t'(1) << RegLock);
+
+  localparam int unsigned ModeW = $bits(opk_mode_e);
+
+  logic                     small_load;
+  reg_mask_t                small_select;
+  logic      [   ModeW-1:0] mode_next;
+  logic      [StaggerW-1:0] stagger_next;
+  logic                     rejoin_next;
+  logic                     lock_next;
+
+  assign small_select = write_enable & SmallRegs;
+  assign mode_next    = (ctrl_q.mode_req & ~{ModeW{small_select[RegMode]}})
+                      | (ctrl_write.mode_req & {ModeW{small_select[RegMode]}});
+  assign stagger_next = (ctrl_q.stagger & ~{StaggerW{small_select[RegStagger]}})
+                      | (ctrl_write.stagger & {StaggerW{small_select[RegStagger]}});
+  assign rejoin_next  = (ctrl_q.rejoin_on_qactive & !small_select[RegControl])
+                      | (ctrl_write.rejoin_on_qactive & small_select[RegControl]);
+  assign lock_next    = (ctrl_q.lock & !small_select[RegLock])
+                      | (ctrl_write.lock & small_select[RegLock]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_q   <= OpkCtrlReset;
       parity_q <= ParityReset;
     end else begin
-      if (write_enable[RegMode]) begin
-        ctrl_q.mode_req   <= ctrl_write.mode_req;
-        parity_q[RegMode] <= parity_write[RegMode];
-      end
-      if (write_enable[RegStagger]) begin
-        ctrl_q.stagger       <= ctrl_write.stagger;
-        parity_q[RegStagger] <= parity_write[RegStagger];
+      if (small_load) begin
+        ctrl_q.mode_req <= opk_mode_e'(mode_next);
+        ctrl_q.stagger <= stagger_next;
+        ctrl_q.rejoin_on_qactive <= rejoin_next;
+        ctrl_q.lock <= lock_next;
+        parity_q[RegMode]        <= (parity_q[RegMode] & !small_select[RegMode])
+                                  | (parity_write[RegMode] & small_select[RegMode]);
+        parity_q[RegStagger]     <= (parity_q[RegStagger] & !small_select[RegStagger])
+                                  | (parity_write[RegStagger] & small_select[RegStagger]);
+        parity_q[RegControl]     <= (parity_q[RegControl] & !small_select[RegControl])
+                                  | (parity_write[RegControl] & small_select[RegControl]);
+        parity_q[RegLock]        <= (parity_q[RegLock] & !small_select[RegLock])
+                                  | (parity_write[RegLock] & small_select[RegLock]);
       end
       if (write_enable[RegBucketInc]) begin
         ctrl_q.bucket_inc      <= ctrl_write.bucket_inc;
@@ -422,14 +453,6 @@ module opk_cfg_regs
         ctrl_q.signal_mask      <= ctrl_write.signal_mask;
         parity_q[RegSignalMask] <= parity_write[RegSignalMask];
       end
-      if (write_enable[RegControl]) begin
-        ctrl_q.rejoin_on_qactive <= ctrl_write.rejoin_on_qactive;
-        parity_q[RegControl]     <= parity_write[RegControl];
-      end
-      if (write_enable[RegLock]) begin
-        ctrl_q.lock       <= ctrl_write.lock;
-        parity_q[RegLock] <= parity_write[RegLock];
-      end
     end
   end
 
@@ -441,7 +464,7 @@ module opk_cfg_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_wr_q <= 1'b0;
-    end else if (mode_wr_q || write_enable[RegMode]) begin
+    end else if (small_load) begin
       mode_wr_q <= write_enable[RegMode];
     end
   end
@@ -451,14 +474,16 @@ module opk_cfg_regs
   // Parity check, sticky until reset
   logic [NumParity-1:0] parity_mismatch;
   logic                 parity_error_q;
+  logic                 parity_error_d;
 
   assign parity_mismatch = parity_of(ctrl_q) ^ parity_q;
+  assign parity_error_d  = parity_error_q || (parity_mismatch != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parity_error_q <= 1'b0;
-    end else if (!parity_error_q) begin
-      parity_error_q <= |parity_mismatch;
+    end else if (small_load) begin
+      parity_error_q <= parity_error_d;
     end
   end
 
@@ -472,16 +497,24 @@ module opk_cfg_regs
   // cycle, so the counters read zero from the next access on like any write,
   // without a path from the APB inputs to every counter.
   logic                     counter_clear_q;
+  logic                     counter_clear_d;
   logic [NumFaultKinds-1:0] fault_clear;
+
+  assign counter_clear_d = decode && apb_pwrite_i && !slave_error
+                        && write_target[RegCounterClear] && apb_pwdata_i[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counter_clear_q <= 1'b0;
-    end else if (decode || counter_clear_q) begin
-      counter_clear_q <= decode && apb_pwrite_i && !slave_error
-                      && write_target[RegCounterClear] && apb_pwdata_i[0];
+    end else if (small_load) begin
+      counter_clear_q <= counter_clear_d;
     end
   end
+
+  // The small registers and the flags load together whenever one of them
+  // is written or changes
+  assign small_load = (small_select != '0) || (write_enable[RegMode] != mode_wr_q)
+                   || (parity_error_d != parity_error_q) || (counter_clear_d != counter_clear_q);
 
   assign counter_clear_o = counter_clear_q;
 

@@ -161,16 +161,17 @@ module opk_epoch
   // Open from a halt sent to the pair until its checkpoint, resume or
   // rollback. The cores stand in reset after a rollback and need no resume.
   logic halt_open_q;
+  logic halt_open_d;
+  logic flag_load;
+
+  assign halt_open_d = !(resume_i || hold_release_i || hold_discard_i || !dual_mode_i)
+                    && (halt_open_q || halt_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halt_open_q <= 1'b0;
-    end else if (resume_i || hold_release_i || hold_discard_i || !dual_mode_i) begin
-      if (halt_open_q) begin
-        halt_open_q <= 1'b0;
-      end
-    end else if (halt_i && !halt_open_q) begin
-      halt_open_q <= 1'b1;
+    end else if (flag_load) begin
+      halt_open_q <= halt_open_d;
     end
   end
 
@@ -192,7 +193,7 @@ module opk_epoch
     if (!rst_ni) begin
       settled_q  <= 1'b0;
       mismatch_q <= 1'b0;
-    end else begin
+    end else if (flag_load) begin
       settled_q  <= settled_i;
       mismatch_q <= mismatch_i;
     end
@@ -205,17 +206,16 @@ module opk_epoch
   // device read is dropped, because the outstanding read would keep the stop
   // step from ending, and nothing of the epoch is released or closed.
   logic lost_q;
+  logic lost_d;
   logic lost;
+
+  assign lost_d = !(hold_discard_i || !dual_mode_i) && (lost_q || mismatch_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_q <= 1'b0;
-    end else if (hold_discard_i || !dual_mode_i) begin
-      if (lost_q) begin
-        lost_q <= 1'b0;
-      end
-    end else if (mismatch_i && !lost_q) begin
-      lost_q <= 1'b1;
+    end else if (flag_load) begin
+      lost_q <= lost_d;
     end
   end
 
@@ -269,7 +269,7 @@ module opk_epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dev_state_q <= DevIdle;
-    end else if (dev_state_d != dev_state_q) begin
+    end else if (flag_load) begin
       dev_state_q <= dev_state_d;
     end
   end
@@ -289,17 +289,19 @@ module opk_epoch
   assign safe_window = (dev_state_q == DevDrain) || (dev_state_q == DevIssue)
                     || (dev_state_q == DevOut) || (dev_state_q == DevClose);
 
+  logic safe_sent_d;
+  logic safe_req_d;
+
+  assign safe_req_d  = safe_window && mismatch_i && !safe_sent_q;
+  assign safe_sent_d = safe_window && (mismatch_i || safe_sent_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       safe_sent_q <= 1'b0;
       safe_req_o  <= 1'b0;
-    end else begin
-      safe_req_o <= safe_window && mismatch_i && !safe_sent_q;
-      if (safe_window && mismatch_i) begin
-        safe_sent_q <= 1'b1;
-      end else if (!safe_window && safe_sent_q) begin
-        safe_sent_q <= 1'b0;
-      end
+    end else if (flag_load) begin
+      safe_req_o  <= safe_req_d;
+      safe_sent_q <= safe_sent_d;
     end
   end
 
@@ -327,15 +329,15 @@ module opk_epoch
   assign trigger = trigger_length || trigger_high_water || trigger_event || trigger_idle
                 || trigger_device;
 
+  logic close_req_d;
+
+  assign close_req_d = !(epoch_end || lost) && (close_req_o || trigger);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       close_req_o <= 1'b0;
-    end else if (epoch_end || lost) begin
-      if (close_req_o) begin
-        close_req_o <= 1'b0;
-      end
-    end else if (trigger && !close_req_o) begin
-      close_req_o <= 1'b1;
+    end else if (flag_load) begin
+      close_req_o <= close_req_d;
     end
   end
 
@@ -362,19 +364,33 @@ module opk_epoch
   end
 
   // One expiry per halt. The safe state that it requests is sticky.
+  logic watch_expired;
+  logic watch_fired_d;
+
+  assign watch_expired = watch_run && (watch_q == WatchLast);
+  assign watch_fired_d = watch_expired || (halt_open_q && watch_fired_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watch_fired_q <= 1'b0;
       watchdog_o    <= 1'b0;
-    end else begin
-      watchdog_o <= watch_run && (watch_q == WatchLast);
-      if (watch_run && (watch_q == WatchLast)) begin
-        watch_fired_q <= 1'b1;
-      end else if (!halt_open_q && watch_fired_q) begin
-        watch_fired_q <= 1'b0;
-      end
+    end else if (flag_load) begin
+      watchdog_o    <= watch_expired;
+      watch_fired_q <= watch_fired_d;
     end
   end
+
+  // ==========================================================================
+  // Flag enable
+  // ==========================================================================
+
+  // The single-bit flags and the bracket state share one enable, high only
+  // when one of them changes, so that they sit behind one clock gate
+  assign flag_load = (halt_open_d != halt_open_q) || (settled_i != settled_q)
+                  || (mismatch_i != mismatch_q) || (lost_d != lost_q)
+                  || (dev_state_d != dev_state_q) || (safe_req_d != safe_req_o)
+                  || (safe_sent_d != safe_sent_q) || (close_req_d != close_req_o)
+                  || (watch_expired != watchdog_o) || (watch_fired_d != watch_fired_q);
 
   // ==========================================================================
   // Assertions

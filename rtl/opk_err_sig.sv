@@ -257,11 +257,12 @@ module opk_err_sig
   end
 
   logic st_fail_q;
+  logic flag_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       st_fail_q <= 1'b0;
-    end else if (test_fail || st_fail_q) begin
+    end else if (flag_load) begin
       st_fail_q <= test_fail;
     end
   end
@@ -343,6 +344,19 @@ module opk_err_sig
     end
   end
 
+  // The entry gates sit behind one gate that opens for a code on its way in
+  logic fifo_clk_en;
+  logic fifo_clk;
+
+  assign fifo_clk_en = fault_valid_i || internal_valid;
+
+  opk_clock_gate u_fifo_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (fifo_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (fifo_clk)
+  );
+
   for (genvar e = 0; e < FifoDepth; e++) begin : g_entry
     logic write_first;
     logic write_second;
@@ -351,7 +365,7 @@ module opk_err_sig
     assign write_second = (push_count == 2'd2)
                        && (write_ptr_q[FifoIdxW-1:0] + 1'b1 == FifoIdxW'(e));
 
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge fifo_clk) begin
       if (write_first || write_second) begin
         fifo_q[e] <= write_first ? first_code : fault_code_i;
       end
@@ -362,38 +376,29 @@ module opk_err_sig
   assign fcu_code_o  = fcu_valid_o ? fifo_q[read_ptr_q[FifoIdxW-1:0]] : '0;
 
   // Pending internal codes
+  logic overflow_pending_d;
+  logic parity_seen_d;
+  logic parity_pending_d;
+  logic test_pending_d;
+
+  // One parity code, since the parity error holds until reset
+  assign parity_rise        = parity_error_i && !parity_seen_q;
+  assign overflow_pending_d = (overflow_pending_q && !internal_push) || any_lost;
+  assign parity_seen_d      = parity_seen_q || parity_error_i;
+  assign parity_pending_d   = parity_rise || (parity_pending_q && !parity_push);
+  assign test_pending_d     = test_fail || (test_pending_q && !test_push);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overflow_pending_q <= 1'b0;
-    end else if (overflow_pending_q || any_lost) begin
-      overflow_pending_q <= (overflow_pending_q && !internal_push) || any_lost;
-    end
-  end
-
-  // One parity code, since the parity error holds until reset
-  assign parity_rise = parity_error_i && !parity_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      parity_seen_q <= 1'b0;
-    end else if (parity_rise) begin
-      parity_seen_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      parity_pending_q <= 1'b0;
-    end else if (parity_rise || parity_push) begin
-      parity_pending_q <= parity_rise;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      test_pending_q <= 1'b0;
-    end else if (test_push || test_fail) begin
-      test_pending_q <= test_fail || (test_pending_q && !test_push);
+      parity_seen_q      <= 1'b0;
+      parity_pending_q   <= 1'b0;
+      test_pending_q     <= 1'b0;
+    end else if (flag_load) begin
+      overflow_pending_q <= overflow_pending_d;
+      parity_seen_q      <= parity_seen_d;
+      parity_pending_q   <= parity_pending_d;
+      test_pending_q     <= test_pending_d;
     end
   end
 
@@ -467,19 +472,20 @@ module opk_err_sig
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      safe_q <= 1'b0;
-    end else if (!safe_q) begin
-      safe_q <= safe_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      safe_q     <= 1'b0;
       signaled_q <= 1'b0;
-    end else if (!signaled_q) begin
+    end else if (flag_load) begin
+      safe_q     <= safe_d;
       signaled_q <= signaled_d;
     end
   end
+
+  // The single-bit flags share one enable, high only when one of them
+  // changes, so that they sit behind one clock gate
+  assign flag_load = (test_fail != st_fail_q) || (overflow_pending_d != overflow_pending_q)
+                  || (parity_seen_d != parity_seen_q) || (parity_pending_d != parity_pending_q)
+                  || (test_pending_d != test_pending_q) || (safe_d != safe_q)
+                  || (signaled_d != signaled_q);
 
   // Both lines low once signaled, a level that no healthy cycle produces
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,6 +509,9 @@ module opk_err_sig
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
   // The assertions sample the asynchronous reset as their disable condition
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_count != '0 |-> fifo_clk_en)
+  else $error("opk_err_sig: FIFO written with its group gate closed");
 
   // FIFO occupancy
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill <= FifoPtrW'(FifoDepth))

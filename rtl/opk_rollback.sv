@@ -147,6 +147,8 @@ module opk_rollback
   logic                                        hold_empty;
   logic                                        released_done;
   logic                                        ar_shown_q;
+  logic                                        ar_shown_d;
+  logic                                        flag_load;
   logic                                        dev_busy;
   logic                                        dev_release;
 
@@ -256,11 +258,13 @@ module opk_rollback
   assign ar_take = m_ar_valid_o && m_ar_ready_i;
   assign s_ar_ready_o = dual_mode_i ? (ar_take || dev_drop) : m_ar_ready_i;
 
+  assign ar_shown_d = normal_valid && !m_ar_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_shown_q <= 1'b0;
-    end else if (ar_shown_q != (normal_valid && !m_ar_ready_i)) begin
-      ar_shown_q <= normal_valid && !m_ar_ready_i;
+    end else if (flag_load) begin
+      ar_shown_q <= ar_shown_d;
     end
   end
 
@@ -297,15 +301,17 @@ module opk_rollback
   // counted it, so its completion is reported once the R port is quiet
   logic r_last_fire;
   logic drop_owed_q;
+  logic drop_owed_d;
 
   assign r_last_fire = c_r_valid_o && c_r_ready_i && m_r_i.last;
+  assign drop_owed_d = dev_drop || (drop_owed_q && r_last_fire);
   assign s_r_done_o  = r_last_fire || drop_owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_owed_q <= 1'b0;
-    end else if (dev_drop || (drop_owed_q && !r_last_fire)) begin
-      drop_owed_q <= dev_drop || (drop_owed_q && r_last_fire);
+    end else if (flag_load) begin
+      drop_owed_q <= drop_owed_d;
     end
   end
 
@@ -404,7 +410,7 @@ module opk_rollback
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_out_valid_q <= 1'b0;
-    end else if (ack_out_valid_q || ack_pop) begin
+    end else if (flag_load) begin
       ack_out_valid_q <= ack_pop;
     end
   end
@@ -427,17 +433,30 @@ module opk_rollback
   logic       safe_code_q;
   opk_fault_e safe_kind_q;
 
+  logic       safe_code_d;
+
+  assign safe_code_d = bracket_safe || close_watchdog || (safe_code_q && bus_err_valid);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       safe_code_q <= 1'b0;
-      safe_kind_q <= OPK_FAULT_COMMON_CAUSE;
-    end else if (bracket_safe || close_watchdog) begin
-      safe_code_q <= 1'b1;
-      safe_kind_q <= close_watchdog ? OPK_FAULT_WATCHDOG : OPK_FAULT_COMMON_CAUSE;
-    end else if (safe_code_q && !bus_err_valid) begin
-      safe_code_q <= 1'b0;
+    end else if (flag_load) begin
+      safe_code_q <= safe_code_d;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_kind_q <= OPK_FAULT_COMMON_CAUSE;
+    end else if (bracket_safe || close_watchdog) begin
+      safe_kind_q <= close_watchdog ? OPK_FAULT_WATCHDOG : OPK_FAULT_COMMON_CAUSE;
+    end
+  end
+
+  // The single-bit flags above share one enable, high only when one of them
+  // changes, so that they sit behind one clock gate
+  assign flag_load = (ar_shown_d != ar_shown_q) || (drop_owed_d != drop_owed_q)
+                  || (ack_pop != ack_out_valid_q) || (safe_code_d != safe_code_q);
 
   assign safe_req_o = bracket_safe || close_watchdog;
 
