@@ -452,17 +452,23 @@ module opk_read_merge
   assign dev_match  = dev_active_q && (dev_id_q == r_id) && r_last_fire;
   assign dev_done_o = dev_match && (dev_skip_q == '0);
 
+  // Flag and skip count load under one enable, the count written as a
+  // decrement by a flag, so that both sit behind one clock gate
+  logic   dev_take;
+  logic   dev_active_d;
+  count_t dev_skip_d;
+
+  assign dev_take     = ar_take_i && ar_device && dual_mode_i;
+  assign dev_active_d = dev_take || (dev_active_q && !dev_done_o);
+  assign dev_skip_d   = dev_take ? ar_skip : dev_skip_q - count_t'(dev_match && !dev_done_o);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dev_active_q <= 1'b0;
       dev_skip_q   <= '0;
-    end else if (ar_take_i && ar_device && dual_mode_i) begin
-      dev_active_q <= 1'b1;
-      dev_skip_q   <= ar_skip;
-    end else if (dev_done_o) begin
-      dev_active_q <= 1'b0;
-    end else if (dev_match) begin
-      dev_skip_q <= dev_skip_q - 1'b1;
+    end else if (dev_take || dev_match) begin
+      dev_active_q <= dev_active_d;
+      dev_skip_q   <= dev_skip_d;
     end
   end
 

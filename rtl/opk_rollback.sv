@@ -385,25 +385,30 @@ module opk_rollback
     end
   end
 
+  // The three pointers load under one enable. The release pointer is
+  // written without a hold mux, so that it stays in the group.
+  logic     ack_load;
+  logic     ack_rel_take;
+  ack_ptr_t ack_head_d;
+  ack_ptr_t ack_rel_d;
+  ack_ptr_t ack_tail_d;
+
+  assign ack_load = ack_pop || ack_enter || hold_release || hold_discard_i;
+  assign ack_rel_take = hold_release && !hold_discard_i;
+  assign ack_head_d = ack_head_q + ack_ptr_t'(ack_pop);
+  assign ack_rel_d = (ack_rel_q & ~{(AckIdxW + 1) {ack_rel_take}})
+                   | (ack_tail_q & {(AckIdxW + 1) {ack_rel_take}});
+  assign ack_tail_d = hold_discard_i ? ack_rel_q : ack_tail_q + ack_ptr_t'(ack_enter);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_head_q <= '0;
       ack_rel_q  <= '0;
       ack_tail_q <= '0;
-    end else begin
-      if (ack_pop) begin
-        ack_head_q <= ack_head_q + 1'b1;
-      end
-      if (hold_discard_i) begin
-        ack_tail_q <= ack_rel_q;
-      end else begin
-        if (ack_enter) begin
-          ack_tail_q <= ack_tail_q + 1'b1;
-        end
-        if (hold_release) begin
-          ack_rel_q <= ack_tail_q;
-        end
-      end
+    end else if (ack_load) begin
+      ack_head_q <= ack_head_d;
+      ack_rel_q  <= ack_rel_d;
+      ack_tail_q <= ack_tail_d;
     end
   end
 
@@ -433,30 +438,34 @@ module opk_rollback
   logic       safe_code_q;
   opk_fault_e safe_kind_q;
 
-  logic       safe_code_d;
+  localparam int unsigned KindW = $bits(opk_fault_e);
 
-  assign safe_code_d = bracket_safe || close_watchdog || (safe_code_q && bus_err_valid);
+  logic       safe_code_d;
+  logic       safe_take;
+  opk_fault_e safe_kind_new;
+  opk_fault_e safe_kind_d;
+
+  assign safe_take = bracket_safe || close_watchdog;
+  assign safe_code_d = safe_take || (safe_code_q && bus_err_valid);
+  assign safe_kind_new = close_watchdog ? OPK_FAULT_WATCHDOG : OPK_FAULT_COMMON_CAUSE;
+  assign safe_kind_d = opk_fault_e'((safe_kind_q & ~{KindW{safe_take}})
+                                  | (safe_kind_new & {KindW{safe_take}}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       safe_code_q <= 1'b0;
+      safe_kind_q <= OPK_FAULT_COMMON_CAUSE;
     end else if (flag_load) begin
       safe_code_q <= safe_code_d;
+      safe_kind_q <= safe_kind_d;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      safe_kind_q <= OPK_FAULT_COMMON_CAUSE;
-    end else if (bracket_safe || close_watchdog) begin
-      safe_kind_q <= close_watchdog ? OPK_FAULT_WATCHDOG : OPK_FAULT_COMMON_CAUSE;
-    end
-  end
-
-  // The single-bit flags above share one enable, high only when one of them
-  // changes, so that they sit behind one clock gate
+  // The single-bit flags and the safe kind share one enable, high only when
+  // one of them changes, so that they sit behind one clock gate
   assign flag_load = (ar_shown_d != ar_shown_q) || (drop_owed_d != drop_owed_q)
-                  || (ack_pop != ack_out_valid_q) || (safe_code_d != safe_code_q);
+                  || (ack_pop != ack_out_valid_q) || (safe_code_d != safe_code_q)
+                  || (safe_kind_d != safe_kind_q);
 
   assign safe_req_o = bracket_safe || close_watchdog;
 

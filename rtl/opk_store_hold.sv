@@ -229,6 +229,7 @@ module opk_store_hold
   // ==========================================================================
 
   // The response is registered first, so the search below starts at a flop
+  logic               flag_load;
   logic               b_valid_q;
   logic [    IdW-1:0] b_id_q;
   logic               b_err_q;
@@ -240,7 +241,7 @@ module opk_store_hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
-    end else if (b_valid_q || m_b_valid_i) begin
+    end else if (flag_load) begin
       b_valid_q <= m_b_valid_i;
     end
   end
@@ -312,19 +313,23 @@ module opk_store_hold
   assign out_free = !out_valid_q || ((!out_aw_q || out_aw_fire) && (!out_w_q || out_w_fire));
   assign out_load = next_eligible && out_free;
 
+  logic out_valid_d;
+  logic out_aw_d;
+  logic out_w_d;
+
+  assign out_valid_d = out_load || (out_valid_q && !out_free);
+  assign out_aw_d    = out_load || (out_aw_q && !out_aw_fire);
+  assign out_w_d     = out_load || (out_w_q && !out_w_fire);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_aw_q    <= 1'b0;
       out_w_q     <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= 1'b1;
-      out_aw_q    <= 1'b1;
-      out_w_q     <= 1'b1;
-    end else if (out_valid_q) begin
-      out_valid_q <= !out_free;
-      out_aw_q    <= out_aw_q && !out_aw_fire;
-      out_w_q     <= out_w_q && !out_w_fire;
+    end else if (flag_load) begin
+      out_valid_q <= out_valid_d;
+      out_aw_q    <= out_aw_d;
+      out_w_q     <= out_w_d;
     end
   end
 
@@ -477,10 +482,16 @@ module opk_store_hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bus_err_valid_o <= 1'b0;
-    end else if (bus_err_valid_o || (b_hit_any && b_err_q)) begin
+    end else if (flag_load) begin
       bus_err_valid_o <= b_hit_any && b_err_q;
     end
   end
+
+  // The single-bit flags of the response and output stages share one
+  // enable, high only when one of them changes
+  assign flag_load = (m_b_valid_i != b_valid_q) || (out_valid_d != out_valid_q)
+                  || (out_aw_d != out_aw_q) || (out_w_d != out_w_q)
+                  || ((b_hit_any && b_err_q) != bus_err_valid_o);
 
   always_comb begin
     bus_err_code_o           = '0;
