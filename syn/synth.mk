@@ -65,3 +65,23 @@ $(SYNTH_DIR)/%/rollback_paths.txt: $(SYNTH_DIR)/%/netlist.v syn/rollback_paths.t
 	  $(STA) -no_splash -exit syn/rollback_paths.tcl > $(@D)/rollback_paths.log 2>&1
 	@grep '^path ' $(@D)/rollback_paths.log > $@
 	@test $$(wc -l < $@) -eq 10
+
+# Clock gates per unit and how many of them take the free-running clock,
+# counted after the clockgate step of synthesis without flattening. The
+# flop counts are taken before abc, so they can differ slightly from those
+# of make synth.
+.PHONY: gate_count
+
+GATE_COUNT_SEQ := $(SYNTH_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+gate_count: $(foreach build,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(build)/gate_count.txt)
+	@cat $^
+
+$(SYNTH_DIR)/%/gate_count.txt: rtl/opk_%.f syn/gate_count.tcl syn/gate_count.py $(GATE_COUNT_SEQ) \
+                               $(SYNTH_RTL)
+	@mkdir -p $(@D)
+	@echo "gate count $*"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(@D)/gate_count.log -c syn/gate_count.tcl -- \
+	  $< $(@D)/gate_count.json $(GATE_COUNT_SEQ) $(SYNTH_MACRO)
+	@$(PYTHON) syn/gate_count.py $(@D)/gate_count.json --build $* > $@.tmp
+	@mv $@.tmp $@
