@@ -1272,12 +1272,17 @@ A flop counts as gated when its clock pin is driven by a clock gate. The
 one load enable. A flop written in every cycle, or in a group of fewer than
 four, keeps a hold mux and sees every clock edge, also while idle.
 
-The following registers were changed so that their enable is low whenever no
-slot, beat or entry is written. Each change loads the same values in the same
-cycles as before, so the behaviour at the ports is unchanged. The one
-intended change is the idle condition of the bus lanes, which now also waits
-for a report in the capture stage (interface specification, sections 5.5 and
-16.6) and so can hold the settled condition of a sequence one cycle longer.
+Three kinds of change reduce the clock activity of an idle block: load
+enables that are low whenever no slot, beat or entry is written, shared change
+enables for the small flags of a unit, and group gates ahead of the leaf gates
+of each storage array. Each change loads the same values in the same cycles as
+before, so the behaviour at the ports is unchanged. The one intended change is
+the idle condition of the bus lanes, which now also waits for a report in the
+capture stage (interface specification, sections 5.5 and 16.6) and so can hold
+the settled condition of a sequence one cycle longer.
+
+The load enables of the following registers are low in a cycle in which their
+value does not change.
 
 .. list-table::
    :header-rows: 1
@@ -1324,130 +1329,237 @@ for a report in the capture stage (interface specification, sections 5.5 and
    * - Shadow words (``opk_shadow_word``)
      - Flag word
      - A change of the flags or a correction
+   * - ``u_err_sig``
+     - Self-test miss, pending overflow, parity and self-test codes, safe
+       state and signaled flag
+     - Any of them changing, one enable for the group
+   * - ``u_cfg_regs``
+     - MODE, STAGGER, CONTROL and LOCK fields with their parity bits, MODE
+       write strobe, counter clear and parity error
+     - Write of one of these registers or any of the flags changing
+   * - ``u_rollback``
+     - Read-shown, owed-drop, acknowledge output and safe-code flags, safe
+       kind
+     - Any of them changing, one enable for the group
+   * - ``u_rollback``
+     - Acknowledge queue head, release and tail pointers
+     - Acknowledge entering or leaving, release or discard
+   * - Epoch unit (``u_rollback``)
+     - Halt, settled, mismatch, lost, safe and watchdog flags, close request,
+       device-read bracket state
+     - Any of them changing, one enable for the group
+   * - ``u_store_hold``
+     - Response valid, output valid, AW and W flags, bus error valid
+     - Any of them changing, one enable for the group
+   * - ``u_read_merge``
+     - Device-read flag and skip count
+     - Device read taken or its last beat
 
 Next values of a register group are written without a hold mux (an AND-OR or
 an increment by a flag), because ``opt_dff`` in Yosys would otherwise turn the
 mux into an enable of its own per flag and split the group below four flops.
 
-The mcycle word of the shadow state steps in every cycle while the cores run,
-so its 39 data flops stay clocked while idle. Its flag word is no longer
-rewritten with its own value.
-
-The table below gives the flops of each unit of the small build before and
-after the change, as counted in the netlist of ``make synth`` by the rule of
-section 4. An ungated flop is clocked in every one of the 1,000 cycles of the
-idle window.
+A clock gate that is closed still sees every clock edge on its clock pin. Each
+storage array below therefore has one more gate through ``opk_clock_gate``
+ahead of its per-slot or per-entry gates, so that the leaf gates of an idle
+array see no clock edge. The enable of a group gate is true in every cycle in
+which one of its leaf gates can open, and it is taken from flops, input valids
+or the handshake, never from the vote mask and decision path. An assertion in
+each unit checks that no leaf register is written while its group gate is
+closed. The following table lists the group gates of one instance.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 13 13 13 13 14
+   :widths: 30 38 32
+
+   * - Unit
+     - Group behind the gate
+     - Group gate enable
+   * - Bus lane (4 in ``u_bus_voter``)
+     - Payload of the slots, 48 leaf gates
+     - Handshake of any voting core
+   * - Bus lane
+     - Copy, late and window flags and window age of the slots, 16 leaf gates
+     - A slot holding a copy, a mark or an open window, an undecided slot,
+       or a handshake
+   * - ``u_retire_align``
+     - Stored copies of one core (one gate per core), 16 leaf gates each
+     - Valid record on the first lane of that core
+   * - ``u_retire_align``
+     - Slot flags and stamps, 32 leaf gates
+     - A slot holding a copy or a decision, a record arriving, or a change of
+       the vote mask
+   * - ``u_store_hold``
+     - Address, attributes and data of the entries, 64 leaf gates
+     - Allocation
+   * - Response buffers (R and B in ``u_input_dist``)
+     - Beats of the entries, 12 leaf gates each
+     - Valid beat while ready
+   * - Delay lines (2 in ``u_input_dist``)
+     - Stages, 6 leaf gates each
+     - Any stage about to change
+   * - ``u_err_sig``
+     - Fault-code FIFO entries, 16 leaf gates
+     - Classifier event or internal code pending
+   * - ``u_shadow_state``
+     - Register RAM of one bank, 65 leaf gates on the small build
+     - Write or read of that bank
+
+Clock gates and flops per unit of the small build follow, as counted by
+``make gate_count`` on the RTL before and after the changes of this section.
+The target runs the synthesis steps of ``make synth`` up to the ``clockgate``
+pass without flattening, so its flop counts are taken before ``abc`` and can
+differ slightly from those of ``make synth`` (section 4). An ungated flop is
+clocked in every cycle. A gate on the clock takes the free-running clock on
+its clock pin, which toggles in every cycle whether the gate is open or not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
 
    * - Instance
      - Flops
      - Ungated before
      - Ungated after
-     - ICGs before
-     - ICGs after
+     - Gates before
+     - Gates after
+     - On the clock after
    * - ``u_bus_voter``
-     - 11,564
-     - 834
+     - 11,568
      - 12
-     - 237
+     - 12
      - 315
+     - 323
+     - 67
    * - ``u_retire_align``
      - 6,388
-     - 215
      - 0
-     - 65
+     - 0
      - 88
-   * - ``u_read_merge``
-     - 2,586
-     - 81
-     - 5
-     - 40
-     - 42
-   * - ``u_store_hold``
-     - 2,835
-     - 37
-     - 5
-     - 39
-     - 40
-   * - ``u_shadow_state`` with its RAM wrapper
-     - 3,928
-     - 25
+     - 92
      - 12
-     - 136
-     - 138
+   * - ``u_rollback`` with hold buffer, read merge and epoch unit
+     - 5,506
+     - 34
+     - 1
+     - 90
+     - 96
+     - 64
+   * - ``u_shadow_state`` with its RAM wrapper
+     - 3,935
+     - 0
+     - 0
+     - 141
+     - 142
+     - 77
    * - ``u_input_dist``
      - 1,219
      - 19
-     - 19
+     - 21
      - 58
-     - 58
+     - 62
+     - 26
    * - ``u_wb_voter``
-     - 142
+     - 143
      - 1
      - 1
      - 2
      - 2
-   * - ``u_mode_pwr`` with its parts
-     - 141
-     - 69
-     - 69
-     - 5
-     - 5
-   * - ``u_resync`` with its copy walk
-     - 227
-     - 58
-     - 58
-     - 11
-     - 11
+     - 2
    * - ``u_err_sig``
      - 530
      - 24
-     - 24
+     - 17
      - 31
-     - 31
-   * - ``u_fault_class``
-     - 642
-     - 20
-     - 20
-     - 35
-     - 35
+     - 33
+     - 17
    * - ``u_cfg_regs``
      - 199
      - 13
-     - 13
+     - 0
      - 11
-     - 11
-   * - ``u_rollback`` with its epoch unit
+     - 12
+     - 12
+   * - ``u_fault_class``
+     - 644
+     - 21
+     - 21
+     - 35
+     - 35
+     - 35
+   * - ``u_mode_pwr`` with its parts
+     - 153
      - 81
-     - 24
-     - 24
-     - 8
-     - 8
-   * - Top level (Q-Channel synchronizer)
+     - 81
+     - 5
+     - 5
+     - 5
+   * - ``u_resync`` with its parts
+     - 230
+     - 58
+     - 58
+     - 11
+     - 11
+     - 11
+   * - Q-Channel synchronizer (``u_qch_sync``)
      - 18
      - 18
      - 18
+     - 0
      - 0
      - 0
    * - Total
-     - 30,500
-     - 1,438
-     - 280
-     - 678
-     - 784
+     - 30,533
+     - 281
+     - 230
+     - 787
+     - 813
+     - 328
 
-The counts after the change match the summary of ``make synth`` (30,500
-flops, 784 clock gates, 30,220 gated flops). That run gives a worst setup
-slack of +214.0 ps at 2,500 ps, on a path that ends at the forward flags of the
-retire slots, and a worst hold slack of +56.8 ps. The flop count of a unit is
-that of the netlist after the change. The
-ungated flops left in the changed units are registers of fewer than four flops
-per enable (the capture source and self-test flags of the bus lanes, the flags
-of the response buffers and the core reset) and the CSR slot stage of the
-shadow state (9 flops), which synthesis maps without an enable.
+Before the changes every clock gate took the free-running clock. The ungated
+flops and the gates on the clock that are left, with their reasons, are given
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Unit
+     - Still clocked while idle
+     - Reason
+   * - ``u_err_sig``
+     - Error pair (2 flops)
+     - Toggles in every healthy cycle (interface specification, section 2)
+   * - ``u_err_sig``
+     - Self-test request and core position per lane (15 flops)
+     - Groups of fewer than four flops, left as they are because mutant rows
+       name their lines
+   * - ``u_shadow_state``
+     - mcycle word (39 data flops, gated but open)
+     - Steps in every cycle while the cores run
+   * - Bus lanes
+     - Capture source and self-test result (3 flops per lane), 13 lane-level
+       gates per lane
+     - Fewer than four flops per enable. The lane-level gates have enables
+       from the decision path, so no group gate is placed ahead of them.
+   * - Response buffers
+     - Late flags, ready, arrival strobe and the lap bit of the write pointer
+       (9 flops per buffer)
+     - Fewer than four flops per enable. Synthesis splits the lap bit from
+       its pointer since the group gate was added.
+   * - ``u_input_dist``, ``u_read_merge``, ``u_wb_voter``
+     - Core resets (3), fill flag (1), one voted bit (1)
+     - Fewer than four flops per enable
+   * - ``u_read_merge``, shadow words, register flags, ``u_fault_class``
+     - 42, 33, 32 and 35 gates on the clock
+     - No group gate placed yet
+   * - ``u_mode_pwr``, ``u_resync``, ``u_fault_class``, ``u_qch_sync``
+     - 81, 58, 21 and 18 flops
+     - Not changed here. The synchronizer flops must sample in every cycle.
+
+The worst setup and hold slacks of ``make synth`` given in section 4 are those
+of the RTL before the group gates. ``make synth`` has not been run on the RTL
+of this section.
 
 10.3 Results
 ------------
@@ -1491,31 +1603,31 @@ Idle dynamic power was 38.7% of the traffic figure against the limit of 10%.
 In that idle window 1,428 ungated flops took 0.583 mW (0.41 uW each), and the
 clock pins of the clock gates took most of the clock group (0.13 uW per gate).
 
-The idle figure of the changed netlist is estimated from the counts of
-section 10.2 and these per-flop and per-gate figures: 280 ungated flops give
-0.114 mW, the 784 clock gates 0.103 mW, the 39 data flops of the mcycle word
-0.017 mW and the combinational logic 0.016 mW, together 0.25 mW or 13.7% of
-the traffic figure. This is an estimate and not a measurement. It shows that
-the 10% limit is still missed.
+The idle figure of the RTL of section 10.2 is estimated from the counts of
+``make gate_count`` and these per-flop and per-gate figures: 230 ungated flops
+give 0.094 mW, the 328 gates on the clock 0.043 mW, the 39 data flops of the
+mcycle word 0.017 mW and the combinational logic 0.016 mW, together 0.170 mW
+or 9.3% of the traffic figure. This is an estimate and not a measurement. It
+leaves out the clock wiring ahead of the gates, which a pre-layout netlist
+does not hold, and it assumes that every group gate stays closed in the idle
+window. Only ``make power`` on a netlist of this RTL can show whether the 10%
+limit is met.
 
 10.4 Remaining idle power
 -------------------------
 
-The estimate leaves two contributors of about equal size:
+The estimate leaves these contributors:
 
-- The clock pins of the clock gates, which toggle in every cycle whether the
-  gate is open or not. The bus voter holds 315 of the 784, most of them on
-  the payload of the slots (48 per lane).
-- The 226 ungated flops outside the units changed here: the mode and power
-  manager with its Q-Channel parts (69), the sequence engine (58), the error
-  signaling (24), the rollback and epoch units (24), the fault classifier
-  (20), the Q-Channel synchronizer (18) and the configuration registers (13).
-
-Meeting the limit needs both. The registers of the other units can take the
-same shared enables as in section 10.2. A clock gate through
-``opk_clock_gate`` ahead of the per-slot gates of each bus lane, the retire
-slots and the store-hold entries, enabled by any write of the array, would stop
-their clock pins while idle.
+- The 230 ungated flops, of which 178 are in units not changed here: the mode
+  and power manager with its Q-Channel parts (81), the sequence engine (58),
+  the fault classifier (21) and the Q-Channel synchronizer (18). The
+  registers of the first three can take the same shared change enables as in
+  section 10.2.
+- The 328 gates on the free-running clock. The read merge (42), the shadow
+  CSR words (33), the shadow register flags (32), the fault classifier (35)
+  and the lane-level gates of the bus lanes (13 per lane) can each be placed
+  behind a group gate in the same way as the arrays of section 10.2.
+- The mcycle word of the shadow state, which steps in every cycle.
 
 10.5 Limits
 -----------
