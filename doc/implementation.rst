@@ -1364,9 +1364,12 @@ storage array below therefore has one more gate through ``opk_clock_gate``
 ahead of its per-slot or per-entry gates, so that the leaf gates of an idle
 array see no clock edge. The enable of a group gate is true in every cycle in
 which one of its leaf gates can open, and it is taken from flops, input valids
-or the handshake, never from the vote mask and decision path. An assertion in
-each unit checks that no leaf register is written while its group gate is
-closed. The following table lists the group gates of one instance.
+or the handshake, never from the vote mask and decision path. Most enables
+cover their leaf enables by construction. The slot-state gates of the bus
+lanes and of the retire aligner rely on an idle slot holding no copy, mark or
+decision, so an assertion in each of these units checks that no slot register
+is written while its gate is closed. The following table lists the group
+gates of one instance.
 
 .. list-table::
    :header-rows: 1

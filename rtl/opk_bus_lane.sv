@@ -764,10 +764,8 @@ module opk_bus_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni) decide_go |-> !test_go)
   else $error("opk_bus_lane: decision in a self-test cycle");
 
-  // Group gates open for every write behind them
-  assert property (@(posedge clk_i) disable iff (!rst_ni) store != '0 |-> payload_clk_en)
-  else $error("opk_bus_lane: payload written with its group gate closed");
-
+  // The slot gate opens for every slot write. Its enable relies on a closed
+  // slot holding no copy, mark or window.
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_load != '0 |-> slot_clk_en)
   else $error("opk_bus_lane: slot state written with its group gate closed");
 

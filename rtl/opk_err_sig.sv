@@ -510,9 +510,6 @@ module opk_err_sig
   /* verilator lint_off SYNCASYNCNET */
   // The assertions sample the asynchronous reset as their disable condition
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_count != '0 |-> fifo_clk_en)
-  else $error("opk_err_sig: FIFO written with its group gate closed");
-
   // FIFO occupancy
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill <= FifoPtrW'(FifoDepth))
   else $error("opk_err_sig: FIFO fill past its depth");

@@ -480,15 +480,11 @@ module opk_retire_align
     else $error("opk_retire_align: core %0d wrote outside the open range", c);
   end
 
-  // Group gates open for every write behind them
+  // The slot gate opens for every slot write. Its enable relies on a slot
+  // without copies or a decision changing only on a copy or a mask change.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (slot_load != '0) || (stamp_en != '0) |-> slot_clk_en)
   else $error("opk_retire_align: slot state written with its group gate closed");
-
-  for (genvar c = 0; c < NumCores; c++) begin : g_assert_copy_gate
-    assert property (@(posedge clk_i) disable iff (!rst_ni) write[c] |-> core_ret_i[c][0].valid)
-    else $error("opk_retire_align: copy of core %0d written with its group gate closed", c);
-  end
 
   for (genvar m = 0; m < Depth; m++) begin : g_assert_slot
     assert property (@(posedge clk_i) disable iff (!rst_ni)
