@@ -1368,8 +1368,11 @@ or the handshake, never from the vote mask and decision path. Most enables
 cover their leaf enables by construction. The slot-state gates of the bus
 lanes and of the retire aligner rely on an idle slot holding no copy, mark or
 decision, so an assertion in each of these units checks that no slot register
-is written while its gate is closed. The following table lists the group
-gates of one instance.
+is written while its gate is closed. The bounded proofs of the bus voter, the
+retire aligner and voter and the store-hold buffer read the wrapper with
+``FORMAL`` defined, in which it passes the clock on, because their engines
+take no derived clock. The group enables are therefore checked in simulation
+only. The following table lists the group gates of one instance.
 
 .. list-table::
    :header-rows: 1

@@ -16,6 +16,11 @@ module opk_clock_gate (
       .SE  (test_en_i),
       .GCLK(clk_o)
   );
+`elsif FORMAL
+  // The bounded proofs run every flop on one global clock, which takes no
+  // derived clock, so the gate passes the clock on and its enable is left
+  // to simulation
+  assign clk_o = clk_i;
 `else
   // Latch while the clock is low so that the enable cannot glitch the output
   logic enable_latched;

@@ -9,7 +9,7 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS opk_pkg.sv opk_majority.sv opk_first_bit.sv opk_clock_gate.sv opk_retire_align.sv opk_wb_voter.sv opk_av_formal.sv --top opk_av_formal
+read_slang -D SYNTHESIS -D FORMAL opk_pkg.sv opk_majority.sv opk_first_bit.sv opk_clock_gate.sv opk_retire_align.sv opk_wb_voter.sv opk_av_formal.sv --top opk_av_formal
 prep -top opk_av_formal
 
 [files]

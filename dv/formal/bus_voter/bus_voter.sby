@@ -29,12 +29,12 @@ cover_iack: smtbmc boolector
 cover_aw_w: smtbmc boolector
 
 [script]
-aw: read_slang -D SYNTHESIS -G Lanes=4'b0001 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
-ar: read_slang -D SYNTHESIS -G Lanes=4'b0100 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
-iack: read_slang -D SYNTHESIS -G Lanes=4'b1000 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
-cover_iack: read_slang -D SYNTHESIS -G Lanes=4'b1000 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
-aw_w: read_slang -D SYNTHESIS -G Lanes=4'b0011 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
-cover_aw_w: read_slang -D SYNTHESIS -G Lanes=4'b0011 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
+aw: read_slang -D SYNTHESIS -D FORMAL -G Lanes=4'b0001 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
+ar: read_slang -D SYNTHESIS -D FORMAL -G Lanes=4'b0100 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
+iack: read_slang -D SYNTHESIS -D FORMAL -G Lanes=4'b1000 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
+cover_iack: read_slang -D SYNTHESIS -D FORMAL -G Lanes=4'b1000 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
+aw_w: read_slang -D SYNTHESIS -D FORMAL -G Lanes=4'b0011 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
+cover_aw_w: read_slang -D SYNTHESIS -D FORMAL -G Lanes=4'b0011 opk_pkg.sv opk_clock_gate.sv opk_bus_lane.sv opk_bus_voter.sv opk_bv_formal.sv --top opk_bv_formal
 prep -top opk_bv_formal
 
 [files]

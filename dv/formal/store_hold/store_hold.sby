@@ -16,9 +16,9 @@ progress: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-safety: read_slang -D SYNTHESIS opk_pkg.sv opk_clock_gate.sv opk_store_hold.sv opk_sh_formal.sv --top opk_sh_formal
-cover: read_slang -D SYNTHESIS opk_pkg.sv opk_clock_gate.sv opk_store_hold.sv opk_sh_formal.sv --top opk_sh_formal
-progress: read_slang -D SYNTHESIS -D PROGRESS -G Entries=2 opk_pkg.sv opk_clock_gate.sv opk_store_hold.sv opk_sh_formal.sv --top opk_sh_formal
+safety: read_slang -D SYNTHESIS -D FORMAL opk_pkg.sv opk_clock_gate.sv opk_store_hold.sv opk_sh_formal.sv --top opk_sh_formal
+cover: read_slang -D SYNTHESIS -D FORMAL opk_pkg.sv opk_clock_gate.sv opk_store_hold.sv opk_sh_formal.sv --top opk_sh_formal
+progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS -G Entries=2 opk_pkg.sv opk_clock_gate.sv opk_store_hold.sv opk_sh_formal.sv --top opk_sh_formal
 prep -top opk_sh_formal
 
 [files]

@@ -8,12 +8,12 @@
 # and its copy inside the classifier are not match points.
 
 [gold]
-read_slang -D SYNTHESIS -f @GOLD@ --top opk_tmr_top --keep-hierarchy
+read_slang -D SYNTHESIS -D FORMAL -f @GOLD@ --top opk_tmr_top --keep-hierarchy
 blackbox opk_input_dist* opk_retire_align* opk_wb_voter* opk_bus_voter* opk_shadow_state* opk_cfg_regs* opk_err_sig* opk_sync*
 prep -top opk_tmr_top -flatten
 
 [gate]
-read_slang -D SYNTHESIS -f @GATE@ --top opk_tmr_top --keep-hierarchy
+read_slang -D SYNTHESIS -D FORMAL -f @GATE@ --top opk_tmr_top --keep-hierarchy
 blackbox opk_input_dist* opk_retire_align* opk_wb_voter* opk_bus_voter* opk_shadow_state* opk_cfg_regs* opk_err_sig* opk_sync*
 prep -top opk_tmr_top -flatten
 
