@@ -14,8 +14,10 @@ yosys proc
 flatten
 opt_clean
 
-# No latch, no logic loop, no undriven or multiply driven net
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+# No latch, no logic loop, no undriven or multiply driven net. The enable
+# latch of the clock gate model in opk_clock_gate is the one latch allowed.
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr %u %u %u \
+  w:*clock_gate.enable_latched %ci1:+\$dlatch\[Q\] t:\$dlatch %i %d
 scc -select
 select -assert-none %
 select -clear
