@@ -50,6 +50,7 @@ module opk_mode_pwr
     input  logic                           seq_copying_i,
     input  logic                           seq_rel_i,
     input  logic            [NumCores-1:0] seq_out_mask_i,
+    output logic            [NumCores-1:0] seq_hold_o,
 
     // ------------------------------------------------------------------------
     // Mode, masks and status
@@ -268,11 +269,77 @@ module opk_mode_pwr
   assign seq_cmd_o = valid_q ? cmd_q : rb_cmd;
 
   // ==========================================================================
+  // Run-state loss
+  // ==========================================================================
+
+  // A core whose domain leaves its run state while it votes, or while a
+  // start or rejoin command is to release it, keeps no state that may run or
+  // vote again. The engine keeps it in reset and it stays out of the vote
+  // until the release of a command that restored it. A loss after that
+  // command was taken holds it past the release, because the state written
+  // to it may be gone.
+  core_mask_t watch;
+  core_mask_t lost;
+  core_mask_t stale_q;
+  core_mask_t held_q;
+  core_mask_t vote_base_q;
+  core_mask_t stale_d;
+  core_mask_t held_d;
+  logic       rejoin_cmd;
+
+  assign rejoin_cmd = (valid_q && cmd_q.op == OPK_SEQ_REJOIN) ||
+                      (run_q && run_cmd_q.op == OPK_SEQ_REJOIN);
+
+  // A pair core lost in dual mode ends in the safe state, and is held there
+  always_comb begin
+    watch = '0;
+    if (!dual_q && (started_q || valid_q || run_q)) begin
+      watch = all_cores;
+    end else if (dual_q) begin
+      watch = mask_q | (rejoin_cmd ? core_bit(dropped_q) : '0);
+    end
+  end
+
+  assign lost = watch & ~run;
+
+  always_comb begin
+    stale_d = stale_q;
+    held_d  = held_q;
+    if (take) begin
+      stale_d = stale_d & ~seq_cmd_o.restore_set;
+    end
+    if (seq_rel_i) begin
+      held_d = held_d & ~(run_cmd_q.restore_set & run_cmd_q.release_set & ~stale_q);
+    end
+    stale_d = stale_d | lost;
+    held_d  = held_d | lost;
+  end
+
+  // The vote mask takes the release mask less the held cores from a flop,
+  // so the run decode meets no deeper logic on its way to the voters. The
+  // engine takes the next value, because a release that readmits a core
+  // sets its run bit in the cycle of rel.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q     <= '0;
+      held_q      <= '0;
+      vote_base_q <= '0;
+    end else begin
+      stale_q     <= stale_d;
+      held_q      <= held_d;
+      vote_base_q <= mask_d & ~held_d;
+    end
+  end
+
+  assign seq_hold_o = held_d;
+
+  // ==========================================================================
   // Faults in TMR mode
   // ==========================================================================
 
-  // A classifier decision, a voting core whose domain left its run state or
-  // a permanently faulty core back in the mask after a rejoin
+  // A classifier decision, a core whose domain left its run state and has
+  // not been restored since, or a permanently faulty core back in the mask
+  // after a rejoin
   always_comb begin
     new_fault      = 1'b0;
     new_fault_core = OpkCoreNone;
@@ -287,7 +354,7 @@ module opk_mode_pwr
         new_fault_core = resync_core_i;
       end else begin
         for (int c = NumCores - 1; c >= 0; c--) begin
-          if (mask_q[c] && (!run[c] || permanent_i[c])) begin
+          if (mask_q[c] && (!run[c] || held_q[c] || permanent_i[c])) begin
             new_fault      = 1'b1;
             new_fault_core = CoreIdxW'(c);
             new_fault_perm = permanent_i[c];
@@ -707,13 +774,15 @@ module opk_mode_pwr
   // The safe state keeps the vote of its last cycle before, so the W beats
   // still forwarded are voted by the same cores whatever the engine and the
   // classifier do after it
-  assign vote_live = mask_q & run & ~seq_out_mask_i & (dual_q ? all_cores : ~excluded_i);
+  assign vote_live = vote_base_q & run & ~seq_out_mask_i & (dual_q ? all_cores : ~excluded_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       safe_mask_q <= '0;
     end else if (!safe_i) begin
       safe_mask_q <= vote_live;
+    end else begin
+      safe_mask_q <= safe_mask_q & ~held_d;
     end
   end
 
@@ -790,6 +859,40 @@ module opk_mode_pwr
   // Dual mode runs a pair
   assert property (@(posedge clk_i) disable iff (!rst_ni) dual_q && !seq_rel_i |-> mask_q == pair)
   else $error("opk_mode_pwr: dual mode without its pair in the mask");
+
+  // Run-state loss: cores that left their run state since the last take of
+  // a command restoring them, and cores not restored since a loss
+  core_mask_t loss_since_take_q;
+  core_mask_t unrestored_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_since_take_q <= '0;
+      unrestored_q      <= '0;
+    end else begin
+      loss_since_take_q <= (loss_since_take_q & ~(take ? seq_cmd_o.restore_set : '0)) | lost;
+      unrestored_q      <= (unrestored_q & ~(seq_rel_i ? run_cmd_q.restore_set &
+                                              run_cmd_q.release_set & ~loss_since_take_q : '0))
+                         | lost;
+    end
+  end
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_assert_loss
+    // A core that left its run state votes again only after a release that
+    // restored it
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unrestored_q[c] |-> !vote_mask_o[c])
+    else $error("opk_mode_pwr: core in the vote mask with the state it kept over a run-state loss");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(held_q[c]) |-> $past(
+        seq_rel_i && run_cmd_q.restore_set[c]
+    ))
+    else $error("opk_mode_pwr: lost core readmitted without a restore");
+
+    // A held core in TMR mode has its resynchronization or entry due
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_q[c] && active && !dual_q |-> ##[0:2] (job_q != JOB_NONE || !active))
+    else $error("opk_mode_pwr: lost core held out with no sequence due");
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -46,6 +46,7 @@ module opk_resync
     output logic [NumCores-1:0] resume_o,
     output logic [NumCores-1:0] run_o,
     output logic [NumCores-1:0] out_mask_o,
+    input  logic [NumCores-1:0] hold_i,
 
     // ------------------------------------------------------------------------
     // Core state ports
@@ -459,6 +460,7 @@ module opk_resync
       .run_start_i     (run_start),
       .resume_set_i    (resume_set),
       .settle_i        (state_q == StSettle),
+      .hold_i          (hold_i),
       .copy_step_i     (state_q == StCopy),
       .halt_o          (halt_o),
       .resume_o        (resume_o),

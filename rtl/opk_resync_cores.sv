@@ -30,6 +30,7 @@ module opk_resync_cores
     input logic         [NumCores-1:0] resume_set_i,
     input logic                        settle_i,
     input logic                        copy_step_i,
+    input logic         [NumCores-1:0] hold_i,
 
     // ------------------------------------------------------------------------
     // Core commands and state
@@ -73,14 +74,16 @@ module opk_resync_cores
   always_comb begin
     halt_d = '0;
     if (safe_i && !safe_seen_q) begin
-      halt_d = running;
+      halt_d = running & ~hold_i;
     end else if (!safe_i && halt_start_i) begin
-      halt_d = halt_start_set_i & running;
+      halt_d = halt_start_set_i & running & ~hold_i;
     end
   end
 
-  assign reset_now = reset_step_i ? (cmd_i.restore_set | cmd_i.reset_set) : '0;
-  assign resume_d = (run_start_i && !safe_i) ? resume_set_i : '0;
+  // A core held by the manager after a run-state loss is reset at once and
+  // is not released until the manager lets it go
+  assign reset_now = (reset_step_i ? (cmd_i.restore_set | cmd_i.reset_set) : '0) | hold_i;
+  assign resume_d = (run_start_i && !safe_i) ? resume_set_i & ~hold_i : '0;
   assign run_d = ((run_start_i && !safe_i) ? (run_q | cmd_i.release_set) : run_q) & ~reset_now;
   assign halt_sent_d = (halt_sent_q | halt_d) & ~reset_now & ~resume_d;
 
@@ -141,6 +144,7 @@ module opk_resync_cores
     if (advance_i && settle_i && (count_i == CountW'(lead_offset))) begin
       out_d = out_d & ~cmd_i.release_set;
     end
+    out_d = out_d | hold_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

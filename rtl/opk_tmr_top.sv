@@ -303,6 +303,7 @@ module opk_tmr_top
   logic                               seq_copying;
   logic                               seq_rel;
   logic         [NumCores-1:0]        seq_out_mask;
+  logic         [NumCores-1:0]        seq_hold;
   logic                               settled;
   logic                               read_settled;
   logic                               hold_release;
@@ -442,6 +443,7 @@ module opk_tmr_top
       .seq_copying_i      (seq_copying),
       .seq_rel_i          (seq_rel),
       .seq_out_mask_i     (seq_out_mask),
+      .seq_hold_o         (seq_hold),
       .mode_o             (mode),
       .dual_mode_o        (dual_mode),
       .vote_mask_o        (vote_mask),
@@ -872,6 +874,7 @@ module opk_tmr_top
       .resume_o          (seq_resume),
       .run_o             (seq_run),
       .out_mask_o        (seq_out_mask),
+      .hold_i            (seq_hold),
       .core_halted_i     (core_halted_i),
       .core_resume_pc_i  (core_resume_pc_i),
       .core_resume_priv_i(core_resume_priv_i),
