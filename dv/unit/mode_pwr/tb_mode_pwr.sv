@@ -56,6 +56,7 @@ module tb_mode_pwr
   logic                           seq_copying;
   logic                           seq_rel;
   logic            [NumCores-1:0] seq_out_mask;
+  logic            [NumCores-1:0] seq_hold;
   opk_mode_e                      mode;
   logic                           dual_mode;
   logic            [NumCores-1:0] vote_mask;
@@ -102,6 +103,7 @@ module tb_mode_pwr
       .seq_copying_i      (seq_copying),
       .seq_rel_i          (seq_rel),
       .seq_out_mask_i     (seq_out_mask),
+      .seq_hold_o         (seq_hold),
       .mode_o             (mode),
       .dual_mode_o        (dual_mode),
       .vote_mask_o        (vote_mask),
@@ -532,6 +534,8 @@ module tb_mode_pwr
     int           drop_done;
     bit           quiesce_expected;
     mask_t        deny;
+    mask_t        stale;
+    mask_t        held;
   } model_t;
 
   model_t          m;
@@ -568,6 +572,8 @@ module tb_mode_pwr
     m.drop_done = -1;
     m.quiesce_expected = 0;
     m.deny = '0;
+    m.stale = '0;
+    m.held = '0;
   endfunction
 
   function automatic mask_t bit_of(int c);
@@ -741,7 +747,7 @@ module tb_mode_pwr
     if (!m.started || m.safe_req || safe) return;
     if (!m.dual) begin
       for (int c = 0; c < NumCores; c++) begin
-        if (m.mask[c] && (!run[c] || permanent[c])) model_fault(c, permanent[c]);
+        if (m.mask[c] && (!run[c] || m.held[c] || permanent[c])) model_fault(c, permanent[c]);
       end
     end else begin
       if ((m.mask & ~run) != '0) model_safe(OPK_FAULT_COMMON_CAUSE, -1);
@@ -906,12 +912,26 @@ module tb_mode_pwr
       mask_t run;
       mask_t live_vote;
       mask_t expected_vote;
+      mask_t watch;
+      mask_t lost;
+      mask_t stale_before;
       opk_mode_e expected_mode;
       run = run_now();
 
+      // Cores whose run-state loss holds them in reset and out of the vote:
+      // every core in TMR mode once the start is presented, the pair in dual
+      // mode and the dropped core from the presentation of its rejoin command
+      watch = '0;
+      if (!m.dual && (m.started || m.running || seq_valid)) watch = '1;
+      else if (m.dual)
+        watch = m.mask | (((seq_valid && seq_cmd.op == OPK_SEQ_REJOIN) ||
+                           (m.running && m.run_cmd.op == OPK_SEQ_REJOIN)) ? bit_of(m.dropped) : '0);
+      lost = watch & ~run;
+      stale_before = m.stale;
+
       // Outputs of this cycle against the state before its events. The safe
       // state keeps the vote of the cycle before it, less cores not running.
-      live_vote = m.mask & run & ~seq_out_mask & (m.dual ? '1 : ~excluded);
+      live_vote = m.mask & ~m.held & run & ~seq_out_mask & (m.dual ? '1 : ~excluded);
       expected_vote = safe ? (safe_vote & run) : live_vote;
       if (vote_mask != expected_vote)
         fail("vote mask", $sformatf("%b", expected_vote), $sformatf("%b", vote_mask));
@@ -1063,6 +1083,27 @@ module tb_mode_pwr
       if (seq_valid && seq_ready) model_take(seq_cmd);
       if (seq_rel) model_rel();
       if (seq_done) model_done(seq_result);
+
+      // A loss after the take of the restoring command keeps the core out
+      // past its release
+      if (seq_valid && seq_ready) m.stale &= ~seq_cmd.restore_set;
+      if (seq_rel) begin
+        mask_t readmit_held;
+        readmit_held = m.held & m.run_cmd.restore_set & m.run_cmd.release_set;
+        if ((readmit_held & ~stale_before) != '0) hit("lost_core_readmitted");
+        if ((readmit_held & stale_before) != '0) hit("lost_core_held_past_release");
+        m.held &= ~(readmit_held & ~stale_before);
+      end
+      if ((lost & ~m.held) != '0) begin
+        string mode_name;
+        mode_name = m.dual ? "rejoin" : "tmr";
+        hit($sformatf("lost_%s_%s", mode_name, eng_phase.name()));
+      end
+      m.stale |= lost;
+      m.held |= lost;
+      if (seq_hold != m.held)
+        fail("cores held in reset", $sformatf("%b", m.held), $sformatf("%b", seq_hold));
+      if (safe) safe_vote &= ~m.held;
       // The differing PCs of a close reach the classifier with the result
       if (pc_mismatch != pc_mismatch_expect && !m.safe_req && !safe)
         fail("PC mismatch", $sformatf("%b", pc_mismatch_expect), $sformatf("%b", pc_mismatch));
@@ -1201,7 +1242,8 @@ module tb_mode_pwr
   always @(posedge clk) begin
     flag_started = m.started;
     flag_dual = m.dual;
-    flag_tmr_idle = m.started && !m.dual && !m.running && m.job == M_JOB_NONE && !m.mode_pend;
+    flag_tmr_idle = m.started && !m.dual && !m.running && m.job == M_JOB_NONE && !m.mode_pend &&
+        m.held == '0;
     flag_dual_idle = m.dual && !m.running && m.rejoin == M_REJOIN_IDLE && !m.rb_pend &&
         !m.mode_pend;
     flag_quiesced = m.dual && !m.quiesce_expected &&
@@ -1210,7 +1252,7 @@ module tb_mode_pwr
     flag_idle      = m.safe_req || safe ||
         (m.started && !m.running && m.job == M_JOB_NONE && !m.rb_pend && !m.close_pend &&
          !m.mode_pend && m.rejoin == M_REJOIN_IDLE && !m.quiesce_expected && !eng_run &&
-         !seq_valid);
+         !seq_valid && (m.held & m.mask) == '0);
   end
 
   // --------------------------------------------------------------------------
@@ -1625,15 +1667,18 @@ module tb_mode_pwr
 
   // Point 0 waits for the command behind a close, 1 to 3 are the halt and copy
   // phases and the release of the rejoin, 4 is after the rejoin in TMR mode.
+  // Point 5 is a loss in the copy phase that ends before the release.
   // Before the issue the rejoin waits for the run state again. From the issue
   // on it completes, and the core is resynchronized once its domain runs.
   task automatic case_rejoin_loss(int point, int unsigned case_seed);
-    string names[5] = '{"waiting", "halt", "copy", "release", "after"};
+    string names[6] = '{"waiting", "halt", "copy", "release", "after", "copy_return"};
     string target;
+    int hold;
     start_case($sformatf("rejoin_loss_%s", names[point]), case_seed);
     for (int c = 0; c < NumCores; c++) pc_policy[c] = PC_ACCEPT;
-    eng_len_min = 40;
-    eng_len_max = 80;
+    eng_len_min = (point == 5) ? 120 : 40;
+    eng_len_max = (point == 5) ? 160 : 80;
+    hold = 400;
     mode_write(OPK_MODE_DUAL);
     wait_until("entry", 2000, flag_dual);
     wait_until("accept", 2000, flag_quiesced);
@@ -1663,6 +1708,12 @@ module tb_mode_pwr
         while (!(eng_phase == ENG_RELEASED && eng_cmd.op == OPK_SEQ_REJOIN)) step(1);
         target = "run_lost_tmr";
       end
+      5: begin
+        while (!(eng_phase == ENG_COPY && eng_cmd.op == OPK_SEQ_REJOIN && eng_copy_left > 60))
+          step(1);
+        target = "lost_core_held_past_release";
+        hold = 10;
+      end
       default: begin
         wait_until("rejoin", 4000, flag_tmr_idle);
         target = "run_lost_tmr_M_REJOIN_IDLE_ENG_IDLE";
@@ -1671,14 +1722,55 @@ module tb_mode_pwr
     eng_len_min = 40;
     eng_len_max = 80;
     // Held past the release of the rejoin, so that the core is still lost
-    // when the block enters TMR mode
-    forbidden(NumCores - 1, 1, 400);
+    // when the block enters TMR mode, or for a few cycles of the copy phase
+    forbidden(NumCores - 1, 1, hold);
+    if (point == 5 && !(eng_phase == ENG_COPY && eng_cmd.op == OPK_SEQ_REJOIN))
+      fail("loss", "returned within the copy phase", eng_phase.name());
     wait_until("TMR with three cores", 6000, flag_tmr_idle);
     if (vote_mask != '1) fail("vote mask", "111", $sformatf("%b", vote_mask));
     if (point == 0)
       end_case('{target, "done_OPK_SEQ_REJOIN_OPK_SEQ_OK"});
     else
       end_case('{target, "done_OPK_SEQ_REJOIN_OPK_SEQ_OK", "done_OPK_SEQ_RESYNC_OPK_SEQ_OK"});
+  endtask
+
+  // ==========================================================================
+  // Loss of a run state in TMR mode
+  // ==========================================================================
+
+  // Point 0 is a loss on an idle block, 1 a loss during the core's own
+  // resynchronization that returns before its release, and 2 a loss during
+  // the resynchronization of another core, which is a second fault. The core
+  // must not vote from the loss until the release of a resynchronization
+  // taken after the loss, and the model checks this every cycle.
+  task automatic case_tmr_loss(int core, int point, int unsigned case_seed);
+    string names[3] = '{"idle", "own_resync", "other_resync"};
+    int kinds[3] = '{0, 1, 3};
+    int other;
+    start_case($sformatf("tmr_loss_c%0d_%s", core, names[point]), case_seed);
+    other = (core + 1) % NumCores;
+    eng_len_min = 60;
+    eng_len_max = 120;
+    if (point == 1) begin
+      decision(core, 0);
+      while (!(eng_phase == ENG_COPY && eng_cmd.op == OPK_SEQ_RESYNC && eng_copy_left > 40))
+        step(1);
+    end else if (point == 2) begin
+      decision(other, 0);
+      while (!(eng_phase == ENG_HALT && eng_cmd.op == OPK_SEQ_RESYNC && eng_left > 20)) step(1);
+    end
+    forbidden(core, kinds[$urandom_range(2)], (point == 1) ? 10 : int'($urandom_range(20, 200)));
+    if (point == 2) begin
+      end_case('{"safe_OPK_FAULT_COMMON_CAUSE"});
+      return;
+    end
+    wait_until("TMR with three cores", 6000, flag_tmr_idle);
+    if (vote_mask != '1) fail("vote mask", "111", $sformatf("%b", vote_mask));
+    if (point == 1 && hits["done_OPK_SEQ_RESYNC_OPK_SEQ_OK"] != 2)
+      fail("resynchronizations", "2", $sformatf("%0d", hits["done_OPK_SEQ_RESYNC_OPK_SEQ_OK"]));
+    if (point == 1)
+      end_case('{"lost_tmr_ENG_COPY", "lost_core_held_past_release", "lost_core_readmitted"});
+    else end_case('{"lost_tmr_ENG_IDLE", "lost_core_readmitted", "done_OPK_SEQ_RESYNC_OPK_SEQ_OK"});
   endtask
 
   // ==========================================================================
@@ -1769,7 +1861,9 @@ module tb_mode_pwr
     case_deny_after_accept(0, base + 80);
     case_deny_after_accept(1, base + 81);
     case_accept_after_deny(base + 82);
-    for (int p = 0; p < 5; p++) case_rejoin_loss(p, base + 83 + p);
+    for (int p = 0; p < 6; p++) case_rejoin_loss(p, base + 83 + p);
+    for (int c = 0; c < NumCores; c++)
+      for (int p = 0; p < 3; p++) case_tmr_loss(c, p, base + 120 + 3 * c + p);
     for (int p = 0; p < 5; p++) case_safe_status(p, base + 90 + p);
 
     if (failures != 0) $fatal(1, "mode and power manager unit test failed");

@@ -78,6 +78,7 @@ module tb_resync
   cores_t                             resume;
   cores_t                             run;
   cores_t                             out_mask;
+  cores_t                             hold;
   cores_t                             core_halted;
   logic   [NumCores-1:0][    Xlen-1:0] core_resume_pc;
   cores_t                             core_resume_priv;
@@ -130,6 +131,7 @@ module tb_resync
       .resume_o          (resume),
       .run_o             (run),
       .out_mask_o        (out_mask),
+      .hold_i            (hold),
       .core_halted_i     (core_halted),
       .core_resume_pc_i  (core_resume_pc),
       .core_resume_priv_i(core_resume_priv),
@@ -460,6 +462,7 @@ module tb_resync
     t = cycle;
     seq_valid = mgr_valid;
     seq_cmd   = mgr_cmd;
+    hold      = '0;
     safe      = (safe_at != Never) && (t >= safe_at);
     settled   = (t > settled_until) && !chance(2);
     wr_outstanding = (wr_due.size() != 0);
