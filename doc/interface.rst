@@ -888,14 +888,45 @@ STATUS is set from the rejoin request until the release that returns the block
 to TMR mode, so it clears in the same cycle as the mode field.
 
 A power domain can leave its run state without a request from the block, for
-example when QACCEPTn falls or QDENY rises while QREQn is high. In TMR mode the
-core leaves the vote mask at once and is handled as a transient fault of that
-core, with no TRANSIENT code and no counter charge. It is resynchronized when
-its domain is in its run state again, and RESYNC_DONE is reported. The
-resynchronization watchdog starts only with that sequence. A fault on another
-core in the meantime is a second fault and requests the safe state. In dual
-mode the loss of the run state of either pair core requests the safe state
-with a COMMON_CAUSE code of the manager.
+example when QACCEPTn falls or QDENY rises while QREQn is high. In dual mode
+the loss of the run state of either pair core requests the safe state with a
+COMMON_CAUSE code of the manager.
+
+In TMR mode the core leaves the vote mask in the cycle its channel leaves the
+run state and is handled as a transient fault of that core (core m of
+section 8), with no TRANSIENT code and no counter charge. The state that the
+core kept may be lost with its domain, so the core is held in reset
+(``core_rst_no`` low) and stays outside the vote mask until the release of a
+resynchronization that was issued after the loss, whatever its channel does in
+the meantime. The resynchronization is issued in
+the first cycle in which all three channels are in their run state and no
+other sequence holds the engine, so it never starts while the domain is out.
+It resets all three cores, writes them from the live shadow copy, releases
+them with offsets 0, S and 2S and reports RESYNC_DONE with the core's index.
+Its watchdog starts only when the engine takes the command. A fault on another
+core before that release, including a loss of its run state, is a second fault
+and requests the safe state with a COMMON_CAUSE code of the manager.
+
+A loss counts in the same way from the issue of any command that is to release
+the core, because the state written to it before the loss may be gone:
+
+* A loss of core m during its own resynchronization, at any step after the
+  command was issued, lets the sequence complete with RESYNC_DONE. Core m
+  stays in reset and outside the vote mask after the release, and a second
+  resynchronization with its own RESYNC_DONE follows once its domain runs
+  again. A loss before the issue only delays the issue.
+* A loss of the dropped core after its rejoin command was issued is handled
+  as section 10.2 gives, with REJOIN_DONE and then RESYNC_DONE.
+* A loss of any core between the issue of the start command after reset and
+  its release leaves that core in reset and outside the vote mask at the
+  release, and it is resynchronized once the start has completed and its
+  domain runs.
+* A pair core that loses its run state in dual mode requests the safe state
+  and is held in reset and outside the vote mask from then on.
+
+In TMR mode the resynchronization bit of STATUS is set while a core waits for
+its domain and while its resynchronization runs. It reads 0 for one cycle
+between two resynchronizations of one core.
 
 10.2 Q-Channel answers
 ----------------------
@@ -946,11 +977,15 @@ REJOIN_DONE is reported when it ends. From the issue on, the dropped core's
 channel no longer stops the rejoin, because the command already holds the core
 in its reset, restore and release sets. A loss during the stop, halt or copy
 step, or after the release, lets the rejoin complete with REJOIN_DONE, and the
-block enters TMR mode with that core outside the vote mask. The core is then
-handled as a domain that left its run state in TMR mode (section 10.1), so it
-is resynchronized and RESYNC_DONE is reported once the domain runs again. A
-rollback that preempts the rejoin's halt returns it to waiting for the issue,
-and these rules apply again from there.
+block enters TMR mode with that core in reset and outside the vote mask. This
+holds also when the domain is back in its run state before the release,
+because the copy written to the core may be gone. The core is then handled as a domain that
+left its run state in TMR mode (section 10.1), so it is resynchronized and
+RESYNC_DONE is reported once the domain runs again. It is never in the vote
+mask from the cycle of the loss until the release of that resynchronization,
+and it is not charged by the voters in that time. A rollback that preempts the
+rejoin's halt returns it to waiting for the issue, and these rules apply again
+from there.
 
 The copy step of the rejoin still waits for the dropped core's invalidate,
 which a core held in reset answers while its domain is powered (section 4,
@@ -993,7 +1028,7 @@ Field                             Value in the safe state
 Mode [1:0]                        2 (safe)
 Vote mask [4:2]                   The vote mask of the last cycle before ``safe_state_o``
                                   rose, less every core whose Q-Channel is not in its run
-                                  state
+                                  state or has left it since (section 10.1)
 Q-Channel run [7:5]               Follows the channels
 Excluded [10:8], permanent        Classifier state (section 6)
 [13:11]
@@ -1190,7 +1225,9 @@ exception: at a release every released core enters the vote mask together
 with the leading core, although a lagging core leaves reset only its offset
 later. A core in reset issues no request and retires nothing, so its copies
 simply arrive that offset later, as they do in normal running. Outputs toward
-a core in reset stay idle. A reset of the power controller alone is seen by the
+a core in reset stay idle. A core whose domain left its run state in TMR mode
+stays outside the vote mask after its channel runs again, until the release of
+its resynchronization. A reset of the power controller alone is seen by the
 block as Q-Channel inputs that change without a request, and the block treats a
 domain whose QACCEPTn falls or whose QDENY rises without a request as not
 running. Section 10.1 gives how the block then resynchronizes the core in TMR
@@ -1310,7 +1347,9 @@ Resynchronization of core m runs in this order:
 4. When every voting core has acknowledged with an equal resume PC and
    the writes accepted in step 3 have completed, all three cores are
    reset and restored from the live shadow copy.
-5. All three cores are released and core m returns to the vote mask.
+5. All three cores are released and core m returns to the vote mask,
+   unless its domain left its run state after the command was issued
+   (section 10.1).
 
 A fault on another voting core during the sequence requests the safe
 state. A further fault on core m is ignored. Differing resume PCs from
@@ -1740,6 +1779,12 @@ set or flag is empty.
    mask in the cycle the release reaches its leading core, which is that
    core's offset plus two cycles after ``rel`` (section 13.2).
 
+A core whose ``hold_i`` bit is set (section 10.1) is reset in the next cycle
+whatever the step, gets no halt or resume and leaves the vote mask. A release
+raises its run bit only when the bit is low in the cycle of ``rel``, and the
+manager lowers it there only for a core that the command restored with no
+run-state loss since the command was taken.
+
 The engine pulses ``seq_done`` with the result. ``OPK_SEQ_START`` is a command
 with only a release set. A rollback command is taken while a close or a
 rejoin is in its halt step before its checkpoint, and the preempted command
@@ -1782,6 +1827,9 @@ run_o[3]             out   Core out of reset, leading timeline, per core
 out_mask_o[3]        out   Cores that are halted at the boundary, reset or held
                            by the engine, kept out of the vote mask; the whole
                            release set leaves it at the leading core's release
+hold_i[3]            in    Cores held after a run-state loss (manager). Such a core
+                           is reset at once, gets no halt or resume, and its run
+                           bit stays low at a release while the bit is set
 core_halted_i        in    Per core, from the ports
 core_resume_pc_i,    in    Per core, from the ports
 core_resume_priv_i
@@ -1835,9 +1883,12 @@ seq_busy_i,                   the vote (``out_mask_o`` of 16.3)
 seq_copying_i,
 seq_rel_i,
 seq_out_mask_i
+seq_hold_o              out   Cores held in reset after a run-state loss (engine
+                              ``hold_i``), cleared in the cycle of the ``rel`` that
+                              readmits them
 mode_o                  out   ``opk_mode_e``
 dual_mode_o             out   Dual mode (also during rejoin)
-vote_mask_o             out   Vote mask
+vote_mask_o             out   Vote mask, less cores held out after a run-state loss
 run_mask_o              out   Q-Channels in run state
 offset_o                out   Per-core offset
 readmit_o               out   Clear exclusion of the cores (classifier)
