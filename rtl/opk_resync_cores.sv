@@ -211,11 +211,17 @@ module opk_resync_cores
   end
 
   // The whole release set returns to the vote in one cycle, on the leading
-  // timeline, while the lagging cores are still held
+  // timeline, while the lagging cores are still held. Cores that the
+  // manager holds after a run-state loss stay out.
   a_release_set_together :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (out_q & ~out_d) != '0 |-> (out_q & ~out_d) == (out_q & cmd_i.release_set)
+      (out_q & ~out_d) != '0 |-> (out_q & ~out_d) == (out_q & cmd_i.release_set & ~hold_i)
       && settle_i && (count_i == CountW'(lead_offset)));
+
+  a_hold_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i != '0 |=> (run_q & $past(
+      hold_i
+  )) == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
