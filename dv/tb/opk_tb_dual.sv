@@ -201,6 +201,57 @@ package opk_tb_dual_pkg;
       allowed_modes[OPK_MODE_SAFE] = 1'b1;
     endfunction
 
+    // Run state lost without a request. The core leaves the vote mask at
+    // once. In TMR mode it is a transient fault with no code of its own,
+    // repaired once the domain runs again, unless another core is already
+    // out, which makes it a second fault. In dual mode one good core is left.
+    function void run_lost(int core);
+      bit all_voting;
+      all_voting = mask == 3'b111;
+      mask[core] = 1'b0;
+      qrun[core] = 1'b0;
+      if (safe) return;
+      if (mode == OPK_MODE_TMR && all_voting) need(OPK_FAULT_RESYNC_DONE, core);
+      else second_fault();
+    endfunction
+
+    function void run_back(int core);
+      qrun[core] = 1'b1;
+    endfunction
+
+    // All three cores reset by a resynchronization, released together
+    function void resync_reset();
+      mask = 3'b111;
+    endfunction
+
+    // Copy of one core that differs in TMR mode. With three voting cores it
+    // is charged to that core, which is resynchronized. With one core out
+    // the two voting copies have no majority, which charges both and
+    // requests the safe state.
+    function void tmr_disagreement(tb_fault_t fault);
+      if (mask == 3'b111) begin
+        tmr_charge(fault);
+        need(OPK_FAULT_VALUE, fault.core);
+        need(OPK_FAULT_TRANSIENT, fault.core);
+        need(OPK_FAULT_RESYNC_DONE, fault.core);
+        mask[fault.core] = 1'b0;
+      end else begin
+        mismatches.push_back(charge_of(fault, 1, -1, -1));
+        need(OPK_FAULT_NO_MAJORITY, 3);
+        second_fault();
+      end
+    endfunction
+
+    // Safe state for common cause. No resynchronization ends after it.
+    function void second_fault();
+      tb_code_need_t kept[$];
+      request_safe();
+      need(OPK_FAULT_COMMON_CAUSE, 3);
+      foreach (needs[i]) if (needs[i].kind != OPK_FAULT_RESYNC_DONE) kept.push_back(needs[i]);
+      needs = kept;
+      allow_kind[OPK_FAULT_RESYNC_DONE] = 0;
+    endfunction
+
     function void safe_reached();
       mode = OPK_MODE_SAFE;
       allowed_modes = 4'b0100;

@@ -469,6 +469,7 @@
     bit known;
     base = words[0];
     if (dual_more_setup(test, words)) return 1;
+    if (power_loss_setup(test, words)) return 1;
     if (!(base inside {"dual", "perm", "rollback", "mode", "pc2", "pc4", "pc5", "pc7", "pc7b",
                        "pc8", "pc8b", "pc9", "pc10", "pc11", "pc12", "pc12b", "pc13", "pc14"}) &&
         !(base == "reset" && words.size() == 2 && words[1] inside {"dual", "entry", "rollback",
@@ -1960,6 +1961,8 @@
         if (dual_more_on) begin
           bit known;
           dual_more_sequence(known, ok);
+        end else if (power_on) begin
+          power_loss_sequence(ok);
         end else if (words[0] == "dual" && words[1] == "mismatch" && words.size() == 4) begin
           int core;
           core = words[2].substr(1, 1).atoi();
@@ -2107,6 +2110,7 @@
                   $sformatf(" naming core %0d", dm.needs[n].core)), "none");
     end
     dual_more_check_codes();
+    power_check_codes();
   endfunction
 
   // Counters of the run. A single fault in TMR mode charges its core on its

@@ -1898,6 +1898,7 @@ module opk_tb_top;
 `include "opk_tb_rollback.svh"
 `include "opk_tb_mode_more.svh"
 `include "opk_tb_dual_more.svh"
+`include "opk_tb_power_loss.svh"
 
   // ==========================================================================
   // Run control

@@ -11,7 +11,7 @@ TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/
   dv/tb/opk_tb_top.sv
 TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_review.svh \
   dv/tb/opk_tb_dual_top.svh dv/tb/opk_tb_rollback.svh dv/tb/opk_tb_mode_more.svh \
-  dv/tb/opk_tb_dual_more.svh
+  dv/tb/opk_tb_dual_more.svh dv/tb/opk_tb_power_loss.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_regs_more.svh dv/tb/opk_tb_cover_more.svh \
   dv/tb/opk_tb_waivers.vlt
 TOP_COVERAGE_SCOPE := dv/coverage/coverage.vlt
@@ -122,6 +122,16 @@ TOP_MODE_TESTS := mode_round_trip mode_deny_write mode_deny_qactive mode_deny_co
   mode_qch_deny_copy \
   $(foreach test,mode_round_trip mode_deny_write mode_rollback_exit,$(test)_s0 $(test)_s3)
 TOP_DUAL_TESTS += $(TOP_MODE_TESTS)
+
+# Run state lost without a request: in TMR mode on each core, by QACCEPTn
+# falling or QDENY rising, at stagger 0 and 3 and past the resynchronization
+# watchdog; on a pair core in dual mode; with a second fault on another core;
+# and while another core is resynchronized
+TOP_POWER_TESTS := $(foreach core,0 1 2,power_loss_c$(core) power_loss_deny_c$(core)) \
+  power_loss_c0_s0 power_loss_c2_s3 power_loss_deny_c1_s0 power_loss_deny_c1_s3 power_loss_long_c1 \
+  power_loss_dual_c0 power_loss_dual_c1 power_loss_dual_deny_c1 power_loss_second_c0 \
+  power_loss_second_c2 power_loss_in_resync_c0 power_loss_in_resync_c1
+TOP_DUAL_TESTS += $(TOP_POWER_TESTS)
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
