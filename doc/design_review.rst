@@ -391,10 +391,26 @@ failures of the first top-level runs. The following table lists the findings.
        waits for the core's invalidate, so a domain that really powered off
        ends the rejoin by its watchdog in the safe state.
      - Mode and power manager unit cases ``rejoin_loss_waiting``,
-       ``rejoin_loss_halt``, ``rejoin_loss_copy``, ``rejoin_loss_release``
-       and ``rejoin_loss_after``. The engine is a model there, so the
-       invalidate wait is not exercised, and no top-level test exists.
+       ``rejoin_loss_halt``, ``rejoin_loss_copy``, ``rejoin_loss_release``,
+       ``rejoin_loss_after`` and ``rejoin_loss_copy_return``. The engine is
+       a model there, so the invalidate wait is not exercised. Top-level
+       ``mode_qch_deny_copy`` covers a loss in the copy phase.
      - Partly covered
+   * - A core whose domain left its run state in TMR mode, or after its
+       rejoin command was issued, returned to the vote mask as soon as its
+       channel ran again and left reset with the state it kept, before its
+       resynchronization. It was charged as a transient fault of its own.
+     - High
+     - The manager holds such a core in reset and out of the vote mask until
+       the release of a resynchronization taken after the loss. A loss during
+       that resynchronization holds it past the release and a second one
+       follows (section 10.1).
+     - Mode and power manager unit cases ``tmr_loss_c0_idle`` to
+       ``tmr_loss_c2_other_resync`` and ``rejoin_loss_copy_return``, with
+       the vote mask and the hold checked against the model every cycle.
+       Top-level ``mode_qch_deny_copy`` on both builds. The engine unit test
+       does not drive the hold input.
+     - Exists, unit cases pass, top-level listed as a known issue
    * - A retire report and a bus-lane report that appear on the classifier's
        input in one cycle are taken one cycle apart. When the bus-lane report
        requested the safe state, the retire report was neither counted nor
