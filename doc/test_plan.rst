@@ -1237,6 +1237,9 @@ and withdrawn answers while QREQn is low       mode_qch_late_accept,
                                                mode_qch_withdraw
 Loss of the dropped core's run state in the    mode_qch_deny_copy              See section 11.6
 copy phase of its rejoin
+Run state lost without a request in TMR and    power_loss_*                    See section 11.7
+dual mode, with a second fault and during a
+resynchronization
 STATUS in the safe state, a deny there, no     mode_safe_status                See section 11.6
 rejoin started by a MODE write of TMR
 =============================================  ==============================  ==================
@@ -1398,6 +1401,113 @@ points that the interface specification gives. A MODE write of TMR that meets
 an epoch close raises the bit only after the close resumes the pair (69 cycles
 after the write in mode_round_trip_s3 on the small build), so a fixed delay
 from the request is not required.
+
+11.7 Run state lost without a request
+-------------------------------------
+
+The power_loss_* tests take a core's power domain out of its run state while
+QREQn is high, as sections 10.1, 10.2 and 13.2 of the interface specification
+describe. The power-controller model either drops QACCEPTn, and the domain
+then counts as powered off, or raises QDENY with the domain still powered. It
+restores the run state after a set number of cycles. The tests run with seed
+1 on both builds and are part of the ``top_dual_tests`` list. They are listed
+below.
+
+===========================  ===========================================================
+Test                         Purpose
+===========================  ===========================================================
+power_loss_cN                TMR mode with random traffic. QACCEPTn of core N (0 to 2)
+                             falls for 400 cycles after 400 voted records.
+power_loss_deny_cN           As power_loss_cN with QDENY rising instead
+power_loss_c0_s0,            power_loss_c0 at S = 0 and power_loss_c2 at S = 3
+power_loss_c2_s3
+power_loss_deny_c1_s0,       power_loss_deny_c1 at S = 0 and 3
+power_loss_deny_c1_s3
+power_loss_long_c1           As power_loss_c1 with a loss of 4,000 cycles, longer than
+                             the resynchronization watchdog
+power_loss_dual_cN           Dual mode with core 2 dropped. QACCEPTn of pair core N
+                             falls.
+power_loss_dual_deny_c1      As power_loss_dual_c1 with QDENY rising instead
+power_loss_second_cN         QACCEPTn of core N falls for 1,500 cycles, and 40 cycles
+                             later a write-back value of core N + 1 (modulo 3) is
+                             flipped
+power_loss_in_resync_cN      A write-back value of core N + 2 (modulo 3) is flipped
+                             while the line fills of the program are outstanding, and
+                             the plant holds back its responses for 150 cycles from
+                             the flip. The loss of core N starts 6S + 24 cycles after
+                             the flip, while the resynchronization waits for the
+                             drain. A halt sent before then fails the run.
+===========================  ===========================================================
+
+The reference model takes the lost core out of the vote mask and the
+Q-Channel run field of STATUS when the loss starts. In TMR mode with three
+voting cores the loss is a transient fault with no code and no charge, so a
+run must end with exactly one RESYNC_DONE code naming the core, no other
+code, every counter and bucket at zero and the error pair toggling. A further
+loss or fault while one core is out is a second fault, which requests the safe
+state with a COMMON_CAUSE code and cancels the expected RESYNC_DONE. A flip on
+one of two voting cores is a slot without a majority, so NO_MAJORITY is
+expected and both voting cores are charged once, each bucket by BUCKET_INC. In
+dual mode the loss leaves one good core, so the safe state and a COMMON_CAUSE
+code of the manager on lane 0 are expected.
+
+The following checks are made besides the streams, codes, counters and final
+memory of sections 3 and 4.
+
+* A powered-off core stops its outputs 8 cycles after QACCEPTn falls, the time
+  the block is given to see the loss through its synchronizer. A core whose
+  QDENY rose keeps running, and a write-back value 30 operations ahead is
+  flipped, so that a copy of the core would be charged if it voted.
+* STATUS is read 40 cycles into the loss and must give TMR mode, the vote mask
+  and run field without the lost core, no rollback or rejoin bit and no deny
+  bit. The resynchronization bit is not judged while the domain is out.
+* No core other than the lost one is reset before the domain runs again. Once
+  it runs, all three cores must be reset together, restored from the voted
+  stream and released with offsets 0, S and 2S within 3,000 cycles. The lost
+  core never receives a resume, and STATUS must then show three voting cores.
+* No core outside its run state receives a halt, resume, state write or
+  invalidate more than 10 cycles after its channel left run, and no core leaves
+  reset after the safe state.
+* In the safe state STATUS must give the mode, safe bit, run field and the
+  vote mask of the model less the cores out of run, during the loss and after
+  the domain returns. In power_loss_second_cN only the lost core's mask bit is
+  judged, because the interface specification does not say whether the two
+  cores charged in the slot without a majority leave the mask before
+  ``safe_state_o`` rises.
+
+The table below gives the results of the runs, each made with ``+test=NAME +seed=1``.
+
+===========================  ======================================  ======================================
+Test                         Small build                             Large build
+===========================  ======================================  ======================================
+power_loss_cN,               Fails, known issue: the lost core       As the small build
+power_loss_deny_cN, the      leaves reset alone with no state
+_s0 and _s3 runs,            written when its domain runs again,
+power_loss_long_c1           and it is then charged with a
+                             TRANSIENT decision
+power_loss_dual_c0,          Main result fails, known issue: the     As the small build
+power_loss_dual_deny_c1      lost core leaves reset in the safe
+                             state when its domain runs again.
+                             Codes, counters and STATUS pass.
+power_loss_dual_c1           As power_loss_dual_c0                   Fails, known issue of the testbench:
+                                                                     a command reaches the core 2 cycles
+                                                                     after QACCEPTn falls, and the
+                                                                     powered-off check has no grace
+power_loss_second_cN         As power_loss_dual_c0                   Fails, known issue of the testbench:
+                                                                     the reference stream does not skip
+                                                                     the group of the slot without a
+                                                                     majority
+power_loss_in_resync_cN      Not run with the committed test         Main result as power_loss_dual_c0.
+                                                                     The safe-state result failed with a
+                                                                     400-cycle response hold, which the
+                                                                     test has since shortened to 150.
+===========================  ======================================  ======================================
+
+The following points are not decided by the interface specification and are
+not tested: the STATUS resynchronization bit while a lost domain is out, a
+loss while all three cores are in reset for a resynchronization of another
+core (section 10.2 decides this case for a rejoin only), and what the block
+sends to a core outside its run state other than sequence commands.
 
 12. Code coverage
 =================

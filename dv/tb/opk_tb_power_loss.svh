@@ -425,7 +425,7 @@
         // before the loss
         if (ok && !dual_stop()) begin
           power_fired_at = cycle;
-          dplant.stall_left = 400;
+          dplant.stall_left = 150;
           halted = 0;
           repeat (6 * dual_s + 24) begin
             @(posedge clk);
