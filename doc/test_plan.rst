@@ -1497,7 +1497,7 @@ power_loss_second_cN         As power_loss_dual_c0                   Fails, know
                                                                      the reference stream does not skip
                                                                      the group of the slot without a
                                                                      majority
-power_loss_in_resync_cN      Not run with the committed test         Main result as power_loss_dual_c0.
+power_loss_in_resync_cN      As power_loss_dual_c0                   Main result as power_loss_dual_c0.
                                                                      The safe-state result failed with a
                                                                      400-cycle response hold, which the
                                                                      test has since shortened to 150.
