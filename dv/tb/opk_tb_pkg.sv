@@ -59,6 +59,11 @@ package opk_tb_pkg;
   localparam logic [63:0] TestEndAddr = 64'h1000_0010;
   localparam logic [63:0] TimerAddr = 64'h1000_0018;
   localparam int unsigned LineBytes = 64;
+
+  // Full-rate stream: cycles per block and fills between a fill and its use
+  localparam int unsigned FullRateBlock = 8;
+  localparam int unsigned FullRateLag = 4;
+  localparam int unsigned FullRateBlocks = 320;
   localparam int unsigned TimerCause = 7;
 
   // Slot depth of every voter lane, and the leading bus ready limit: the
@@ -165,6 +170,10 @@ package opk_tb_pkg;
     // Voted AW held off by the plant over a window of plant cycles
     int unsigned aw_hold_from;
     int unsigned aw_hold_until;
+
+    // Line fills issued in the cycle of a retire, as a core with a
+    // prefetcher does, instead of taking a retire slot of their own
+    bit          fill_beside_retire;
 
     function new(opk_build_e build_sel);
       opk_cfg_t cfg;
@@ -641,6 +650,39 @@ package opk_tb_pkg;
         else if (pick < 86 && with_irq) timer_tick(rand_range(30, 120));
         else if (pick < 89) stall_op(rand_range(10, 40));
         else alu_burst(rand_range(8, 40));
+      end
+    endfunction
+
+    // One retire slot of the full-rate stream: the given lane 0 op, and an
+    // ALU op beside it when the build has a second lane
+    function void full_rate_pair();
+      if (cfg.lanes < 2) return;
+      prog.ops[prog.ops.size()-1].pair = 1'b1;
+      prog.add(alu_op());
+    endfunction
+
+    // Stream that fills every retire lane in every cycle. Each block of
+    // FullRateBlock cycles holds one store, one CSR write and, every
+    // fill_every blocks, one line fill. A line is used FullRateLag fills after
+    // its own fill, by when its beats have arrived. The spacing keeps the
+    // stores and fills in flight below the outstanding limit at the plant
+    // latency of the full-rate test, so no retire waits on the bus.
+    function void full_rate_body(int blocks);
+      int fill_every;
+      fill_every = (cfg.outstanding >= 8) ? 1 : 2;
+      for (int block = 0; block < blocks; block++) begin
+        for (int slot = 0; slot < FullRateBlock; slot++) begin
+          if (slot == FullRateBlock / 2 && block % fill_every == 0) fill_op();
+          if (slot == 0) random_store();
+          else if (slot == 2) csr_op();
+          else if (slot == 4 && open_fills.size() > FullRateLag) use_op();
+          else prog.add(alu_op());
+          full_rate_pair();
+        end
+      end
+      while (open_fills.size() > 0) begin
+        alu_burst(FullRateBlock);
+        use_op();
       end
     endfunction
   endclass
@@ -1854,9 +1896,16 @@ package opk_tb_pkg;
           stall--;
         end else begin
           int count;
+          int issued_from;
           tb_op_t first;
           first = (op_index < prog.ops.size()) ? prog.ops[op_index] : op_blank();
+          issued_from = op_index;
           count = step_op(0);
+          if (cfg.fill_beside_retire && first.kind == OP_FILL && op_index != issued_from &&
+              op_index < prog.ops.size()) begin
+            first = prog.ops[op_index];
+            count = step_op(0);
+          end
           if (count == 1 && first.pair && cfg.lanes > 1 && stall == 0) void'(step_op(1));
         end
       end else if (state == CORE_HALTING && halting_may_retire()) begin

@@ -665,6 +665,18 @@ module opk_tb_top;
     return gen.prog;
   endfunction
 
+  function automatic tb_program make_full_rate(int blocks);
+    tb_gen gen;
+    void'($urandom(cfg.seed));
+    gen = new(cfg);
+    special_op = -1;
+    gen.prologue();
+    gen.full_rate_body(blocks);
+    gen.end_op();
+    gen.prog.name = "full_rate";
+    return gen.prog;
+  endfunction
+
   function automatic void setup_test();
     string test;
     string words[$];
@@ -811,6 +823,11 @@ module opk_tb_top;
       end
     end else if (test == "fault_free") begin
       prog = make_random(length, "", 0);
+    end else if (test == "full_rate") begin
+      // Every retire lane busy, stores and fills spaced for this plant latency
+      cfg.latency = 16;
+      cfg.fill_beside_retire = 1;
+      prog = make_full_rate(FullRateBlocks);
     end else if (test == "backpressure") begin
       prog   = make_random(length, "", 0);
       bursty = 1;
@@ -2645,7 +2662,7 @@ module opk_tb_top;
           cycle,
           code_fail_text
       );
-    if (power_window == "idle") power_dump();
+    if (power_window == "idle" || power_window == "dual") power_dump();
     $finish;
   end
 
@@ -2654,25 +2671,40 @@ module opk_tb_top;
   // ==========================================================================
 
   // $dumpoff has no effect under Verilator, so a run dumps one window and ends
-  // with it. The traffic window opens at cycle 1000, the idle window after the
-  // result lines, when the program has ended and the plant is quiet.
+  // with it. The traffic window opens at cycle 1000, the idle and dual windows
+  // after the result lines, when the program has ended and the plant is quiet.
+  // The dual window is the idle window of a dual-mode test.
   string       power_vcd;
   string       power_window;
   int unsigned power_cycles;
 
+  // Retire lanes are counted at the core ports, AXI transfers at the master
   task automatic power_dump();
     int unsigned records;
     int unsigned writes;
+    int unsigned beats_w;
     int unsigned reads;
+    int unsigned beats_r;
+    int unsigned lanes_valid;
+    int unsigned full_cycles;
     @(negedge clk);
-    records = mon_count;
-    writes  = aw_count;
-    reads   = ar_count;
+    records     = mon_count;
+    writes      = aw_count;
+    beats_w     = w_count;
+    reads       = ar_count;
+    beats_r     = r_beats;
+    lanes_valid = 0;
+    full_cycles = 0;
     $dumpfile(power_vcd);
     $dumpvars(0, dut);
-    repeat (power_cycles) @(negedge clk);
-    $display("POWER window=%s cycles=%0d records=%0d aw=%0d ar=%0d", power_window, power_cycles,
-             mon_count - records, aw_count - writes, ar_count - reads);
+    repeat (power_cycles) begin
+      @(negedge clk);
+      lanes_valid += $countones(core_ret_valid);
+      if (&core_ret_valid) full_cycles++;
+    end
+    $display("POWER window=%s cycles=%0d records=%0d aw=%0d w=%0d ar=%0d r=%0d lanes=%0d lane_valid=%0d full_cycles=%0d",
+             power_window, power_cycles, mon_count - records, aw_count - writes, w_count - beats_w,
+             ar_count - reads, r_beats - beats_r, NumCores * Lanes, lanes_valid, full_cycles);
     $finish;
   endtask
 
@@ -2684,7 +2716,7 @@ module opk_tb_top;
       if (power_window == "traffic") begin
         wait (cycle == 1000);
         power_dump();
-      end else if (power_window != "idle") begin
+      end else if (power_window != "idle" && power_window != "dual") begin
         $fatal(1, "unknown power window %s", power_window);
       end
     end
