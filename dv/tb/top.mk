@@ -60,7 +60,7 @@ TOP_TESTS_FIXED := fault_free latency backpressure rready_hold reset_mid reset_r
   first_access \
   double_word split_ret split_aw same_cycle common_lane common_lane_low rready_window_in rready_window_out \
   $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,single_$(kind)_c$(core)))
-TOP_TESTS_ONE_SEED := stagger_s0 stagger_s1 stagger_s2 stagger_s3 regs counter_clear signal_mask \
+TOP_TESTS_ONE_SEED := full_rate stagger_s0 stagger_s1 stagger_s2 stagger_s3 regs counter_clear signal_mask \
   fcu_overflow self_test_r1 self_test_r4 self_test_r1_flip_wb_c1 self_test_r4_wrong_aw_c2 \
   safe_state safe_reset
 TOP_TESTS_RESYNC := $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,resync_$(kind)_c$(core))) \
