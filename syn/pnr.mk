@@ -61,34 +61,45 @@ $(PNR_DIR)/%/summary.txt: $(PNR_DIR)/%/flow.done syn/pnr/summary.tcl syn/pnr/res
 
 IVERILOG      ?= iverilog
 VVP           ?= vvp
-GATE_BUILD    ?= small
+GATE_BUILDS   ?= large small
 GATE_TEST     ?= +test=fault_free +seed=1
-GATE_DIR      := $(BUILD)/gate/$(GATE_BUILD)
+GATE_DIR      := $(BUILD)/gate
 
 .PHONY: gate_xcheck gate_test
+.PRECIOUS: $(GATE_DIR)/%/xcheck.log $(GATE_DIR)/%/test.log
 
 # Icarus run of the synthesized top from an unknown reset, with the cell
 # models of make power
-gate_xcheck: $(GATE_DIR)/xcheck.log
-	@grep -E '^(X|MEASURE|RESULT) ' $<
-	@grep -q '^RESULT gate_reset_x_.* PASS' $<
+gate_xcheck: $(foreach build,$(GATE_BUILDS),$(GATE_DIR)/$(build)/xcheck.log)
+	@for log in $^; do echo "== $$log"; grep -E '^(X|MEASURE|RESULT) ' $$log; done
+	@for log in $^; do grep -q '^RESULT gate_reset_x_.* PASS' $$log || exit 1; done
 
-$(GATE_DIR)/xcheck.log: $(SYNTH_DIR)/$(GATE_BUILD)/netlist.v $(POWER_DIR)/cells.v syn/power_cells.v \
-                        dv/gate/xcheck_tb.py
+$(GATE_DIR)/%/xcheck.log: $(SYNTH_DIR)/%/netlist.v $(POWER_DIR)/cells.v syn/power_cells.v \
+                          dv/gate/xcheck_tb.py
 	@mkdir -p $(@D)
-	@echo "gate xcheck $(GATE_BUILD)"
-	@$(PYTHON) dv/gate/xcheck_tb.py --netlist $< --name $(GATE_BUILD) > $(@D)/xcheck_tb.sv
+	@echo "gate xcheck $*"
+	@$(PYTHON) dv/gate/xcheck_tb.py --netlist $< --name $* > $(@D)/xcheck_tb.sv
 	@$(IVERILOG) -g2012 -o $(@D)/xcheck.vvp -s opk_gate_xcheck_tb $(@D)/xcheck_tb.sv $< \
 	  $(POWER_DIR)/cells.v syn/power_cells.v > $(@D)/xcheck_build.log 2>&1 \
 	  || { tail -20 $(@D)/xcheck_build.log; exit 1; }
-	@$(VVP) -n $(@D)/xcheck.vvp > $@ 2>&1 || { tail -20 $@; exit 1; }
+	@$(VVP) -n $(@D)/xcheck.vvp > $@.tmp 2>&1 || { tail -20 $@.tmp; exit 1; }
+	@mv $@.tmp $@
 
-# One top-level test on the gate-level testbench of make power, without an
-# activity dump
-gate_test: $(POWER_DIR)/$(GATE_BUILD)/opk_tb_top
-	@mkdir -p $(GATE_DIR)
-	@echo "gate test $(GATE_BUILD) $(GATE_TEST)"
-	@(cd $(GATE_DIR) && $(abspath $<) $(GATE_TEST) > test.log 2>&1); \
-	  rc=$$?; grep -E '^(RESULT|MEASURE) ' $(GATE_DIR)/test.log; \
-	  grep -q '^RESULT ' $(GATE_DIR)/test.log || { echo "no result in test.log"; exit 1; }; \
-	  ! grep -q '^RESULT .* FAIL' $(GATE_DIR)/test.log && [ $$rc -eq 0 ]
+# One top-level test per build on the gate-level testbench of make power,
+# without an activity dump. A run without a RESULT line, with a failing check
+# or with a nonzero exit status fails.
+gate_test: $(foreach build,$(GATE_BUILDS),$(GATE_DIR)/$(build)/test.log)
+	@for log in $^; do echo "== $$log"; grep -E '^(RESULT|MEASURE|RUNTIME) ' $$log; done
+	@for log in $^; do \
+	  grep -q '^RESULT ' $$log || { echo "no result in $$log"; exit 1; }; \
+	  ! grep -q '^RESULT .* FAIL' $$log || exit 1; \
+	  grep -q '^RUNTIME exit 0 ' $$log || { echo "nonzero exit in $$log"; exit 1; }; \
+	done
+
+$(GATE_DIR)/%/test.log: $(POWER_DIR)/%/opk_tb_top
+	@mkdir -p $(@D)
+	@echo "gate test $* $(GATE_TEST)"
+	@start=$$(date +%s); \
+	  (cd $(@D) && $(abspath $<) $(GATE_TEST) $(POWER_SEEDS) > test.log.tmp 2>&1); \
+	  rc=$$?; echo "RUNTIME exit $$rc $$(( $$(date +%s) - start )) s" >> $(@D)/test.log.tmp
+	@mv $(@D)/test.log.tmp $@

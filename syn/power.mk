@@ -3,36 +3,50 @@
 # ============================================================================
 
 VERILATOR     ?= verilator
-POWER_BUILDS  ?= small
+POWER_BUILDS  ?= large small
 POWER_CYCLES  ?= 1000
 POWER_LIMIT   ?= 10
-POWER_TEST    := +test=fault_free +seed=1
-POWER_WINDOWS := traffic idle
+POWER_TEST    := +test=full_rate +seed=1
+POWER_DUAL    := +test=dual_entry +seed=1
+POWER_WINDOWS := traffic idle dual
+POWER_RUN_traffic := $(POWER_TEST)
+POWER_RUN_idle    := $(POWER_TEST)
+POWER_RUN_dual    := $(POWER_DUAL)
 
 POWER_DIR     := $(BUILD)/power
 POWER_TB_TIME := $(shell expr $(SYNTH_PERIOD) / 10)ps
+POWER_SEEDS   := +verilator+rand+reset+2 +verilator+seed+1
 
-# Flags of the top-level testbench without coverage. The C++ is built without
-# optimization, because the netlist gives close to 1 GB of it. Yosys writes
-# some output buses as copies of their own bits, which Verilator takes for a
-# combinational loop (UNOPTFLAT). The gate and DFG optimizations are off, as
-# in the RTL build, because on a flat netlist they take most of the Verilator
-# time. A run whose checks fail gives no power figure.
-POWER_JOBS    ?= 4
-POWER_VERILATOR_FLAGS := --binary --timing --assert -j $(POWER_JOBS) --build-jobs $(POWER_JOBS) \
-  -fno-gate -fno-dfg \
+# Flags of the top-level testbench without coverage. The netlist is mostly
+# flat, so its C++ is split into many files and compiled without
+# optimization, which keeps the build within the time and memory of a shared
+# machine. Yosys writes some output buses as copies of their own bits, which
+# Verilator takes for a combinational loop (UNOPTFLAT). The DFG optimization
+# is off, as in the RTL build. A run whose checks fail gives no power figure.
+POWER_JOBS    ?= 2
+POWER_VERILATOR_FLAGS := --cc --exe --main --timing --assert -j $(POWER_JOBS) \
+  -fno-dfg $(POWER_VERILATOR_EXTRA) \
+  --output-split 20000 --output-split-cfuncs 2000 \
   --x-assign unique --x-initial unique -Irtl --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
-  --trace --trace-underscore -Wno-PINNOTFOUND -Wno-UNOPTFLAT \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+  --trace --trace-underscore -Wno-PINNOTFOUND -Wno-UNOPTFLAT
+POWER_VERILATOR_EXTRA ?=
+POWER_CXX_MAKEFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+  OBJCACHE=$(shell command -v ccache 2>/dev/null)
 
-.PHONY: power
-.PRECIOUS: $(POWER_DIR)/%/opk_tb_top $(POWER_DIR)/%/traffic.vcd $(POWER_DIR)/%/idle.vcd \
-           $(POWER_DIR)/%.txt
+.PHONY: power power_table
+.PRECIOUS: $(POWER_DIR)/%/opk_tb_top $(POWER_DIR)/%.vcd $(POWER_DIR)/%.txt
 
 power: $(foreach build,$(POWER_BUILDS),$(POWER_DIR)/$(build)/summary.txt)
 	@cat $^
 	@! grep -q '^RESULT .* FAIL' $^
+
+# Flop table of section 10 of the implementation notes, per build
+power_table: $(foreach build,$(POWER_BUILDS),$(POWER_DIR)/$(build)/flops.rst)
+	@cat $^
+
+$(POWER_DIR)/%/flops.rst: $(POWER_DIR)/%/traffic.txt $(POWER_DIR)/%/idle.txt syn/power_table.py
+	@$(PYTHON) syn/power_table.py --dir $(@D) --build $* > $@
 
 # ----------------------------------------------------------------------------
 # Gate-level testbench
@@ -72,15 +86,22 @@ $(POWER_TB_DIR)/opk_tb_top.sv: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_TB_REGS_
 # the file list. The netlist has no Build parameter, so the override in the
 # testbench is waived.
 $(POWER_DIR)/%/opk_tb_top: $(SYNTH_DIR)/%/netlist.v $(POWER_DIR)/cells.v syn/power_cells.v \
-                           $(POWER_TB_DIR)/opk_tb_top.sv
+                           syn/power.vlt $(POWER_TB_DIR)/opk_tb_top.sv
 	@mkdir -p $(@D)
 	@echo "gate-level testbench $*"
 	@grep -e '^+' -e '_pkg\.sv$$' rtl/opk_$*.f > $(@D)/packages.f
-	@$(VERILATOR) $(POWER_VERILATOR_FLAGS) -I$(POWER_TB_DIR) $(if $(filter small,$*),-DOPK_TB_SMALL) \
-	  -f $(@D)/packages.f \
+	@start=$$(date +%s); \
+	$(VERILATOR) $(POWER_VERILATOR_FLAGS) -I$(POWER_TB_DIR) $(if $(filter small,$*),-DOPK_TB_SMALL) \
+	  syn/power.vlt -f $(@D)/packages.f \
 	  $< $(POWER_DIR)/cells.v syn/power_cells.v $(TOP_TB_FILES:dv/tb/%=$(POWER_TB_DIR)/%) \
 	  --Mdir $(@D)/obj -o ../opk_tb_top > $(@D)/build.log 2>&1 \
-	  || (tail -40 $(@D)/build.log; exit 1)
+	  || { tail -40 $(@D)/build.log; exit 1; }; \
+	middle=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(@D)/obj -f Vopk_tb_top.mk -j $(POWER_JOBS) \
+	  $(POWER_CXX_MAKEFLAGS) ../opk_tb_top >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "build time verilator $$((middle - start)) s, C++ $$(( $$(date +%s) - middle )) s" \
+	  | tee $(@D)/build_time.txt
 
 # ----------------------------------------------------------------------------
 # Activity windows
@@ -88,18 +109,25 @@ $(POWER_DIR)/%/opk_tb_top: $(SYNTH_DIR)/%/netlist.v $(POWER_DIR)/cells.v syn/pow
 
 # One run per window, because a run dumps one window only. The testbench clock
 # has a period of 10 time units of 1 ps, so the timescale is rewritten to make
-# that period the clock period of the SDC.
-$(POWER_DIR)/%/traffic.vcd $(POWER_DIR)/%/idle.vcd: $(POWER_DIR)/%/opk_tb_top
-	@for window in $(POWER_WINDOWS); do \
-	  echo "activity $* $$window"; \
-	  (cd $(@D) && ./opk_tb_top $(POWER_TEST) +power_vcd=$$window.vcd +power_window=$$window \
-	    +power_cycles=$(POWER_CYCLES) > $$window.log 2>&1) || exit 1; \
-	  grep -q "^POWER window=$$window " $(@D)/$$window.log \
-	    || { echo "no $$window window in $$window.log"; exit 1; }; \
-	  sed -i '1,10s/^\$$timescale 1ps \$$end$$/$$timescale $(POWER_TB_TIME) $$end/' $(@D)/$$window.vcd; \
-	  head -10 $(@D)/$$window.vcd | grep -q '^\$$timescale $(POWER_TB_TIME) \$$end$$' \
-	    || { echo "unexpected timescale in $$window.vcd"; exit 1; }; \
-	done
+# that period the clock period of the SDC. The idle and dual runs go through
+# their whole test, so every check of the testbench must pass. The traffic run
+# is the idle run up to the end of its window.
+define power_window_rule
+$(POWER_DIR)/$(1)/$(2).vcd: $(POWER_DIR)/$(1)/opk_tb_top
+	@echo "activity $(1) $(2)"
+	@cd $$(@D) && start=$$$$(date +%s) && \
+	  ./opk_tb_top $(POWER_RUN_$(2)) $(POWER_SEEDS) +power_vcd=$(2).vcd +power_window=$(2) \
+	    +power_cycles=$(POWER_CYCLES) > $(2).log 2>&1; \
+	  echo "run time $$$$(( $$$$(date +%s) - start )) s" >> $(2).log
+	@grep -q "^POWER window=$(2) " $$(@D)/$(2).log \
+	  || { tail -20 $$(@D)/$(2).log; echo "no $(2) window in $(2).log"; exit 1; }
+	@sed -i '1,10s/^\$$$$timescale 1ps \$$$$end$$$$/$$$$timescale $(POWER_TB_TIME) $$$$end/' $$@
+	@head -10 $$@ | grep -q '^\$$$$timescale $(POWER_TB_TIME) \$$$$end$$$$' \
+	  || { echo "unexpected timescale in $$@"; exit 1; }
+endef
+
+$(foreach build,large small,$(foreach window,$(POWER_WINDOWS),\
+  $(eval $(call power_window_rule,$(build),$(window)))))
 
 # ----------------------------------------------------------------------------
 # Power
@@ -115,6 +143,7 @@ $(POWER_DIR)/%.txt: $(POWER_DIR)/%.vcd syn/power.tcl $(SYNTH_SDC)
 
 # Idle against traffic, dynamic power (internal and switching) of the design
 $(POWER_DIR)/%/summary.txt: $(POWER_DIR)/%/traffic.txt $(POWER_DIR)/%/idle.txt \
-                            syn/power_summary.awk
+                            $(POWER_DIR)/%/dual.txt syn/power_summary.awk
 	@awk -v build=$* -v limit=$(POWER_LIMIT) -f syn/power_summary.awk \
-	  $(@D)/traffic.log $(@D)/idle.log $(@D)/traffic.txt $(@D)/idle.txt > $@
+	  $(@D)/traffic.log $(@D)/idle.log $(@D)/dual.log \
+	  $(@D)/traffic.txt $(@D)/idle.txt $(@D)/dual.txt > $@

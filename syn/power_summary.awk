@@ -2,8 +2,8 @@
 # power_summary.awk  Idle against traffic power of one build
 # ============================================================================
 
-# Inputs are the two testbench logs and the two OpenSTA result files. Run with
-# -v build=NAME -v limit=PERCENT.
+# Inputs are the three testbench logs and the three OpenSTA result files. Run
+# with -v build=NAME -v limit=PERCENT.
 
 /^POWER / {
   for (i = 2; i <= NF; i++) {
@@ -11,13 +11,20 @@
     field[pair[1]] = pair[2]
   }
   window = field["window"]
+  seen[window] = 1
+  cycles[window] = field["cycles"]
   records[window] = field["records"]
   bursts[window] = field["aw"] + field["ar"]
+  beats[window] = field["w"] + field["r"]
+  writes[window] = field["aw"]
+  reads[window] = field["ar"]
+  full[window] = field["full_cycles"]
   print build, $0
 }
 
-# Testbench checks of the gate-level run
-/^RESULT / {
+# Testbench checks of the gate-level runs
+/^RESULT / && FILENAME ~ /\.log$/ {
+  results[FILENAME]++
   sub(/^RESULT /, "RESULT gate_")
   print
 }
@@ -36,14 +43,33 @@ $1 == "unit" && FILENAME ~ /idle\.txt$/ {
 }
 
 END {
-  quiet = records["idle"] == 0 && bursts["idle"] == 0 && records["traffic"] > 0
-  printf "RESULT power_windows_%s %s traffic records %d, idle records %d and bursts %d\n",
-    build, quiet ? "PASS" : "FAIL", records["traffic"], records["idle"], bursts["idle"]
-  if (dynamic["traffic"] <= 0) {
-    printf "RESULT power_idle_%s FAIL no traffic power\n", build
+  for (i = 1; i < ARGC; i++) {
+    if (ARGV[i] ~ /(idle|dual)\.log$/ && results[ARGV[i]] == 0)
+      printf "RESULT power_checks_%s FAIL no test result in %s\n", build, ARGV[i]
+  }
+
+  # Every lane of every core retires in every cycle, with AXI reads and
+  # writes in the window
+  busy = seen["traffic"] && full["traffic"] == cycles["traffic"] && cycles["traffic"] > 0 &&
+         writes["traffic"] > 0 && reads["traffic"] > 0
+  printf "RESULT power_full_rate_%s %s %d of %d cycles with every lane valid, %.2f records per cycle, %d AW %d AR %d W and R beats\n",
+    build, busy ? "PASS" : "FAIL", full["traffic"], cycles["traffic"],
+    cycles["traffic"] > 0 ? records["traffic"] / cycles["traffic"] : 0,
+    writes["traffic"], reads["traffic"], beats["traffic"]
+
+  quiet = seen["idle"] && seen["dual"] && records["idle"] == 0 && bursts["idle"] == 0 &&
+          records["dual"] == 0 && bursts["dual"] == 0
+  printf "RESULT power_windows_%s %s idle records %d and bursts %d, dual records %d and bursts %d\n",
+    build, quiet ? "PASS" : "FAIL", records["idle"], bursts["idle"], records["dual"], bursts["dual"]
+
+  if (dynamic["traffic"] <= 0 || dynamic["idle"] <= 0 || dynamic["dual"] <= 0) {
+    printf "RESULT power_idle_%s FAIL missing figure: traffic %s idle %s dual %s mW\n", build,
+      dynamic["traffic"], dynamic["idle"], dynamic["dual"]
     exit
   }
   ratio = 100 * dynamic["idle"] / dynamic["traffic"]
   printf "RESULT power_idle_%s %s idle %.3f mW traffic %.3f mW ratio %.2f %% limit %s %%\n",
     build, ratio < limit ? "PASS" : "FAIL", dynamic["idle"], dynamic["traffic"], ratio, limit
+  printf "INFO power_dual_%s dual idle %.3f mW ratio %.2f %% of traffic\n", build, dynamic["dual"],
+    100 * dynamic["dual"] / dynamic["traffic"]
 }
