@@ -1204,51 +1204,72 @@ in section 3, on a path outside the unit.
 10. Power
 =========
 
-Power is taken from OpenSTA ``report_power`` on the small build, with the
-switching activity of a gate-level run of the top-level testbench. Figures
-below name the target that measured them. ``make power`` (``syn/power.mk``)
-uses the netlist of ``make synth`` and writes its output under
-``build/power/<build>``. The target is not part of ``make ci``. It fails while
-the idle figure misses its limit.
+Power is taken from OpenSTA ``report_power`` with the switching activity of a
+gate-level run of the top-level testbench. Figures below name the target that
+measured them and the RTL they were measured on. ``make power``
+(``syn/power.mk``) uses the netlists of ``make synth`` and writes its output
+under ``build/power/<build>``. The target is not part of ``make ci``. It fails
+while the idle figure misses its limit, and it fails when a build or a window
+has no figure.
 
 The requirement is an idle dynamic power below 10% of the dynamic power at the
-full TMR retire rate.
+full TMR retire rate, on both builds.
 
 10.1 Method
 -----------
 
-The netlist takes the place of the RTL below the top-level testbench. The cell
-models are written by Yosys ``read_liberty`` from the same Liberty files as
-synthesis. ``ICGx1_ASAP7_75t_R`` is described by a state table, which Yosys
-does not read, so its latch and AND are modelled in ``syn/power_cells.v``.
+The netlist takes the place of the RTL below the top-level testbench, which is
+compiled by Verilator. Icarus Verilog 13 was tried for the whole testbench and
+stops at the first named struct literal of the package, so it serves only the
+reset check of section 11.4. The cell models are written by Yosys
+``read_liberty`` from the same Liberty files as synthesis. The clock gate
+``ICGx1_ASAP7_75t_R`` is described by a state table, which Yosys does not
+read, and the register file macro ``fakeregfile_128x64`` of the large build
+has a platform Verilog model whose pins differ from its Liberty view. Both are
+therefore modelled in ``syn/power_cells.v``. The macro model writes under
+``wmask_in``, reads on ``rclk`` when ``ren_in`` is high and holds
+``rdata_out`` otherwise, as ``opk_ram_1r1w`` expects.
 
 The register tests of the testbench reach into flops of the configuration
 registers, the shadow mcycle word and the IACK lane, whose names the netlist
 does not keep. ``make power`` therefore builds from a copy of the testbench in
 which these references read zero and the upsets are dropped. The copy fails if
-the number of rewritten lines changes. Only ``fault_free`` runs on the netlist,
-and it uses none of these tests. The gate-level build runs without the gate
-and DFG optimizations of Verilator, as the RTL build does.
+the number of rewritten lines changes. The tests run on the netlist use none
+of these references.
 
-The test ``fault_free`` (seed 1) is run twice on the netlist, and each run
-writes one window of 1,000 cycles as VCD. The idle run goes through the whole
-test and passes every check of the testbench. The traffic run is the same run
-up to the end of its window, where it stops. The two windows are described
-below.
+Three windows of 1,000 cycles are dumped as VCD, one per run. Each run that
+goes through its whole test must pass every check of the testbench.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 36 50
+   :widths: 14 30 56
 
    * - Window
-     - Start
+     - Test and start
      - Activity in the window
    * - Traffic
-     - Cycle 1,000 after reset
-     - 445 voted retire records, 9 AW and 12 AR transfers
+     - ``full_rate``, seed 1, cycle 1,000 after reset
+     - Every retire lane of every core valid in every cycle, with stores, CSR
+       writes and line fills (small build on RTL: 1,000 records, 125 AW and
+       W, 62 AR and 498 R transfers)
    * - Idle
-     - After the end-of-test checks
-     - No retire record, no AXI or APB transfer, cores and memory model idle
+     - ``full_rate``, seed 1, after the end-of-test checks
+     - TMR mode, every core running, no retire record and no AXI or APB
+       transfer
+   * - Dual
+     - ``dual_entry``, seed 1, after the end-of-test checks
+     - Dual mode with core 2 powered off, no retire record and no transfer.
+       The figure is given for information.
+
+The ``full_rate`` test retires one ALU, store, CSR or line-use operation per
+lane and cycle. In each block of 8 cycles it holds one store and one CSR
+write, and a line fill every block (large build) or every second block (small
+build), issued beside a retire. A line is used four fills after its own fill.
+The plant latency of the test is 16 cycles, so that the stores and fills in
+flight stay below the outstanding limit of each build and no retire waits on
+the bus. The summary of ``make power`` checks that every lane was valid in
+every cycle of the traffic window at the core ports and that AXI reads and
+writes ran in it.
 
 The testbench clock has a period of 10 time units of 1 ps. The timescale of
 each VCD is rewritten to 250 ps, so that the period is the 2,500 ps of
@@ -1262,7 +1283,9 @@ whose clock pin toggles in the window, and the clocked flop cycles per cycle,
 which is the clock activity of each flop divided by that of the clock pin of a
 clock gate, summed over the flops of the unit. The store-hold buffer, the read
 merge, the two delay lines of the input distributor and the shadow CSR words
-are split from their units.
+are split from their units. ``make power_table`` turns these lines into one
+table per build with ``syn/power_table.py``. No table has been written yet,
+because no window has been dumped (section 10.3).
 
 10.2 Clock enables
 ------------------
@@ -1564,11 +1587,33 @@ of this section.
 10.3 Results
 ------------
 
-``make power`` was started on the netlist of the changed RTL, but its
-gate-level build had not finished when this section was written, so no idle
-or traffic figure of the changed design has been measured. On the RTL before
-the change, ``make power`` stopped in the gate-level build at the register
-tests named in section 10.1, which is why the testbench copy was added.
+No idle or traffic figure of the current RTL has been measured, on either
+build, because the gate-level testbench has not yet been built in the time
+available on the shared machine. The attempts on the small build are listed
+below. The netlists were those of ``make synth`` on the RTL before the group
+gates of section 10.2 (177,225 cells, 30,517 flops, 784 clock gates) and on
+the RTL of section 10.2 (179,942 cells, 30,520 flops, 810 clock gates, setup
+and hold slacks positive).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Gate-level build
+     - Outcome
+   * - Verilator, module inlining on
+     - Stopped after 20 minutes of CPU time in the inlining decision, which
+       counts the instances of a cell once per instance
+   * - Verilator, ``-fno-inline``
+     - Passed the inlining step and was still in scope creation after 30
+       minutes of wall-clock time on a machine with a load average above 22
+   * - Yosys flattening of the cell models into the units, then Verilator
+     - The flattened netlist took 4 minutes and 147 MB. Verilator grew past
+       5.8 GB while reading it and was stopped to protect the other jobs.
+
+``make power`` uses ``-fno-inline``. A flattened netlist without the internal
+wires of the cells would be far smaller, and needs a Yosys clean-up that keeps
+every net name of the netlist, so that ``read_vcd`` still finds them.
 
 The last figures measured by ``make power`` are those of the netlist before
 the change, in which the mode and power manager, the sequence engine, the
@@ -1634,12 +1679,11 @@ The estimate leaves these contributors:
 
 The figures are pre-layout, so they include no wire capacitance and no clock
 tree. Both would raise the traffic and the idle figures. Only the slow corner
-was analysed. The traffic window is the ``fault_free`` program, which retires
-0.45 records per cycle on the single lane of the small build. The idle window
-keeps the block in TMR mode with every core running, and no power state of the
-mode and power manager is requested. The large build was not measured. Its
-gate-level run needs a model of ``fakeregfile_128x64`` with the pin names of
-the Liberty view.
+is analysed. The idle window keeps the block in TMR mode with every core
+running, and no power state of the mode and power manager is requested. The
+``full_rate`` test holds every lane valid on the small build on RTL (one
+record per cycle over the whole window). It has not been run on the large
+build.
 
 11. Layout
 ==========
@@ -1854,8 +1898,9 @@ violations for the later passes to repair.
 11.4 Netlist checks
 -------------------
 
-Two checks run on the netlist of ``make synth``. Both are outside
-``make ci``, and their results are listed below.
+Two checks run on the netlists of ``make synth``, for the builds named by
+``GATE_BUILDS`` (both by default). Both are outside ``make ci``. Their results
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1863,18 +1908,21 @@ Two checks run on the netlist of ``make synth``. Both are outside
 
    * - Target
      - Check
-     - Result, small build
+     - Result
    * - ``make gate_xcheck``
      - Icarus run of the synthesized ``opk_tmr_top`` with the cell models of
        ``make power``. ``rst_ni`` starts unknown, is asserted for 8 cycles
        and released, with every other input idle. Every handshake and status
        output must be known in the last reset cycle and in each of the 64
        cycles after release.
-     - Passed. 27 outputs checked, none unknown.
+     - Small build passed on the netlists of the RTL before and after the
+       group gates of section 10.2, 27 outputs checked, none unknown (2 min
+       45 s each). Large build not run, no netlist.
    * - ``make gate_test``
      - The top-level test ``fault_free`` (seed 1) on the gate-level
-       testbench of ``make power``
-     - Not passed, the build failed (section 11.5).
+       testbench of ``make power``. The run must report a result, pass every
+       check and exit with status 0.
+     - Not run, the gate-level build has not finished (section 10.3)
 
 The testbench of ``make gate_xcheck`` is written by ``dv/gate/xcheck_tb.py``
 from the port list of the netlist. The checked outputs are the valid and
@@ -1924,11 +1972,6 @@ The following items are open.
      - The flow's synthesis keeps the hold multiplexer of every enabled flop
        instead of the ``ICGx1`` cells of ``make synth``.
    * - Gate-level top-level test
-     - ``make gate_test`` has not passed. In the one attempt, Verilator stopped
-       with 21 errors, because the top-level testbench reads registers inside
-       the design by hierarchical name for its upset tests
-       (``u_cfg_regs.parity_q``, ``ctrl_q`` and ``parity_error_q``, the
-       ``u_csr`` words of ``u_shadow_state`` and ``u_bus_voter.u_iack_lane``),
-       and these names do not exist in the netlist. The gate-level build of
-       ``make power`` now rewrites these lines in a copy of the testbench,
-       and ``make gate_test`` uses that build, but it has not been run since.
+     - ``make gate_test`` has not passed on either build. The gate-level
+       Verilator build of the small netlist did not finish in the time
+       available (section 10.3), and the large netlist was not synthesized.

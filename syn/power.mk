@@ -17,15 +17,17 @@ POWER_DIR     := $(BUILD)/power
 POWER_TB_TIME := $(shell expr $(SYNTH_PERIOD) / 10)ps
 POWER_SEEDS   := +verilator+rand+reset+2 +verilator+seed+1
 
-# Flags of the top-level testbench without coverage. The netlist is mostly
-# flat, so its C++ is split into many files and compiled without
-# optimization, which keeps the build within the time and memory of a shared
-# machine. Yosys writes some output buses as copies of their own bits, which
-# Verilator takes for a combinational loop (UNOPTFLAT). The DFG optimization
-# is off, as in the RTL build. A run whose checks fail gives no power figure.
+# Flags of the top-level testbench without coverage. Module inlining is off,
+# because its decision step counts the instances of a cell once per instance,
+# which on the 177,000 cells of the small netlist ran for over 20 minutes
+# without finishing. The netlist is mostly flat, so its C++ is split into many
+# files and compiled without optimization. Yosys writes some output buses as
+# copies of their own bits, which Verilator takes for a combinational loop
+# (UNOPTFLAT). The DFG optimization is off, as in the RTL build. A run whose
+# checks fail gives no power figure.
 POWER_JOBS    ?= 2
 POWER_VERILATOR_FLAGS := --cc --exe --main --timing --assert -j $(POWER_JOBS) \
-  -fno-dfg $(POWER_VERILATOR_EXTRA) \
+  -fno-dfg -fno-inline $(POWER_VERILATOR_EXTRA) \
   --output-split 20000 --output-split-cfuncs 2000 \
   --x-assign unique --x-initial unique -Irtl --top-module opk_tb_top \
   -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
