@@ -52,15 +52,17 @@ END {
   # writes in the window
   busy = seen["traffic"] && full["traffic"] == cycles["traffic"] && cycles["traffic"] > 0 &&
          writes["traffic"] > 0 && reads["traffic"] > 0
+  rate = 0
+  if (cycles["traffic"] > 0)
+    rate = records["traffic"] / cycles["traffic"]
   printf "RESULT power_full_rate_%s %s %d of %d cycles with every lane valid, %.2f records per cycle, %d AW %d AR %d W and R beats\n",
-    build, busy ? "PASS" : "FAIL", full["traffic"], cycles["traffic"],
-    cycles["traffic"] > 0 ? records["traffic"] / cycles["traffic"] : 0,
+    build, (busy ? "PASS" : "FAIL"), full["traffic"], cycles["traffic"], rate,
     writes["traffic"], reads["traffic"], beats["traffic"]
 
   quiet = seen["idle"] && seen["dual"] && records["idle"] == 0 && bursts["idle"] == 0 &&
           records["dual"] == 0 && bursts["dual"] == 0
   printf "RESULT power_windows_%s %s idle records %d and bursts %d, dual records %d and bursts %d\n",
-    build, quiet ? "PASS" : "FAIL", records["idle"], bursts["idle"], records["dual"], bursts["dual"]
+    build, (quiet ? "PASS" : "FAIL"), records["idle"], bursts["idle"], records["dual"], bursts["dual"]
 
   if (dynamic["traffic"] <= 0 || dynamic["idle"] <= 0 || dynamic["dual"] <= 0) {
     printf "RESULT power_idle_%s FAIL missing figure: traffic %s idle %s dual %s mW\n", build,
@@ -69,7 +71,7 @@ END {
   }
   ratio = 100 * dynamic["idle"] / dynamic["traffic"]
   printf "RESULT power_idle_%s %s idle %.3f mW traffic %.3f mW ratio %.2f %% limit %s %%\n",
-    build, ratio < limit ? "PASS" : "FAIL", dynamic["idle"], dynamic["traffic"], ratio, limit
+    build, (ratio < limit ? "PASS" : "FAIL"), dynamic["idle"], dynamic["traffic"], ratio, limit
   printf "INFO power_dual_%s dual idle %.3f mW ratio %.2f %% of traffic\n", build, dynamic["dual"],
     100 * dynamic["dual"] / dynamic["traffic"]
 }

@@ -55,7 +55,7 @@ def main():
     folder = Path(args.dir)
     data = {window: read_window(folder / f"{window}.txt", window) for window in WINDOWS}
     groups = [unit for unit in UNITS if unit in data["traffic"] or unit in data["idle"]]
-    extra = sorted(set(data["traffic"]) | set(data["idle"]) - set(UNITS))
+    extra = sorted((set(data["traffic"]) | set(data["idle"])) - set(UNITS))
     if extra:
         sys.exit(f"unknown groups: {' '.join(extra)}")
     for unit in groups:
