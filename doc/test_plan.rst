@@ -249,6 +249,10 @@ Test                   Purpose
 =====================  ==================================================================
 fault_free             Full-rate dual retire with loads, stores, fills, CSR writes,
                        traps and timer interrupts, no fault
+full_rate              Every retire lane of every core valid in every cycle, with
+                       stores, CSR writes and line fills issued beside a retire at a
+                       plant latency of 16 cycles; traffic and idle windows of
+                       make power
 latency                As fault_free with a burst of line fills; asserts the latency
                        bounds and one R beat per cycle
 backpressure           Random ready and valid gaps on every voted channel, core

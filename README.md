@@ -74,8 +74,8 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
 | `make pnr` | OpenROAD flow layout of the small build's units one at a time, from one configuration and one SDC, timed at the slow and fast corners, needs `FLOW_HOME` (outside CI) |
 | `make gate_xcheck` | Icarus run of the synthesized small build from an unknown reset, checking that every control output is known (outside CI) |
-| `make gate_test` | One top-level test on the gate-level netlist of the small build (outside CI) |
-| `make power` | OpenSTA `report_power` on gate-level activity of a top-level test, traffic and idle windows, small build (outside CI) |
+| `make gate_test` | One top-level test on the gate-level netlist of each build (outside CI) |
+| `make power` | OpenSTA `report_power` on gate-level activity of `full_rate` (traffic and idle windows) and `dual_entry` (dual idle window), both builds (outside CI) |
 
 `make ci` runs `make test` with lint and elab beside it, then `make coverage`,
 `make mutants` and `make formal` side by side. The test
@@ -155,7 +155,7 @@ with its reason. The failing tests stay in the suite and are listed in
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
-| Idle power below 10 % of full-rate TMR | Missed target | Idle dynamic power was 38.7 % of full-rate TMR on the small build (`make power`, gate-level activity of `fault_free`). Load enables were then added to the bus-lane slot state, aligner flags, read-merge counts, store-hold flags and shadow-state stages, which cut the flops outside any clock gate from 1,438 to 280 of 30,517 (`make synth`). `make power` was not repeated on that netlist because its gate-level Verilator build did not finish in the time available, so no new figure is claimed. The clock pins of the 784 clock gates and the ungated flops of the sequence, mode and error units remain (`doc/implementation.rst` section 10). |
+| Idle power below 10 % of full-rate TMR | Not measured | Idle dynamic power was 38.7 % of TMR traffic on the small build before the load enables and group clock gates (`make power`, gate-level activity of `fault_free` at 0.45 records per cycle). The traffic window is now the `full_rate` test, which holds every retire lane valid in every cycle with AXI reads and writes running. `make power` has not produced a figure of the current RTL on either build, because the gate-level testbench build did not finish (`doc/implementation.rst` section 10.3), so the target is neither met nor missed by measurement. |
 | Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. `make synth` reports them and fails its array check. |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the four units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
@@ -168,6 +168,6 @@ with its reason. The failing tests stay in the suite and are listed in
 | Setup timing of the large build | Failing | `make synth` of the large build fails setup by 88.6 ps at 400 MHz on 19 endpoints. The path starts at the QREQn flop of a Q-Channel controller, passes the answer decode added to the controller and the vote mask of the mode and power manager, and ends in the offset decode and forward flags of the retire aligner after the writeback voter (51 cells). Before that decode was added the same path had +145.7 ps. The fix belongs in the RTL (the run state of each channel can be decoded one cycle earlier from the synchronizer stage before the last and registered) and has not been made. The small build meets setup with +97.7 ps on the corresponding path from the safe-state flop. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` here took 37 minutes with a synthesis job running beside it. The landing run of the previous revision took 1,718 s (29 minutes). The test stage now holds 735 top-level runs. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC. Four of eleven units were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier). The error signaling, writeback voter, input distributor, shadow state, retire aligner, rollback unit and bus voter have no layout result, the large build was not laid out, and paths that cross units without a flop are timed only before layout by `make synth`. |
-| Gate-level top-level test | Not run | `make gate_test` runs `fault_free` on the gate-level netlist of the small build. Its build did not finish in the time available, so the synthesized netlist has not passed a top-level test. `make gate_xcheck` passes (every control output known from the last reset cycle on). |
+| Gate-level top-level test | Not run | `make gate_test` runs `fault_free` on the gate-level netlist of each build. On the small build the Verilator build of the testbench did not finish in the time available (with module inlining it stalls in the inlining decision, without it it was still in scope creation after 30 minutes on a loaded machine), and the large netlist was not synthesized, so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
 | Loss of a core's run state after a rejoin issue | Failing test | `mode_qch_deny_copy` fails on both builds. A QDENY that rises on the dropped core in the copy phase of its rejoin keeps the core in reset at the release, but when QDENY falls the core leaves reset with the state of the rejoin copy and votes at once, instead of being resynchronized with the other cores (section 10.2). The sequence engine's run bit of the core stays set after the release and the vote mask takes the core back as soon as its channel runs. The same gap applies to any core whose domain leaves and regains its run state in TMR mode. The voters charge the stale core and resynchronize it, so the voted streams stay correct, but the test's codes and counters differ from the specification. |
 | Counter and bucket prediction | Partly exact | The reference model reads every COUNTER register at the end of every top-level test and compares PAIR_BUCKET exactly, but a TMR fault whose first charged lane depends on timing is held to at most one charge per counter, dual-mode mismatches on a timing-dependent lane and resume-PC differences are bounded, and the pair-core buckets after a dual-mode mismatch are not compared. The specification does not say whether a resume-PC difference moves a counter, whether pair-core buckets grow in dual mode, or where the leak period starts counting. |
