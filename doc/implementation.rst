@@ -1250,8 +1250,9 @@ goes through its whole test must pass every check of the testbench.
    * - Traffic
      - ``full_rate``, seed 1, cycle 1,000 after reset
      - Every retire lane of every core valid in every cycle, with stores, CSR
-       writes and line fills (small build on RTL: 1,000 records, 125 AW and
-       W, 62 AR and 498 R transfers)
+       writes and line fills. On RTL the small build gives 1,000 records,
+       125 AW and W, 62 AR and 498 R transfers, and the large build 2,000
+       records, 125 AW and W, 125 AR and 500 R transfers.
    * - Idle
      - ``full_rate``, seed 1, after the end-of-test checks
      - TMR mode, every core running, no retire record and no AXI or APB
@@ -1681,9 +1682,9 @@ The figures are pre-layout, so they include no wire capacitance and no clock
 tree. Both would raise the traffic and the idle figures. Only the slow corner
 is analysed. The idle window keeps the block in TMR mode with every core
 running, and no power state of the mode and power manager is requested. The
-``full_rate`` test holds every lane valid on the small build on RTL (one
-record per cycle over the whole window). It has not been run on the large
-build.
+``full_rate`` test holds every lane valid in every cycle of the window on
+RTL, on both builds, and passes every check of the testbench. It has not been
+run on a netlist.
 
 11. Layout
 ==========
