@@ -1606,8 +1606,9 @@ and hold slacks positive).
      - Stopped after 20 minutes of CPU time in the inlining decision, which
        counts the instances of a cell once per instance
    * - Verilator, ``-fno-inline``
-     - Passed the inlining step and was still in scope creation after 30
-       minutes of wall-clock time on a machine with a load average above 22
+     - Passed the inlining step, but had not written its C++ after about an
+       hour of wall-clock time (20 minutes of CPU time) on a machine with a
+       load average above 22, and was stopped
    * - Yosys flattening of the cell models into the units, then Verilator
      - The flattened netlist took 4 minutes and 147 MB. Verilator grew past
        5.8 GB while reading it and was stopped to protect the other jobs.

@@ -168,6 +168,6 @@ with its reason. The failing tests stay in the suite and are listed in
 | Setup timing of the large build | Failing | `make synth` of the large build fails setup by 88.6 ps at 400 MHz on 19 endpoints. The path starts at the QREQn flop of a Q-Channel controller, passes the answer decode added to the controller and the vote mask of the mode and power manager, and ends in the offset decode and forward flags of the retire aligner after the writeback voter (51 cells). Before that decode was added the same path had +145.7 ps. The fix belongs in the RTL (the run state of each channel can be decoded one cycle earlier from the synchronizer stage before the last and registered) and has not been made. The small build meets setup with +97.7 ps on the corresponding path from the safe-state flop. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` here took 37 minutes with a synthesis job running beside it. The landing run of the previous revision took 1,718 s (29 minutes). The test stage now holds 735 top-level runs. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC. Four of eleven units were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier). The error signaling, writeback voter, input distributor, shadow state, retire aligner, rollback unit and bus voter have no layout result, the large build was not laid out, and paths that cross units without a flop are timed only before layout by `make synth`. |
-| Gate-level top-level test | Not run | `make gate_test` runs `fault_free` on the gate-level netlist of each build. On the small build the Verilator build of the testbench did not finish in the time available (with module inlining it stalls in the inlining decision, without it it was still in scope creation after 30 minutes on a loaded machine), and the large netlist was not synthesized, so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
+| Gate-level top-level test | Not run | `make gate_test` runs `fault_free` on the gate-level netlist of each build. On the small build the Verilator build of the testbench did not finish in the time available (with module inlining it stalls in the inlining decision, without it the Verilator step had not ended after about an hour on a loaded machine), and the large netlist was not synthesized, so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
 | Loss of a core's run state after a rejoin issue | Failing test | `mode_qch_deny_copy` fails on both builds. A QDENY that rises on the dropped core in the copy phase of its rejoin keeps the core in reset at the release, but when QDENY falls the core leaves reset with the state of the rejoin copy and votes at once, instead of being resynchronized with the other cores (section 10.2). The sequence engine's run bit of the core stays set after the release and the vote mask takes the core back as soon as its channel runs. The same gap applies to any core whose domain leaves and regains its run state in TMR mode. The voters charge the stale core and resynchronize it, so the voted streams stay correct, but the test's codes and counters differ from the specification. |
 | Counter and bucket prediction | Partly exact | The reference model reads every COUNTER register at the end of every top-level test and compares PAIR_BUCKET exactly, but a TMR fault whose first charged lane depends on timing is held to at most one charge per counter, dual-mode mismatches on a timing-dependent lane and resume-PC differences are bounded, and the pair-core buckets after a dual-mode mismatch are not compared. The specification does not say whether a resume-PC difference moves a counter, whether pair-core buckets grow in dual mode, or where the leak period starts counting. |
