@@ -578,16 +578,24 @@ define:
   the close after the read, including differing resume PCs or privileges at
   that close (section 9.3).
 
+A cycle whose reports meet one of the first four cases decides no core, so it
+queues a COMMON_CAUSE code and the codes of its reports but no TRANSIENT or
+PERMANENT code. An uncorrectable error and a configuration parity error are
+reported by their own codes (ECC_UNCORR and CFG_PARITY) without a COMMON_CAUSE
+code.
+
 In dual mode a mismatch requests a rollback and adds BUCKET_INC to a pair bucket
 that drains like the core buckets. When the pair bucket reaches PAIR_THRESHOLD,
 the safe state is requested. Resume PCs or privileges that differ at an epoch
 close or at the close of a rejoin (section 9.1) are a mismatch too. The mode
 and power manager reports them to the classifier in the cycle of the close
 result, and they are charged like a mismatch of a voter lane. Mismatches that
-arrive after the one that started a rollback are not charged until that
-rollback completes, unless they are taken after the safe request (section
-6.2). After the safe request the pair bucket is charged once in each cycle
-with a mismatch.
+arrive after the one that started a rollback are not charged and queue no code
+until that rollback completes, unless they are taken after the safe request
+(section 6.2). The mismatch that takes the pair bucket to PAIR_THRESHOLD still
+requests its rollback, so it queues a COMMON_CAUSE code and a ROLLBACK code.
+After the safe request the pair bucket is charged once in each cycle with a
+mismatch.
 
 The classifier still checks the reports it takes after the safe request
 against these cases. A cycle whose reports meet one of the first four cases,
@@ -659,10 +667,9 @@ pair bucket that they cause carry lane 0. A decision code
 carries no bit, because its disagreement code carries it. A SELF_TEST code
 carries the walk position of its lane (section 11) as core and first_bit.
 
-A disagreement code and the TRANSIENT or PERMANENT decision it causes may
-reach the fault collection unit in either order. In one cycle the classifier
-queues at most one code per lane. A late pulse that meets a report charge on
-the same lane is charged as usual, but only the code of the report is queued.
+In one cycle the classifier queues at most one code per lane. A late pulse
+that meets a report charge on the same lane is charged as usual, but only the
+code of the report is queued.
 
 After the safe request the classifier keeps queuing codes. The following
 table lists which of its codes are queued for an event taken after the
@@ -679,6 +686,30 @@ TRANSIENT, PERMANENT, ROLLBACK              Never queued
 ECC_CORR, ECC_UNCORR                        Queued
 Sequence codes and BUS_ERROR                Passed on as before
 ==========================================  ==========================================
+
+The codes of the reports, late pulses, PC differences and shadow-state errors
+that the classifier takes in one cycle (section 5.5) are raised in the next
+cycle, together with the COMMON_CAUSE and decision codes that they cause. A
+sequence code or a BUS_ERROR code is raised in the cycle in which it is
+presented to the classifier.
+
+Raised codes wait in a queue of eight codes toward the fault collection FIFO
+(section 11). The codes raised in one cycle join the queue behind the codes
+that already wait, in the following order of priority: COMMON_CAUSE, the
+decision (TRANSIENT, PERMANENT or ROLLBACK), the sequence code, the ECC code,
+BUS_ERROR and the voter lanes in lane order. In every cycle in which codes wait
+or are raised, the oldest of them is passed on, and up to eight of the others
+remain in the queue. A raised code that finds no place is lost, so the newest
+codes of a cycle are lost first. A decision is therefore passed on ahead of the
+disagreement codes of its cycle, and codes of one lane leave in the order of
+their reports.
+
+A code is lost only when more than eight codes wait, never because an older
+code of the same source or lane still waits. Codes raised into an empty queue
+are all kept unless more than nine are raised in one cycle. In general a burst
+loses codes when it raises more than eight codes beyond the one per cycle that
+the queue passes on, as when charges continue on several lanes after the safe
+request.
 
 7. Shadow state
 ===============
@@ -1030,14 +1061,11 @@ returns, FAULT_STATUS bit OVERFLOW is set and the number of lost codes is
 counted in FAULT_LOST. A configuration parity error queues one CFG_PARITY code
 and sets FAULT_STATUS bit CFG_PARITY.
 
-The classifier passes one code per cycle to the FIFO. It holds one pending code
-for each of its sources and sends them in the following order of priority: its
-COMMON_CAUSE code, the decisions (TRANSIENT, PERMANENT and ROLLBACK), the
-sequence codes, the ECC codes, the BUS_ERROR code and the voter lanes in lane
-order. A code whose source still holds a pending code is lost. Such a loss is
-handled like an overflow, so it is counted in FAULT_LOST, sets bit OVERFLOW and
-queues an OVERFLOW code. A late pulse merged into a report on the same lane
-(section 6.4) is not a lost code.
+The classifier passes at most one code per cycle to the FIFO from its own code
+queue (section 6.4). A code lost in that queue is handled like an overflow, so
+it is counted in FAULT_LOST, sets bit OVERFLOW and queues an OVERFLOW code. A
+late pulse merged into a report on the same lane (section 6.4) is not a lost
+code.
 
 The self test uses idle cycles of each voter lane at the rate set in
 SELF_TEST_RATE (0 disables it). A test of position (c, b) drives the lane's own

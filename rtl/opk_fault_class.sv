@@ -72,6 +72,10 @@ module opk_fault_class
   localparam int unsigned SrcLane = 5;
   localparam int unsigned NumSources = SrcLane + NumLanes;
   localparam int unsigned DropCountW = $clog2(NumSources + 1);
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueIdxW = $clog2(QueueDepth);
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned PlaceW = $clog2(QueueDepth + NumSources + 1);
   localparam logic [CounterW-1:0] CounterMax = '1;
   localparam logic [BucketW-1:0] BucketMax = '1;
 
@@ -114,15 +118,13 @@ module opk_fault_class
     return count;
   endfunction
 
-  function automatic int unsigned lowest_source(logic [NumSources-1:0] onehot);
-    int unsigned index;
-    index = 0;
+  function automatic logic [DropCountW-1:0] count_sources(logic [NumSources-1:0] mask);
+    logic [DropCountW-1:0] count;
+    count = '0;
     for (int s = 0; s < NumSources; s++) begin
-      if (onehot[s]) begin
-        index = s;
-      end
+      count = count + DropCountW'(mask[s]);
     end
-    return index;
+    return count;
   endfunction
 
   // ==========================================================================
@@ -586,52 +588,107 @@ module opk_fault_class
     end
   end
 
-  // One pending code per source, sent in fixed priority. A code that finds
-  // its source still pending is dropped, so the oldest codes are kept, and
-  // the drops of each cycle are counted as lost codes.
-  logic            [NumSources-1:0] pending_q;
-  opk_fault_code_t [NumSources-1:0] pending_code_q;
-  logic            [NumSources-1:0] grant;
-  logic            [NumSources-1:0] dropped;
-  logic            [DropCountW-1:0] drop_count;
+  // ==========================================================================
+  // Code queue
+  // ==========================================================================
 
-  always_comb begin
-    grant = '0;
-    for (int s = NumSources - 1; s >= 0; s--) begin
-      if (pending_q[s]) begin
-        grant    = '0;
-        grant[s] = 1'b1;
+  // Raised codes are registered before the queue places them, to keep the
+  // place arithmetic off the bucket and threshold paths. Sequence and bus
+  // codes take the same register, so their timing against the lanes holds.
+  logic            [NumSources-1:0] raised_q;
+  opk_fault_code_t [NumSources-1:0] raised_code_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raised_q <= '0;
+    end else if ((source_valid != '0) || (raised_q != '0)) begin
+      raised_q <= source_valid;
+    end
+  end
+
+  for (genvar s = 0; s < NumSources; s++) begin : g_raised
+    always_ff @(posedge clk_i) begin
+      if (source_valid[s]) begin
+        raised_code_q[s] <= source_code[s];
       end
     end
   end
 
-  for (genvar s = 0; s < NumSources; s++) begin : g_source
-    logic load;
+  // Waiting codes, oldest first, then the raised codes in source order. The
+  // code at place 0 leaves, the next QueueDepth places are kept and the rest
+  // are lost. Place p is held in slot head + p, so the slot of the leaving
+  // code is reused by place QueueDepth.
+  opk_fault_code_t [QueueDepth-1:0]             queue_q;
+  logic            [ QueueIdxW-1:0]             head_q;
+  logic            [QueueCountW-1:0]            count_q;
+  logic            [NumSources-1:0][PlaceW-1:0] place;
+  logic            [NumSources-1:0]             kept;
+  logic            [NumSources-1:0]             lost;
+  logic            [NumSources-1:0]             leaving;
+  logic            [    PlaceW-1:0]             total;
+  logic            [QueueDepth-1:0]             slot_write;
+  opk_fault_code_t [QueueDepth-1:0]             slot_code;
+  opk_fault_code_t                              leaving_code;
+  logic            [DropCountW-1:0]             drop_count;
 
-    assign load       = source_valid[s] && (!pending_q[s] || grant[s]);
-    assign dropped[s] = source_valid[s] && pending_q[s] && !grant[s];
+  always_comb begin
+    total = PlaceW'(count_q) + PlaceW'(count_sources(raised_q));
+    for (int s = 0; s < NumSources; s++) begin
+      place[s]   = PlaceW'(count_q) + PlaceW'(count_sources(raised_q & NumSources'((1 << s) - 1)));
+      leaving[s] = raised_q[s] && (place[s] == '0);
+      kept[s]    = raised_q[s] && (place[s] != '0) && (place[s] <= PlaceW'(QueueDepth));
+      lost[s]    = raised_q[s] && (place[s] > PlaceW'(QueueDepth));
+    end
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pending_q[s] <= 1'b0;
-      end else if (load) begin
-        pending_q[s] <= 1'b1;
-      end else if (grant[s]) begin
-        pending_q[s] <= 1'b0;
+  // Places are distinct, so at most one source selects each slot
+  always_comb begin
+    slot_write = '0;
+    slot_code  = '0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      for (int s = 0; s < NumSources; s++) begin
+        if (kept[s] && (QueueIdxW'(PlaceW'(head_q) + place[s]) == QueueIdxW'(e))) begin
+          slot_write[e] = 1'b1;
+          slot_code[e]  = slot_code[e] | raised_code_q[s];
+        end
       end
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (load) begin
-        pending_code_q[s] <= source_code[s];
+  always_comb begin
+    leaving_code = queue_q[head_q];
+    if (count_q == '0) begin
+      leaving_code = '0;
+      for (int s = 0; s < NumSources; s++) begin
+        if (leaving[s]) begin
+          leaving_code = leaving_code | raised_code_q[s];
+        end
       end
+    end
+  end
+
+  for (genvar e = 0; e < QueueDepth; e++) begin : g_slot
+    always_ff @(posedge clk_i) begin
+      if (slot_write[e]) begin
+        queue_q[e] <= slot_code[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else if (total != '0) begin
+      head_q  <= head_q + 1'b1;
+      count_q <= (total > PlaceW'(QueueDepth)) ? QueueCountW'(QueueDepth) : QueueCountW'(total - 1'b1);
     end
   end
 
   always_comb begin
     drop_count = '0;
     for (int s = 0; s < NumSources; s++) begin
-      drop_count = drop_count + DropCountW'(dropped[s]);
+      drop_count = drop_count + DropCountW'(lost[s]);
     end
   end
 
@@ -646,14 +703,14 @@ module opk_fault_class
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_o <= 1'b0;
-    end else if (fault_valid_o != (pending_q != '0)) begin
-      fault_valid_o <= (pending_q != '0);
+    end else if (fault_valid_o != (total != '0)) begin
+      fault_valid_o <= (total != '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pending_q != '0) begin
-      fault_code_o <= pending_code_q[lowest_source(grant)];
+    if (total != '0) begin
+      fault_code_o <= leaving_code;
     end
   end
 
@@ -737,6 +794,21 @@ module opk_fault_class
       ));
     end
   end
+
+  a_queue_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= QueueCountW'(QueueDepth));
+
+  a_loss_only_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lost != '0 |=> count_q == QueueCountW'(QueueDepth));
+
+  a_waiting_code_leaves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q != '0 |=> fault_valid_o);
+
+  a_one_code_leaves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      leaving
+  ) && (count_q == '0 || leaving == '0));
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_assert_absent
     if (!opk_lane_present(Cfg, l)) begin : g_absent
