@@ -22,10 +22,14 @@ module tb_fault_class
   // timing, which the checks hold constant. A charge reaches its counter two
   // cycles after it is taken and a clear one cycle after its pulse, so a clear
   // pulsed one cycle after a bus report meets that report's increment in the
-  // counter and wins.
+  // counter and wins. The code latency is the unit's own as well, from the
+  // cycle in which a code is raised to the cycle in which it leaves, with its
+  // lost codes, when nothing waits ahead of it.
   localparam int LatDecision = 2;
   localparam int LatBucket = 2;
   localparam int LatFlags = 2;
+  localparam int LatCode = 2;
+  localparam int QueueDepth = 8;
   localparam int RingDepth = 8;
   localparam int DrainCycles = 40;
   localparam int EventGap = 20;
@@ -88,10 +92,16 @@ module tb_fault_class
 
   typedef struct {
     opk_fault_code_t code;
-    int              step;
+    int              cycle;
     int              source;
-    bit              required;
   } exp_code_t;
+
+  // Output of the code queue in one cycle
+  typedef struct {
+    bit              valid;
+    opk_fault_code_t code;
+    int              lost;
+  } exp_out_t;
 
   // ==========================================================================
   // Device under test
@@ -188,6 +198,7 @@ module tb_fault_class
   int          case_count;
   string       case_name;
   int unsigned seed;
+  int unsigned run_seed;
 
   stim_t       st;
   reports_t    next_rpt;
@@ -201,7 +212,7 @@ module tb_fault_class
   function automatic void fail(string what, string expected, string seen);
     case_errors++;
     if (case_errors <= 5)
-      $display("RESULT %s_%s FAIL %0d %0d %s expected %s seen %s", case_name, BuildName, seed,
+      $display("RESULT %s_%s_s%0d FAIL %0d %0d %s expected %s seen %s", case_name, BuildName, run_seed, seed,
                step_no, what, expected, seen);
   endfunction
 
@@ -252,21 +263,23 @@ module tb_fault_class
   // Reference model
   // ==========================================================================
 
-  snap_t       model;
-  reports_t    retire_held;
-  bit          idle_at_check;
-  int          charges_prev [NumCores][NumLanes];
-  snap_t       ring         [RingDepth];
-  bit          rollback_open;
-  cores_t      flags_free;
-  exp_code_t   expected     [$];
-  int          lost_expected;
-  int          lost_seen;
-  int          safe_from;
-  int          safe_by;
-  bit          safe_seen;
-  bit          safe_done;
-  int          quiet_since;
+  snap_t           model;
+  reports_t        retire_held;
+  bit              idle_at_check;
+  int              charges_prev  [NumCores][NumLanes];
+  snap_t           ring          [RingDepth];
+  bit              rollback_open;
+  cores_t          flags_free;
+  exp_code_t       raised        [$];
+  opk_fault_code_t waiting       [$];
+  exp_out_t        code_out      [4];
+  int              lost_expected;
+  int              lost_seen;
+  int              safe_from;
+  int              safe_by;
+  bit              safe_seen;
+  bit              safe_done;
+  int              quiet_since;
 
   // Core bucket drain of the reference, once the phase is known
   bit          leak_on;
@@ -281,13 +294,34 @@ module tb_fault_class
   int          seen_pair_safe;
   int          seen_blocked;
 
-  function automatic void push_code(opk_fault_code_t code, int source, bit required);
+  // Codes of other units are raised in the cycle they are presented, the
+  // classifier's own in the cycle after it takes their cause
+  function automatic void push_code(opk_fault_code_t code, int source);
     exp_code_t entry;
     entry.code = code;
-    entry.step = step_no;
+    entry.cycle = (source == SrcSeq || source == SrcBus) ? step_no : step_no + 1;
     entry.source = source;
-    entry.required = required;
-    expected.push_back(entry);
+    raised.push_back(entry);
+  endfunction
+
+  // The codes raised in this cycle join the queue in source order, the
+  // oldest code leaves and the codes past the queue depth are lost
+  function automatic void queue_step();
+    exp_out_t out;
+    out = '{valid: 0, code: '0, lost: 0};
+    for (int source = 0; source < SrcLane + NumLanes; source++)
+      foreach (raised[i]) if (raised[i].cycle == step_no && raised[i].source == source) waiting.push_back(raised[i].code);
+    for (int i = raised.size() - 1; i >= 0; i--) if (raised[i].cycle == step_no) raised.delete(i);
+    if (waiting.size() > 0) begin
+      out.valid = 1;
+      out.code = waiting.pop_front();
+    end
+    while (waiting.size() > QueueDepth) begin
+      void'(waiting.pop_back());
+      out.lost++;
+    end
+    lost_expected += out.lost;
+    code_out[(step_no + LatCode) % 4] = out;
   endfunction
 
   function automatic void model_reset();
@@ -299,7 +333,9 @@ module tb_fault_class
     foreach (charges_prev[c, l]) charges_prev[c][l] = 0;
     rollback_open = 0;
     flags_free = '0;
-    expected.delete();
+    raised.delete();
+    waiting.delete();
+    foreach (code_out[i]) code_out[i] = '{valid: 0, code: '0, lost: 0};
     lost_expected = 0;
     lost_seen = 0;
     safe_from = Never;
@@ -333,7 +369,11 @@ module tb_fault_class
     int     two_lane;
     int     low_lane;
     bit     common;
+    bit     after_request;
 
+    // Reports taken after the cycle that requested the safe state are
+    // charged without decisions, and no rollback holds them back
+    after_request = safe_done;
     model.resync = 0;
     model.perm = 0;
     model.rollback = 0;
@@ -389,7 +429,7 @@ module tb_fault_class
       charged |= lane_cores[l];
       if (lane_cores[l] != '0) any_charge = 1;
     end
-    blocked = (st.mode == OPK_MODE_DUAL) && rollback_open;
+    blocked = (st.mode == OPK_MODE_DUAL) && rollback_open && !after_request;
     if (blocked && any_charge) seen_blocked++;
     model.busy = any_charge || st.pc_mismatch;
 
@@ -397,7 +437,8 @@ module tb_fault_class
     // classifier was already busy in this cycle
     if (retire_charge && idle_at_check !== 1'b0) fail("idle with a retire report waiting", "low", "high");
 
-    // Lane codes, the late pulse's only where the report charged nobody
+    // Lane codes, the late pulse's only where the report charged nobody. A
+    // mismatch held back by an open rollback queues nothing.
     for (int l = 0; l < NumLanes; l++) begin
       opk_vote_rpt_t r;
       r = taken[l];
@@ -406,9 +447,9 @@ module tb_fault_class
         int first_bit;
         core = no_majority[l] ? int'(OpkCoreNone) : lowest(r.dis & st.mask);
         first_bit = (r.kind inside {OPK_FAULT_VALUE, OPK_FAULT_NO_MAJORITY}) ? int'(r.first_bit) : 0;
-        push_code(make_code(r.kind, core, l, first_bit), SrcLane + l, !blocked);
-      end else if (lane_cores[l] != '0) begin
-        push_code(make_code(OPK_FAULT_LATE, lowest(lane_cores[l]), l, 0), SrcLane + l, !blocked);
+        if (!blocked) push_code(make_code(r.kind, core, l, first_bit), SrcLane + l);
+      end else if (lane_cores[l] != '0 && !blocked) begin
+        push_code(make_code(OPK_FAULT_LATE, lowest(lane_cores[l]), l, 0), SrcLane + l);
       end
     end
 
@@ -437,19 +478,14 @@ module tb_fault_class
       common = (two_lane >= 0) || (count(charged) >= 2) || ((model.excluded & ~charged) != '0);
       if (common) begin
         expect_safe(1);
+        // No core is decided in a common-cause cycle
         push_code(make_code(OPK_FAULT_COMMON_CAUSE, OpkCoreNone, (two_lane >= 0) ? two_lane : low_lane, 0),
-                  SrcCommon, 1);
-        for (int c = 0; c < NumCores; c++)
-        if (charged[c]) begin
-          int lane;
-          lane = -1;
-          for (int l = NumLanes - 1; l >= 0; l--) if (lane_cores[l][c]) lane = l;
-          push_code(make_code(OPK_FAULT_TRANSIENT, c, lane, 0), SrcDecision, 0);
-          push_code(make_code(OPK_FAULT_PERMANENT, c, lane, 0), SrcDecision, 0);
-        end
+                  SrcCommon);
         flags_free |= charged;
         model.decision_free = 1;
         seen_common++;
+      end else if (after_request) begin
+        model.excluded |= charged;
       end else begin
         int core;
         int lane;
@@ -469,40 +505,41 @@ module tb_fault_class
           model.resync = 1;
           model.resync_core = core;
         end
-        push_code(make_code(perm ? OPK_FAULT_PERMANENT : OPK_FAULT_TRANSIENT, core, lane, 0), SrcDecision, 1);
+        push_code(make_code(perm ? OPK_FAULT_PERMANENT : OPK_FAULT_TRANSIENT, core, lane, 0), SrcDecision);
       end
     end
 
     // Dual-mode mismatch, one rollback and pair charge per cycle
-    if (st.mode == OPK_MODE_DUAL && (any_charge || st.pc_mismatch) && !rollback_open) begin
+    if (st.mode == OPK_MODE_DUAL && (any_charge || st.pc_mismatch) && !blocked) begin
       int lane;
       lane = 0;
       for (int l = NumLanes - 1; l >= 0; l--) if (lane_cores[l] != '0) lane = l;
       model.pair = sat_add(model.pair, int'(st.inc));
       if (model.pair >= st.pair_threshold) begin
         expect_safe(1);
-        push_code(make_code(OPK_FAULT_COMMON_CAUSE, OpkCoreNone, lane, 0), SrcCommon, 1);
-        push_code(make_code(OPK_FAULT_ROLLBACK, OpkCoreNone, lane, 0), SrcDecision, 0);
+        // The requesting mismatch still requests its rollback
+        push_code(make_code(OPK_FAULT_COMMON_CAUSE, OpkCoreNone, lane, 0), SrcCommon);
+        if (!after_request) push_code(make_code(OPK_FAULT_ROLLBACK, OpkCoreNone, lane, 0), SrcDecision);
         model.rollback_free = 1;
         seen_pair_safe++;
-      end else begin
+      end else if (!after_request) begin
         seen_rollback++;
         model.rollback = 1;
         rollback_open = 1;
-        push_code(make_code(OPK_FAULT_ROLLBACK, OpkCoreNone, lane, 0), SrcDecision, 1);
+        push_code(make_code(OPK_FAULT_ROLLBACK, OpkCoreNone, lane, 0), SrcDecision);
       end
     end
     if (st.pc_mismatch && !any_charge) model.rollback_free = 1;
 
-    // Shadow-state errors and the codes of other units
-    if (st.ecc_corr) push_code(make_code(OPK_FAULT_ECC_CORR, OpkCoreNone, 0, 0), SrcEcc, 1);
+    // Shadow-state errors and the codes of other units. An uncorrectable
+    // error is reported by its ECC_UNCORR code alone.
+    if (st.ecc_corr) push_code(make_code(OPK_FAULT_ECC_CORR, OpkCoreNone, 0, 0), SrcEcc);
     if (st.ecc_uncorr) begin
-      push_code(make_code(OPK_FAULT_ECC_UNCORR, OpkCoreNone, 0, 0), SrcEcc, 1);
-      push_code(make_code(OPK_FAULT_COMMON_CAUSE, OpkCoreNone, 0, 0), SrcCommon, 0);
+      push_code(make_code(OPK_FAULT_ECC_UNCORR, OpkCoreNone, 0, 0), SrcEcc);
       expect_safe(0);
     end
-    if (st.seq_valid) push_code(st.seq_code, SrcSeq, 1);
-    if (st.bus_valid) push_code(st.bus_code, SrcBus, 1);
+    if (st.seq_valid) push_code(st.seq_code, SrcSeq);
+    if (st.bus_valid) push_code(st.bus_code, SrcBus);
 
     // Readmission and rollback completion
     model.excluded &= ~st.readmit;
@@ -517,41 +554,6 @@ module tb_fault_class
 
   function automatic snap_t ring_at(int step);
     return ring[((step % RingDepth) + RingDepth) % RingDepth];
-  endfunction
-
-  // A code is taken by the oldest matching required expectation, or else by
-  // the oldest matching optional one. An optional code that never left (a
-  // held-back mismatch) stays in the list, and a later required code with
-  // the same fields must not be matched against it. Codes of one source
-  // leave in the order they entered, and among the codes of one cycle the
-  // sequence, ECC, bus-error and lane sources leave in that order.
-  function automatic void match_code();
-    int index;
-    index = -1;
-    foreach (expected[i])
-    if (expected[i].code == fault_code && expected[i].step < step_no && expected[i].required) begin
-      index = i;
-      break;
-    end
-    if (index < 0)
-      foreach (expected[i])
-      if (expected[i].code == fault_code && expected[i].step < step_no) begin
-        index = i;
-        break;
-      end
-    if (index < 0) begin
-      fail("fault code", "none", code_text(fault_code));
-      return;
-    end
-    for (int i = 0; i < index; i++) begin
-      if (!expected[i].required) continue;
-      if (expected[i].source == expected[index].source)
-        fail("fault code order of one source", code_text(expected[i].code), code_text(fault_code));
-      else if (expected[i].step == expected[index].step && expected[index].source >= SrcSeq &&
-               expected[i].source >= SrcSeq && expected[i].source < expected[index].source)
-        fail("fault code priority", code_text(expected[i].code), code_text(fault_code));
-    end
-    expected.delete(index);
   endfunction
 
   function automatic void check_outputs();
@@ -616,8 +618,17 @@ module tb_fault_class
       fail("idle when quiet", "high", "low");
 
     // Codes and losses
-    if (fault_valid === 1'b1) match_code();
-    lost_seen += int'(drop_count);
+    begin
+      exp_out_t out;
+      out = code_out[step_no % 4];
+      code_out[step_no % 4] = '{valid: 0, code: '0, lost: 0};
+      if (fault_valid !== out.valid)
+        fail("fault code", out.valid ? code_text(out.code) : "none", fault_valid ? code_text(fault_code) : "none");
+      else if (out.valid && fault_code !== out.code) fail("fault code", code_text(out.code), code_text(fault_code));
+      if (int'(drop_count) != out.lost)
+        fail("lost codes in the cycle", $sformatf("%0d", out.lost), $sformatf("%0d", drop_count));
+      lost_seen += int'(drop_count);
+    end
   endfunction
 
   // ==========================================================================
@@ -662,9 +673,9 @@ module tb_fault_class
 
   function automatic void trace_expected(int first);
     if (!tracing()) return;
-    for (int i = first; i < expected.size(); i++)
-      $display("TRACE %0d model %s source %0d%s", step_no, code_text(expected[i].code), expected[i].source,
-               expected[i].required ? "" : " optional");
+    for (int i = first; i < raised.size(); i++)
+      $display("TRACE %0d model %s source %0d raised in %0d", step_no, code_text(raised[i].code),
+               raised[i].source, raised[i].cycle);
   endfunction
 
   // ==========================================================================
@@ -738,9 +749,10 @@ module tb_fault_class
       trace_inputs();
       begin
         int queued;
-        queued = expected.size();
+        queued = raised.size();
         model_step();
         trace_expected(queued);
+        queue_step();
       end
       clear_events();
       for (int l = 0; l < NumLanes; l++) if (next_rpt[l].valid) st.rpt[l] = next_rpt[l];
@@ -827,12 +839,12 @@ module tb_fault_class
 
   task automatic end_case();
     advance(DrainCycles);
-    foreach (expected[i])
-    if (expected[i].required)
-      fail("fault code", code_text(expected[i].code), $sformatf("none by the end (from cycle %0d)", expected[i].step));
+    foreach (raised[i])
+      fail("fault code", code_text(raised[i].code), $sformatf("none by the end (raised in %0d)", raised[i].cycle));
+    foreach (waiting[i]) fail("fault code", code_text(waiting[i]), "none by the end");
     if (lost_seen != lost_expected)
       fail("lost codes", $sformatf("%0d", lost_expected), $sformatf("%0d", lost_seen));
-    if (case_errors == 0) $display("RESULT %s_%s PASS", case_name, BuildName);
+    if (case_errors == 0) $display("RESULT %s_%s_s%0d PASS", case_name, BuildName, run_seed);
     else failures++;
   endtask
 
@@ -956,6 +968,18 @@ module tb_fault_class
       if ($urandom_range(3) == 0) late_taken(1, second);
       else charge_taken(lanes[$urandom_range(lanes.size() - 1)], cores_t'(1) << second,
                         ($urandom_range(1)) ? OPK_FAULT_VALUE : OPK_FAULT_LATE);
+      advance();
+      end_case();
+    end
+
+    // The second core's code on the same lane waits behind the first core's
+    // codes and the common cause
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (!lane_ok(lane)) continue;
+      start_case($sformatf("charged_while_excluded_lane%0d", lane), case_seed + 30 + lane);
+      charge(lane, 3'b001);
+      advance();
+      charge(lane, 3'b010, ($urandom_range(1)) ? OPK_FAULT_VALUE : OPK_FAULT_LATE);
       advance();
       end_case();
     end
@@ -1312,8 +1336,7 @@ module tb_fault_class
     end
   endtask
 
-  // Sequence and bus codes pass through their own sources. A source that
-  // still holds a code loses the next one.
+  // Sequence, ECC and bus codes share the queue with the classifier's own
   task automatic case_sources(int unsigned case_seed);
     start_case("source_codes", case_seed);
     for (int n = 0; n < 6; n++) begin
@@ -1331,24 +1354,18 @@ module tb_fault_class
     end
     end_case();
 
+    // Three codes raised in every cycle against one leaving fill the queue,
+    // and the codes past its depth are lost until the burst ends
     start_case("source_loss", case_seed + 1);
-    for (int n = 0; n < 8; n++) begin
+    for (int n = 0; n < 12; n++) begin
       st.seq_valid = 1;
       st.seq_code = make_code(n % 2 ? OPK_FAULT_QCH_DENY : OPK_FAULT_RESYNC_DONE, n % 3, 0, 0);
-      if (n >= 2 && n <= 5) begin
-        st.bus_valid = 1;
-        st.bus_code = make_code(OPK_FAULT_BUS_ERROR, OpkCoreNone, OPK_LANE_AW, 0);
-      end
+      st.bus_valid = 1;
+      st.bus_code = make_code(OPK_FAULT_BUS_ERROR, OpkCoreNone, OPK_LANE_AW, 0);
+      st.ecc_corr = 1;
       advance();
-      if (n >= 3 && n <= 5) begin
-        foreach (expected[i])
-        if (expected[i].source == SrcBus && expected[i].step == step_no) begin
-          expected.delete(i);
-          break;
-        end
-        lost_expected++;
-      end
     end
+    if (lost_expected == 0) fail("reference losses of the burst", "some", "none");
     end_case();
 
     start_case("ecc_uncorr", case_seed + 2);
@@ -1548,6 +1565,7 @@ module tb_fault_class
   initial begin
     int unsigned base;
     if (!$value$plusargs("seed=%d", base)) base = 1;
+    run_seed = base;
     if (!$value$plusargs("trace=%s", trace_case)) trace_case = "";
     base = base + (Small ? 1000 : 0);
     failures = 0;
@@ -1572,9 +1590,9 @@ module tb_fault_class
     case_outside_mask(base + 15);
     for (int i = 0; i < 24; i++) case_random(i, base + 100 + i);
 
-    $display("MEASURE fault_class_%s cases %0d failing %0d", BuildName, case_count, failures);
-    $display("MEASURE fault_class_%s model transient %0d permanent %0d common_cause %0d rollback %0d pair_safe %0d held_mismatch %0d",
-             BuildName, seen_transient, seen_permanent, seen_common, seen_rollback, seen_pair_safe, seen_blocked);
+    $display("MEASURE fault_class_%s_s%0d cases %0d failing %0d", BuildName, run_seed, case_count, failures);
+    $display("MEASURE fault_class_%s_s%0d model transient %0d permanent %0d common_cause %0d rollback %0d pair_safe %0d held_mismatch %0d",
+             BuildName, run_seed, seen_transient, seen_permanent, seen_common, seen_rollback, seen_pair_safe, seen_blocked);
     // A failing run still ends with $finish, so that its coverage data is
     // written; the make target fails on the RESULT lines instead.
     if (failures != 0) $display("fault classifier unit test failed, %0d checks", failures);
@@ -1583,7 +1601,7 @@ module tb_fault_class
 
   initial begin
     #(2 * CycleLimit);
-    $display("RESULT %s_%s FAIL %0d %0d cycle limit", case_name, BuildName, seed, step_no);
+    $display("RESULT %s_%s_s%0d FAIL %0d %0d cycle limit", case_name, BuildName, run_seed, seed, step_no);
     $fatal(1, "cycle limit");
   end
 
