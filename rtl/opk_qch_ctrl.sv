@@ -89,9 +89,12 @@ module opk_qch_ctrl
     end
   end
 
+  // The run state feeds the vote mask in the same cycle, so it is taken from
+  // the input decode alone. The answer hold cannot change it, because it acts
+  // only while QREQn is low.
   assign qreqn_o = qreqn_q;
   assign state_o = state;
-  assign run_o   = (state == OPK_Q_RUN);
+  assign run_o   = qreqn_q && qacceptn_i && !qdeny_i;
 
   // ==========================================================================
   // Assertions
@@ -100,6 +103,9 @@ module opk_qch_ctrl
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
   // The assertions sample the asynchronous reset as their disable condition
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_o == (state == OPK_Q_RUN))
+  else $error("opk_qch_ctrl: run state differs from the channel state");
 
   // QREQn falls only in Q_RUN and rises only in Q_STOPPED or Q_DENIED
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
