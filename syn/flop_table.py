@@ -17,6 +17,15 @@ UNITS = [
     "u_err_sig",
 ]
 FLOP_BITS_LIMIT = 4096
+# Slot rings read at the decision slot and at the close slot in the same
+# cycle. The RAM macro has one read port, so they stay in flops.
+TWO_READ_RING = "read at the decision and the close slot in one cycle, macro has one read port"
+FLOP_ARRAY_EXCEPTIONS = {
+    ("u_retire_align", "g_core[].g_slot[].g_lane[].entry_q"): TWO_READ_RING,
+    ("u_bus_voter", "u_aw_lane.slot_q"):                      TWO_READ_RING,
+    ("u_bus_voter", "u_ar_lane.slot_q"):                      TWO_READ_RING,
+    ("u_bus_voter", "u_w_lane.slot_q"):                       TWO_READ_RING,
+}
 MACRO = "fakeregfile_128x64"
 MACRO_BITS = 128 * 64
 CHECKS = ("setup", "hold")
@@ -217,7 +226,12 @@ def main():
     print(f"arrays above {FLOP_BITS_LIMIT} bits")
     large_flops = 0
     for (path, name), bits in sorted(arrays.items(), key=lambda item: -item[1]):
-        if bits > FLOP_BITS_LIMIT:
+        if bits <= FLOP_BITS_LIMIT:
+            continue
+        reason = FLOP_ARRAY_EXCEPTIONS.get((path, name))
+        if reason:
+            print(f"  flops  {bits:>7}  {path}.{name} (accepted: {reason})")
+        else:
             large_flops += 1
             print(f"  flops  {bits:>7}  {path}.{name}")
     for path, row in sorted(rows.items()):
