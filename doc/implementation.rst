@@ -167,15 +167,10 @@ No multicycle path is set.
 3. Results per build
 ====================
 
-The following table gives the results measured by ``make synth``. The large
-build was run on the RTL with the run state of each Q-Channel controller
-decoded from QREQn and the synchronized inputs alone (section 6). The small
-build column is that of the previous run, on the RTL with the answer decode
-of the Q-Channel controllers, the safe-state vote mask of the mode and power
-manager, charging after the safe request in the classifier and the load
-enables of section 10.2, because ``make synth`` of the small build had not
-completed on the current RTL. A cell count includes flops, clock gates and
-macros. Area is the Liberty cell area reported by Yosys ``stat``, macros
+The following table gives the results measured by ``make synth``. Both builds
+were run on the RTL with the run state of each Q-Channel controller decoded
+from QREQn and the synchronized inputs alone (section 6). A cell count
+includes flops, clock gates and macros. Area is the Liberty cell area reported by Yosys ``stat``, macros
 included. Recovery and removal are not checked before placement (section 2).
 
 .. list-table::
@@ -184,10 +179,10 @@ included. Recovery and removal are not checked before placement (section 2).
 
    * - Quantity
      - Large
-     - Small (previous run)
+     - Small
    * - Cells
      - 301,539
-     - 179,290
+     - 177,225
    * - Flops
      - 52,335
      - 30,517
@@ -202,10 +197,10 @@ included. Recovery and removal are not checked before placement (section 2).
      - 0
    * - Cell area
      - 40,582 um2
-     - 23,418 um2
+     - 23,348 um2
    * - Worst setup slack, register and port paths
      - -82.7 ps
-     - +97.7 ps
+     - +93.8 ps
    * - Total negative setup slack
      - -322.1 ps
      - 0
@@ -224,13 +219,13 @@ check passes with the exceptions of section 5. The worst hold path of the
 large build runs from ``rd_code_q`` of ``u_shadow_state`` to the write data of
 a shadow-bank macro. In the small build it runs from the input
 ``m_b_resp_i[1]`` straight into ``b_err_q`` of the store-hold buffer, with no
-cell between, so its slack rests on the minimum input delay of section 2. In
-the small build the worst setup path starts at ``safe_q`` of ``u_err_sig``.
+cell between, so its slack rests on the minimum input delay of section 2. The
+small build meets setup and hold.
 
-Synthesis of the large build took about 94 minutes on a machine shared with other
-synthesis, layout and simulation jobs (load average about 25 on 8 cores).
-Earlier runs on a less loaded machine took 41 minutes for the large build and
-21 minutes for the small build.
+Synthesis took about 94 minutes for the large build and 30 minutes for the
+small build, one after the other, on a machine shared with other synthesis,
+layout and simulation jobs (load average about 25 on 8 cores). Earlier runs on
+a less loaded machine took 41 and 21 minutes.
 
 4. Flops per unit
 =================
@@ -460,10 +455,7 @@ The mode and power manager keeps about half of its flops outside a clock gate.
 Each Q-Channel controller holds four flops, ``qreqn_q`` and the first answer
 (``answer_q``), which Yosys encodes one-hot in three flops. The command stage
 holds no flop. The core commands of the sequence engine hold 23 flops and no
-clock gate. The same counts for the small build follow. They are of a run on the RTL
-before the answer decode of the Q-Channel controllers, in which each controller
-held ``qreqn_q`` alone, and no later per-unit figures of the small build exist.
-Its shadow bank (64 x 39, 2,496 bits) is below the macro
+clock gate. The same counts for the small build follow. Its shadow bank (64 x 39, 2,496 bits) is below the macro
 threshold and is built from flops.
 
 .. list-table::
@@ -478,40 +470,40 @@ threshold and is built from flops.
      - Macros
      - Area (um2)
    * - ``u_input_dist``
-     - 8,521
+     - 8,528
      - 1,219
      - 58
      - 98.4%
      - 0
-     - 1,068.2
+     - 1,067.9
    * - ``u_retire_align``
-     - 29,813
+     - 30,100
      - 6,388
-     - 65
-     - 96.6%
+     - 88
+     - 100%
      - 0
-     - 4,183.0
+     - 4,221.5
    * - ``u_wb_voter``
-     - 7,305
+     - 7,274
      - 142
      - 2
      - 99.3%
      - 0
-     - 730.5
+     - 749.4
    * - ``u_bus_voter``
-     - 67,168
+     - 67,150
      - 11,564
-     - 237
-     - 92.8%
+     - 315
+     - 99.9%
      - 0
-     - 8,596.4
+     - 8,672.3
    * - ``u_rollback``
-     - 33,649
+     - 34,313
      - 5,502
-     - 87
-     - 97.4%
+     - 90
+     - 99.4%
      - 0
-     - 4,371.9
+     - 4,445.6
    * - ``u_rollback.u_epoch``
      - 299
      - 41
@@ -520,40 +512,40 @@ threshold and is built from flops.
      - 0
      - 41.7
    * - ``u_rollback.u_read_merge``
-     - 17,857
+     - 18,493
      - 2,586
-     - 40
-     - 96.9%
+     - 42
+     - 99.8%
      - 0
-     - 2,326.0
+     - 2,395.3
    * - ``u_rollback.u_store_hold``
-     - 14,937
+     - 14,965
      - 2,835
-     - 39
-     - 98.7%
+     - 40
+     - 99.8%
      - 0
-     - 1,942.0
+     - 1,946.3
    * - ``u_shadow_state``
-     - 16,759
+     - 16,692
      - 3,928
-     - 136
-     - 99.4%
+     - 138
+     - 99.7%
      - 0
-     - 2,482.1
+     - 2,474.5
    * - ``u_shadow_state.g_bank[0].u_ram``
-     - 7,866
+     - 7,910
      - 2,535
      - 65
      - 100%
      - 0
-     - 1,217.7
+     - 1,204.4
    * - ``u_resync``
      - 1,347
      - 230
      - 11
      - 74.8%
      - 0
-     - 183.5
+     - 183.7
    * - ``u_resync.u_copy``
      - 255
      - 86
@@ -583,19 +575,19 @@ threshold and is built from flops.
      - 0
      - 46.1
    * - ``u_mode_pwr``
-     - 881
-     - 141
+     - 956
+     - 153
      - 5
-     - 51.1%
+     - 47.1%
      - 0
-     - 120.0
+     - 131.1
    * - ``u_mode_pwr.u_mode_cmd``
-     - 94
+     - 92
      - 0
      - 0
      - n/a
      - 0
-     - 9.1
+     - 8.7
    * - ``u_mode_pwr.u_mode_qch``
      - 164
      - 30
@@ -604,33 +596,33 @@ threshold and is built from flops.
      - 0
      - 23.7
    * - ``u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
-     - 11
-     - 1
+     - 26
+     - 4
      - 0
      - 0.0%
      - 0
-     - 1.3
+     - 3.8
    * - ``u_mode_pwr.u_mode_qch.g_qch[1].u_qch_ctrl``
-     - 11
-     - 1
+     - 26
+     - 4
      - 0
      - 0.0%
      - 0
-     - 1.3
+     - 3.8
    * - ``u_mode_pwr.u_mode_qch.g_qch[2].u_qch_ctrl``
-     - 11
-     - 1
+     - 26
+     - 4
      - 0
      - 0.0%
      - 0
-     - 1.3
+     - 3.8
    * - ``u_fault_class``
-     - 6,119
-     - 642
+     - 5,483
+     - 644
      - 35
-     - 96.9%
+     - 96.7%
      - 0
-     - 783.5
+     - 715.3
    * - ``u_cfg_regs``
      - 1,992
      - 199
@@ -639,12 +631,12 @@ threshold and is built from flops.
      - 0
      - 244.4
    * - ``u_err_sig``
-     - 3,404
+     - 3,336
      - 530
      - 31
      - 95.5%
      - 0
-     - 442.1
+     - 433.5
    * - Top level
      - 54
      - 18
@@ -718,7 +710,9 @@ so a packed entry array is not split over the ports that read it.
 
 The ten worst register paths of the large build, one per endpoint, start at
 the ``qreqn_q`` flop of the Q-Channel controller of core 1 and end in the
-retire aligner. The controller decodes ``run_o`` from that flop and the
+retire aligner. In the small build they start at the safe-state flop
+``safe_q`` of ``u_err_sig``, which selects the vote mask in ``u_mode_pwr``, and
+take the same way through the aligner and the writeback voter. The controller decodes ``run_o`` from that flop and the
 synchronized ``QACCEPTn`` and ``QDENY``, and ``u_mode_pwr`` turns it into the
 vote mask of the aligner. The path then takes the aligner's slot decision
 through ``u_wb_voter`` and back into ``u_retire_align``. The table below gives
@@ -751,11 +745,12 @@ the launching flop.
      - 50
      - ``u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
      - Enable of three clock gates of ``u_retire_align``, down to -8.3 ps
-   * - Small (previous run)
-     - +97.7 ps
-     - n/a
+   * - Small
+     - +93.8 ps
+     - 50
      - ``u_err_sig/safe_q``
-     - ``u_retire_align``
+     - ``u_retire_align/forward_q[15]`` (nine ``forward_q`` bits up to
+       +94.7 ps)
 
 The worst path of the large build arrives at 2,548.5 ps against a required
 time of 2,465.8 ps. Its time is spent as follows.
@@ -820,8 +815,6 @@ The following items are open.
        block ports. The safe-state select of the vote mask in ``u_mode_pwr``
        can take the run state as its last AND, ahead of which about 118 ps are
        spent today.
-   * - Setup, small build
-     - Not measured on the current RTL (section 3).
    * - Array limit
      - The retire aligner copy storage and the W, AR and AW slot arrays of the
        bus voter are flops above 4,096 bits. They are accepted exceptions,
