@@ -751,6 +751,7 @@ module opk_mode_pwr
 
   logic       [NumCores-1:0] readmit_q;
   logic                      rollback_done_q;
+  core_mask_t                vote_base;
   core_mask_t                vote_live;
   core_mask_t                safe_mask_q;
 
@@ -768,13 +769,12 @@ module opk_mode_pwr
     end
   end
 
-  // The PC difference is left unregistered, so the classifier's mismatch
-  // reaches the device-read bracket no later than the discard of the
-  // rollback that the difference starts
   // The safe state keeps the vote of its last cycle before, so the W beats
   // still forwarded are voted by the same cores whatever the engine and the
-  // classifier do after it
-  assign vote_live = vote_base_q & run & ~seq_out_mask_i & (dual_q ? all_cores : ~excluded_i);
+  // classifier do after it. The run state is the last term of the mask,
+  // because it comes from the Q-Channel inputs late in the cycle.
+  assign vote_base = vote_base_q & ~seq_out_mask_i & (dual_q ? all_cores : ~excluded_i);
+  assign vote_live = vote_base & run;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -786,13 +786,16 @@ module opk_mode_pwr
     end
   end
 
+  // The PC difference is left unregistered, so the classifier's mismatch
+  // reaches the device-read bracket no later than the discard of the
+  // rollback that the difference starts
   assign pc_mismatch_o     = pc_mismatch;
   assign readmit_o         = readmit_q;
   assign rollback_done_o   = rollback_done_q;
   assign mode_o            = safe_i ? OPK_MODE_SAFE : (dual_q ? OPK_MODE_DUAL : OPK_MODE_TMR);
   assign dual_mode_o       = dual_q;
   assign run_mask_o        = run;
-  assign vote_mask_o       = safe_i ? (safe_mask_q & run) : vote_live;
+  assign vote_mask_o       = run & (safe_i ? safe_mask_q : vote_base);
   assign offset_o          = offset_q;
   assign resync_active_o   = (job_q == JOB_RESYNC) && !safe_i;
   assign rollback_active_o = (rollback_pend_q || rb_held || rb_running) && !safe_i;
