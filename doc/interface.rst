@@ -533,19 +533,36 @@ Code  Name       Voted record
 
 Each slot report charges the cores it names. The classifier increments the
 saturating 16-bit counter of each charged core and lane, and adds the
-BUCKET_INC value to the core's leaky bucket. The bucket drains by one every
-LEAK_PERIOD cycles while it is non-zero. A charged core whose bucket reaches
-BUCKET_THRESHOLD is permanently faulty, and otherwise its fault is transient.
-Self-test reports never change counters or buckets, and a core outside the vote
-mask is never charged. A late response pulse and a slot report are separate
-charges. Decisions follow the report by two cycles. COUNTER_CLEAR clears the
-counters and not the buckets, so software cannot erase the fault history that
-decides a permanent fault.
+BUCKET_INC value to the core's leaky bucket. A charged core whose bucket
+reaches BUCKET_THRESHOLD is permanently faulty, and otherwise its fault is
+transient. Self-test reports never change counters or buckets, and a core
+outside the vote mask is never charged. A late response pulse and a slot
+report are separate charges. Decisions follow the report by two cycles.
+COUNTER_CLEAR clears the counters and not the buckets, so software cannot erase
+the fault history that decides a permanent fault.
 
 A core leaves the vote mask on its first disagreement and returns only after a
-resynchronization or a rejoin. A transient decision in TMR mode starts a
-resynchronization (section 8). A permanent decision starts the entry to dual
-mode (section 10).
+resynchronization or a rejoin. In TMR mode before a safe request, every report
+and late pulse that names the core in the cycle in which the classifier takes
+its first charge is charged, each on its own lane, and none after that cycle
+until the core is back in the vote mask. A transient decision in TMR mode
+starts a resynchronization (section 8). A permanent decision starts the entry
+to dual mode (section 10).
+
+Each bucket, the pair bucket included, has its own leak timer. When the charge
+that takes a bucket from zero to a non-zero value is taken in cycle t, the
+bucket drains by one in cycles t + P, t + 2P and so on while it is non-zero,
+where P is the value of LEAK_PERIOD. A charge of a non-zero bucket does not
+move these cycles, and a bucket that drains to zero waits for its next charge.
+
+In dual mode a mismatch charges the counter of each pair core on the lane of
+its report, and BUCKET_INC is added to the pair bucket (section 6.3) and not
+to the core buckets, because two differing copies do not show which core is
+wrong. The core buckets therefore keep their values through dual mode and
+drain as usual. A difference in resume PC or privilege, at a close in dual
+mode or in a resynchronization, is not a slot report and has no lane, so it
+moves no counter and no core bucket. In dual mode it adds BUCKET_INC to the
+pair bucket like any other mismatch.
 
 Charging continues after a safe request until reset, because the counters and
 buckets are the record that software reads after a safe state. A report is
@@ -583,7 +600,8 @@ that drains like the core buckets. When the pair bucket reaches PAIR_THRESHOLD,
 the safe state is requested. Resume PCs or privileges that differ at an epoch
 close or at the close of a rejoin (section 9.1) are a mismatch too. The mode
 and power manager reports them to the classifier in the cycle of the close
-result, and they are charged like a mismatch of a voter lane. Mismatches that
+result, and they charge the pair bucket like a mismatch of a voter lane but
+move no counter (section 6.2). Mismatches that
 arrive after the one that started a rollback are not charged until that
 rollback completes, unless they are taken after the safe request (section
 6.2). After the safe request the pair bucket is charged once in each cycle
