@@ -268,10 +268,9 @@ module tb_fault_class
   bit          safe_done;
   int          quiet_since;
 
-  // Core bucket drain of the reference, once the phase is known
-  bit          leak_on;
-  int          leak_next;
-  int          leak_last;
+  // Next drain step of each core bucket and of the pair bucket
+  int          leak_due     [NumCores];
+  int          pair_due;
 
   // Model outcomes over the whole run
   int          seen_transient;
@@ -307,9 +306,8 @@ module tb_fault_class
     safe_seen = 0;
     safe_done = 0;
     quiet_since = 0;
-    leak_on = 0;
-    leak_next = Never;
-    leak_last = -1;
+    foreach (leak_due[c]) leak_due[c] = Never;
+    pair_due = Never;
   endfunction
 
   function automatic void expect_safe(bit exact);
@@ -345,11 +343,15 @@ module tb_fault_class
     any_charge = 0;
     foreach (charges[c, l]) charges[c][l] = 0;
 
-    // Drain step of every non-zero core bucket
-    if (leak_on && step_no == leak_next) begin
-      for (int c = 0; c < NumCores; c++) if (model.bucket[c] != '0) model.bucket[c] -= 1'b1;
-      leak_last = step_no;
-      leak_next = step_no + int'(st.leak);
+    // Drain steps, LEAK_PERIOD apart from the charge that left the bucket empty
+    for (int c = 0; c < NumCores; c++)
+      if (step_no == leak_due[c]) begin
+        model.bucket[c] -= 1'b1;
+        leak_due[c] = (model.bucket[c] == '0) ? Never : step_no + int'(st.leak);
+      end
+    if (step_no == pair_due) begin
+      model.pair -= 1'b1;
+      pair_due = (model.pair == '0) ? Never : step_no + int'(st.leak);
     end
 
     // Retire reports driven last cycle, bus reports of this cycle
@@ -432,6 +434,7 @@ module tb_fault_class
         int total;
         total = 0;
         for (int l = 0; l < NumLanes; l++) total += charges[c][l];
+        if (total > 0 && model.bucket[c] == '0 && st.inc != '0) leak_due[c] = step_no + int'(st.leak);
         if (total > 0) model.bucket[c] = sat_add(model.bucket[c], total * int'(st.inc));
       end
       common = (two_lane >= 0) || (count(charged) >= 2) || ((model.excluded & ~charged) != '0);
@@ -478,6 +481,7 @@ module tb_fault_class
       int lane;
       lane = 0;
       for (int l = NumLanes - 1; l >= 0; l--) if (lane_cores[l] != '0) lane = l;
+      if (model.pair == '0 && st.inc != '0) pair_due = step_no + int'(st.leak);
       model.pair = sat_add(model.pair, int'(st.inc));
       if (model.pair >= st.pair_threshold) begin
         expect_safe(1);
@@ -1104,37 +1108,10 @@ module tb_fault_class
     if (value != 0) fail("bucket after the drain", "0", $sformatf("%0d", value));
   endtask
 
-  // One cycle before the drain phase is known. The output must hold the
-  // reference value, or show one drain step below it, which fixes the phase
-  // at the model step that the output reflects.
-  task automatic leak_advance(int core);
-    int value;
-    int held;
-    advance();
-    if (leak_on) return;
-    value = int'(bucket[core]);
-    held = int'(ring_at(step_no - LatBucket).bucket[core]);
-    if (value == held) return;
-    if (held == 0 || value != held - 1) begin
-      fail($sformatf("bucket core %0d before the first drain step", core),
-           $sformatf("%0d or %0d", held, held - 1), $sformatf("%0d", value));
-      return;
-    end
-    for (int s = step_no - LatBucket; s <= step_no; s++)
-      for (int c = 0; c < NumCores; c++)
-        if (ring[((s % RingDepth) + RingDepth) % RingDepth].bucket[c] != '0)
-          ring[((s % RingDepth) + RingDepth) % RingDepth].bucket[c] -= 1'b1;
-    for (int c = 0; c < NumCores; c++) if (model.bucket[c] != '0) model.bucket[c] -= 1'b1;
-    leak_on = 1;
-    leak_last = step_no - LatBucket;
-    leak_next = leak_last + int'(st.leak);
-  endtask
-
   task automatic case_leak(int unsigned case_seed);
     for (int core = 0; core < NumCores; core++) begin
       int period;
       start_case($sformatf("bucket_leak_c%0d", core), case_seed + core);
-      bucket_exact = 0;
       period = $urandom_range(7, 40);
       st.leak = 16'(period);
       st.inc = 16'($urandom_range(2, 6));
@@ -1146,33 +1123,29 @@ module tb_fault_class
       end_case();
     end
 
-    // The reference adds the charges and drains its own bucket. The phase of
-    // the leak counter is the unit's own, so the first drain step seen at the
-    // output fixes it, and from then on the reference drains on its own every
-    // LEAK_PERIOD cycles. The last charge lands right after a drain step, so
-    // no drain meets it, and reaches a threshold set from the reference value.
+    // The reference drains each bucket from its own first charge, so the
+    // bucket is exact throughout. The last charge is taken in the cycle after
+    // a drain step of the reference and reaches a threshold set from the
+    // reference value.
     start_case("bucket_leak_threshold", case_seed + 10);
-    bucket_exact = 0;
     st.leak = 16'd12;
     st.inc = 16'd8;
     st.threshold = 16'hFFFF;
     charge(OPK_LANE_RET0, 3'b010);
-    leak_advance(1);
+    advance();
     for (int k = 0; k < 10; k++) begin
       if (k == 8) st.readmit[1] = 1'b1;
-      leak_advance(1);
+      advance();
     end
     charge(OPK_LANE_RET0, 3'b010);
-    leak_advance(1);
+    advance();
     for (int k = 0; k < 10; k++) begin
       if (k == 8) st.readmit[1] = 1'b1;
-      leak_advance(1);
+      advance();
     end
-    for (int guard = 0; guard < 40 && !leak_on; guard++) leak_advance(1);
-    if (!leak_on) fail("drain step of bucket 1", "within 40 cycles", "none");
+    for (int guard = 0; guard < 40 && leak_due[1] != step_no + int'(st.leak); guard++) advance();
+    if (leak_due[1] != step_no + int'(st.leak)) fail("drain step of reference bucket 1", "within 40 cycles", "none");
     else begin
-      bucket_exact = 1;
-      for (int guard = 0; guard < 40 && step_no != leak_last; guard++) advance();
       if (model.bucket[1] == '0) fail("reference bucket 1 before the last charge", "non-zero", "0");
       st.threshold = model.bucket[1] + st.inc;
       charge(OPK_LANE_W, 3'b010);
@@ -1182,7 +1155,6 @@ module tb_fault_class
     end_case();
 
     start_case("pair_leak", case_seed + 20);
-    pair_exact = 0;
     auto_mask = 0;
     st.mode = OPK_MODE_DUAL;
     st.mask = 3'b011;
