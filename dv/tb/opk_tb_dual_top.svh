@@ -2111,37 +2111,30 @@
 
   // Counters of the run. A single fault in TMR mode charges its core on its
   // lane, a dual-mode mismatch charges both pair cores on its lane, and a
-  // core out of the vote mask is never charged. The buckets of a core
-  // charged in dual mode are left unchecked, because the pair bucket is the
-  // only bucket that dual mode defines. A resume PC difference has no lane,
-  // and whether it moves a counter is left open, so each RET0 counter of the
-  // pair may exceed its count by the number of such differences. A mismatch
-  // whose lane depends on timing moves each counter of a pair core by at
-  // most one and charges at least one counter of the pair.
+  // core out of the vote mask is never charged. A resume PC difference has
+  // no lane and moves no counter. A mismatch of a lane 1 record may be
+  // reported on either retire lane, so the two retire counters are held to
+  // their sum. A mismatch whose lane depends on timing charges, once on
+  // every lane whose report the port transfers place in the cycle of its
+  // first charge, the cores that report names: both for two differing
+  // copies, the copy's own core for a lone or leading copy. The core buckets
+  // hold the TMR-mode charges only, because dual mode charges the pair
+  // bucket.
   task automatic dual_check_counters();
     int          expected      [NumCores][NumLanes];
-    int          open_lane     [NumCores][NumLanes];
-    int          open_total;
-    int          open_seen;
+    int          open_total    [NumCores];
     int          either        [NumCores];
     int          bucket_charges[NumCores];
-    bit          bucket_known  [NumCores];
     int          seen          [NumCores][NumLanes];
-    int          leaks;
+    int          placed;
     logic [31:0] rdata;
     logic [31:0] increment;
     increment = regs.read(RegBucketInc);
-    leaks = int'(cycle) / 65535;
-    open_total = 0;
-    open_seen = 0;
     for (int c = 0; c < int'(NumCores); c++) begin
       either[c] = 0;
+      open_total[c] = 0;
       bucket_charges[c] = 0;
-      bucket_known[c] = 1;
-      for (int l = 0; l < int'(NumLanes); l++) begin
-        expected[c][l] = 0;
-        open_lane[c][l] = 0;
-      end
+      for (int l = 0; l < int'(NumLanes); l++) expected[c][l] = 0;
     end
     foreach (dm.tmr_charges[i]) begin
       int lane;
@@ -2151,34 +2144,42 @@
       expected[dm.tmr_charges[i].fault.core][lane]++;
       bucket_charges[dm.tmr_charges[i].fault.core]++;
     end
+
+    // Mismatches with a lane, each against the pair reset that followed it
+    placed = 0;
     foreach (dm.mismatches[i]) begin
       int lane;
       int alt_lane;
       int first_bit;
       charge_fields(dm.mismatches[i], 1, lane, alt_lane, first_bit);
-      if (lane == LaneOpen) open_total++;
+      if (lane < 0 && lane != LaneOpen) continue;
+      if (lane == LaneOpen && placed >= pair_charges.size())
+        check_fail($sformatf("first charge of mismatch %0d", i), "found in the port transfers", "none");
       for (int c = 0; c < int'(NumCores); c++) begin
         if (!dm.mismatches[i].mask[c]) continue;
-        bucket_known[c] = 0;
-        if (lane == LaneOpen) for (int l = 0; l < int'(NumLanes); l++) open_lane[c][l]++;
-        else if (lane < 0) open_lane[c][OPK_LANE_RET0]++;
+        if (lane == LaneOpen) begin
+          if (placed < pair_charges.size())
+            for (int l = 0; l < int'(NumLanes); l++) if (pair_charges[placed].named[l][c]) open_total[c]++;
+        end
         else if (alt_lane >= 0) either[c]++;
         else expected[c][lane]++;
       end
+      placed++;
     end
 
     for (int c = 0; c < int'(NumCores); c++) begin
+      int open_seen;
+      open_seen = 0;
       for (int l = 0; l < int'(NumLanes); l++) begin
         seen[c][l] = 0;
         if (!opk_lane_present(Cfg, l)) continue;
         reg_read(counter_addr(c, l), rdata);
         seen[c][l] = int'(rdata);
         if (either[c] > 0 && l inside {OPK_LANE_RET0, OPK_LANE_RET1}) continue;
-        if (open_lane[c][l] > 0) begin
-          if (seen[c][l] < expected[c][l] || seen[c][l] > expected[c][l] + open_lane[c][l])
+        if (open_total[c] > 0) begin
+          if (seen[c][l] < expected[c][l])
             check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf(
-                       "%0d to %0d", expected[c][l], expected[c][l] + open_lane[c][l]), $sformatf(
-                       "%0d", seen[c][l]));
+                       "at least %0d", expected[c][l]), $sformatf("%0d", seen[c][l]));
           else open_seen += seen[c][l] - expected[c][l];
           continue;
         end
@@ -2188,7 +2189,13 @@
       end
       if (either[c] > 0) begin
         int total;
+        int extra;
         total = expected[c][OPK_LANE_RET0] + expected[c][OPK_LANE_RET1] + either[c];
+        extra = seen[c][OPK_LANE_RET0] + seen[c][OPK_LANE_RET1] - total;
+        if (open_total[c] > 0 && extra > 0) begin
+          open_seen += extra;
+          total += extra;
+        end
         if (seen[c][OPK_LANE_RET0] + seen[c][OPK_LANE_RET1] != total ||
             seen[c][OPK_LANE_RET0] < expected[c][OPK_LANE_RET0] ||
             seen[c][OPK_LANE_RET1] < expected[c][OPK_LANE_RET1])
@@ -2196,19 +2203,20 @@
                      "%0d", total), $sformatf("%0d + %0d", seen[c][OPK_LANE_RET0],
                      seen[c][OPK_LANE_RET1]));
       end
-      if (c == int'(NumCores) - 1 && open_seen < open_total)
-        check_fail("counters moved by mismatches of open lane", $sformatf("at least %0d", open_total),
-                   $sformatf("%0d", open_seen));
+      if (open_seen != open_total[c])
+        check_fail($sformatf("counters of core %0d moved by mismatches of open lane", c), $sformatf(
+                   "%0d, one per lane reported in the first charge cycle", open_total[c]), $sformatf(
+                   "%0d", open_seen));
 
-      // A bucket drains by one per leak period of 65535 cycles at most
-      if (bucket_known[c]) begin
-        int full;
-        full = bucket_charges[c] * int'(increment);
-        reg_read(RegBucket0 + 12'(4 * c), rdata);
-        if (int'(rdata) > full || int'(rdata) < full - leaks)
-          check_fail($sformatf("BUCKET%0d", c), (leaks == 0) ? $sformatf("%0d", full) :
-                     $sformatf("%0d to %0d", full - leaks, full), $sformatf("%0d", rdata));
-      end
+      // No bucket drains in a run shorter than the leak period of 65535
+      // cycles that every dual-mode run sets
+      reg_read(RegBucket0 + 12'(4 * c), rdata);
+      if (int'(cycle) >= 65535)
+        check_fail($sformatf("BUCKET%0d", c), "a run shorter than one leak period of 65535 cycles",
+                   $sformatf("cycle %0d", cycle));
+      else if (int'(rdata) != bucket_charges[c] * int'(increment))
+        check_fail($sformatf("BUCKET%0d", c), $sformatf("%0d", bucket_charges[c] * int'(increment)),
+                   $sformatf("%0d", rdata));
     end
   endtask
 

@@ -992,9 +992,14 @@
     // ECC and self-test events charge no counter, and a clear that came after
     // the charge of a same-cycle run leaves zero.
     if (regs_kind != "" && !check_counters) begin
+      int charges[NumCores];
       apb_result = "counters";
+      for (int c = 0; c < int'(NumCores); c++) begin
+        charges[c] = 0;
+        for (int l = 0; l < int'(NumLanes); l++) charges[c] += model.exp_counter[c][l];
+      end
       if (regs_counter_cleared) model.clear_counters();
-      check_counter_values();
+      check_counter_values(charges);
       apb_result = "";
     end
   endtask
@@ -1126,4 +1131,280 @@
       end
       default: ;
     endcase
+  endfunction
+
+  // ==========================================================================
+  // First charge from the port transfers
+  // ==========================================================================
+
+  // Every copy that a core transferred on each lane, counted from its last
+  // release, so that slot n of a lane is the n-th copy of every voting core
+  typedef struct {
+    int unsigned  at;
+    logic [255:0] copy;
+  } tb_copy_t;
+
+  localparam int   CopyWindow = 8;
+  localparam int   CopyLate   = CopyWindow + 1;
+  localparam int   TakenAfterClose = 2;
+
+  tb_copy_t    lane_copies   [NumCores] [NumLanes] [$];
+  bit          copy_trace;
+  int unsigned copy_release  [NumCores];
+  bit          copy_rst_prev [NumCores];
+
+  // Lanes of the first mismatch of each dual-mode epoch that ended in a reset
+  // of the pair, taken from the copies just before that reset
+  typedef struct {
+    int unsigned at;
+    int          taken;
+    logic [2:0]  named [NumLanes];
+  } tb_pair_charge_t;
+
+  tb_pair_charge_t pair_charges [$];
+
+  function automatic logic [255:0] ret_copy(int core, int lane);
+    logic [255:0] bits;
+    bits = '0;
+    if (!core_ret_valid[core][lane]) return bits;
+    bits = {1'b1, 64'(core_ret_pc[core][lane]), core_ret_rd_valid[core][lane],
+            core_ret_rd_fp[core][lane], 8'(core_ret_rd_idx[core][lane]),
+            64'(core_ret_rd_value[core][lane]), core_ret_csr_valid[core][lane],
+            12'(core_ret_csr_addr[core][lane]), 64'(core_ret_csr_value[core][lane]),
+            core_ret_trap_valid[core][lane], 8'(core_ret_trap_cause[core][lane])};
+    return bits;
+  endfunction
+
+  function automatic void push_copy(int core, int lane, logic [255:0] bits);
+    tb_copy_t item;
+    item.at = cycle;
+    item.copy = bits;
+    lane_copies[core][lane].push_back(item);
+    if (copy_trace)
+      $display("TRACE cycle=%0d core %0d lane %0d copy %0d %h", cycle, core, lane,
+               lane_copies[core][lane].size() - 1, bits);
+  endfunction
+
+  initial copy_trace = $test$plusargs("copy_trace");
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < int'(NumCores); c++) begin
+        for (int l = 0; l < int'(NumLanes); l++) lane_copies[c][l].delete();
+        copy_rst_prev[c] = 0;
+        copy_release[c] = 0;
+      end
+      pair_charges.delete();
+    end else if (running) begin
+      // First mismatch of the pair, once, when the leading pair core is reset
+      if (dual_on && dm != null && mode == OPK_MODE_DUAL && copy_rst_prev[dm.lead()] &&
+          !core_rst_n[dm.lead()]) begin
+        tb_pair_charge_t item;
+        item.at = cycle;
+        item.taken = pair_first_charge(dm.lead(), dm.partner(), item.named);
+        if (item.taken >= 0) begin
+          pair_charges.push_back(item);
+          $display("INFO cycle=%0d first pair mismatch from the ports: taken %0d cores by lane %b %b %b %b %b %b",
+                   cycle, item.taken, item.named[0], item.named[1], item.named[2], item.named[3],
+                   item.named[4], item.named[5]);
+        end
+      end
+      for (int c = 0; c < int'(NumCores); c++) begin
+        // A release starts the slot count again
+        if (core_rst_n[c] && !copy_rst_prev[c]) begin
+          for (int l = 0; l < int'(NumLanes); l++) lane_copies[c][l].delete();
+          copy_release[c] = cycle;
+        end
+        if (copy_trace && copy_rst_prev[c] != core_rst_n[c])
+          $display("TRACE cycle=%0d core %0d rst_n=%b mode=%0d safe=%b", cycle, c, core_rst_n[c], mode,
+                   safe_state);
+        copy_rst_prev[c] = core_rst_n[c];
+        if (!core_rst_n[c]) continue;
+        if (core_ret_valid[c][0]) begin
+          push_copy(c, int'(OPK_LANE_RET0), ret_copy(c, 0));
+          if (Lanes > 1) push_copy(c, int'(OPK_LANE_RET1), ret_copy(c, Lanes - 1));
+        end
+        if (core_aw_valid[c] && core_aw_ready[c])
+          push_copy(c, int'(OPK_LANE_AW), 256'({core_aw_id[c], 64'(core_aw_addr[c]), core_aw_len[c],
+                    core_aw_size[c], core_aw_burst[c], core_aw_lock[c], core_aw_cache[c],
+                    core_aw_prot[c], core_aw_qos[c]}));
+        if (core_w_valid[c] && core_w_ready[c])
+          push_copy(c, int'(OPK_LANE_W), 256'({128'(core_w_data[c]), 16'(core_w_strb[c]),
+                    core_w_last[c]}));
+        if (core_ar_valid[c] && core_ar_ready[c])
+          push_copy(c, int'(OPK_LANE_AR), 256'({core_ar_id[c], 64'(core_ar_addr[c]), core_ar_len[c],
+                    core_ar_size[c], core_ar_burst[c], core_ar_lock[c], core_ar_cache[c],
+                    core_ar_prot[c], core_ar_qos[c]}));
+        if (core_iack_valid[c]) push_copy(c, int'(OPK_LANE_IACK), 256'(core_iack_cause[c]));
+      end
+    end
+  end
+
+  // Cycle in which the classifier takes the first charge of one core on one
+  // lane of a three-core vote, from the timing rules of the slot reports:
+  // a copy that differs from two agreeing copies is charged two cycles after
+  // its slot closes, and a copy missing at the window end (the ninth cycle
+  // after the second voting copy) two cycles after the window end. Late
+  // retire copies are charged on RET0. Returns -1 where the lane shows no
+  // charge of the core.
+  function automatic int tmr_charge_taken(int core, int lane);
+    int others[2];
+    others[0] = (core == 0) ? 1 : 0;
+    others[1] = (core == 2) ? 1 : 2;
+    for (int n = 0; n < lane_copies[others[0]][lane].size(); n++) begin
+      tb_copy_t first;
+      tb_copy_t second;
+      int present;
+      int second_at;
+      int agreed_at;
+      int last_at;
+      if (n >= lane_copies[others[0]][lane].size() || n >= lane_copies[others[1]][lane].size())
+        return -1;
+      first = lane_copies[others[0]][lane][n];
+      second = lane_copies[others[1]][lane][n];
+      if (first.copy != second.copy) return -1;
+      agreed_at = (first.at > second.at) ? int'(first.at) : int'(second.at);
+      present = (n < lane_copies[core][lane].size());
+
+      // Second voting copy in time, the faulty copy included when it comes early
+      second_at = agreed_at;
+      if (present) begin
+        int own_at;
+        own_at = int'(lane_copies[core][lane][n].at);
+        if (own_at < agreed_at) begin
+          int earlier;
+          earlier = int'((first.at < second.at) ? first.at : second.at);
+          second_at = (own_at > earlier) ? own_at : earlier;
+        end
+      end
+      if (!present || int'(lane_copies[core][lane][n].at) > second_at + CopyWindow) begin
+        if (lane == int'(OPK_LANE_RET1)) return -1;
+        return second_at + CopyLate + TakenAfterClose;
+      end
+      if (lane_copies[core][lane][n].copy != first.copy) begin
+        last_at = agreed_at;
+        if (int'(lane_copies[core][lane][n].at) > last_at) last_at = int'(lane_copies[core][lane][n].at);
+        return ((last_at + 1 > agreed_at + 2) ? last_at + 1 : agreed_at + 2) + TakenAfterClose;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Lanes charged in the first cycle of a core's charges, and that cycle
+  function automatic int tmr_first_charge(int core, output bit lanes[NumLanes]);
+    int taken[NumLanes];
+    int first;
+    first = -1;
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      lanes[l] = 0;
+      taken[l] = opk_lane_present(Cfg, l) ? tmr_charge_taken(core, l) : -1;
+      if (taken[l] >= 0 && (first < 0 || taken[l] < first)) first = taken[l];
+    end
+    if (first >= 0) for (int l = 0; l < int'(NumLanes); l++) lanes[l] = (taken[l] == first);
+    return first;
+  endfunction
+
+  // Cycle in which the classifier takes the first mismatch of a voting pair
+  // on one lane. Two differing copies close as a decided slot two cycles
+  // after the later copy and are taken two cycles after that. A copy left
+  // alone outlasts the hang time in the (H + 1)-th cycle after its transfer
+  // and is taken two cycles later on a retire lane and three on a bus lane.
+  // A core ahead by the slot depth is taken three cycles after its retire
+  // copy, or after the cycle that follows its bus transfer. Only events
+  // taken by the current cycle count, because the partner's last copies are
+  // still on their way when the leading core is reset.
+  function automatic int pair_charge_taken(int lead, int partner, int lane, output logic [2:0] named);
+    int best;
+    int hang;
+    int pair[2];
+    bit retire;
+    best = -1;
+    named = '0;
+    hang = int'(regs.read(RegHangTime));
+    pair[0] = lead;
+    pair[1] = partner;
+    retire = lane inside {OPK_LANE_RET0, OPK_LANE_RET1};
+    for (int n = 0; n < lane_copies[lead][lane].size() || n < lane_copies[partner][lane].size(); n++) begin
+      bit has[2];
+      int event_at;
+      logic [2:0] event_named;
+      event_at = -1;
+      event_named = '0;
+      for (int k = 0; k < 2; k++) has[k] = (n < lane_copies[pair[k]][lane].size());
+      if (has[0] && has[1]) begin
+        tb_copy_t a;
+        tb_copy_t b;
+        a = lane_copies[pair[0]][lane][n];
+        b = lane_copies[pair[1]][lane][n];
+        // A retire group differing in RET0 is charged on RET0 alone
+        if (a.copy != b.copy && !(lane == int'(OPK_LANE_RET1) &&
+            lane_copies[pair[0]][OPK_LANE_RET0][n].copy != lane_copies[pair[1]][OPK_LANE_RET0][n].copy))
+        begin
+          event_at = ((a.at > b.at) ? int'(a.at) : int'(b.at)) + 2 + TakenAfterClose;
+          event_named = (3'b001 << lead) | (3'b001 << partner);
+        end
+        // A copy that came after the other one outlasted the hang time
+        if ((a.at > b.at ? int'(a.at) - int'(b.at) : int'(b.at) - int'(a.at)) > hang) begin
+          int lone_at;
+          lone_at = ((a.at < b.at) ? int'(a.at) : int'(b.at)) + hang + 1 + (retire ? 2 : 3);
+          if (lane != int'(OPK_LANE_RET1) && (event_at < 0 || lone_at < event_at)) begin
+            event_at = lone_at;
+            event_named = 3'b001 << ((a.at < b.at) ? lead : partner);
+          end
+        end
+      end else if (lane != int'(OPK_LANE_RET1)) begin
+        tb_copy_t alone;
+        alone = lane_copies[pair[has[0] ? 0 : 1]][lane][n];
+        event_at = int'(alone.at) + hang + 1 + (retire ? 2 : 3);
+        event_named = 3'b001 << pair[has[0] ? 0 : 1];
+      end
+      if (event_at >= 0 && event_at <= int'(cycle) && (best < 0 || event_at < best)) begin
+        best = event_at;
+        named = event_named;
+      end
+    end
+
+    // Slot depth, against the other core's count at the transfer
+    if (lane != int'(OPK_LANE_RET1))
+      for (int k = 0; k < 2; k++) begin
+        int other;
+        int behind;
+        other = pair[1 - k];
+        behind = 0;
+        for (int n = 0; n < lane_copies[pair[k]][lane].size(); n++) begin
+          int at;
+          at = int'(lane_copies[pair[k]][lane][n].at);
+          while (behind < lane_copies[other][lane].size() &&
+                 int'(lane_copies[other][lane][behind].at) < at)
+            behind++;
+          if (n - behind + (retire ? 0 : 1) >= SlotDepth) begin
+            int ahead_at;
+            ahead_at = at + (retire ? 3 : 4);
+            if (ahead_at <= int'(cycle) && (best < 0 || ahead_at < best)) begin
+              best = ahead_at;
+              named = 3'b001 << pair[k];
+            end
+            break;
+          end
+        end
+      end
+    return best;
+  endfunction
+
+  // Lanes of the first mismatch of a pair and the cores each one names
+  function automatic int pair_first_charge(int lead, int partner, output logic [2:0] named[NumLanes]);
+    int taken[NumLanes];
+    logic [2:0] lane_named[NumLanes];
+    int first;
+    first = -1;
+    for (int l = 0; l < int'(NumLanes); l++) begin
+      named[l] = '0;
+      lane_named[l] = '0;
+      taken[l] = -1;
+      if (opk_lane_present(Cfg, l)) taken[l] = pair_charge_taken(lead, partner, l, lane_named[l]);
+      if (taken[l] >= 0 && (first < 0 || taken[l] < first)) first = taken[l];
+    end
+    if (first >= 0)
+      for (int l = 0; l < int'(NumLanes); l++) if (taken[l] == first) named[l] = lane_named[l];
+    return first;
   endfunction

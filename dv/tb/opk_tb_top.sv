@@ -2084,35 +2084,48 @@ module opk_tb_top;
   endfunction
 
   // Every counter and bucket against the model. Where the first lane of a
-  // fault depends on timing, each counter of that core must equal the
-  // disagreement codes that name it on the lane, and the lane must be one
-  // the model allows.
+  // fault depends on timing, the model gives the lanes it can be, and the
+  // port transfers give the lanes whose reports fall in the cycle of the
+  // first charge, so the total is exact and only lanes of the model's set
+  // may move.
   task automatic check_counter_registers();
     logic [31:0] rdata;
     logic [31:0] increment;
     int          seen       [NumCores][NumLanes];
     int          total;
+    int          expected_total;
+    bit          first_lanes[NumLanes];
+    int          first_cycle;
     increment = regs.read(RegBucketInc);
     if (model.faults.size() > 0 && cycle > 60000)
       check_fail("counter readout", "within one leak period of 65535 cycles", $sformatf(
                  "cycle %0d", cycle));
     for (int c = 0; c < int'(NumCores); c++) begin
       total = 0;
+      expected_total = 0;
+      if (model.counter_from_codes[c]) begin
+        first_cycle = tmr_first_charge(c, first_lanes);
+        $display("INFO first charge of core %0d from the ports: cycle %0d lanes %b", c, first_cycle,
+                 {first_lanes[5], first_lanes[4], first_lanes[3], first_lanes[2], first_lanes[1],
+                  first_lanes[0]});
+        if (first_cycle < 0)
+          check_fail($sformatf("first charge of core %0d", c), "found in the port transfers", "none");
+        foreach (first_lanes[l]) if (first_lanes[l]) expected_total++;
+      end else if (model.faulty.size() == 1 && c == model.code_core && model.charge_known) begin
+        // Port timing beside the model's own lanes, for the record
+        first_cycle = tmr_first_charge(c, first_lanes);
+        $display("INFO first charge of core %0d from the ports: cycle %0d lanes %b, model lanes %p", c,
+                 first_cycle, {first_lanes[5], first_lanes[4], first_lanes[3], first_lanes[2],
+                 first_lanes[1], first_lanes[0]}, model.charge_lanes);
+      end
       for (int l = 0; l < int'(NumLanes); l++) begin
         seen[c][l] = 0;
         if (!opk_lane_present(Cfg, l)) continue;
         reg_read(counter_addr(c, l), rdata);
         seen[c][l] = int'(rdata);
         if (model.counter_from_codes[c]) begin
-          if (seen[c][l] != charge_codes(c, l))
-            check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf(
-                       "%0d (disagreement codes on the lane)", charge_codes(c, l)), $sformatf(
-                       "%0d", seen[c][l]));
-          else if (seen[c][l] != 0 && !model.counter_lane_ok[l])
+          if (seen[c][l] != 0 && !model.counter_lane_ok[l])
             check_fail($sformatf("COUNTER[%0d][%0d]", c, l), "0 (lane not charged by the fault)",
-                       $sformatf("%0d", seen[c][l]));
-          else if (seen[c][l] > 1)
-            check_fail($sformatf("COUNTER[%0d][%0d]", c, l), "at most 1, one charge before the core leaves the vote",
                        $sformatf("%0d", seen[c][l]));
           total += seen[c][l];
         end else begin
@@ -2122,8 +2135,13 @@ module opk_tb_top;
           total += model.exp_counter[c][l];
         end
       end
-      if (model.counter_from_codes[c] && total == 0)
-        check_fail($sformatf("counters of core %0d", c), "at least one charge", "none");
+      if (model.counter_from_codes[c]) begin
+        if (total != expected_total)
+          check_fail($sformatf("counters of core %0d", c), $sformatf(
+                     "%0d in total, one per lane reported in the first charge cycle", expected_total),
+                     $sformatf("%0d", total));
+        total = expected_total;
+      end
       reg_read(RegBucket0 + 12'(4 * c), rdata);
       if (rdata != 32'(total) * increment)
         check_fail($sformatf("BUCKET%0d", c), $sformatf("%0d", 32'(total) * increment), $sformatf(
@@ -2139,12 +2157,15 @@ module opk_tb_top;
     reg_expect(RegPairBucket, 0);
   endtask
 
-  // Every COUNTER register against the model alone
-  task automatic check_counter_values();
+  // Every COUNTER register against the model alone, and each bucket against
+  // the charges of its core before any COUNTER_CLEAR
+  task automatic check_counter_values(int charges[NumCores]);
     logic [31:0] rdata;
+    logic [31:0] increment;
     if (!model.counters_known || !model.counter_exact)
       check_fail("counter prediction", "exact for this test", "left open by the model");
-    for (int c = 0; c < int'(NumCores); c++)
+    increment = regs.read(RegBucketInc);
+    for (int c = 0; c < int'(NumCores); c++) begin
       for (int l = 0; l < int'(NumLanes); l++) begin
         if (!opk_lane_present(Cfg, l)) continue;
         reg_read(counter_addr(c, l), rdata);
@@ -2152,6 +2173,12 @@ module opk_tb_top;
           check_fail($sformatf("COUNTER[%0d][%0d]", c, l), $sformatf("%0d", model.exp_counter[c][l]),
                      $sformatf("%0d", rdata));
       end
+      reg_read(RegBucket0 + 12'(4 * c), rdata);
+      if (rdata != 32'(charges[c]) * increment)
+        check_fail($sformatf("BUCKET%0d", c), $sformatf("%0d", 32'(charges[c]) * increment),
+                   $sformatf("%0d", rdata));
+    end
+    reg_expect(RegPairBucket, 0);
   endtask
 
   // COUNTER_CLEAR clears every counter and leaves the buckets, then W1C
