@@ -39,6 +39,12 @@
   int              seq_ack_cycle     [NumCores];
   bit              seq_halted_prev   [NumCores];
 
+  // Voted transactions accepted and completed at the chip-side port
+  int unsigned     seq_ar_accepted   [$];
+  int unsigned     seq_r_completed   [$];
+  int unsigned     seq_aw_accepted   [$];
+  int unsigned     seq_b_completed   [$];
+
   function automatic void seq_clear();
     seq_test = 0;
     seq_own_codes = 0;
@@ -63,6 +69,10 @@
     seq_status_done = 0;
     seq_pc6_op = -1;
     seq_pc6_hold = 0;
+    seq_ar_accepted.delete();
+    seq_r_completed.delete();
+    seq_aw_accepted.delete();
+    seq_b_completed.delete();
     foreach (seq_restore_cycle[c]) begin
       seq_restore_cycle[c] = -1;
       seq_ack_cycle[c] = -1;
@@ -486,6 +496,24 @@
     seq_status_done = 1;
   endtask
 
+  always @(posedge clk) begin
+    if (running && rst_n && seq_measure) begin
+      if (m_ar_valid && m_ar_ready) seq_ar_accepted.push_back(cycle);
+      if (m_r_valid && m_r_ready && m_r_last) seq_r_completed.push_back(cycle);
+      if (m_aw_valid && m_aw_ready) seq_aw_accepted.push_back(cycle);
+      if (m_b_valid && m_b_ready) seq_b_completed.push_back(cycle);
+    end
+  end
+
+  // Transactions accepted up to and including cycle at, less those completed
+  function automatic int seq_open_at(int unsigned accepted[$], int unsigned completed[$], int at);
+    int open;
+    open = 0;
+    foreach (accepted[i]) if (int'(accepted[i]) <= at) open++;
+    foreach (completed[i]) if (int'(completed[i]) <= at) open--;
+    return open;
+  endfunction
+
   // ==========================================================================
   // End checks
   // ==========================================================================
@@ -540,9 +568,18 @@
           int value;
           value = seq_release_cycle - charge;
           $display("INFO resynchronization from cycle %0d to %0d", charge, seq_release_cycle);
-          if (seq_measure)
-            $display("MEASURE resync_cycles build=%s load=%s value=%0d target=<=%0d",
-                     cfg.build_name, seq_load, value, ResyncBound);
+          if (seq_measure) begin
+            int reads_open;
+            int writes_open;
+            reads_open = seq_open_at(seq_ar_accepted, seq_r_completed, charge);
+            writes_open = seq_open_at(seq_aw_accepted, seq_b_completed, charge);
+            $display("MEASURE resync_cycles build=%s load=%s value=%0d target=<=%0d reads_open=%0d writes_open=%0d",
+                     cfg.build_name, seq_load, value, ResyncBound, reads_open, writes_open);
+            if (reads_open < int'(cfg.outstanding))
+              fail("resynchronization load", $sformatf(
+                   "%0d voted reads outstanding at the charging slot", cfg.outstanding),
+                   $sformatf("%0d", reads_open));
+          end
           if (value > int'(ResyncBound))
             fail("resynchronization time", $sformatf("<= %0d cycles", ResyncBound), $sformatf(
                  "%0d", value));
