@@ -555,10 +555,12 @@ bucket drains by one in cycles t + P, t + 2P and so on while it is non-zero,
 where P is the value of LEAK_PERIOD. A charge of a non-zero bucket does not
 move these cycles, and a bucket that drains to zero waits for its next charge.
 
-In dual mode a mismatch charges the counter of each pair core on the lane of
-its report, and BUCKET_INC is added to the pair bucket (section 6.3) and not
-to the core buckets, because two differing copies do not show which core is
-wrong. The core buckets therefore keep their values through dual mode and
+In dual mode every mismatch charges the counters of both pair cores on the
+lane of its report, whatever its kind, and BUCKET_INC is added to the pair
+bucket (section 6.3) and not to the core buckets. A mismatch of two cores does
+not show which core is wrong: a lone copy can be a spurious copy of one core or
+a missing copy of the other, and a core ahead by the slot depth can be a
+correct core whose partner has stopped. The core buckets therefore keep their values through dual mode and
 drain as usual. A difference in resume PC or privilege, at a close in dual
 mode or in a resynchronization, is not a slot report and has no lane, so it
 moves no counter and no core bucket. In dual mode it adds BUCKET_INC to the

@@ -205,12 +205,18 @@ regs_same runs) compare every COUNTER with the model, which expects zero,
 because parity, ECC and self-test events charge no counter. The exception is
 regs_same_w1c, which keeps the single charge of its fault, whereas the last
 round of regs_same_clear writes COUNTER_CLEAR after the charge. The dual-mode
-readout is given in section 4.1. A faulty core is charged once, because it leaves the vote at its
-first charge, and its bucket holds BUCKET_INC. For the faults whose first lane
-depends on timing (hang, late, corrupt_reg, skip_irq) the model gives the lanes
-and kinds that may be charged, each counter of the faulty core must read at most
-1 and equal the disagreement codes of its lane, and the bucket must equal
-BUCKET_INC times the counters read. The charge of each fault is listed below.
+readout is given in section 4.1. The register tests also compare each bucket
+with BUCKET_INC times the charges of the model. A faulty core is charged in
+one cycle only, because it leaves the vote at its first charge, and each report
+of that cycle moves the counter of its lane. Where the first lane depends on
+timing (a hung core with a request waiting, or a load or store that differs
+first after a register corruption), the model gives the set of lanes that may
+be charged, and the testbench finds the cycle of the first charge from the
+copies that the cores transferred at their ports, by the report timing of the
+interface specification (section 5.5). The counters of the faulty core must
+then add up to exactly the number of lanes whose reports fall in that cycle,
+only lanes of the model's set may move, and the bucket must equal BUCKET_INC
+times that number. The charge of each fault is listed below.
 
 ==================  =====================  ==================================
 Fault               Counter                FAULT_STATUS
@@ -223,8 +229,9 @@ run_ahead           1 on RET0              AHEAD, TRANSIENT
 lone_ar, lone_ret   1 on AR or RET0        LONE, TRANSIENT
 slow_rready         1 on AR                LATE, TRANSIENT
 slow_bready         1 on AW                LATE, TRANSIENT
-hang, late          At least 1, any lane   LATE, TRANSIENT
-corrupt_reg,        At least 1, any lane   VALUE, LATE or AHEAD, TRANSIENT
+hang, late          1 per lane of the      LATE, TRANSIENT
+                    first charge cycle
+corrupt_reg,        1 per lane of the      VALUE, LATE or AHEAD, TRANSIENT
 skip_irq
 ==================  =====================  ==================================
 
@@ -362,18 +369,21 @@ do not show the cycle of the mismatch.
 Every dual-mode run, those that end in the safe state or pass through a block
 reset included, ends with a readout of every COUNTER (result
 ``NAME_counters``). A single fault in TMR mode charges its core on its lane,
-and a mismatch in dual mode charges both pair cores on its lane. Where the lane
-of a mismatch depends on timing (the dual_kind tests), each counter of a pair
-core may exceed the model's count by at most the number of such mismatches,
-and together they must move by at least that number. A resume PC difference
-has no lane, and whether it moves the RET0 counter is left open by the
-interface specification, so RET0 of each pair core may exceed its count by the
-number of such differences. PAIR_BUCKET must equal BUCKET_INC times the
-mismatches of the model. LEAK_PERIOD is set to 65535 in every dual-mode run,
-so the bucket cannot drain, and a run of 65535 cycles or more fails this check
-because it has no exact prediction. The buckets of the pair cores are not
-judged after a dual-mode mismatch, because the interface specification defines
-only the pair bucket for dual mode.
+and a mismatch in dual mode charges both pair cores on its lane. A mismatch of
+a lane 1 record may be reported on either retire lane, so the two retire
+counters of a pair core are held to their exact sum. Where the lane of a
+mismatch depends on timing (the dual_kind tests), the testbench takes the
+copies that the pair transferred before the reset of the rollback and finds
+the lanes whose reports fall in the cycle of the first mismatch, by the report
+timing of the interface specification (section 5.5). The counters of each
+pair core must then move by exactly that number of lanes, whatever the kind of
+the reports. A resume PC
+difference moves no counter. PAIR_BUCKET must equal BUCKET_INC times the
+mismatches of the model, and each core bucket BUCKET_INC times the charges of
+its core in TMR mode, because dual mode charges the pair bucket only.
+LEAK_PERIOD is set to 65535 in every dual-mode run, so no bucket can drain,
+and a run of 65535 cycles or more fails this check because it has no exact
+prediction.
 
 The table below maps the dual-mode requirements to the tests that cover them.
 Every test runs on both builds with seed 1, and the status comes from the run
@@ -612,6 +622,14 @@ mismatch. Their mismatch is a read address, so no pair copy of it shows at the
 ports, and its cycle is taken as S + 1 cycles after the leading core built the
 request, when the partner's copy can first be at the voter.
 
+The seq_measure runs print ``MEASURE resync_cycles`` from the charging slot of
+the fault, the cycle in which its last retire copy is at the ports, to the
+release of the three cores. The line also gives the voted reads and writes
+outstanding at the chip-side port in that cycle, counted from the AR and AW
+handshakes less the last R beats and the B handshakes. A run fails when fewer
+reads than the build's outstanding limit (16 large, 4 small) are outstanding
+there, because the load named in the figure is then not met.
+
 7. Results
 ==========
 
@@ -674,10 +692,10 @@ is not listed fails the run.
 A failing dual-mode test stops at its first failure, and
 ``dv/tb/known_issues.txt`` gives that failure, so its checks beyond it have not
 run. The dual-mode counter prediction holds both faults of PC-2 and drops, at
-a block reset, the charges of faults that are not armed again. The buckets of
-the pair cores are not checked after a dual-mode mismatch,
-and after a mismatch of a dual_kind test or a resume PC difference the counters
-of the pair cores are held within bounds only (section 4.1). The protocol cases that depend on an exact
+a block reset, the charges of faults that are not armed again. The number of
+lanes charged by a mismatch of a dual_kind test comes from the port timing of
+the pair (section 4.1), which does not model a bus decision held back by the
+outstanding limit or by a full voted output. The protocol cases that depend on an exact
 cycle (PC-2, PC-4, PC-8, PC-10, PC-14) place the fault by program position or
 by events at the ports. In ``pc10`` and ``pc11`` the load issues before the
 close of its store passes, so no voted read meets a released write and the
@@ -692,8 +710,9 @@ because the cores are released later, and checks a register read there.
 Shadow-state ECC errors and a self-test miss cannot be caused from the ports.
 ``ecc_corr``, ``ecc_uncorr`` and ``walk_miss_iack`` raise ECC_CORR, ECC_UNCORR
 and SELF_TEST through the upset points that the implementation description
-(section 8) names, and SELF_TEST only on the acknowledge lane. The bucket leak is not exercised (LEAK_PERIOD is raised in every
-faulty run). The error pair is checked against the first signaled code offered
+(section 8) names, and SELF_TEST only on the acknowledge lane. The bucket leak
+is not exercised at the top level, because LEAK_PERIOD is raised in every
+faulty run. The error pair is checked against the first signaled code offered
 to the collection unit, not against the cycle of the fault inside the block,
 and a voted AW or AR is accepted up to the cycle after ``safe_state_o`` rises.
 In reset_mid the plant is reset together with the block, and only reset_stale
@@ -705,9 +724,9 @@ is not checked, only its core, lane and bit and the window edge of
 rready_window_in and rready_window_out, for read data only. Where the lane of
 a first disagreement depends on timing (a load or store that differs first
 after a register corruption, or a hung core with a request waiting), the
-counter check falls back to the codes seen, each counter bounded by 1 and by
-the lanes the model allows. The expected count on each lane is then not the
-model's own.
+number of lanes charged comes from the port timing of the copies (section 3),
+which does not model a bus decision held back by the outstanding limit or by a
+full voted output. The bucket leak is checked in unit_fault_class only.
 
 9. Formal proofs
 ================
@@ -1030,10 +1049,9 @@ Fault codes             next table, unit_fault_class   Partly. Exact values for 
 Counters                every run, unit_fault_class    Partly. Every run reads every COUNTER
                                                        at its end against the model (section
                                                        3). Runs whose first lane depends on
-                                                       timing hold the counters to the codes
-                                                       within the model's lanes, and dual-mode
-                                                       mismatches of open lane or resume PC
-                                                       to bounds (section 4.1). The unit test
+                                                       timing take the number of lanes charged
+                                                       from the port timing of the copies
+                                                       (sections 3 and 4.1). The unit test
                                                        checks every counter in every cycle.
 TRANSIENT bit           every run, unit_fault_class    Covered by the field rule, bit 0.
 LATE response cycle     rready_window_in,              Open at the top. The window edge is

@@ -2114,12 +2114,11 @@
   // core out of the vote mask is never charged. A resume PC difference has
   // no lane and moves no counter. A mismatch of a lane 1 record may be
   // reported on either retire lane, so the two retire counters are held to
-  // their sum. A mismatch whose lane depends on timing charges, once on
-  // every lane whose report the port transfers place in the cycle of its
-  // first charge, the cores that report names: both for two differing
-  // copies, the copy's own core for a lone or leading copy. The core buckets
-  // hold the TMR-mode charges only, because dual mode charges the pair
-  // bucket.
+  // their sum. A mismatch whose lane depends on timing charges both pair
+  // cores once on every lane whose report the port transfers place in the
+  // cycle of its first charge, whatever the kind of the report. The core
+  // buckets hold the TMR-mode charges only, because dual mode charges the
+  // pair bucket.
   task automatic dual_check_counters();
     int          expected      [NumCores][NumLanes];
     int          open_total    [NumCores];
@@ -2159,7 +2158,7 @@
         if (!dm.mismatches[i].mask[c]) continue;
         if (lane == LaneOpen) begin
           if (placed < pair_charges.size())
-            for (int l = 0; l < int'(NumLanes); l++) if (pair_charges[placed].named[l][c]) open_total[c]++;
+            for (int l = 0; l < int'(NumLanes); l++) if (pair_charges[placed].named[l] != '0) open_total[c]++;
         end
         else if (alt_lane >= 0) either[c]++;
         else expected[c][lane]++;

@@ -1163,6 +1163,12 @@
 
   tb_pair_charge_t pair_charges [$];
 
+  // First charge of each core in TMR mode, taken at the first core reset
+  // after the release, before a resynchronization restarts the slot counts
+  bit          tmr_first_taken;
+  int          tmr_first_cycle [NumCores];
+  bit          tmr_first_lanes [NumCores] [NumLanes];
+
   function automatic logic [255:0] ret_copy(int core, int lane);
     logic [255:0] bits;
     bits = '0;
@@ -1195,7 +1201,21 @@
         copy_release[c] = 0;
       end
       pair_charges.delete();
+      tmr_first_taken = 0;
     end else if (running) begin
+      // First charges in TMR mode, before any core is reset again
+      if (!tmr_first_taken && mode == OPK_MODE_TMR)
+        for (int c = 0; c < int'(NumCores); c++)
+          if (copy_rst_prev[c] && !core_rst_n[c]) begin
+            bit lanes[NumLanes];
+            tmr_first_taken = 1;
+            for (int k = 0; k < int'(NumCores); k++) begin
+              tmr_first_cycle[k] = tmr_charge_lanes(k, lanes);
+              for (int l = 0; l < int'(NumLanes); l++) tmr_first_lanes[k][l] = lanes[l];
+            end
+            break;
+          end
+
       // First mismatch of the pair, once, when the leading pair core is reset
       if (dual_on && dm != null && mode == OPK_MODE_DUAL && copy_rst_prev[dm.lead()] &&
           !core_rst_n[dm.lead()]) begin
@@ -1290,8 +1310,15 @@
     return -1;
   endfunction
 
-  // Lanes charged in the first cycle of a core's charges, and that cycle
+  // Lanes charged in the first cycle of a core's charges, and that cycle,
+  // from the copies before the first core reset where there was one
   function automatic int tmr_first_charge(int core, output bit lanes[NumLanes]);
+    if (!tmr_first_taken) return tmr_charge_lanes(core, lanes);
+    for (int l = 0; l < int'(NumLanes); l++) lanes[l] = tmr_first_lanes[core][l];
+    return tmr_first_cycle[core];
+  endfunction
+
+  function automatic int tmr_charge_lanes(int core, output bit lanes[NumLanes]);
     int taken[NumLanes];
     int first;
     first = -1;

@@ -170,4 +170,6 @@ with its reason. The failing tests stay in the suite and are listed in
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC. Four of eleven units were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier). The error signaling, writeback voter, input distributor, shadow state, retire aligner, rollback unit and bus voter have no layout result, the large build was not laid out, and paths that cross units without a flop are timed only before layout by `make synth`. |
 | Gate-level top-level test | Not run | `make gate_test` runs `fault_free` on the gate-level netlist of the small build. Its build did not finish in the time available, so the synthesized netlist has not passed a top-level test. `make gate_xcheck` passes (every control output known from the last reset cycle on). |
 | Loss of a core's run state after a rejoin issue | Failing test | `mode_qch_deny_copy` fails on both builds. A QDENY that rises on the dropped core in the copy phase of its rejoin keeps the core in reset at the release, but when QDENY falls the core leaves reset with the state of the rejoin copy and votes at once, instead of being resynchronized with the other cores (section 10.2). The sequence engine's run bit of the core stays set after the release and the vote mask takes the core back as soon as its channel runs. The same gap applies to any core whose domain leaves and regains its run state in TMR mode. The voters charge the stale core and resynchronize it, so the voted streams stay correct, but the test's codes and counters differ from the specification. |
-| Counter and bucket prediction | Partly exact | The reference model reads every COUNTER register at the end of every top-level test and compares PAIR_BUCKET exactly, but a TMR fault whose first charged lane depends on timing is held to at most one charge per counter, dual-mode mismatches on a timing-dependent lane and resume-PC differences are bounded, and the pair-core buckets after a dual-mode mismatch are not compared. The specification does not say whether a resume-PC difference moves a counter, whether pair-core buckets grow in dual mode, or where the leak period starts counting. |
+| Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
+| Charge of a core with equal copies after a common cause | Failing test | `cover_common_iack` fails its counter and code results on the small build. After cores 1 and 2 are charged together on the interrupt acknowledge, core 0 is charged VALUE on AW and W in a slot whose three copies are equal, at the lowest set bit of its own records, and the COMMON_CAUSE code that follows names lane AW (specification sections 5.1 and 6.2). |
+| Dual-mode AHEAD charge of one pair core | Failing test | The counter results of `dual_kind_hang`, `dual_kind_late` and `dual_kind_run_ahead` on both pair cores fail on the small build (the large build was not run with this check). A pair core that gets ahead of its partner by the slot depth is charged alone, while the specification (section 6.2) charges both pair cores for every dual-mode mismatch, because a core ahead can be the correct one whose partner has stopped. LONE and no-majority mismatches charge both cores as specified. |
