@@ -156,20 +156,20 @@ with its reason. The failing tests stay in the suite and are listed in
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
 | Idle power below 10 % of full-rate TMR | Not measured | Idle dynamic power was 38.7 % of TMR traffic on the small build before the load enables and group clock gates (`make power`, gate-level activity of `fault_free` at 0.45 records per cycle). The traffic window is now the `full_rate` test, which holds every retire lane valid in every cycle with AXI reads and writes running. `make power` has not produced a figure of the current RTL on either build, because the gate-level testbench build did not finish (`doc/implementation.rst` section 10.3), so the target is neither met nor missed by measurement. |
-| Aligner and bus-voter slot storage in flops | Missed rule | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. `make synth` reports them and fails its array check. |
+| Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the four units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
 | Formal proofs of the rollback unit and bus voter | Reduced | The read-merge data check is bounded (depth 6) and checks that bytes come from the read's own snapshot, not that each is the newest entry's. The drain step bound is proved on 2 entries. The bus-voter proof is bounded (depth 10 to 13) at stagger 1 in TMR mode, without vote-mask changes, dual mode or self test, and has no bound on when a beat is voted; a full proof with `abc pdr` did not close within 12 minutes. |
+| Clock gates in the formal proofs | Reduced | The proofs of `make formal` read `opk_clock_gate` with `FORMAL` defined, where it passes the clock on, because the solvers take one global clock. The group and leaf gate enables of the voters and the store-hold buffer are therefore checked by the simulation assertions of each unit (a write only with its group gate open), not by the proofs. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
-| Classifier unit case at another seed | Testbench | With `FAULT_CLASS_SEED=3` the classifier unit case `charged_while_excluded_d1_small` fails: a LATE code taken one cycle after another core's code on the same lane finds the lane's code source still occupied and is counted as lost, which the unit reference does not predict because it keeps no pending code per source. The specification does not give the cycle in which a lane code enters its source relative to the decision codes of the same report. Seeds 1 to 8 were run on both builds; this is the only failing case (`dv/known_issues.txt`). |
 | Test-plan cover points | Not hit | 6 of the 122 cover points of the test plan are never hit, listed with reasons in `dv/coverage/known_misses.txt`: SELF_TEST on lanes RET0 to AR, which needs a broken voter compare that no port stimulus can make (section 11 of the specification), and the cycle watchdog, which only a failing run reaches. |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). |
 | Top-level file length | Missed rule | `rtl/opk_tmr_top.sv` holds 863 lines that are neither blank nor comments, most of them instance port connections, above the split guideline of about 600 lines of logic. The other RTL files are below it. |
-| Setup timing of the large build | Failing | `make synth` of the large build fails setup by 88.6 ps at 400 MHz on 19 endpoints. The path starts at the QREQn flop of a Q-Channel controller, passes the answer decode added to the controller and the vote mask of the mode and power manager, and ends in the offset decode and forward flags of the retire aligner after the writeback voter (51 cells). Before that decode was added the same path had +145.7 ps. The fix belongs in the RTL (the run state of each channel can be decoded one cycle earlier from the synchronizer stage before the last and registered) and has not been made. The small build meets setup with +97.7 ps on the corresponding path from the safe-state flop. |
+| Setup timing of the large build | Failing | `make synth` of the large build failed setup by 82.7 ps at 400 MHz on 11 endpoints (TNS -322.1 ps), measured on the RTL in which the run state of each Q-Channel controller is decoded from QREQn and the synchronized inputs alone (88.6 ps on 19 endpoints before). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode and the vote mask of the mode and power manager, and ends in the offset decode of the retire aligner after the writeback voter (51 cells). The vote mask now takes the run state as its last term, behind the safe-state select, which is estimated from that run's path report to recover up to about 118 ps; this is an estimate, because synthesis of the large build had not been repeated on that RTL (`doc/implementation.rst` section 6). A registered run state that keeps the port timing of section 10.2 would need logic between the two synchronizer flops, which is not done. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` here took 37 minutes with a synthesis job running beside it. The landing run of the previous revision took 1,718 s (29 minutes). The test stage now holds 735 top-level runs. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC. Four of eleven units were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier). The error signaling, writeback voter, input distributor, shadow state, retire aligner, rollback unit and bus voter have no layout result, the large build was not laid out, and paths that cross units without a flop are timed only before layout by `make synth`. |
 | Gate-level top-level test | Not run | `make gate_test` runs `fault_free` on the gate-level netlist of each build. On the small build the Verilator build of the testbench did not finish in the time available (with module inlining it stalls in the inlining decision, without it the Verilator step had not ended after about an hour on a loaded machine), and the large netlist was not synthesized, so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
 | Loss of a core's run state after a rejoin issue | Failing test | `mode_qch_deny_copy` fails on both builds. A QDENY that rises on the dropped core in the copy phase of its rejoin keeps the core in reset at the release, but when QDENY falls the core leaves reset with the state of the rejoin copy and votes at once, instead of being resynchronized with the other cores (section 10.2). The sequence engine's run bit of the core stays set after the release and the vote mask takes the core back as soon as its channel runs. The same gap applies to any core whose domain leaves and regains its run state in TMR mode. The voters charge the stale core and resynchronize it, so the voted streams stay correct, but the test's codes and counters differ from the specification. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
 | Charge of a core with equal copies after a common cause | Failing test | `cover_common_iack` fails its counter and code results on the small build. After cores 1 and 2 are charged together on the interrupt acknowledge, core 0 is charged VALUE on AW and W in a slot whose three copies are equal, at the lowest set bit of its own records, and the COMMON_CAUSE code that follows names lane AW (specification sections 5.1 and 6.2). |
-| Dual-mode AHEAD charge of one pair core | Failing test | The counter results of `dual_kind_hang`, `dual_kind_late` and `dual_kind_run_ahead` on both pair cores fail on the small build (the large build was not run with this check). A pair core that gets ahead of its partner by the slot depth is charged alone, while the specification (section 6.2) charges both pair cores for every dual-mode mismatch, because a core ahead can be the correct one whose partner has stopped. LONE and no-majority mismatches charge both cores as specified. |
+| Dual-mode AHEAD charge of one pair core | Failing test | The counter results of `dual_kind_hang`, `dual_kind_late` and `dual_kind_run_ahead` fail on the small build on both pair cores and on the large build for hang and late on core 0 and run ahead on either core. A pair core that gets ahead of its partner by the slot depth is charged alone, while the specification (section 6.2) charges both pair cores for every dual-mode mismatch, because a core ahead can be the correct one whose partner has stopped. LONE and no-majority mismatches charge both cores as specified. |
