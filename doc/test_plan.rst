@@ -1507,18 +1507,21 @@ Test                     Result
 mode_qch_late_deny       Passes
 mode_qch_late_accept     Passes
 mode_qch_withdraw        Passes
-mode_qch_deny_copy       Fails, known issue: core 2 is released alone with the
-                         state of the rejoin copy
+mode_qch_deny_copy       Passes
 mode_safe_status         Passes
 mode_rejoin_minstret     Passes
 =======================  ======================================================
 
 In mode_qch_deny_copy QDENY rises on core 2 in the copy phase and falls 300
-cycles later. The pair is released into TMR mode while core 2 stays in reset.
-When QDENY falls, core 2 is released alone with the state written in the
-rejoin copy, 60 records behind the pair, and is charged AHEAD with a TRANSIENT
-decision. Section 10.2 requires a resynchronization of the core with RESYNC_DONE
-once its domain runs again.
+cycles later. The pair is released into TMR mode while core 2 stays in reset,
+and once QDENY falls the three cores are resynchronized with RESYNC_DONE, as
+section 10.2 requires. Core 2 takes the rejoin copy and then the
+resynchronization copy without a falling ``core_rst_no`` between them. Later
+state writes replace earlier ones (section 4, rule 6), so at every release the
+state check of each core takes the last write of each register, CSR and the
+PC since the core's last reset, compares it with the voted stream at the
+restore point, and fails if any integer or FP register, tracked CSR, mcycle,
+minstret or the PC was not written.
 
 The rejoin bit is judged by the rule of section 11.3, which fixes only the
 points that the interface specification gives. A MODE write of TMR that meets
@@ -1590,8 +1593,18 @@ memory of sections 3 and 4.
   stream and released with offsets 0, S and 2S within 3,000 cycles. The lost
   core never receives a resume, and STATUS must then show three voting cores.
 * No core outside its run state receives a halt, resume, state write or
-  invalidate more than 10 cycles after its channel left run, and no core leaves
-  reset after the safe state.
+  invalidate more than 10 cycles after its channel left run, and no core
+  leaves reset after the safe state. In every dual-mode, mode and power-loss
+  run a powered-off core receives none of them later than two cycles after the
+  cycle in which QACCEPTn falls, because the block sees QACCEPTn through its
+  two-flop synchronizer and a command it decided before then may still leave.
+* In power_loss_second_cN the slot of the flipped record has no majority and
+  is never forwarded, while the groups after it may be until ``safe_state_o``
+  rises (section 5.1). From the cycle in which the flip fires the retire
+  monitor may pass over up to two expected records when the record seen
+  matches a later one, and any other record still fails. The buckets of both
+  voting cores must hold BUCKET_INC at the end of the run, because the slot
+  was taken in TMR mode.
 * In the safe state STATUS must give the mode, safe bit, run field and the
   vote mask of the model less the cores out of run, during the loss and after
   the domain returns. In power_loss_second_cN only the lost core's mask bit is
@@ -1613,14 +1626,8 @@ power_loss_dual_c0,          Main result fails, known issue: the     As the smal
 power_loss_dual_deny_c1      lost core leaves reset in the safe
                              state when its domain runs again.
                              Codes, counters and STATUS pass.
-power_loss_dual_c1           As power_loss_dual_c0                   Fails, known issue of the testbench:
-                                                                     a command reaches the core 2 cycles
-                                                                     after QACCEPTn falls, and the
-                                                                     powered-off check has no grace
-power_loss_second_cN         As power_loss_dual_c0                   Fails, known issue of the testbench:
-                                                                     the reference stream does not skip
-                                                                     the group of the slot without a
-                                                                     majority
+power_loss_dual_c1           Passes                                  Passes
+power_loss_second_cN         Passes                                  Passes
 power_loss_in_resync_cN      As power_loss_dual_c0                   Main result as power_loss_dual_c0.
                                                                      The safe-state result failed with a
                                                                      400-cycle response hold, which the

@@ -47,9 +47,11 @@ package opk_tb_dual_pkg;
     int          pair_bucket;
     bit          safe;
 
-    // Disagreements in dual mode, and charges of single faults in TMR mode
+    // Disagreements, charges of single faults in TMR mode, and TMR-mode
+    // slots without a majority
     tb_charge_t  mismatches[$];
     tb_charge_t  tmr_charges[$];
+    tb_charge_t  tmr_shared[$];
     int          pair_safe_at;
 
     // Fault codes: every need must be met, and every code must be of an allowed kind
@@ -78,6 +80,7 @@ package opk_tb_dual_pkg;
       pair_bucket = 0;
       safe = 0;
       mismatches.delete();
+      tmr_shared.delete();
       pair_safe_at = -1;
     endfunction
 
@@ -237,6 +240,7 @@ package opk_tb_dual_pkg;
         mask[fault.core] = 1'b0;
       end else begin
         mismatches.push_back(charge_of(fault, 1, -1, -1));
+        tmr_shared.push_back(charge_of(fault, 1, -1, -1));
         need(OPK_FAULT_NO_MAJORITY, 3);
         second_fault();
       end

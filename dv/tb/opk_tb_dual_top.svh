@@ -81,6 +81,7 @@
   mode_sw_t        obs_sw             [NumCores] [$];
   int              port_time          [NumCores] [int];
   int              run_out_cycles     [NumCores];
+  int              power_off_cycles   [NumCores];
   opk_mode_e       mode_prev;
   int unsigned     qch_deny_seen      [NumCores];
   bit              qch_error_reported [NumCores];
@@ -89,6 +90,7 @@
   // LaneOpen may be decided on any lane, and its codes are checked by kind.
   localparam int   LaneOpen = -2;
   localparam int   RollbackBound = 400;
+  localparam int   QchSyncCycles = 2;
   localparam int   RollbackLoad = int'(Cfg.outstanding) / 2;
   int              watch_core;
   int unsigned     watch_count;
@@ -292,11 +294,27 @@
     return count & cfg.xmask();
   endfunction
 
-  // Restored state must be that of the voted stream at the restore point
+  // Restored state must be that of the voted stream at the restore point.
+  // A core held in reset may take two copies without a falling reset between
+  // them (a loss in the rejoin copy, then the resynchronization), and a later
+  // write replaces an earlier one, so only the last write of each register,
+  // CSR and the PC is checked, and each of them must be present.
   function automatic void check_state_writes(int core, int position);
+    mode_sw_t    final_write [int];
+    logic [11:0] csrs        [$];
+    string       missing;
+
+    // Last write of each target and index
     foreach (obs_sw[core][i]) begin
+      logic [11:0] index;
+      index = (obs_sw[core][i].target == 2'd3) ? 12'd0 : obs_sw[core][i].index;
+      final_write[{obs_sw[core][i].target, index}] = obs_sw[core][i];
+    end
+
+    // Final values
+    foreach (final_write[key]) begin
       mode_sw_t item;
-      item = obs_sw[core][i];
+      item = final_write[key];
       case (item.target)
         2'd0, 2'd1: begin
           logic [63:0] expected;
@@ -325,6 +343,23 @@
         default: ;
       endcase
     end
+
+    // Complete restore
+    missing = "";
+    for (int r = 1; r < 32; r++)
+      if (!final_write.exists({2'd0, 12'(r)})) missing = {missing, $sformatf(" x%0d", r)};
+    if (cfg.has_fp)
+      for (int r = 0; r < 32; r++)
+        if (!final_write.exists({2'd1, 12'(r)})) missing = {missing, $sformatf(" f%0d", r)};
+    restored_csrs(cfg, csrs);
+    csrs.push_back(CsrMcycle);
+    csrs.push_back(CsrMinstret);
+    foreach (csrs[i])
+      if (!final_write.exists({2'd2, csrs[i]})) missing = {missing, $sformatf(" csr %h", csrs[i])};
+    if (!final_write.exists({2'd3, 12'd0})) missing = {missing, " PC"};
+    if (missing != "")
+      fail($sformatf("core %0d state writes at record %0d", core, position),
+           "every register, CSR and the PC", {"released without", missing});
   endfunction
 
   // ==========================================================================
@@ -626,6 +661,7 @@
       obs_sw[c].delete();
       port_time[c].delete();
       run_out_cycles[c] = 0;
+      power_off_cycles[c] = 0;
       qch_deny_seen[c] = qch_denies(c);
       qch_error_reported[c] = 0;
     end
@@ -867,7 +903,11 @@
       if (core_rst_n[c] && run_out_cycles[c] > 4 && !qch_lost(c))
         fail($sformatf("core %0d", c), "held in reset while its Q-Channel is not in run",
              "out of reset");
-      if (!qch_powered(c) && (core_halt[c] || core_resume[c] || core_sw_valid[c] || core_inv[c]))
+      // The block sees QACCEPTn through its two-flop synchronizer, so a
+      // command may still leave in the cycle of the fall and the two after it
+      power_off_cycles[c] = qch_powered(c) ? 0 : power_off_cycles[c] + 1;
+      if (power_off_cycles[c] > QchSyncCycles + 1 &&
+          (core_halt[c] || core_resume[c] || core_sw_valid[c] || core_inv[c]))
         fail($sformatf("core %0d commands", c), "none while powered off", "command sent");
       if (qch_denies(c) != qch_deny_seen[c]) begin
         qch_deny_seen[c] = qch_denies(c);
@@ -2121,8 +2161,8 @@
   // their sum. A mismatch whose lane depends on timing charges both pair
   // cores once on every lane whose report the port transfers place in the
   // cycle of its first charge, whatever the kind of the report. The core
-  // buckets hold the TMR-mode charges only, because dual mode charges the
-  // pair bucket.
+  // buckets hold the TMR-mode charges only, a slot without a majority
+  // included, because dual mode charges the pair bucket.
   task automatic dual_check_counters();
     int          expected      [NumCores][NumLanes];
     int          open_total    [NumCores];
@@ -2147,6 +2187,10 @@
       expected[dm.tmr_charges[i].fault.core][lane]++;
       bucket_charges[dm.tmr_charges[i].fault.core]++;
     end
+
+    // A TMR-mode slot without a majority adds to the bucket of each voting core
+    foreach (dm.tmr_shared[i])
+      for (int c = 0; c < int'(NumCores); c++) if (dm.tmr_shared[i].mask[c]) bucket_charges[c]++;
 
     // Mismatches with a lane, each against the pair reset that followed it
     placed = 0;

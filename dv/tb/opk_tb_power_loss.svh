@@ -19,6 +19,8 @@
   int              power_release_at;
   int              power_fired_at;
   bit              power_seen_out;
+  bit              power_flip_watch;
+  int unsigned     power_flip_base;
   bit              power_rst_prev     [NumCores];
 
   // The lost core's outputs stop this many cycles after QACCEPTn falls,
@@ -112,6 +114,7 @@
     power_release_at = -1;
     power_fired_at = -1;
     power_seen_out = 0;
+    power_flip_watch = 0;
     for (int c = 0; c < int'(NumCores); c++) power_rst_prev[c] = 0;
   endfunction
 
@@ -193,6 +196,17 @@
     if (power_silent_at >= 0 && int'(cycle) >= power_silent_at) begin
       cores[core].hung = 1;
       power_silent_at = -1;
+    end
+
+    // Two voting copies that disagree have no majority, and their slot is
+    // never forwarded, so from the flip on the monitor may pass over it
+    if (power_flip_watch && cores[power_other].fault_done.size() > power_flip_base) begin
+      power_flip_watch = 0;
+      mismatch_pending = 1;
+      mismatch_core = power_other;
+      mismatch_fire = cycle;
+      mismatch_cycle = -1;
+      mismatch_record = -1;
     end
 
     for (int c = 0; c < int'(NumCores); c++) begin
@@ -377,6 +391,8 @@
         if (ok && !dual_stop()) begin
           more_wait_cycles(40);
           power_status("during the loss", 3'b111);
+          power_flip_base = cores[power_other].fault_done.size();
+          power_flip_watch = 1;
           fault = power_flip(power_other, cores[power_other].op_index + 20);
           dm.tmr_disagreement(fault);
           $display("INFO cycle=%0d flip armed on core %0d op %0d", cycle, power_other, fault.at_op);
