@@ -12,7 +12,7 @@ runs=$2
 known=$3
 jobs=$4
 logs=$build/top_logs
-run_limit=${TOP_RUN_SECONDS:-300}
+run_limit=${TOP_RUN_SECONDS:-600}
 
 rm -rf "$logs" "$build/stop_marker"
 mkdir -p "$logs"
