@@ -253,8 +253,13 @@ of their own:
 - the RAM wrappers (``u_ram``) of the shadow state.
 
 A part row counts the cells of its own module only. A unit row counts its own
-module together with every part row that follows it. The top-level flops are
-the Q-Channel synchronizer, nine inputs at two stages. The following table
+module together with every part row that follows it. The units sit in the two
+halves of the top, the vote path (``u_vote_path``) and the control part
+(``u_control``), which keep their own modules. Their glue logic is counted in
+the top-level row. The top-level flops are the Q-Channel synchronizer
+(``u_control.u_qch_sync``), nine inputs at two stages. The figures were
+measured before the top was split into these two halves, which moved no flop,
+and the instance names are given at their present depth. The following table
 gives the large build.
 
 .. list-table::
@@ -268,175 +273,175 @@ gives the large build.
      - Gated
      - Macros
      - Area (um2)
-   * - ``u_input_dist``
+   * - ``u_vote_path.u_input_dist``
      - 13,438
      - 1,987
      - 58
      - 99.0%
      - 0
      - 1,658.8
-   * - ``u_retire_align``
+   * - ``u_vote_path.u_retire_align``
      - 90,684
      - 21,604
      - 136
      - 100%
      - 0
      - 12,928.5
-   * - ``u_wb_voter``
+   * - ``u_vote_path.u_wb_voter``
      - 24,098
      - 476
      - 4
      - 99.6%
      - 0
      - 2,395.1
-   * - ``u_bus_voter``
+   * - ``u_vote_path.u_bus_voter``
      - 92,818
      - 16,261
      - 327
      - 99.9%
      - 0
      - 11,942.9
-   * - ``u_rollback``
+   * - ``u_vote_path.u_rollback``
      - 44,552
      - 6,945
      - 75
      - 99.6%
      - 0
      - 5,676.9
-   * - ``u_rollback.u_epoch``
+   * - ``u_vote_path.u_rollback.u_epoch``
      - 312
      - 41
      - 3
      - 70.7%
      - 0
      - 42.1
-   * - ``u_rollback.u_read_merge``
+   * - ``u_vote_path.u_rollback.u_read_merge``
      - 22,503
      - 2,621
      - 27
      - 99.9%
      - 0
      - 2,822.6
-   * - ``u_rollback.u_store_hold``
+   * - ``u_vote_path.u_rollback.u_store_hold``
      - 20,994
      - 4,243
      - 40
      - 99.9%
      - 0
      - 2,733.0
-   * - ``u_shadow_state``
+   * - ``u_control.u_shadow_state``
      - 21,639
      - 3,083
      - 112
      - 99.9%
      - 4
      - 4,093.4
-   * - ``u_shadow_state.g_bank[0].u_ram``
+   * - ``u_control.u_shadow_state.g_bank[0].u_ram``
      - 4
      - 0
      - 0
      - n/a
      - 2
      - 550.5
-   * - ``u_shadow_state.g_bank[1].u_ram``
+   * - ``u_control.u_shadow_state.g_bank[1].u_ram``
      - 4
      - 0
      - 0
      - n/a
      - 2
      - 550.5
-   * - ``u_resync``
+   * - ``u_control.u_resync``
      - 1,708
      - 294
      - 11
      - 80.3%
      - 0
      - 234.5
-   * - ``u_resync.u_copy``
+   * - ``u_control.u_resync.u_copy``
      - 308
      - 118
      - 5
      - 88.1%
      - 0
      - 50.1
-   * - ``u_resync.u_cores``
+   * - ``u_control.u_resync.u_cores``
      - 181
      - 23
      - 0
      - 0.0%
      - 0
      - 23.2
-   * - ``u_resync.u_cycle``
+   * - ``u_control.u_resync.u_cycle``
      - 62
      - 11
      - 1
      - 81.8%
      - 0
      - 9.5
-   * - ``u_resync.u_pc_cmp``
+   * - ``u_control.u_resync.u_pc_cmp``
      - 691
      - 66
      - 1
      - 100%
      - 0
      - 86.3
-   * - ``u_mode_pwr``
+   * - ``u_control.u_mode_pwr``
      - 962
      - 153
      - 5
      - 47.1%
      - 0
      - 131.5
-   * - ``u_mode_pwr.u_mode_cmd``
+   * - ``u_control.u_mode_pwr.u_mode_cmd``
      - 97
      - 0
      - 0
      - n/a
      - 0
      - 9.1
-   * - ``u_mode_pwr.u_mode_qch``
+   * - ``u_control.u_mode_pwr.u_mode_qch``
      - 165
      - 30
      - 1
      - 13.3%
      - 0
      - 23.8
-   * - ``u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
+   * - ``u_control.u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
      - 26
      - 4
      - 0
      - 0.0%
      - 0
      - 3.8
-   * - ``u_mode_pwr.u_mode_qch.g_qch[1].u_qch_ctrl``
+   * - ``u_control.u_mode_pwr.u_mode_qch.g_qch[1].u_qch_ctrl``
      - 26
      - 4
      - 0
      - 0.0%
      - 0
      - 3.8
-   * - ``u_mode_pwr.u_mode_qch.g_qch[2].u_qch_ctrl``
+   * - ``u_control.u_mode_pwr.u_mode_qch.g_qch[2].u_qch_ctrl``
      - 26
      - 4
      - 0
      - 0.0%
      - 0
      - 3.8
-   * - ``u_fault_class``
+   * - ``u_control.u_fault_class``
      - 6,055
      - 750
      - 40
      - 97.1%
      - 0
      - 806.4
-   * - ``u_cfg_regs``
+   * - ``u_control.u_cfg_regs``
      - 1,964
      - 199
      - 11
      - 93.5%
      - 0
      - 239.8
-   * - ``u_err_sig``
+   * - ``u_control.u_err_sig``
      - 3,564
      - 565
      - 33
@@ -469,168 +474,168 @@ threshold and is built from flops.
      - Gated
      - Macros
      - Area (um2)
-   * - ``u_input_dist``
+   * - ``u_vote_path.u_input_dist``
      - 8,528
      - 1,219
      - 58
      - 98.4%
      - 0
      - 1,067.9
-   * - ``u_retire_align``
+   * - ``u_vote_path.u_retire_align``
      - 30,100
      - 6,388
      - 88
      - 100%
      - 0
      - 4,221.5
-   * - ``u_wb_voter``
+   * - ``u_vote_path.u_wb_voter``
      - 7,274
      - 142
      - 2
      - 99.3%
      - 0
      - 749.4
-   * - ``u_bus_voter``
+   * - ``u_vote_path.u_bus_voter``
      - 67,150
      - 11,564
      - 315
      - 99.9%
      - 0
      - 8,672.3
-   * - ``u_rollback``
+   * - ``u_vote_path.u_rollback``
      - 34,313
      - 5,502
      - 90
      - 99.4%
      - 0
      - 4,445.6
-   * - ``u_rollback.u_epoch``
+   * - ``u_vote_path.u_rollback.u_epoch``
      - 299
      - 41
      - 3
      - 70.7%
      - 0
      - 41.7
-   * - ``u_rollback.u_read_merge``
+   * - ``u_vote_path.u_rollback.u_read_merge``
      - 18,493
      - 2,586
      - 42
      - 99.8%
      - 0
      - 2,395.3
-   * - ``u_rollback.u_store_hold``
+   * - ``u_vote_path.u_rollback.u_store_hold``
      - 14,965
      - 2,835
      - 40
      - 99.8%
      - 0
      - 1,946.3
-   * - ``u_shadow_state``
+   * - ``u_control.u_shadow_state``
      - 16,692
      - 3,928
      - 138
      - 99.7%
      - 0
      - 2,474.5
-   * - ``u_shadow_state.g_bank[0].u_ram``
+   * - ``u_control.u_shadow_state.g_bank[0].u_ram``
      - 7,910
      - 2,535
      - 65
      - 100%
      - 0
      - 1,204.4
-   * - ``u_resync``
+   * - ``u_control.u_resync``
      - 1,347
      - 230
      - 11
      - 74.8%
      - 0
      - 183.7
-   * - ``u_resync.u_copy``
+   * - ``u_control.u_resync.u_copy``
      - 255
      - 86
      - 5
      - 83.7%
      - 0
      - 39.7
-   * - ``u_resync.u_cores``
+   * - ``u_control.u_resync.u_cores``
      - 179
      - 23
      - 0
      - 0.0%
      - 0
      - 23.0
-   * - ``u_resync.u_cycle``
+   * - ``u_control.u_resync.u_cycle``
      - 62
      - 11
      - 1
      - 81.8%
      - 0
      - 9.5
-   * - ``u_resync.u_pc_cmp``
+   * - ``u_control.u_resync.u_pc_cmp``
      - 385
      - 34
      - 1
      - 100%
      - 0
      - 46.1
-   * - ``u_mode_pwr``
+   * - ``u_control.u_mode_pwr``
      - 956
      - 153
      - 5
      - 47.1%
      - 0
      - 131.1
-   * - ``u_mode_pwr.u_mode_cmd``
+   * - ``u_control.u_mode_pwr.u_mode_cmd``
      - 92
      - 0
      - 0
      - n/a
      - 0
      - 8.7
-   * - ``u_mode_pwr.u_mode_qch``
+   * - ``u_control.u_mode_pwr.u_mode_qch``
      - 164
      - 30
      - 1
      - 13.3%
      - 0
      - 23.7
-   * - ``u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
+   * - ``u_control.u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
      - 26
      - 4
      - 0
      - 0.0%
      - 0
      - 3.8
-   * - ``u_mode_pwr.u_mode_qch.g_qch[1].u_qch_ctrl``
+   * - ``u_control.u_mode_pwr.u_mode_qch.g_qch[1].u_qch_ctrl``
      - 26
      - 4
      - 0
      - 0.0%
      - 0
      - 3.8
-   * - ``u_mode_pwr.u_mode_qch.g_qch[2].u_qch_ctrl``
+   * - ``u_control.u_mode_pwr.u_mode_qch.g_qch[2].u_qch_ctrl``
      - 26
      - 4
      - 0
      - 0.0%
      - 0
      - 3.8
-   * - ``u_fault_class``
+   * - ``u_control.u_fault_class``
      - 5,483
      - 644
      - 35
      - 96.7%
      - 0
      - 715.3
-   * - ``u_cfg_regs``
+   * - ``u_control.u_cfg_regs``
      - 1,992
      - 199
      - 11
      - 93.5%
      - 0
      - 244.4
-   * - ``u_err_sig``
+   * - ``u_control.u_err_sig``
      - 3,336
      - 530
      - 31
@@ -661,23 +666,24 @@ The arrays above the limit measured by ``make synth`` are listed below.
      - Large
      - Small
      - Built as
-   * - ``u_retire_align`` copy storage (``g_core[].g_slot[].g_lane[].entry_q``)
+   * - ``u_vote_path.u_retire_align`` copy storage
+       (``g_core[].g_slot[].g_lane[].entry_q``)
      - 21,120
      - 5,952
      - Flops, exception
-   * - ``u_bus_voter.u_w_lane.slot_q``
+   * - ``u_vote_path.u_bus_voter.u_w_lane.slot_q``
      - 9,280
      - 4,672
      - Flops, exception
-   * - ``u_bus_voter.u_ar_lane.slot_q``
+   * - ``u_vote_path.u_bus_voter.u_ar_lane.slot_q``
      - 4,416
      - 3,904 (below)
      - Flops, exception
-   * - ``u_bus_voter.u_aw_lane.slot_q``
+   * - ``u_vote_path.u_bus_voter.u_aw_lane.slot_q``
      - 4,416
      - 3,904 (below)
      - Flops, exception
-   * - ``u_shadow_state.g_bank[].u_ram`` (128 x 72 large, 64 x 39 small)
+   * - ``u_control.u_shadow_state.g_bank[].u_ram`` (128 x 72 large, 64 x 39 small)
      - 9,216 each
      - 2,496 each
      - Two ``fakeregfile_128x64`` per bank in the large build, flops in the
@@ -708,16 +714,17 @@ so a packed entry array is not split over the ports that read it.
 6. Worst setup paths
 ====================
 
-The ten worst register paths of the large build, one per endpoint, start at
-the ``qreqn_q`` flop of the Q-Channel controller of core 1 and end in the
-retire aligner. In the small build they start at the safe-state flop
-``safe_q`` of ``u_err_sig``, which selects the vote mask in ``u_mode_pwr``, and
-take the same way through the aligner and the writeback voter. The controller decodes ``run_o`` from that flop and the
-synchronized ``QACCEPTn`` and ``QDENY``, and ``u_mode_pwr`` turns it into the
-vote mask of the aligner. The path then takes the aligner's slot decision
-through ``u_wb_voter`` and back into ``u_retire_align``. The table below gives
-the worst paths measured by ``make synth``. Depth is the number of cells after
-the launching flop.
+The ten worst register paths of the large build, one per endpoint, start at the
+``qreqn_q`` flop of the Q-Channel controller of core 1 and end in the retire
+aligner. In the small build they start at the safe-state flop ``safe_q`` of
+``u_control.u_err_sig``, which selects the vote mask in
+``u_control.u_mode_pwr``, and take the same way through the aligner and the
+writeback voter. The controller decodes ``run_o`` from that flop and the
+synchronized ``QACCEPTn`` and ``QDENY``, and ``u_control.u_mode_pwr`` turns it
+into the vote mask of the aligner. The path then takes the aligner's slot
+decision through ``u_vote_path.u_wb_voter`` and back into
+``u_vote_path.u_retire_align``. The table below gives the worst paths measured
+by ``make synth``. Depth is the number of cells after the launching flop.
 
 .. list-table::
    :header-rows: 1
@@ -731,26 +738,27 @@ the launching flop.
    * - Large
      - -82.7 ps
      - 51
-     - ``u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
-     - ``u_retire_align/dec_offset_q[3]`` (also ``[4]`` at -65.7 ps and
-       ``[2]`` at -18.9 ps)
+     - ``u_control/u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
+     - ``u_vote_path/u_retire_align/dec_offset_q[3]`` (also ``[4]`` at
+       -65.7 ps and ``[2]`` at -18.9 ps)
    * - Large
      - -34.6 ps
      - 52
-     - ``u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
-     - ``u_retire_align/forward_q[13]`` (also ``[12]``, ``[4]`` and ``[15]``,
-       down to -7.9 ps)
+     - ``u_control/u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
+     - ``u_vote_path/u_retire_align/forward_q[13]`` (also ``[12]``, ``[4]``
+       and ``[15]``, down to -7.9 ps)
    * - Large
      - -20.2 ps
      - 50
-     - ``u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
-     - Enable of three clock gates of ``u_retire_align``, down to -8.3 ps
+     - ``u_control/u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
+     - Enable of three clock gates of ``u_vote_path.u_retire_align``, down
+       to -8.3 ps
    * - Small
      - +93.8 ps
      - 50
-     - ``u_err_sig/safe_q``
-     - ``u_retire_align/forward_q[15]`` (nine ``forward_q`` bits up to
-       +94.7 ps)
+     - ``u_control/u_err_sig/safe_q``
+     - ``u_vote_path/u_retire_align/forward_q[15]`` (nine ``forward_q`` bits
+       up to +94.7 ps)
 
 The worst path of the large build arrives at 2,548.5 ps against a required
 time of 2,465.8 ps. Its time is spent as follows.
@@ -850,16 +858,16 @@ relative to the instance of ``opk_tmr_top``.
 ---------------------------
 
 The configuration registers of the interface specification (section 12) are
-held in ``u_cfg_regs`` of ``opk_tmr_top`` as one packed ``opk_ctrl_t`` flop
-vector, ``ctrl_q`` (118 bits), and one odd-parity flop per register,
-``parity_q`` (12 bits). Both are loaded only by a register write and by reset,
-so a value deposited on one of their bits by a testbench stays until the
-register is next written. The parity of every register is compared with its
+held in ``u_control.u_cfg_regs`` of ``opk_tmr_top`` as one packed
+``opk_ctrl_t`` flop vector, ``ctrl_q`` (118 bits), and one odd-parity flop per
+register, ``parity_q`` (12 bits). Both are loaded only by a register write and
+by reset, so a value deposited on one of their bits by a testbench stays until
+the register is next written. The parity of every register is compared with its
 field in every cycle. A single upset bit in either vector sets
-``u_cfg_regs.parity_error_q`` at the next clock edge, and ``safe_state_o``
-rises one edge later. With the fault-code FIFO empty, the CFG_PARITY code is
-shown on ``fcu_valid_o`` two edges after ``parity_error_q`` rises. The
-following table gives the bits of both vectors.
+``u_control.u_cfg_regs.parity_error_q`` at the next clock edge, and
+``safe_state_o`` rises one edge later. With the fault-code FIFO empty, the
+CFG_PARITY code is shown on ``fcu_valid_o`` two edges after ``parity_error_q``
+rises. The following table gives the bits of both vectors.
 
 .. list-table::
    :header-rows: 1
@@ -907,11 +915,12 @@ following table gives the bits of both vectors.
 
 A parity flop holds the XNOR of its field bits, so the field and its parity bit
 together hold an odd number of ones. A testbench upsets a field bit by
-depositing the inverse of ``u_cfg_regs.ctrl_q[i]`` and a parity bit by
-depositing the inverse of ``u_cfg_regs.parity_q[j]``, between two clock edges
-in which the register is not written. The paths are relative to the instance of
-``opk_tmr_top``. After synthesis both vectors keep their names in the
-hierarchical netlist (``u_cfg_regs/ctrl_q[39]`` is bit 1 of HANG_TIME).
+depositing the inverse of ``u_control.u_cfg_regs.ctrl_q[i]`` and a parity bit
+by depositing the inverse of ``u_control.u_cfg_regs.parity_q[j]``, between two
+clock edges in which the register is not written. The paths are relative to the
+instance of ``opk_tmr_top``. After synthesis both vectors keep their names in
+the hierarchical netlist (``u_control/u_cfg_regs/ctrl_q[39]`` is bit 1 of
+HANG_TIME).
 
 8.2 Shadow state
 ----------------
@@ -920,9 +929,10 @@ Every shadow word is checked when it is used, so an upset is reported only at
 the next write, close, rollback or restore read of that word. The mcycle word
 is used in every cycle in which the leading voting core runs, which makes it
 the word of choice for a test. Its two code slots are the flops
-``u_shadow_state.u_csr.g_word[8].g_on.u_word.slot_q[0]`` and ``slot_q[1]``
-(index 8 is ``OPK_CSR_MCYCLE``). Each slot holds one SEC-DED codeword, data in
-the low bits and check bits above, with the widths in the following table.
+``u_control.u_shadow_state.u_csr.g_word[8].g_on.u_word.slot_q[0]`` and
+``slot_q[1]`` (index 8 is ``OPK_CSR_MCYCLE``). Each slot holds one SEC-DED
+codeword, data in the low bits and check bits above, with the widths in the
+following table.
 
 ==========  ======  =====  ======
 Build       Code    Data   Check
@@ -939,38 +949,39 @@ must have been written once since reset, which it is after the first cycle in
 which the released cores run.
 
 Inverting one bit of the live slot between two clock edges raises
-``u_shadow_state.ecc_corr_q`` at the next edge at which mcycle steps. The
-corrected value is stepped and written back, so one ECC_CORR code follows and
-the pair falls, because ECC_CORR is set in SIGNAL_MASK after reset. Inverting
-two bits of the live slot raises ``u_shadow_state.ecc_uncorr_q`` instead,
-which queues one ECC_UNCORR code and requests the safe state. The code flag
-word of the same instance (``flag_q``) is checked at the same steps, and an
-upset in it is reported in the same way.
+``u_control.u_shadow_state.ecc_corr_q`` at the next edge at which mcycle steps.
+The corrected value is stepped and written back, so one ECC_CORR code follows
+and the pair falls, because ECC_CORR is set in SIGNAL_MASK after reset.
+Inverting two bits of the live slot raises
+``u_control.u_shadow_state.ecc_uncorr_q`` instead, which queues one ECC_UNCORR
+code and requests the safe state. The code flag word of the same instance
+(``flag_q``) is checked at the same steps, and an upset in it is reported in
+the same way.
 
-The register banks (``u_shadow_state.g_bank[b].u_ram``) and their flags
-(``u_shadow_state.u_reg_flags.flag_q[r]``) are checked only when a register is
-written or restored, so they suit a test that upsets a register and then
-starts a resynchronization.
+The register banks (``u_control.u_shadow_state.g_bank[b].u_ram``) and their
+flags (``u_control.u_shadow_state.u_reg_flags.flag_q[r]``) are checked only
+when a register is written or restored, so they suit a test that upsets a
+register and then starts a resynchronization.
 
 8.3 Self-test compare
 ---------------------
 
 A self test passes only if the compare of its voter lane flags exactly the
 tested core and bit. The compare result is held in the flop
-``capture_test_ok_q`` of each bus lane (``u_bus_voter.u_aw_lane``,
+``capture_test_ok_q`` of each bus lane (``u_vote_path.u_bus_voter.u_aw_lane``,
 ``u_w_lane``, ``u_ar_lane`` and ``u_iack_lane``) and is the combinational
-``u_wb_voter.st_ok[l]`` for retire lane l. Neither is read outside a self-test
-report, so forcing either low leaves normal voting unchanged.
+``u_vote_path.u_wb_voter.st_ok[l]`` for retire lane l. Neither is read outside
+a self-test report, so forcing either low leaves normal voting unchanged.
 
-A test forces ``u_bus_voter.u_iack_lane.capture_test_ok_q`` to 0 before it
-writes a non-zero SELF_TEST_RATE. The first IACK test after reset then misses
-at walk position (0, 0), which gives one SELF_TEST code with core 0, lane IACK
-(5) and first_bit 0, requests the safe state and drives the pair low. Forcing
-``u_wb_voter.st_ok`` to 0 makes the first retire-lane test miss instead, which
-in the large build is RET0 or RET1, whichever is tested first. Forcing one bit
-``st_ok[l]`` makes only retire lane l miss. A testbench that
-prefers a deposit to a force can clear ``capture_test_ok_q`` in the cycle after
-the capture of a test, when ``capture_valid_q`` is set and
+A test forces ``u_vote_path.u_bus_voter.u_iack_lane.capture_test_ok_q`` to 0
+before it writes a non-zero SELF_TEST_RATE. The first IACK test after reset
+then misses at walk position (0, 0), which gives one SELF_TEST code with core
+0, lane IACK (5) and first_bit 0, requests the safe state and drives the pair
+low. Forcing ``u_vote_path.u_wb_voter.st_ok`` to 0 makes the first retire-lane
+test miss instead, which in the large build is RET0 or RET1, whichever is
+tested first. Forcing one bit ``st_ok[l]`` makes only retire lane l miss. A
+testbench that prefers a deposit to a force can clear ``capture_test_ok_q`` in
+the cycle after the capture of a test, when ``capture_valid_q`` is set and
 ``capture_source_q`` is ``ReportSelfTest``.
 
 9. Store-hold buffer
@@ -1201,7 +1212,7 @@ below gives the worst path of each group.
    * - Any flop of the epoch unit
      - +1,342.0 ps
      - +1,392.1 ps
-     - ``u_resync.quiet_q``
+     - ``u_control.u_resync.quiet_q``
    * - Any path into the epoch unit
      - +1,192.0 ps
      - +1,155.3 ps
@@ -1209,7 +1220,7 @@ below gives the worst path of each group.
    * - Any flop of the rollback unit
      - +494.6 ps
      - +520.1 ps
-     - ``u_resync.quiet_q`` (large), ``m_ar_valid_o`` (small)
+     - ``u_control.u_resync.quiet_q`` (large), ``m_ar_valid_o`` (small)
    * - Any path into the rollback unit
      - +833.1 ps
      - +739.3 ps
@@ -1990,8 +2001,8 @@ The following items are open.
        into ``u_retire_align``, is covered only by the timing of ``make
        synth`` before layout.
    * - Top level
-     - The Q-Channel synchronizer and the glue logic of ``opk_tmr_top`` are
-       not part of any unit and were not laid out. No unit was assembled into
+     - The Q-Channel synchronizer and the glue logic of ``opk_vote_path``
+       and ``opk_control`` are not part of any unit and were not laid out. No unit was assembled into
        a layout of the whole block.
    * - Large build
      - Not run. Its shadow banks use ``fakeregfile_128x64``, which the

@@ -2031,9 +2031,13 @@ epoch.
   retire-lane mismatch that an open rollback holds back keeps ``idle_o`` low
   in the cycle after it is taken, as the same mismatch on a bus lane does.
 * ``opk_tmr_top``: instantiates the three units. The release, mode and
-  safe-halt glue of the top move into ``opk_mode_pwr`` and ``opk_resync``,
-  and the Q-Channel synchronizer stays in the top. ``settled_i`` is the AND of the aligner, writeback voter and
-  bus voter being idle and the classifier's ``idle_o``.
+  safe-halt glue of the top move into ``opk_mode_pwr`` and ``opk_resync``.
+  The top holds two instances, the vote path ``u_vote_path``
+  (``opk_vote_path``) with the input distributor, the aligner, both voters
+  and the rollback unit, and the control part ``u_control``
+  (``opk_control``) with every other unit and the Q-Channel synchronizer.
+  ``settled_i`` is the AND of the aligner, writeback voter and bus voter
+  being idle and the classifier's ``idle_o``.
 * ``opk_bus_voter``: ``idle_o`` is high when no AW burst waits for its W beats
   and every lane is idle. A lane is idle when it holds no undecided or open
   slot, its voted output register is empty and no close or charge report is

@@ -36,4 +36,6 @@ rtl/opk_qch_ctrl.sv
 rtl/opk_mode_pwr.sv
 rtl/opk_mode_cmd.sv
 rtl/opk_mode_qch.sv
+rtl/opk_vote_path.sv
+rtl/opk_control.sv
 rtl/opk_tmr_top.sv

@@ -12,19 +12,20 @@ from pathlib import Path
 
 TOP = "opk_tmr_top"
 UNITS = [
-    "u_input_dist", "u_retire_align", "u_wb_voter", "u_bus_voter", "u_rollback",
-    "u_shadow_state", "u_resync", "u_mode_pwr", "u_fault_class", "u_cfg_regs",
-    "u_err_sig",
+    "u_vote_path.u_input_dist", "u_vote_path.u_retire_align", "u_vote_path.u_wb_voter",
+    "u_vote_path.u_bus_voter", "u_vote_path.u_rollback", "u_control.u_shadow_state",
+    "u_control.u_resync", "u_control.u_mode_pwr", "u_control.u_fault_class",
+    "u_control.u_cfg_regs", "u_control.u_err_sig",
 ]
 FLOP_BITS_LIMIT = 4096
 # Slot rings read at the decision slot and at the close slot in the same
 # cycle. The RAM macro has one read port, so they stay in flops.
 TWO_READ_RING = "read at the decision and the close slot in one cycle, macro has one read port"
 FLOP_ARRAY_EXCEPTIONS = {
-    ("u_retire_align", "g_core[].g_slot[].g_lane[].entry_q"): TWO_READ_RING,
-    ("u_bus_voter", "u_aw_lane.slot_q"):                      TWO_READ_RING,
-    ("u_bus_voter", "u_ar_lane.slot_q"):                      TWO_READ_RING,
-    ("u_bus_voter", "u_w_lane.slot_q"):                       TWO_READ_RING,
+    ("u_vote_path.u_retire_align", "g_core[].g_slot[].g_lane[].entry_q"): TWO_READ_RING,
+    ("u_vote_path.u_bus_voter", "u_aw_lane.slot_q"):                      TWO_READ_RING,
+    ("u_vote_path.u_bus_voter", "u_ar_lane.slot_q"):                      TWO_READ_RING,
+    ("u_vote_path.u_bus_voter", "u_w_lane.slot_q"):                       TWO_READ_RING,
 }
 MACRO = "fakeregfile_128x64"
 MACRO_BITS = 128 * 64
@@ -51,8 +52,10 @@ def instances(modules, module, path=""):
 
 
 def unit_of(path):
-    head = path.split(".")[0] if path else ""
-    return head if head in UNITS else "(top level)"
+    for unit in UNITS:
+        if path == unit or path.startswith(unit + "."):
+            return unit
+    return "(top level)"
 
 
 def bit_names(module):

@@ -10,6 +10,8 @@ from collections import defaultdict
 
 ICG = "ICGx1_ASAP7_75t_R"
 TOP = "opk_tmr_top"
+# The units sit below these two instances, whose own glue counts as top
+HALVES = ("u_vote_path", "u_control")
 
 
 def is_flop(kind):
@@ -37,7 +39,9 @@ def walk(modules, name, free, unit, rows):
                 for index, bit in enumerate(bits):
                     if bit in free:
                         child_free.add(ports[port]["bits"][index])
-            child_unit = cell_name if unit == "top" else unit
+            child_unit = unit
+            if unit == "top" and cell_name not in HALVES:
+                child_unit = cell_name
             walk(modules, kind, child_free, child_unit, rows)
 
 

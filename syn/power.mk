@@ -67,21 +67,21 @@ $(POWER_DIR)/cells.v: $(SYNTH_LIBS)
 # if the number of rewritten references changes.
 POWER_TB_DIR    := $(POWER_DIR)/tb
 POWER_TB_REWRITE := \
-  -e 's/dut\.u_cfg_regs\.\(parity_q\|ctrl_q\)\[index\] <= !dut\.u_cfg_regs\.\(parity_q\|ctrl_q\)\[index\];/begin end/' \
-  -e 's/dut\.u_cfg_regs\.parity_error_q/1'"'"'b0/g' \
-  -e 's/word = dut\.u_shadow_state\.u_csr\.g_word\[8\]\.g_on\.u_word\.slot_q\[slot\];/word = '"'"'0;/' \
-  -e 's/dut\.u_shadow_state\.u_csr\.g_word\[8\]\.g_on\.u_word\.slot_q\[slot\] <= word;/;/' \
-  -e 's/force dut\.u_bus_voter\.u_iack_lane\.capture_test_ok_q = 1'"'"'b0;/;/' \
-  -e 's/release dut\.u_bus_voter\.u_iack_lane\.capture_test_ok_q;/;/'
+  -e 's/dut\.u_control\.u_cfg_regs\.\(parity_q\|ctrl_q\)\[index\] <= !dut\.u_control\.u_cfg_regs\.\(parity_q\|ctrl_q\)\[index\];/begin end/' \
+  -e 's/dut\.u_control\.u_cfg_regs\.parity_error_q/1'"'"'b0/g' \
+  -e 's/word = dut\.u_control\.u_shadow_state\.u_csr\.g_word\[8\]\.g_on\.u_word\.slot_q\[slot\];/word = '"'"'0;/' \
+  -e 's/dut\.u_control\.u_shadow_state\.u_csr\.g_word\[8\]\.g_on\.u_word\.slot_q\[slot\] <= word;/;/' \
+  -e 's/force dut\.u_vote_path\.u_bus_voter\.u_iack_lane\.capture_test_ok_q = 1'"'"'b0;/;/' \
+  -e 's/release dut\.u_vote_path\.u_bus_voter\.u_iack_lane\.capture_test_ok_q;/;/'
 
 $(POWER_TB_DIR)/opk_tb_top.sv: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_TB_REGS_HEADER)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@cp dv/tb/*.sv dv/tb/*.svh $(@D)
-	@count=$$(grep -c -E 'dut\.(u_cfg_regs\.(parity|ctrl)|u_shadow_state\.u_csr|u_bus_voter\.u_iack_lane)' \
+	@count=$$(grep -c -E 'dut\.(u_control\.u_cfg_regs\.(parity|ctrl)|u_control\.u_shadow_state\.u_csr|u_vote_path\.u_bus_voter\.u_iack_lane)' \
 	  $(@D)/opk_tb_regtests.svh); \
 	  test "$$count" -eq 13 || { echo "gate-level testbench: $$count lines to rewrite, 13 expected"; exit 1; }
 	@sed -i $(POWER_TB_REWRITE) $(@D)/opk_tb_regtests.svh
-	@! grep -n -E 'dut\.(u_cfg_regs\.(parity|ctrl)|u_shadow_state\.u_csr|u_bus_voter\.u_iack_lane)' \
+	@! grep -n -E 'dut\.(u_control\.u_cfg_regs\.(parity|ctrl)|u_control\.u_shadow_state\.u_csr|u_vote_path\.u_bus_voter\.u_iack_lane)' \
 	  $(@D)/opk_tb_regtests.svh || { echo "gate-level testbench: references left"; exit 1; }
 
 # The netlist takes the place of the RTL, so only the packages are read from

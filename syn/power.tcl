@@ -7,8 +7,10 @@ set scope   opk_tb_top/dut
 set out_dir $::env(POWER_OUT)
 set window  $::env(POWER_WINDOW)
 set units {
-  u_input_dist u_retire_align u_wb_voter u_bus_voter u_rollback
-  u_shadow_state u_resync u_mode_pwr u_fault_class u_cfg_regs u_err_sig
+  u_vote_path/u_input_dist u_vote_path/u_retire_align u_vote_path/u_wb_voter
+  u_vote_path/u_bus_voter u_vote_path/u_rollback
+  u_control/u_shadow_state u_control/u_resync u_control/u_mode_pwr
+  u_control/u_fault_class u_control/u_cfg_regs u_control/u_err_sig
 }
 
 suppress_msg 1212
@@ -80,7 +82,8 @@ foreach group $groups {
 foreach unit $units {
   lassign [sta::instance_power [get_cells $unit] [sta::cmd_scene]] \
     internal switching leakage total
-  puts [format "unit %-14s %.4e %.4e %.4e %.4e" $unit $internal $switching $leakage $total]
+  puts [format "unit %-14s %.4e %.4e %.4e %.4e" [file tail $unit] $internal $switching $leakage \
+    $total]
 }
 
 puts [format "window %-7s dynamic %8.4f mW  leakage %7.4f mW  annotated %d of %d pins (%.2f %%)" \
@@ -130,7 +133,7 @@ foreach pin [get_pins -hierarchical */CLK] {
   set group top
   foreach unit $units {
     if {[string match $unit/* $name]} {
-      set group $unit
+      set group [file tail $unit]
     }
   }
   foreach part $parts {

@@ -56,14 +56,14 @@ proc worst {name args} {
     [get_full_name [get_property $path_end endpoint]]]
 }
 
-set ar_lane    [registers "u_bus_voter/u_ar_lane.*"]
-set ar_forward [data_pins [registers "u_bus_voter/u_ar_lane.forward_q*"]]
-set r_buffer   [data_pins [registers "u_input_dist/u_r_buf.entry_q*"]]
-set head       [registers "u_rollback/u_store_hold/head_q*"]
-set owed       [data_pins [registers "u_rollback/u_store_hold/owed_q*"]]
-set epoch      [registers "u_rollback/u_epoch/*"]
-set rollback   [registers "u_rollback/*"]
-set ar_ready   [get_pins u_rollback/s_ar_ready_o]
+set ar_lane    [registers "u_vote_path/u_bus_voter/u_ar_lane.*"]
+set ar_forward [data_pins [registers "u_vote_path/u_bus_voter/u_ar_lane.forward_q*"]]
+set r_buffer   [data_pins [registers "u_vote_path/u_input_dist/u_r_buf.entry_q*"]]
+set head       [registers "u_vote_path/u_rollback/u_store_hold/head_q*"]
+set owed       [data_pins [registers "u_vote_path/u_rollback/u_store_hold/owed_q*"]]
+set epoch      [registers "u_vote_path/u_rollback/u_epoch/*"]
+set rollback   [registers "u_vote_path/u_rollback/*"]
+set ar_ready   [get_pins u_vote_path/u_rollback/s_ar_ready_o]
 
 # ----------------------------------------------------------------------------
 # Groups

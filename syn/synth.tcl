@@ -14,8 +14,8 @@ set top      opk_tmr_top
 set platform $::env(FLOW_HOME)/platforms/asap7
 set seq_lib  [lsearch -inline $cell_libs *SEQ*]
 set units {
-  u_input_dist u_retire_align u_wb_voter u_bus_voter u_rollback
-  u_shadow_state u_resync u_mode_pwr u_fault_class u_cfg_regs u_err_sig
+  u_vote_path {u_input_dist u_retire_align u_wb_voter u_bus_voter u_rollback}
+  u_control   {u_shadow_state u_resync u_mode_pwr u_fault_class u_cfg_regs u_err_sig}
 }
 set parts {
   opk_ram_1r1w opk_store_hold opk_read_merge opk_epoch opk_resync_copy
@@ -42,11 +42,18 @@ hierarchy -check -top $top
 # Unit boundaries
 # ----------------------------------------------------------------------------
 
-# Units, RAM wrappers and the named parts of the sequence units keep their
-# own module so that flops can be counted per unit. Everything else below a
-# unit is flattened into it.
-foreach unit $units {
-  setattr -mod -set keep_hierarchy 1 $top/$unit %M
+# The vote path and the control part, their units, the RAM wrappers and the
+# named parts of the sequence units keep their own module so that flops can
+# be counted per unit. Everything else below a unit is flattened into it.
+foreach {half names} $units {
+  set module [lindex [tee -q -s result.string select -list-mod $top/$half %M] 0]
+  if { $module eq "" } {
+    error "no instance $half in $top"
+  }
+  setattr -mod -set keep_hierarchy 1 $module
+  foreach unit $names {
+    setattr -mod -set keep_hierarchy 1 $module/$unit %M
+  }
 }
 foreach part $parts {
   setattr -mod -set keep_hierarchy 1 t:${part}* %M

@@ -578,23 +578,23 @@
         "%s ctrl_q[%0d]", flop.name, index);
     upset_cycle = regs_edges + 6;
     wait_cycle(upset_cycle);
-    if (safe_state || fcu_valid || dut.u_cfg_regs.parity_error_q || !err_p == !err_n)
+    if (safe_state || fcu_valid || dut.u_control.u_cfg_regs.parity_error_q || !err_p == !err_n)
       fail($sformatf("before the upset of %s", what), "healthy block", $sformatf(
            "safe %b fcu_valid %b parity error %b pair %b%b", safe_state, fcu_valid,
-           dut.u_cfg_regs.parity_error_q, err_p, err_n));
+           dut.u_control.u_cfg_regs.parity_error_q, err_p, err_n));
     fault_inject_cycle = cycle;
-    if (parity_bit) dut.u_cfg_regs.parity_q[index] <= !dut.u_cfg_regs.parity_q[index];
-    else dut.u_cfg_regs.ctrl_q[index] <= !dut.u_cfg_regs.ctrl_q[index];
+    if (parity_bit) dut.u_control.u_cfg_regs.parity_q[index] <= !dut.u_control.u_cfg_regs.parity_q[index];
+    else dut.u_control.u_cfg_regs.ctrl_q[index] <= !dut.u_control.u_cfg_regs.ctrl_q[index];
     if (parity_bit) hit($sformatf("parity.%s.parity_bit", flop.name));
     else hit($sformatf("parity.%s.field_bit", flop.name));
 
     // Flag at the next edge, safe state and error pair one edge later, code
     // on the collection port two edges after the flag
     wait_cycle(upset_cycle + 1);
-    if (!dut.u_cfg_regs.parity_error_q || safe_state || fcu_valid)
+    if (!dut.u_control.u_cfg_regs.parity_error_q || safe_state || fcu_valid)
       fail($sformatf("one edge after the upset of %s", what),
            "parity error flagged, safe state low, no code", $sformatf(
-           "parity error %b safe %b fcu_valid %b", dut.u_cfg_regs.parity_error_q, safe_state,
+           "parity error %b safe %b fcu_valid %b", dut.u_control.u_cfg_regs.parity_error_q, safe_state,
            fcu_valid));
     wait_cycle(upset_cycle + 2);
     if (!safe_state || err_p || err_n || mode != OPK_MODE_SAFE)
@@ -627,9 +627,9 @@
              cycle, rdata);
     repeat (20) @(posedge clk);
     #1;
-    if (!dut.u_cfg_regs.parity_error_q || !safe_state)
+    if (!dut.u_control.u_cfg_regs.parity_error_q || !safe_state)
       fail($sformatf("after a rewrite following the upset of %s", what), "flag and safe state kept",
-           $sformatf("parity error %b safe %b", dut.u_cfg_regs.parity_error_q, safe_state));
+           $sformatf("parity error %b safe %b", dut.u_control.u_cfg_regs.parity_error_q, safe_state));
     void'(check_parity_codes(what, 1));
   endtask
 
@@ -838,10 +838,10 @@
     fault_inject_cycle = cycle;
     for (int slot = 0; slot < 2; slot++) begin
       logic [EccCodeW-1:0] word;
-      word = dut.u_shadow_state.u_csr.g_word[8].g_on.u_word.slot_q[slot];
+      word = dut.u_control.u_shadow_state.u_csr.g_word[8].g_on.u_word.slot_q[slot];
       word[first] = !word[first];
       if (double_error) word[second] = !word[second];
-      dut.u_shadow_state.u_csr.g_word[8].g_on.u_word.slot_q[slot] <= word;
+      dut.u_control.u_shadow_state.u_csr.g_word[8].g_on.u_word.slot_q[slot] <= word;
     end
     hit($sformatf("ecc.%s", kind.name()));
 
@@ -908,7 +908,7 @@
                          int'(position[7:0]));
 
     reg_expect(self_test_addr(int'(OPK_LANE_IACK)), position, 1);
-    force dut.u_bus_voter.u_iack_lane.capture_test_ok_q = 1'b0;
+    force dut.u_vote_path.u_bus_voter.u_iack_lane.capture_test_ok_q = 1'b0;
     if (safe_state || codes.size() != 0 || fcu_valid || !err_p == !err_n)
       fail("before the self-test miss", "healthy block", $sformatf(
            "safe %b codes %0d fcu_valid %b pair %b%b", safe_state, codes.size(), fcu_valid, err_p,
@@ -927,7 +927,7 @@
     end
     if (found < 0) begin
       fail("after the forced IACK miss", code_text(expected), "no code");
-      release dut.u_bus_voter.u_iack_lane.capture_test_ok_q;
+      release dut.u_vote_path.u_bus_voter.u_iack_lane.capture_test_ok_q;
       regs_done = 1;
       return;
     end
@@ -950,7 +950,7 @@
       fail("STATUS after the forced IACK miss", "mode 2 and the safe bit", $sformatf("%h", rdata));
     reg_expect(self_test_addr(int'(OPK_LANE_IACK)), position);
     check_walk_held("in the safe state after the miss");
-    release dut.u_bus_voter.u_iack_lane.capture_test_ok_q;
+    release dut.u_vote_path.u_bus_voter.u_iack_lane.capture_test_ok_q;
     regs_done = 1;
   endtask
 

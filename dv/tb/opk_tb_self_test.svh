@@ -90,23 +90,23 @@
   // Compare upset points
   task automatic stuck_force(int lane);
     case (lane)
-      0:       force dut.u_wb_voter.st_ok[0] = 1'b0;
-      1:       force dut.u_wb_voter.st_ok[Lanes-1] = 1'b0;
-      2:       force dut.u_bus_voter.u_aw_lane.capture_test_ok_q = 1'b0;
-      3:       force dut.u_bus_voter.u_w_lane.capture_test_ok_q = 1'b0;
-      4:       force dut.u_bus_voter.u_ar_lane.capture_test_ok_q = 1'b0;
-      default: force dut.u_bus_voter.u_iack_lane.capture_test_ok_q = 1'b0;
+      0:       force dut.u_vote_path.u_wb_voter.st_ok[0] = 1'b0;
+      1:       force dut.u_vote_path.u_wb_voter.st_ok[Lanes-1] = 1'b0;
+      2:       force dut.u_vote_path.u_bus_voter.u_aw_lane.capture_test_ok_q = 1'b0;
+      3:       force dut.u_vote_path.u_bus_voter.u_w_lane.capture_test_ok_q = 1'b0;
+      4:       force dut.u_vote_path.u_bus_voter.u_ar_lane.capture_test_ok_q = 1'b0;
+      default: force dut.u_vote_path.u_bus_voter.u_iack_lane.capture_test_ok_q = 1'b0;
     endcase
   endtask
 
   task automatic stuck_release(int lane);
     case (lane)
-      0:       release dut.u_wb_voter.st_ok[0];
-      1:       release dut.u_wb_voter.st_ok[Lanes-1];
-      2:       release dut.u_bus_voter.u_aw_lane.capture_test_ok_q;
-      3:       release dut.u_bus_voter.u_w_lane.capture_test_ok_q;
-      4:       release dut.u_bus_voter.u_ar_lane.capture_test_ok_q;
-      default: release dut.u_bus_voter.u_iack_lane.capture_test_ok_q;
+      0:       release dut.u_vote_path.u_wb_voter.st_ok[0];
+      1:       release dut.u_vote_path.u_wb_voter.st_ok[Lanes-1];
+      2:       release dut.u_vote_path.u_bus_voter.u_aw_lane.capture_test_ok_q;
+      3:       release dut.u_vote_path.u_bus_voter.u_w_lane.capture_test_ok_q;
+      4:       release dut.u_vote_path.u_bus_voter.u_ar_lane.capture_test_ok_q;
+      default: release dut.u_vote_path.u_bus_voter.u_iack_lane.capture_test_ok_q;
     endcase
   endtask
 

@@ -26,7 +26,7 @@ TOP_BUILD_JOBS ?= $(shell jobs=$(or $(JOBS),4); [ $$jobs -gt 4 ] && echo $$((job
 #   WIDTHTRUNC/WIDTHEXPAND  records are carried at the widest build and cut at the ports
 #   UNUSEDSIGNAL            clock-enable and some APB outputs of the DUT are not read
 #   BLKSEQ, SYNCASYNCNET    class-based engines are clocked from plain always blocks
-#   UNOPTFLAT               the record loop through u_input_dist.lead, which the DFG
+#   UNOPTFLAT               the record loop through u_vote_path.u_input_dist.lead, which the DFG
 #                           optimization would otherwise split
 # Modules are not inlined and the C++ files are not grouped, so a mutant copy,
 # which starts from a copy of the object folder of make test, recompiles only

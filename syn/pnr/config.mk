@@ -3,7 +3,8 @@
 # ============================================================================
 
 # Set by syn/pnr.mk: PNR_REPO, PNR_BUILD (large or small), PNR_UNIT (instance
-# name below opk_tmr_top, such as u_fault_class)
+# name of a unit in the vote path or the control part of opk_tmr_top, such
+# as u_fault_class)
 
 PNR_FILE_LIST := $(PNR_REPO)/rtl/opk_$(PNR_BUILD).f
 

@@ -4,9 +4,13 @@
 
 set top      $::env(DESIGN_NAME)
 set instance $::env(PNR_UNIT)
-set module   [lindex [tee -q -s result.string select -list-mod $top/$instance %M] 0]
-if { $module eq "" } {
-  error "no instance $instance in $top"
+
+# Units sit one level down, in the vote path or in the control part
+set halves "$top/u_vote_path $top/u_control %u %M"
+set found  [tee -q -s result.string select -list-mod {*}$halves */$instance %i %M]
+set module [lindex $found 0]
+if { [llength $found] != 1 || [string match Warning* $module] } {
+  error "no instance $instance in the vote path or the control part of $top"
 }
 
 # Drop the rest of the top and give the unit the flow's design name. Both

@@ -18,7 +18,7 @@ blackbox opk_input_dist* opk_retire_align* opk_wb_voter* opk_bus_voter* opk_shad
 prep -top opk_tmr_top -flatten
 
 [match opk_tmr_top]
-gold-nomatch lane_rpt,u_fault_class.rpt_i,u_fault_class.rpt
+gold-nomatch u_control.lane_rpt,u_control.u_fault_class.rpt_i,u_control.u_fault_class.rpt
 
 [strategy sat]
 use sat
