@@ -1241,7 +1241,7 @@ full TMR retire rate, on both builds.
 The netlist takes the place of the RTL below the top-level testbench, which is
 compiled by Verilator. Icarus Verilog 13 was tried for the whole testbench and
 stops at the first named struct literal of the package, so it serves only the
-reset check of section 11.4. The cell models are written by Yosys
+reset check of section 11.5. The cell models are written by Yosys
 ``read_liberty`` from the same Liberty files as synthesis. The clock gate
 ``ICGx1_ASAP7_75t_R`` is described by a state table, which Yosys does not
 read, and the register file macro ``fakeregfile_128x64`` of the large build
@@ -1732,8 +1732,12 @@ Each unit runs through the stock flow from synthesis to the final report,
 without the GDS merge. The flow elaborates the whole top from the file list of
 the build, so that the unit gets the parameters and types of that build. The
 synthesis hook ``syn/pnr/unit.tcl`` then keeps the unit's module only and gives
-it the flow's design name, ``opk_tmr_top``. The settings of
-``syn/pnr/config.mk`` that differ from the platform defaults are listed below.
+it the flow's design name, ``opk_tmr_top``. A unit below another unit is named
+by its instance path (``u_bus_voter.u_w_lane``). A unit whose sub-instances
+are laid out on their own has them cut out by the hook, and their ports
+become ports of the unit, except those that only pass on a unit input or a
+constant. The settings of ``syn/pnr/config.mk`` that differ from the platform
+defaults are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1757,8 +1761,12 @@ it the flow's design name, ``opk_tmr_top``. The settings of
    * - ``MACRO_PLACE_HALO``
      - 2 um, 2 um
      -
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - 4,096 (4,672 for ``u_bus_voter.u_w_lane``)
+     - The W slot array is an exception of section 5
    * - ``CORE_UTILIZATION``
-     - 50% (45% for ``u_bus_voter`` and ``u_retire_align``)
+     - 50% (45% for ``u_retire_align`` and the AW, W and AR lanes of
+       ``u_bus_voter``)
      - Per-unit value in ``syn/pnr/config.mk``
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
@@ -1771,7 +1779,196 @@ The flow's synthesis has no clock-gating step, so every enabled flop keeps its
 hold multiplexer. A unit therefore has more cells than its row in section 4,
 where ``make synth`` places the flops behind ``ICGx1`` cells.
 
-11.2 Constraints
+11.2 Unit sizes
+---------------
+
+A unit is laid out at the size of its build when it has at most 40,000 cells
+after the flow's synthesis step. A larger unit must run at reduced sizes set
+by its parameters (fewer slots, entries or outstanding transactions, never a
+narrower compare), with the logic depth of the shipped build. Where no such
+configuration exists, the unit is laid out as its sub-instances at full size,
+each below the limit. The cell counts
+in this section are those of the flow's synthesis report. The longest path is
+the longest chain of cells between flops and ports in the synthesized netlist,
+as found by Yosys ``ltp`` with the flops and clock gates left out
+(``syn/pnr/depth.tcl``).
+
+``make pnr_synth`` runs the synthesis step alone for every unit of
+``PNR_UNITS``, reports its cells and longest path, and fails on a unit above
+``PNR_CELL_LIMIT`` (40,000). The full flow of ``make pnr`` reuses its
+netlist. The flow's own make does not track the hook, the configuration or the
+SDC, so the output of an earlier run of the unit is removed before the
+synthesis step starts. The units of the bus voter
+measured by ``make pnr_synth`` on the small build are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 12 18
+
+   * - Unit
+     - Size
+     - Cells
+     - Longest path (cells)
+   * - ``u_bus_voter``
+     - Voted master, burst queue and outstanding counts, lanes cut out
+     - 651
+     - 11
+   * - ``u_bus_voter.u_aw_lane``
+     - 16 slots per core, 61-bit records
+     - 26,962
+     - 21
+   * - ``u_bus_voter.u_w_lane``
+     - 16 slots per core, 73-bit records
+     - 32,365
+     - 21
+   * - ``u_bus_voter.u_ar_lane``
+     - 16 slots per core, 61-bit records
+     - 26,962
+     - 21
+   * - ``u_bus_voter.u_iack_lane``
+     - 16 slots per core, 5-bit records
+     - 5,110
+     - 17
+
+Every lane unit has the parameters of the small build. The voter's tie-offs
+and unused lane outputs (the constant readies of the IACK lane, the decision
+outputs of the W, AR and IACK lanes) are ports of a lane unit, so each lane
+unit has slightly more cells than the same lane inside the whole voter (W lane
+32,365 against 31,891).
+
+The other units run whole at the size of the build. Two of them are above
+the limit after the flow's synthesis, although they are below it in ``make
+synth``, and have no reduced configuration yet (section 11.6).
+
+11.2.1 Bus voter
+~~~~~~~~~~~~~~~~
+
+The whole bus voter has 93,698 cells after the flow's synthesis step, run by
+hand with the lanes left in place, against 67,150 in ``make synth`` (section
+4), where the enabled flops are placed behind ``ICGx1`` cells. Its size is set by two parameters. The
+slot depth (``bus_slot_depth``, 16 in the small build) sizes each lane, and
+the outstanding count (``outstanding``, 4) sizes only the burst queue and the
+two counters of the voted master. The slot depth must be a power of two,
+because the slot index is the low part of each pointer, and above
+2 x ``MaxStagger`` + 1 = 7, as an initial assertion of ``opk_bus_lane``
+requires. The smallest legal depth is therefore 8.
+
+The following table gives the cells per sub-instance from one run of the
+flow's synthesis step with the four lane modules kept as modules, at 16 and at
+8 slots. These runs and the flattened runs below were made by hand through
+the hook of ``make pnr``, with the longest paths taken by the ``ltp`` call of
+``syn/pnr/depth.tcl``, and are not a make target. The 8-slot voter was elaborated inside a wrapper module
+that sets ``bus_slot_depth`` to 8, which is not part of the repository. The
+slot share doubles the difference between the two depths,
+which takes the ring flops, their write and read multiplexers and the slot
+flags as linear in the depth. It is an estimate. The fixed part is the rest:
+the decision compare and majority, the report compare with its first-bit tree,
+the capture and output registers, the pointers and the hang timer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 18 18
+
+   * - Sub-instance
+     - 16 slots
+     - 8 slots
+     - Slot flops at 16
+     - Slot share at 16
+     - Fixed part
+   * - ``u_aw_lane``
+     - 26,738
+     - 16,250
+     - 2,928
+     - 20,976
+     - 5,762
+   * - ``u_w_lane``
+     - 31,891
+     - 19,729
+     - 3,504
+     - 24,324
+     - 7,567
+   * - ``u_ar_lane``
+     - 26,590
+     - 16,166
+     - 2,928
+     - 20,848
+     - 5,742
+   * - ``u_iack_lane``
+     - 5,048
+     - 3,156
+     - 240
+     - 3,784
+     - 1,264
+   * - Voted master, burst queue, counts
+     - 375
+     - 373
+     -
+     -
+     - 375
+   * - Total
+     - 90,642
+     - 55,674
+     - 9,600
+     - 69,932
+     - 20,710
+
+About three quarters of the voter scale with the slot depth. At 8 slots the
+flattened voter still has 55,227 cells, and the outstanding count cannot
+remove more than the 375 cells of the voted master, so no configuration by
+parameters reaches 40,000 cells. The 8-slot voter also changes the logic
+depth, as the longest paths below show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Netlist
+     - AW lane
+     - W lane
+     - AR lane
+     - IACK lane
+     - Whole
+   * - 16 slots, flattened
+     -
+     -
+     -
+     -
+     - 22
+   * - 16 slots, lanes kept
+     - 21
+     - 22
+     - 21
+     - 18
+     -
+   * - 8 slots, flattened
+     -
+     -
+     -
+     -
+     - 20
+   * - 8 slots, lanes kept
+     - 21
+     - 22
+     - 20
+     - 15
+     -
+   * - Lane units of ``make pnr_synth``
+     - 21
+     - 21
+     - 21
+     - 17
+     -
+
+The bus voter is therefore laid out as its four lanes at the full size of the
+build, each a unit of its own, and ``u_bus_voter`` keeps the logic between
+them. The longest path of the whole voter (22 cells) runs inside the W lane,
+from the decision pointer to the copy flags of a slot. The longest path of the
+W lane unit (21 cells) runs from the decision pointer back to itself. The lane
+units hold the RTL and the parameters of the shipped build, and each longest
+path is equal to that of the same lane with the lanes kept, or one cell
+shorter.
+
+11.3 Constraints
 ----------------
 
 ``syn/pnr/opk_unit.sdc`` serves every unit. Each unit port faces either a
@@ -1815,7 +2012,7 @@ synchronously to ``clk_i`` (interface specification, section 2.1) and is timed
 as a data input, with recovery and removal checked on every flop after the
 flow has buffered it.
 
-11.3 Results
+11.4 Results
 ------------
 
 The following table gives the units that ``make pnr`` ran to the end on the
@@ -1919,11 +2116,12 @@ The other seven units have no result. ``u_err_sig`` was stopped in
 floorplanning to leave the processor to ``u_fault_class``, ``u_wb_voter`` was
 stopped after floorplanning when the time available ran out, and
 ``u_input_dist``, ``u_shadow_state``, ``u_retire_align``, ``u_rollback`` and
-``u_bus_voter`` were not started. Detailed routing took most of each run, 57
+the five units of the bus voter were not started. Only the synthesis step of
+section 11.2 was run for the bus voter. Detailed routing took most of each run, 57
 of the 83 minutes of ``u_fault_class``, whose first pass left 2,026
 violations for the later passes to repair.
 
-11.4 Netlist checks
+11.5 Netlist checks
 -------------------
 
 Two checks run on the netlists of ``make synth``, for the builds named by
@@ -1966,7 +2164,7 @@ including ``core_r_last_o``, ``m_w_last_o`` and the ``rd_valid``,
 with these five flags in the checked list, and it failed on them in every
 cycle, so it does detect an unknown output.
 
-11.5 Limits
+11.6 Limits
 -----------
 
 The following items are open.
@@ -1977,18 +2175,26 @@ The following items are open.
 
    * - Item
      - Finding
+   * - Units above 40,000 cells
+     - ``make pnr_synth`` fails on ``u_rollback`` (46,760 cells) and
+       ``u_retire_align`` (43,861 cells), which have 34,313 and 30,100 cells
+       in ``make synth``. The hold multiplexers that the flow keeps (section
+       11.1) are the likely cause, which was not measured per unit. Neither has a reduced configuration, and
+       ``make pnr`` still lays both out at the size of the build.
    * - Units not laid out
-     - Seven of the eleven units have no layout result (section 11.3), among
+     - Seven of the eleven units have no layout result (section 11.4), among
        them the four largest (``u_shadow_state``, ``u_retire_align``,
        ``u_rollback`` and ``u_bus_voter``). ``make pnr`` with its default
-       unit list runs all eleven in turn, which takes many hours on a shared
-       machine.
+       unit list runs all fifteen layout units in turn, which takes many hours
+       on a shared machine.
    * - Paths between units
-     - Each unit is timed against the port budget of section 11.2. A path
+     - Each unit is timed against the port budget of section 11.3. A path
        that crosses more than one unit boundary without a flop, such as the
        worst path of section 6 from ``u_mode_pwr`` through ``u_wb_voter``
        into ``u_retire_align``, is covered only by the timing of ``make
-       synth`` before layout.
+       synth`` before layout. The same holds for the paths between the lanes
+       of the bus voter and the logic around them, such as ``m_w_ready_i``
+       through the W ready of the voter into the decision of the W lane.
    * - Top level
      - The Q-Channel synchronizer and the glue logic of ``opk_tmr_top`` are
        not part of any unit and were not laid out. No unit was assembled into

@@ -6,7 +6,9 @@ OPENROAD_FLOW ?= $(FLOW_HOME)
 PNR_BUILD     ?= small
 PNR_CORES     ?= 2
 PNR_UNITS     ?= u_mode_pwr u_resync u_cfg_regs u_err_sig u_fault_class u_wb_voter \
-                 u_input_dist u_shadow_state u_retire_align u_rollback u_bus_voter
+                 u_input_dist u_shadow_state u_retire_align u_rollback u_bus_voter \
+                 u_bus_voter.u_aw_lane u_bus_voter.u_w_lane u_bus_voter.u_ar_lane \
+                 u_bus_voter.u_iack_lane
 
 PNR_DIR       := $(BUILD)/pnr/$(PNR_BUILD)
 PNR_SOURCES   := rtl/opk_$(PNR_BUILD).f $(wildcard rtl/*.sv rtl/*.svh) \
@@ -22,7 +24,7 @@ PNR_REPORTS = $(abspath $(PNR_DIR)/$*)/reports/asap7/$(PNR_BUILD)_$(patsubst u_%
 PNR_RESULTS = $(abspath $(PNR_DIR)/$*)/results/asap7/$(PNR_BUILD)_$(patsubst u_%,%,$*)/base
 
 .PHONY: pnr
-.PRECIOUS: $(PNR_DIR)/%/flow.done $(PNR_DIR)/%/summary.txt
+.PRECIOUS: $(PNR_DIR)/%/cells.txt $(PNR_DIR)/%/flow.done $(PNR_DIR)/%/summary.txt
 
 pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/summary.txt)
 	@cat $^
@@ -32,14 +34,14 @@ pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/summary.txt)
 # Flow
 # ----------------------------------------------------------------------------
 
-# Synthesis to the final report, without the GDS merge
-$(PNR_DIR)/%/flow.done: $(PNR_SOURCES)
-	@mkdir -p $(@D)
+# Synthesis to the final report, without the GDS merge. The synthesis of the
+# size check below is reused, and its time is included.
+$(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/cells.txt
 	@echo "pnr $(PNR_BUILD) $*"
-	@start=$$(date +%s); \
+	@synth=$$(sed -n 's/.* synthesis \([0-9]*\) s$$/\1/p' $<); start=$$(date +%s); \
 	$(PNR_FLOW) $(PNR_LOGS)/6_report.log $(PNR_RESULTS)/6_final.sdc > $(@D)/flow.log 2>&1 \
 	  || { tail -30 $(@D)/flow.log; exit 1; }; \
-	echo "runtime $$(( $$(date +%s) - start ))" > $@
+	echo "runtime $$(( $$(date +%s) - start + synth ))" > $@
 
 # ----------------------------------------------------------------------------
 # Summary
@@ -53,6 +55,39 @@ $(PNR_DIR)/%/summary.txt: $(PNR_DIR)/%/flow.done syn/pnr/summary.tcl syn/pnr/res
 	   grep -E '^(cells|area|core_area|utilization|unrouted|setup_|hold_)' $(@D)/summary.log; \
 	   echo "drc $$(grep -c 'violation type' $(PNR_REPORTS)/5_route_drc.rpt)"; \
 	} | awk -v unit=$* -v build=$(PNR_BUILD) -f syn/pnr/result.awk > $@.tmp
+	@mv $@.tmp $@
+
+# ----------------------------------------------------------------------------
+# Size after synthesis
+# ----------------------------------------------------------------------------
+
+# The flow's synthesis step alone, and the longest chain of cells of its
+# netlist from Yosys ltp. A unit above the cell limit fails.
+PNR_CELL_LIMIT ?= 40000
+PNR_DEPTH_LIBS  = $(foreach cell,$(SYNTH_CELLS),$(wildcard $(ASAP7_NLDM)/asap7sc7p5t_$(cell).lib*)) \
+                  $(SYNTH_MACRO)
+
+.PHONY: pnr_synth
+
+pnr_synth: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/cells.txt)
+	@cat $^
+	@! grep -q '^RESULT .* FAIL' $^
+
+# The flow's own make does not track the hook, the configuration or the SDC,
+# so the output of an earlier run is removed first.
+$(PNR_DIR)/%/cells.txt: $(PNR_SOURCES) syn/pnr/cells.awk syn/pnr/depth.tcl
+	@rm -rf $(addprefix $(@D)/,logs objects reports results)
+	@mkdir -p $(@D)
+	@echo "pnr synth $(PNR_BUILD) $*"
+	@start=$$(date +%s); \
+	$(PNR_FLOW) synth > $(@D)/synth.log 2>&1 || { tail -30 $(@D)/synth.log; exit 1; }; \
+	runtime=$$(( $$(date +%s) - start )); \
+	PNR_DEPTH_LIBS="$(PNR_DEPTH_LIBS)" PNR_DEPTH_NETLIST=$(PNR_RESULTS)/1_2_yosys.v \
+	  PNR_DEPTH_TOP=opk_tmr_top $(YOSYS) -q -c syn/pnr/depth.tcl > $(@D)/depth.log 2>&1 \
+	  || { tail -10 $(@D)/depth.log; exit 1; }; \
+	awk -v unit=$* -v build=$(PNR_BUILD) -v limit=$(PNR_CELL_LIMIT) -v runtime=$$runtime \
+	  -v depth="$$(sed -n 's/^depth //p' $(@D)/depth.log)" -f syn/pnr/cells.awk \
+	  $(PNR_REPORTS)/synth_stat.txt > $@.tmp
 	@mv $@.tmp $@
 
 # ----------------------------------------------------------------------------

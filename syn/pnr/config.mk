@@ -3,7 +3,7 @@
 # ============================================================================
 
 # Set by syn/pnr.mk: PNR_REPO, PNR_BUILD (large or small), PNR_UNIT (instance
-# name below opk_tmr_top, such as u_fault_class)
+# path below opk_tmr_top, such as u_fault_class or u_bus_voter.u_w_lane)
 
 PNR_FILE_LIST := $(PNR_REPO)/rtl/opk_$(PNR_BUILD).f
 
@@ -21,6 +21,13 @@ export PNR_UNIT
 export DESIGN_NAME            = opk_tmr_top
 export SYNTH_CANONICALIZE_TCL = $(PNR_REPO)/syn/pnr/unit.tcl
 
+# A unit above 40,000 cells is laid out as its listed sub-instances, each at
+# the size of the build, and the unit itself keeps only the logic between
+# them. The hook cuts the sub-instances out at their ports.
+PNR_CUT_u_bus_voter = u_aw_lane u_w_lane u_ar_lane u_iack_lane
+
+export PNR_CUT = $(PNR_CUT_$(PNR_UNIT))
+
 export VERILOG_FILES        = $(addprefix $(PNR_REPO)/,$(shell grep '\.sv$$' $(PNR_FILE_LIST)))
 export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl
 export VERILOG_DEFINES      = -D OPK_ASAP7 $(shell sed -n 's/^+define+/-D /p' $(PNR_FILE_LIST))
@@ -28,6 +35,14 @@ export SDC_FILE             = $(PNR_REPO)/syn/pnr/opk_unit.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# The W lane keeps 3 x 16 records of 73 bits in flops, as in make synth. The
+# flow's memory check counts the ring as 4 rows of 1,168 bits (4,672), one
+# row more than is written, so the limit is raised for that unit only.
+PNR_MEMORY_BITS                      = 4096
+PNR_MEMORY_BITS_u_bus_voter.u_w_lane = 4672
+
+export SYNTH_MEMORY_MAX_BITS = $(or $(PNR_MEMORY_BITS_$(PNR_UNIT)),$(PNR_MEMORY_BITS))
 
 # ----------------------------------------------------------------------------
 # Corners and macros
@@ -47,10 +62,12 @@ export ADDER_MAP_FILE   =
 # Floorplan and placement per unit
 # ----------------------------------------------------------------------------
 
-PNR_UTILIZATION         = 50
-PNR_DENSITY_ADDON       = 0.20
-PNR_UTILIZATION_u_bus_voter    = 45
-PNR_UTILIZATION_u_retire_align = 45
+PNR_UTILIZATION                       = 50
+PNR_DENSITY_ADDON                     = 0.20
+PNR_UTILIZATION_u_bus_voter.u_aw_lane = 45
+PNR_UTILIZATION_u_bus_voter.u_w_lane  = 45
+PNR_UTILIZATION_u_bus_voter.u_ar_lane = 45
+PNR_UTILIZATION_u_retire_align        = 45
 
 export CORE_UTILIZATION       = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),$(PNR_UTILIZATION))
 export CORE_ASPECT_RATIO      = 1

@@ -72,7 +72,8 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 | `make formal` | SymbiYosys proofs of the store-hold buffer, read merge, absent classifier lane, single-fault masking of the aligner and voter, and single-fault masking of the bus voter |
 | `make model` | rumur protocol models, Debian package `rumur` (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
-| `make pnr` | OpenROAD flow layout of the small build's units one at a time, from one configuration and one SDC, timed at the slow and fast corners, needs `FLOW_HOME` (outside CI) |
+| `make pnr` | OpenROAD flow layout of the small build's units one at a time, from one configuration and one SDC, timed at the slow and fast corners, needs `FLOW_HOME` (outside CI). Every unit runs at the size of the build, and the bus voter is laid out as its four lanes plus the logic between them |
+| `make pnr_synth` | The flow's synthesis step alone for the same units, with the cell count and longest path of each, failing on a unit above 40,000 cells (outside CI) |
 | `make gate_xcheck` | Icarus run of the synthesized small build from an unknown reset, checking that every control output is known (outside CI) |
 | `make gate_test` | One top-level test on the gate-level netlist of each build (outside CI) |
 | `make power` | OpenSTA `report_power` on gate-level activity of `full_rate` (traffic and idle windows) and `dual_entry` (dual idle window), both builds (outside CI) |
@@ -136,6 +137,7 @@ buckets.
 | Cells, flops, clock gates, small build | `make synth` | 179,290, 30,517, 784 | |
 | Cell area, small build | `make synth` | 23,418 um2 | |
 | Flops behind a clock gate, small build | `make synth` | 99.0 % (95.3 % before the clock-enable changes) | |
+| Layout units after the flow's synthesis, small build. The bus voter runs as its AW, W, AR and IACK lanes plus the logic between them, each at the size of the build, because no reduced slot or outstanding count brings the whole voter below 40,000 cells | `make pnr_synth` | lanes 26,962 / 32,365 / 26,962 / 5,110 cells, logic between them 651. Longest paths 21 / 21 / 21 / 17 / 11 cells. `u_rollback` 46,760 and `u_retire_align` 43,861 cells, above the limit | at most 40,000 cells per unit |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` | full proofs on 4 entries (progress on 2) | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
