@@ -2,19 +2,43 @@
 # unit.tcl  Synthesis hook that keeps one unit of the top
 # ============================================================================
 
-set top      $::env(DESIGN_NAME)
-set instance $::env(PNR_UNIT)
+set top $::env(DESIGN_NAME)
 
-# Units sit one level down, in the vote path or in the control part
-set halves "$top/u_vote_path $top/u_control %u %M"
-set found  [tee -q -s result.string select -list-mod {*}$halves */$instance %i %M]
-set module [lindex $found 0]
-if { [llength $found] != 1 || [string match Warning* $module] } {
-  error "no instance $instance in the vote path or the control part of $top"
+# Units sit one level down, in the vote path or in the control part, and a
+# path such as u_bus_voter.u_w_lane goes further down from there
+set module ""
+foreach half {u_vote_path u_control} {
+  set found [tee -q -s result.string select -list-mod $top/c:$half %M]
+  foreach instance [split $::env(PNR_UNIT) .] {
+    if { $found eq "" } {
+      break
+    }
+    set found [lindex [tee -q -s result.string select -list-mod $found/c:$instance %M] 0]
+  }
+  if { $found ne "" } {
+    set module $found
+    break
+  }
+}
+if { $module eq "" } {
+  error "no instance $::env(PNR_UNIT) in the vote path or the control part of $top"
 }
 
 # Drop the rest of the top and give the unit the flow's design name. Both
 # commands go through yosys, because Tcl has a rename of its own.
 yosys hierarchy -top $module
 yosys rename $module $top
+
+# ----------------------------------------------------------------------------
+# Sub-instances laid out on their own
+# ----------------------------------------------------------------------------
+
+# Each one is removed and its ports become ports of the unit. A new output
+# that only passes on a unit input or a constant is dropped again, so that no
+# clock or reset leaves the unit as data.
+foreach instance $::env(PNR_CUT) {
+  yosys expose -evert $top/$instance
+  yosys delete -output $top/o:$instance.* $top/c:* %co1 %a %d
+}
+
 hierarchy -check -top $top
