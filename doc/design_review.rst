@@ -448,3 +448,14 @@ failures of the first top-level runs. The following table lists the findings.
      - Top-level ``same_cycle``, ``common_lane`` and ``common_lane_low``,
        small and large builds.
      - Exists, passes
+   * - In dual mode a pair core that stops lets its partner run ahead by the
+       slot depth. The AHEAD report charged only the core ahead, which is the
+       correct core in this case, so the counters named the wrong core.
+     - Low
+     - A dual-mode AHEAD charge names both pair cores, on the retire stream
+       and on every bus lane, as every other dual-mode mismatch does
+       (sections 5.1 and 6.2).
+     - Top-level ``dual_kind_hang``, ``dual_kind_late`` and
+       ``dual_kind_run_ahead`` on both pair cores and both builds. Unit cases
+       ``ahead_dual`` of the aligner and of the bus voter.
+     - Exists, passes

@@ -328,7 +328,9 @@ Every voting copy is present                           Decided by bitwise majori
 A voting copy is missing 8 cycles after the second     The missing core is charged
 voting copy arrived                                    (OPK_FAULT_LATE).
 A core's copies run ahead of both other voting cores   That core is charged
-by the full slot depth                                 (OPK_FAULT_AHEAD).
+by the full slot depth                                 (OPK_FAULT_AHEAD). In dual
+                                                       mode both pair cores are
+                                                       charged (section 6.2).
 One voting copy alone for longer than the hang time,   The copy is discarded, its own core is
 TMR mode                                               charged (OPK_FAULT_LONE) and the slot
                                                        stays open for the others.

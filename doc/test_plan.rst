@@ -417,10 +417,7 @@ list of ``top_dual_tests`` run on both builds.
      - flip_wb, wrong_aw, flip_w and wrong_ar in
        ``dual_mismatch_cC_LANE`` (C 0 and 1), the other kinds in
        ``dual_kind_KIND_cC``
-     - Pass on both builds, except ``dual_kind_skip_irq_c0`` and ``_c1``
-       on both builds (known issue, the pair halts with a write
-       unanswered after the rollback, and the close watchdog requests
-       the safe state)
+     - Pass on both builds, the counter results included
    * - Device load after held writes to the same address reads the written
        value from the device
      - ``dual_dev_load``, ``pc12_s0``, ``pc12_s3``

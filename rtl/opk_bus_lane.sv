@@ -664,10 +664,16 @@ module opk_bus_lane
   logic       control_load;
   core_mask_t lone_pending_d;
   core_mask_t ahead_pending_d;
+  core_mask_t ahead_new;
+  core_mask_t ahead_charge;
 
-  assign lone_pending_d = (event_take ? '0 : lone_pending_q) | (lone_go ? lone_charge : '0);
-  assign ahead_pending_d = (event_take ? '0 : ahead_pending_q) | ahead
-                         | (runs_ahead & ~runs_ahead_q);
+  // A pair core ahead of its partner may be the correct one, so dual mode
+  // charges both pair cores, as for a lone copy
+  assign ahead_new    = ahead | (runs_ahead & ~runs_ahead_q);
+  assign ahead_charge = (dual_mode_i && (ahead_new != '0)) ? vote_mask_i : ahead_new;
+
+  assign lone_pending_d  = (event_take ? '0 : lone_pending_q) | (lone_go ? lone_charge : '0);
+  assign ahead_pending_d = (event_take ? '0 : ahead_pending_q) | ahead_charge;
 
   assign control_load = event_take || lone_go || (ahead != '0) || (runs_ahead != runs_ahead_q)
                      || capture_valid_d || capture_valid_q || report_valid_q

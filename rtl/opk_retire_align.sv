@@ -286,10 +286,16 @@ module opk_retire_align
 
   assign busy = (slot_live != '0) || (ahead_q != '0) || (lone_q != '0);
 
+  // A pair core ahead of its partner may be the correct one, so dual mode
+  // charges both pair cores
+  logic [NumCores-1:0] ahead_charge;
+
+  assign ahead_charge = (dual_mode_i && ((arrive & ahead) != '0)) ? vote_mask_i : (arrive & ahead);
+
   // Mask copy and charges, one enable for the group
   logic flag_load;
 
-  assign flag_load = (vote_mask_i != mask_q) || ((arrive & ahead) != ahead_q) || (lone_any != lone_q);
+  assign flag_load = (vote_mask_i != mask_q) || (ahead_charge != ahead_q) || (lone_any != lone_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,7 +304,7 @@ module opk_retire_align
       lone_q  <= '0;
     end else if (flag_load) begin
       mask_q  <= vote_mask_i;
-      ahead_q <= arrive & ahead;
+      ahead_q <= ahead_charge;
       lone_q  <= lone_any;
     end
   end

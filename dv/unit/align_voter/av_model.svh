@@ -405,7 +405,8 @@ class av_model;
       else if (count[c] < next_close - 64) count[c] = next_close - 64;
     end
 
-    pending_ahead = ahead_now;
+    // A core ahead in dual mode charges both pair cores
+    pending_ahead = (dual && ahead_now != '0) ? mask : ahead_now;
     pending_lone = lone_now;
     last_mask = mask;
     cycle++;

@@ -600,6 +600,43 @@ module tb_align_voter;
       end_test();
     endtask
 
+    // One pair core stalls while its partner keeps retiring. Both pair cores
+    // are charged and leave the vote, as for a rollback.
+    task automatic test_ahead_dual();
+      int offset[NumCores];
+      int stagger = $urandom_range(0, MaxStagger);
+      longint t;
+      bit [NumCores-1:0] pair = '1;
+      int out = $urandom_range(0, NumCores - 1);
+      int runner;
+      int found = -1;
+      int k = 30;
+      begin_test("ahead_dual");
+      single_fault   = 1'b1;
+      drop_on_charge = 1'b1;
+      pair[out]      = 1'b0;
+      vote_mask      = pair;
+      dual_mode      = 1'b1;
+      garbage_cores[out] = 1'b1;
+      do runner = $urandom_range(0, NumCores - 1); while (!pair[runner]);
+      random_ranks(stagger, pair, offset);
+      t = add_traffic(traffic_start, 80, offset, pair, 0);
+      for (int c = 0; c < NumCores; c++) if (pair[c] && c != runner) stall(c, k, 3 * Depth);
+      run(int'(t - cycle) + 3 * Depth + 30);
+      drain();
+      expect_prefix(k);
+      foreach (reports[i]) begin
+        if (found < 0 && reports[i].lane == 0 && !reports[i].rpt.self_test && reports[i].rpt.dis != '0)
+          found = i;
+      end
+      if (found < 0) fail("ahead report of the pair", "none");
+      else if (reports[found].rpt.kind != OPK_FAULT_AHEAD || reports[found].rpt.dis != pair)
+        fail($sformatf("first charge AHEAD dis=%03b", pair), $sformatf(
+             "%s dis=%03b", reports[found].rpt.kind.name(), reports[found].rpt.dis));
+      expect_only(pair);
+      end_test();
+    endtask
+
     task automatic test_lone(bit dual);
       int offset[NumCores];
       int stagger = $urandom_range(0, MaxStagger);
@@ -875,6 +912,7 @@ module tb_align_voter;
       test_window_edge(1'b1);
       test_missing();
       test_ahead();
+      test_ahead_dual();
       test_lone(1'b0);
       test_lone(1'b1);
       test_no_majority();

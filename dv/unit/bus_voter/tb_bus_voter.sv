@@ -1027,8 +1027,9 @@ module tb_bus_voter
   // Core running ahead
   // ==========================================================================
 
-  task automatic run_ahead();
+  task automatic run_ahead(input bit dual);
     bit ahead_seen;
+    logic [NumCores-1:0] charged;
     stagger = 3;
     hang_time = 12'd400;
     num_bursts = 0;
@@ -1043,6 +1044,10 @@ module tb_bus_voter
     apply_reset();
     intent_percent = '{0, 0, 100, 0};
     ahead_seen = 1'b0;
+    // A pair core ahead of its partner charges both pair cores
+    vote_mask = dual ? 3'b110 : 3'b111;
+    dual_mode = dual;
+    charged   = dual ? 3'b110 : 3'b100;
     for (int i = 0; i < 200; i++) begin
       @(posedge clk_i);
       #1;
@@ -1053,10 +1058,10 @@ module tb_bus_voter
       cycle++;
     end
     foreach (reports[LaneAr][i]) begin
-      if (reports[LaneAr][i].kind == OPK_FAULT_AHEAD && reports[LaneAr][i].dis == 3'b100)
+      if (reports[LaneAr][i].kind == OPK_FAULT_AHEAD && reports[LaneAr][i].dis == charged)
         ahead_seen = 1'b1;
       else if (!reports[LaneAr][i].self_test) begin
-        fail(cycle, "only an ahead charge of core 2", rpt_text(
+        fail(cycle, $sformatf("only ahead charges dis=%b", charged), rpt_text(
              reports[LaneAr][i].forward,
              reports[LaneAr][i].dis,
              reports[LaneAr][i].kind,
@@ -1065,7 +1070,7 @@ module tb_bus_voter
              ));
       end
     end
-    if (!ahead_seen) fail(cycle, "ahead charge of core 2", "none");
+    if (!ahead_seen) fail(cycle, $sformatf("ahead charge dis=%b", charged), "none");
     if (port[LaneAr].size() != 0)
       fail(cycle, "no voted read", $sformatf("%0d", port[LaneAr].size()));
     finish_case();
@@ -1343,7 +1348,8 @@ module tb_bus_voter
     RunLoneReturn,
     RunWAheadRollback,
     RunAwDroppedRollback,
-    RunSafeStop
+    RunSafeStop,
+    RunAheadDual
   } run_kind_e;
 
   // Sets up case number index and returns how it runs
@@ -1501,6 +1507,10 @@ module tb_bus_voter
         default_case("aw_dropped_rollback");
         return RunAwDroppedRollback;
       end
+      24: begin
+        default_case("ahead_dual");
+        return RunAheadDual;
+      end
       default: begin
         default_case("random_long");
         stagger = 3;
@@ -1568,7 +1578,8 @@ module tb_bus_voter
       case (kind)
         RunSelfTest: run_self_test();
         RunSelfTestStuck: run_self_test_stuck();
-        RunAhead: run_ahead();
+        RunAhead: run_ahead(1'b0);
+        RunAheadDual: run_ahead(1'b1);
         RunLoneReturn: run_lone_return();
         RunWAheadRollback: run_w_ahead_rollback();
         RunAwDroppedRollback: run_aw_dropped_rollback();
