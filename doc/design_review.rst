@@ -459,3 +459,14 @@ failures of the first top-level runs. The following table lists the findings.
        ``dual_kind_run_ahead`` on both pair cores and both builds. Unit cases
        ``ahead_dual`` of the aligner and of the bus voter.
      - Exists, passes
+   * - Two cores charged together on the interrupt acknowledge left the vote
+       mask between the decision and the close of a bus slot whose three
+       copies were equal. The close compared the copy of core 0 with the
+       empty copies of the two cores that had left, and charged core 0 VALUE
+       on AW and W after the safe request.
+     - Low
+     - A forwarded bus slot is compared at its close with the stored copies
+       of every core, whose majority is the voted value (section 5.1).
+     - Top-level ``cover_common_iack``, small build. Bus voter unit case
+       ``mask_drop_after_decision``.
+     - Exists, passes

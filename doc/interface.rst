@@ -360,11 +360,14 @@ latency stays above S + 2 until an idle cycle drains the queue.
 A core that leaves the vote mask loses its place in every open slot: its
 copies are dropped, and so are the marks that a late or discarded lone copy
 left in a slot. When it returns to the vote mask, its next group goes to the
-oldest open slot. Every core that the sequence engine resets leaves the vote
-mask (section 16.2), so a reset of every voting core realigns the slot counts
-of all three, and a lone copy that was discarded before the reset is not held
-against its core after the release. The cores of one release return to the
-vote mask together (section 13.2).
+oldest open slot. A slot decided before the core left keeps its voted value,
+and the copies that still vote are compared with that value when the slot
+closes. A single voting copy equal to the voted value is therefore not charged.
+Every core that the sequence engine resets leaves the vote mask (section
+16.2), so a reset of every voting core realigns the slot counts of all three,
+and a lone copy that was discarded before the reset is not held against its
+core after the release. The cores of one release return to the vote mask
+together (section 13.2).
 
 Each closed slot produces one report per lane for the fault classifier. The
 report gives whether the slot was forwarded, the cores charged, the reason, the

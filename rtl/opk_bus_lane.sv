@@ -561,9 +561,13 @@ module opk_bus_lane
   logic       [FirstBitW-1:0] first_bit;
   logic                       multi_bit;
 
+  // A forwarded slot is compared with the stored copies of every core, whose
+  // majority is the voted value. A core that left the vote mask after the
+  // decision then still counts toward the reference, and a copy that stayed
+  // alone in the slot is not compared with empty copies.
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
-      report_masked[c] = capture_present_q[c] ? capture_copy_q[c] : '0;
+      report_masked[c] = (capture_present_q[c] || capture_forward_q) ? capture_copy_q[c] : '0;
     end
     report_majority = majority(report_masked[0], report_masked[1], report_masked[2]);
     report_union = '0;

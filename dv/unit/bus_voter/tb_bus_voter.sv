@@ -1076,6 +1076,60 @@ module tb_bus_voter
     finish_case();
   endtask
 
+  // All three cores hand over the same AW. Cores 1 and 2 leave the vote
+  // mask after the slot is decided and before it closes, so core 0 is the
+  // only voting copy at the close. Its copy equals the voted address and
+  // must not be charged.
+  task automatic run_mask_drop();
+    opk_ax_t address;
+    int      aw_seen;
+    int      closes;
+    address      = '0;
+    address.addr = 'h1234_5670;
+    address.len  = 8'd0;
+    address.id   = '1;
+    apply_reset();
+    vote_mask = 3'b111;
+    dual_mode = 1'b0;
+    aw_seen   = 0;
+    closes    = 0;
+
+    for (int i = 0; i < 60; i++) begin
+      @(posedge clk_i);
+      #1;
+      core_aw_valid = '0;
+      core_w_valid  = '0;
+      vote_mask     = (i >= 14) ? 3'b001 : 3'b111;
+      core_aw_ready = {NumCores{lead_aw_ready}};
+      core_w_ready  = {NumCores{lead_w_ready}};
+      m_aw_ready    = 1'b1;
+      m_w_ready     = 1'b1;
+      if (i == 10 || i == 12 || i == 14) begin
+        core_aw_valid[(i-10)/2] = 1'b1;
+        core_aw[(i-10)/2]       = address;
+      end
+      @(negedge clk_i);
+      if (m_aw_valid && m_aw_ready) aw_seen++;
+      if (rpt[LaneAw].valid && !rpt[LaneAw].self_test) begin
+        closes++;
+        if (rpt[LaneAw].dis != '0) begin
+          fail(cycle, "aw slot closed without charge", rpt_text(
+               rpt[LaneAw].forward,
+               rpt[LaneAw].dis,
+               rpt[LaneAw].kind,
+               rpt[LaneAw].first_bit,
+               rpt[LaneAw].multi_bit
+               ));
+        end
+      end
+      cycle++;
+    end
+    if (aw_seen != 1) fail(cycle, "one voted AW", $sformatf("%0d", aw_seen));
+    if (closes != 1) fail(cycle, "one aw slot report", $sformatf("%0d", closes));
+    drive_idle();
+    finish_case();
+  endtask
+
   // Core 1 sends one read that the others never send. Its copy is discarded
   // as lone, core 1 leaves the vote and returns, and the next reads of all
   // three cores must vote in the same slots with no further charge.
@@ -1349,7 +1403,8 @@ module tb_bus_voter
     RunWAheadRollback,
     RunAwDroppedRollback,
     RunSafeStop,
-    RunAheadDual
+    RunAheadDual,
+    RunMaskDrop
   } run_kind_e;
 
   // Sets up case number index and returns how it runs
@@ -1511,6 +1566,10 @@ module tb_bus_voter
         default_case("ahead_dual");
         return RunAheadDual;
       end
+      25: begin
+        default_case("mask_drop_after_decision");
+        return RunMaskDrop;
+      end
       default: begin
         default_case("random_long");
         stagger = 3;
@@ -1580,6 +1639,7 @@ module tb_bus_voter
         RunSelfTestStuck: run_self_test_stuck();
         RunAhead: run_ahead(1'b0);
         RunAheadDual: run_ahead(1'b1);
+        RunMaskDrop: run_mask_drop();
         RunLoneReturn: run_lone_return();
         RunWAheadRollback: run_w_ahead_rollback();
         RunAwDroppedRollback: run_aw_dropped_rollback();
