@@ -328,7 +328,9 @@ Every voting copy is present                           Decided by bitwise majori
 A voting copy is missing 8 cycles after the second     The missing core is charged
 voting copy arrived                                    (OPK_FAULT_LATE).
 A core's copies run ahead of both other voting cores   That core is charged
-by the full slot depth                                 (OPK_FAULT_AHEAD).
+by the full slot depth                                 (OPK_FAULT_AHEAD). In dual
+                                                       mode both pair cores are
+                                                       charged (section 6.2).
 One voting copy alone for longer than the hang time,   The copy is discarded, its own core is
 TMR mode                                               charged (OPK_FAULT_LONE) and the slot
                                                        stays open for the others.
@@ -358,11 +360,14 @@ latency stays above S + 2 until an idle cycle drains the queue.
 A core that leaves the vote mask loses its place in every open slot: its
 copies are dropped, and so are the marks that a late or discarded lone copy
 left in a slot. When it returns to the vote mask, its next group goes to the
-oldest open slot. Every core that the sequence engine resets leaves the vote
-mask (section 16.2), so a reset of every voting core realigns the slot counts
-of all three, and a lone copy that was discarded before the reset is not held
-against its core after the release. The cores of one release return to the
-vote mask together (section 13.2).
+oldest open slot. A slot decided before the core left keeps its voted value,
+and the copies that still vote are compared with that value when the slot
+closes. A single voting copy equal to the voted value is therefore not charged.
+Every core that the sequence engine resets leaves the vote mask (section
+16.2), so a reset of every voting core realigns the slot counts of all three,
+and a lone copy that was discarded before the reset is not held against its
+core after the release. The cores of one release return to the vote mask
+together (section 13.2).
 
 Each closed slot produces one report per lane for the fault classifier. The
 report gives whether the slot was forwarded, the cores charged, the reason, the
