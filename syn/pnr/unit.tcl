@@ -4,16 +4,26 @@
 
 set top $::env(DESIGN_NAME)
 
+# Module of one instance below a module, or "" when there is none. An empty
+# selection prints a warning, which tee returns in place of the list.
+proc instance_module { parent instance } {
+  set found [lindex [tee -q -s result.string select -list-mod $parent/c:$instance %M] 0]
+  if { [string match Warning* $found] } {
+    return ""
+  }
+  return $found
+}
+
 # Units sit one level down, in the vote path or in the control part, and a
 # path such as u_bus_voter.u_w_lane goes further down from there
 set module ""
 foreach half {u_vote_path u_control} {
-  set found [tee -q -s result.string select -list-mod $top/c:$half %M]
+  set found [instance_module $top $half]
   foreach instance [split $::env(PNR_UNIT) .] {
     if { $found eq "" } {
       break
     }
-    set found [lindex [tee -q -s result.string select -list-mod $found/c:$instance %M] 0]
+    set found [instance_module $found $instance]
   }
   if { $found ne "" } {
     set module $found
