@@ -5,10 +5,16 @@
 set top $::env(DESIGN_NAME)
 
 # Units sit one level down, in the vote path or in the control part, and a
-# path such as u_bus_voter.u_w_lane goes further down from there
+# path such as u_bus_voter.u_w_lane goes further down from there. A layout
+# harness of syn/pnr holds its unit directly below the top.
 set module ""
+set starts [list]
 foreach half {u_vote_path u_control} {
-  set found [tee -q -s result.string select -list-mod $top/c:$half %M]
+  lappend starts [lindex [tee -q -s result.string select -list-mod $top/c:$half %M] 0]
+}
+lappend starts $top
+foreach start $starts {
+  set found $start
   foreach instance [split $::env(PNR_UNIT) .] {
     if { $found eq "" } {
       break
@@ -21,7 +27,7 @@ foreach half {u_vote_path u_control} {
   }
 }
 if { $module eq "" } {
-  error "no instance $::env(PNR_UNIT) in the vote path or the control part of $top"
+  error "no instance $::env(PNR_UNIT) in the vote path, the control part or the harness $top"
 }
 
 # Drop the rest of the top and give the unit the flow's design name. Both
