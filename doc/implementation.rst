@@ -1747,8 +1747,12 @@ it the flow's design name, ``opk_tmr_top``. A unit below another unit is named
 by its instance path (``u_bus_voter.u_w_lane``). A unit whose sub-instances
 are laid out on their own has them cut out by the hook, and their ports
 become ports of the unit, except those that only pass on a unit input or a
-constant. The settings of ``syn/pnr/config.mk`` that differ from the platform
-defaults are listed below.
+constant. A unit at reduced size is elaborated inside a layout harness of
+``syn/pnr`` instead of the top, and the harness module is then the design
+name. The harness takes the configuration of the build from the file list and
+changes only the reduced parameter (``syn/pnr/opk_pnr_pkg.sv``). These units
+are listed by ``PNR_HARNESS_<unit>`` in ``syn/pnr.mk``. The settings of
+``syn/pnr/config.mk`` that differ from the platform defaults are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1809,8 +1813,38 @@ as found by Yosys ``ltp`` with the flops and clock gates left out
 ``PNR_CELL_LIMIT`` (40,000). The full flow of ``make pnr`` reuses its
 netlist. The flow's own make does not track the hook, the configuration or the
 SDC, so the output of an earlier run of the unit is removed before the
-synthesis step starts. The units of the bus voter
-measured by ``make pnr_synth`` on the small build are listed below.
+synthesis step starts. The following table lists the sizes at which the
+units run on the small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Unit
+     - Size
+     - Reason
+   * - ``u_retire_align``
+     - 8 slots (``slot_depth``), against 16 in the build
+     - No sub-instances, 43,861 cells at 16 slots (section 11.2.3)
+   * - ``u_rollback``
+     - Build size, read merge and store-hold buffer cut out
+     - 46,760 cells whole (section 11.2.2)
+   * - ``u_rollback.u_read_merge``, ``u_rollback.u_store_hold``
+     - Build size
+     -
+   * - ``u_bus_voter``
+     - Build size, four lanes cut out
+     - No configuration by parameters below 40,000 cells (section 11.2.1)
+   * - ``u_bus_voter.u_aw_lane``, ``u_w_lane``, ``u_ar_lane``,
+       ``u_iack_lane``
+     - Build size
+     -
+   * - Every other unit
+     - Build size
+     - Below 40,000 cells
+
+The units of the bus voter measured by ``make pnr_synth`` on the small build
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1847,9 +1881,10 @@ outputs of the W, AR and IACK lanes) are ports of a lane unit, so each lane
 unit has slightly more cells than the same lane inside the whole voter (W lane
 32,365 against 31,891).
 
-The other units run whole at the size of the build. Two of them are above
-the limit after the flow's synthesis, although they are below it in ``make
-synth``, and have no reduced configuration yet (section 11.6).
+The rollback unit and the retire aligner are above the limit after the
+flow's synthesis, although they are below it in ``make synth`` (34,313 and
+30,100 cells in section 4). The other units run whole at the size of the
+build.
 
 11.2.1 Bus voter
 ~~~~~~~~~~~~~~~~
@@ -1978,6 +2013,122 @@ W lane unit (21 cells) runs from the decision pointer back to itself. The lane
 units hold the RTL and the parameters of the shipped build, and each longest
 path is equal to that of the same lane with the lanes kept, or one cell
 shorter.
+
+11.2.2 Rollback unit
+~~~~~~~~~~~~~~~~~~~~
+
+The rollback unit has 46,760 cells after the flow's synthesis step. Its read
+merge and its store-hold buffer are cut out by the hook (``PNR_CUT_u_rollback``
+in ``syn/pnr/config.mk``) and laid out on their own, each at the size of the
+build. A reduced configuration (fewer store-hold entries) was not tried.
+``u_rollback`` keeps the channel routing, the epoch control with the
+device-read bracket, the interrupt-acknowledge queue and the safe requests.
+The three units measured by ``make pnr_synth`` on the small build are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 12 18
+
+   * - Unit
+     - Size
+     - Cells
+     - Longest path (cells)
+   * - ``u_rollback``
+     - Read merge and store-hold buffer cut out
+     - 3,248
+     - 10
+   * - ``u_rollback.u_read_merge``
+     - Build size
+     - 24,588
+     - 31
+   * - ``u_rollback.u_store_hold``
+     - 32 entries, build size
+     - 21,898
+     - 24
+
+Every unit holds the RTL and the parameters of the shipped build. The
+longest path of the whole rollback unit was not measured, because the whole
+unit is above the limit of ``make pnr_synth``.
+
+11.2.3 Retire aligner
+~~~~~~~~~~~~~~~~~~~~~
+
+The retire aligner has no sub-instances, so it is laid out at a reduced slot
+depth. The slot depth (``slot_depth``, 16 in the small build) is its only size
+parameter. The lane count and the record width set the compare and stay those
+of the build. The depth must be a power of two, because the slot index is the
+low part of each pointer, and above 2 x ``MaxStagger`` + 1 = 7. The only legal
+depth below 16 is therefore 8. The harness ``syn/pnr/opk_pnr_retire_align.sv``
+elaborates the aligner with ``PnrAlignCfg``, which is the configuration of the
+build with ``slot_depth`` set to 8, and fails elaboration on an illegal
+depth. Both sizes measured by ``make pnr_synth`` on the small build are
+listed below. The 16-slot run was made with the harness turned off
+(``PNR_HARNESS_u_retire_align=`` on the command line) and a separate build
+folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Netlist
+     - Cells
+     - Longest path (cells)
+     - Path
+   * - 16 slots, shipped build
+     - 43,861
+     - 28
+     - Time base ``now_q`` to a core position ``rel_q``
+   * - 8 slots, layout unit
+     - 21,928
+     - 25
+     - Mask copy ``mask_q`` to a slot stamp ``stamp_q``
+
+The layout unit does not keep the logic depth of the shipped build. Its
+longest path is 3 cells shorter. The longest path of the 16-slot aligner runs
+through the age of the closing slot, which ``close_ptr_q`` selects among all
+slots, into the close decision and the position update. At 8 slots that
+selection has one multiplexer level less. The following table gives the
+longest path into each register group of the aligner, measured by hand with
+the ``ltp`` call of ``syn/pnr/depth.tcl`` on the input cone of the group in
+the two netlists of ``make pnr_synth``. These figures are not a make target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Path end
+     - 16 slots
+     - 8 slots
+     - Difference
+   * - Core positions ``rel_q``
+     - 28
+     - 24
+     - 4
+   * - Slot flags ``present_q``, ``excl_q``, ``decided_q``, ``forward_q``
+     - 27
+     - 23 to 24
+     - 3 to 4
+   * - Slot stamps ``stamp_q``
+     - 27
+     - 25
+     - 2
+   * - Decision offset ``dec_offset_q``, time base ``now_q``, lane valids
+       ``lane_valid_q``
+     - 26
+     - 22
+     - 4
+   * - Close pointer ``close_ptr_q``
+     - 25
+     - 22
+     - 3
+
+Every group loses 2 to 4 cells at 8 slots. The path from the mask copy
+``mask_q`` to a slot stamp, which does not pass a slot selection, is 25 cells
+at both depths and is the longest path of the 8-slot unit. The path from the
+time base ``now_q`` to ``rel_q`` is 28 cells at 16 slots and 24 at 8. No
+configuration by parameters keeps both the limit and the depth, so the timing
+of the 16-slot paths is covered only by ``make synth`` (section 11.6).
 
 11.3 Constraints
 ----------------
@@ -2126,9 +2277,10 @@ slow corner.
 The other seven units have no result. ``u_err_sig`` was stopped in
 floorplanning to leave the processor to ``u_fault_class``, ``u_wb_voter`` was
 stopped after floorplanning when the time available ran out, and
-``u_input_dist``, ``u_shadow_state``, ``u_retire_align``, ``u_rollback`` and
-the five units of the bus voter were not started. Only the synthesis step of
-section 11.2 was run for the bus voter. Detailed routing took most of each run, 57
+``u_input_dist``, ``u_shadow_state``, ``u_retire_align``, the three units of
+the rollback unit and the five units of the bus voter were not started. Only
+the synthesis step of section 11.2 was run for the bus voter, the rollback
+unit and the retire aligner. Detailed routing took most of each run, 57
 of the 83 minutes of ``u_fault_class``, whose first pass left 2,026
 violations for the later passes to repair.
 
@@ -2186,26 +2338,32 @@ The following items are open.
 
    * - Item
      - Finding
-   * - Units above 40,000 cells
-     - ``make pnr_synth`` fails on ``u_rollback`` (46,760 cells) and
-       ``u_retire_align`` (43,861 cells), which have 34,313 and 30,100 cells
-       in ``make synth``. The hold multiplexers that the flow keeps (section
-       11.1) are the likely cause, which was not measured per unit. Neither has a reduced configuration, and
-       ``make pnr`` still lays both out at the size of the build.
+   * - Retire aligner at 8 slots
+     - ``u_retire_align`` is laid out at 8 slots instead of 16 (section
+       11.2.3). Its longest path is 25 cells against 28 at 16 slots, so the
+       layout does not show the logic depth, area or timing of the shipped
+       aligner. The 16-slot aligner is timed only by ``make synth``.
+   * - Cell count of the flow
+     - ``u_rollback`` (46,760 cells) and ``u_retire_align`` (43,861 cells at
+       16 slots) have 34,313 and 30,100 cells in ``make synth``. The hold
+       multiplexers that the flow keeps (section 11.1) are the likely cause,
+       which was not measured per unit.
    * - Units not laid out
      - Seven of the eleven units have no layout result (section 11.4), among
        them the four largest (``u_shadow_state``, ``u_retire_align``,
        ``u_rollback`` and ``u_bus_voter``). ``make pnr`` with its default
-       unit list runs all fifteen layout units in turn, which takes many hours
-       on a shared machine.
+       unit list runs all seventeen layout units in turn, which takes many
+       hours on a shared machine.
    * - Paths between units
      - Each unit is timed against the port budget of section 11.3. A path
        that crosses more than one unit boundary without a flop, such as the
        worst path of section 6 from ``u_mode_pwr`` through ``u_wb_voter``
        into ``u_retire_align``, is covered only by the timing of ``make
-       synth`` before layout. The same holds for the paths between the lanes
-       of the bus voter and the logic around them, such as ``m_w_ready_i``
-       through the W ready of the voter into the decision of the W lane.
+       synth`` before layout. The same holds for the paths between the read
+       merge, the store-hold buffer and the rest of the rollback unit, and
+       for the paths between the lanes of the bus voter and the logic around
+       them, such as ``m_w_ready_i`` through the W ready of the voter into
+       the decision of the W lane.
    * - Top level
      - The Q-Channel synchronizer and the glue logic of ``opk_vote_path``
        and ``opk_control`` are not part of any unit and were not laid out. No unit was assembled into

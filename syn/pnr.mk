@@ -6,19 +6,26 @@ OPENROAD_FLOW ?= $(FLOW_HOME)
 PNR_BUILD     ?= small
 PNR_CORES     ?= 2
 PNR_UNITS     ?= u_mode_pwr u_resync u_cfg_regs u_err_sig u_fault_class u_wb_voter \
-                 u_input_dist u_shadow_state u_retire_align u_rollback u_bus_voter \
+                 u_input_dist u_shadow_state u_retire_align u_rollback \
+                 u_rollback.u_read_merge u_rollback.u_store_hold u_bus_voter \
                  u_bus_voter.u_aw_lane u_bus_voter.u_w_lane u_bus_voter.u_ar_lane \
                  u_bus_voter.u_iack_lane
 
 PNR_DIR       := $(BUILD)/pnr/$(PNR_BUILD)
 PNR_SOURCES   := rtl/opk_$(PNR_BUILD).f $(wildcard rtl/*.sv rtl/*.svh) \
-                 syn/pnr/config.mk syn/pnr/unit.tcl syn/pnr/opk_unit.sdc
+                 syn/pnr/config.mk syn/pnr/unit.tcl syn/pnr/opk_unit.sdc \
+                 $(wildcard syn/pnr/*.sv)
+
+# Units elaborated inside a layout harness at a reduced size
+PNR_HARNESS_u_retire_align = opk_pnr_retire_align
+
+PNR_TOP = $(or $(PNR_HARNESS_$*),opk_tmr_top)
 
 # The flow runs with its own make, which must not see the options of this one
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory \
   -C $(OPENROAD_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
   WORK_HOME=$(abspath $(PNR_DIR)/$*) PNR_REPO=$(CURDIR) PNR_BUILD=$(PNR_BUILD) \
-  PNR_UNIT=$* NUM_CORES=$(PNR_CORES)
+  PNR_UNIT=$* PNR_TOP=$(PNR_TOP) NUM_CORES=$(PNR_CORES)
 PNR_LOGS = $(abspath $(PNR_DIR)/$*)/logs/asap7/$(PNR_BUILD)_$(patsubst u_%,%,$*)/base
 PNR_REPORTS = $(abspath $(PNR_DIR)/$*)/reports/asap7/$(PNR_BUILD)_$(patsubst u_%,%,$*)/base
 PNR_RESULTS = $(abspath $(PNR_DIR)/$*)/results/asap7/$(PNR_BUILD)_$(patsubst u_%,%,$*)/base
@@ -83,7 +90,7 @@ $(PNR_DIR)/%/cells.txt: $(PNR_SOURCES) syn/pnr/cells.awk syn/pnr/depth.tcl
 	$(PNR_FLOW) synth > $(@D)/synth.log 2>&1 || { tail -30 $(@D)/synth.log; exit 1; }; \
 	runtime=$$(( $$(date +%s) - start )); \
 	PNR_DEPTH_LIBS="$(PNR_DEPTH_LIBS)" PNR_DEPTH_NETLIST=$(PNR_RESULTS)/1_2_yosys.v \
-	  PNR_DEPTH_TOP=opk_tmr_top $(YOSYS) -q -c syn/pnr/depth.tcl > $(@D)/depth.log 2>&1 \
+	  PNR_DEPTH_TOP=$(PNR_TOP) $(YOSYS) -q -c syn/pnr/depth.tcl > $(@D)/depth.log 2>&1 \
 	  || { tail -10 $(@D)/depth.log; exit 1; }; \
 	awk -v unit=$* -v build=$(PNR_BUILD) -v limit=$(PNR_CELL_LIMIT) -v runtime=$$runtime \
 	  -v depth="$$(sed -n 's/^depth //p' $(@D)/depth.log)" -f syn/pnr/cells.awk \

@@ -4,7 +4,10 @@
 
 # Set by syn/pnr.mk: PNR_REPO, PNR_BUILD (large or small), PNR_UNIT (instance
 # path below the vote path or the control part of opk_tmr_top, such as
-# u_fault_class or u_bus_voter.u_w_lane)
+# u_fault_class or u_bus_voter.u_w_lane), PNR_TOP (opk_tmr_top, or the layout
+# harness of a unit at reduced size)
+
+PNR_TOP ?= opk_tmr_top
 
 PNR_FILE_LIST := $(PNR_REPO)/rtl/opk_$(PNR_BUILD).f
 
@@ -18,18 +21,24 @@ export PNR_UNIT
 
 # The flow elaborates the whole top, so that each unit gets the parameters of
 # its build, and the synthesis hook then makes the unit the top under the
-# name opk_tmr_top.
-export DESIGN_NAME            = opk_tmr_top
+# flow's design name. A unit at reduced size is elaborated inside its harness
+# instead, which sets the reduced configuration.
+export DESIGN_NAME            = $(PNR_TOP)
 export SYNTH_CANONICALIZE_TCL = $(PNR_REPO)/syn/pnr/unit.tcl
+
+PNR_HARNESS_FILES = $(if $(filter-out opk_tmr_top,$(PNR_TOP)), \
+                      $(PNR_REPO)/syn/pnr/opk_pnr_pkg.sv $(PNR_REPO)/syn/pnr/$(PNR_TOP).sv)
 
 # A unit above 40,000 cells is laid out as its listed sub-instances, each at
 # the size of the build, and the unit itself keeps only the logic between
 # them. The hook cuts the sub-instances out at their ports.
 PNR_CUT_u_bus_voter = u_aw_lane u_w_lane u_ar_lane u_iack_lane
+PNR_CUT_u_rollback  = u_read_merge u_store_hold
 
 export PNR_CUT = $(PNR_CUT_$(PNR_UNIT))
 
-export VERILOG_FILES        = $(addprefix $(PNR_REPO)/,$(shell grep '\.sv$$' $(PNR_FILE_LIST)))
+export VERILOG_FILES        = $(addprefix $(PNR_REPO)/,$(shell grep '\.sv$$' $(PNR_FILE_LIST))) \
+                              $(PNR_HARNESS_FILES)
 export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl
 export VERILOG_DEFINES      = -D OPK_ASAP7 $(shell sed -n 's/^+define+/-D /p' $(PNR_FILE_LIST))
 export SDC_FILE             = $(PNR_REPO)/syn/pnr/opk_unit.sdc
