@@ -15,10 +15,16 @@ proc instance_module { parent instance } {
 }
 
 # Units sit one level down, in the vote path or in the control part, and a
-# path such as u_bus_voter.u_w_lane goes further down from there
+# path such as u_bus_voter.u_w_lane goes further down from there. A layout
+# harness of syn/pnr holds its unit directly below the top.
 set module ""
+set starts [list]
 foreach half {u_vote_path u_control} {
-  set found [instance_module $top $half]
+  lappend starts [instance_module $top $half]
+}
+lappend starts $top
+foreach start $starts {
+  set found $start
   foreach instance [split $::env(PNR_UNIT) .] {
     if { $found eq "" } {
       break
@@ -31,7 +37,7 @@ foreach half {u_vote_path u_control} {
   }
 }
 if { $module eq "" } {
-  error "no instance $::env(PNR_UNIT) in the vote path or the control part of $top"
+  error "no instance $::env(PNR_UNIT) in the vote path, the control part or the harness $top"
 }
 
 # Drop the rest of the top and give the unit the flow's design name. Both
