@@ -666,6 +666,15 @@ handshakes less the last R beats and the B handshakes. A run fails when fewer
 reads than the build's outstanding limit (16 large, 4 small) are outstanding
 there, because the load named in the figure is then not met.
 
+Both runs issue one line fill per outstanding slot at a plant latency of 40
+cycles just before the faulted record. seq_measure_bp adds the backpressure of
+the backpressure test on every channel, and its faulted record follows the
+fills after a stall of 18 cycles. Every voted AR has then been accepted at the
+charging slot, although the AR channel is held off in 30 % of the cycles, and
+the first line has not yet returned. The runs also print the cycle of the last
+voted AR handshake before the charging slot and of the first read completed
+after it.
+
 7. Results
 ==========
 

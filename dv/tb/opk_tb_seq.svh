@@ -10,6 +10,7 @@
   localparam int unsigned VotingAfter = 10000;
   localparam int unsigned OverflowFaults = 7;
   localparam int unsigned FifoDepth = 16;
+  localparam int unsigned FillStallBackpressure = 18;
 
   tb_trace_map     trace_map;
   bit              seq_test;
@@ -119,6 +120,16 @@
       for (int i = 0; i < int'(cfg.outstanding); i++) gen.fill_op();
       gen.alu_burst(12);
       while (gen.open_fills.size() > 0) gen.use_op();
+    end else if (special == "fills_held") begin
+      // A stall of 18 cycles keeps the faulted record back, so that at 30 %
+      // AR backpressure every voted AR is accepted before the charge (the
+      // last one about 7 cycles late on average) while the first line, due
+      // 40 cycles after its AR, has not yet returned.
+      special_op = gen.prog.ops.size();
+      for (int i = 0; i < int'(cfg.outstanding); i++) gen.fill_op();
+      gen.stall_op(int'(FillStallBackpressure));
+      gen.alu_burst(12);
+      while (gen.open_fills.size() > 0) gen.use_op();
     end else if (special == "fills_long") begin
       // The voting cores keep retiring while the drain waits for the fills
       special_op = gen.prog.ops.size();
@@ -200,7 +211,7 @@
       seq_no_ack_core = 0;
       seq_own_codes = 1;
     end else if (test == "seq_measure" || test == "seq_measure_bp") begin
-      prog = make_seq_program(length, "fills", 0, from);
+      prog = make_seq_program(length, (test == "seq_measure_bp") ? "fills_held" : "fills", 0, from);
       seq_core = 2;
       add_fault(seq_core, FLT_FLIP_WB, find_op(special_op, 0), int'($urandom % Xlen));
       seq_expected = 1;
@@ -514,6 +525,21 @@
     return open;
   endfunction
 
+  // Last voted AR accepted up to the charge and first read completed after it
+  function automatic void seq_read_margins(int charge);
+    int last_accepted;
+    int next_completed;
+    last_accepted = -1;
+    next_completed = -1;
+    foreach (seq_ar_accepted[i])
+      if (int'(seq_ar_accepted[i]) <= charge) last_accepted = int'(seq_ar_accepted[i]);
+    foreach (seq_r_completed[i])
+      if (int'(seq_r_completed[i]) > charge && next_completed < 0)
+        next_completed = int'(seq_r_completed[i]);
+    $display("INFO charge at cycle %0d, last voted AR accepted at cycle %0d, next read completed at cycle %0d",
+             charge, last_accepted, next_completed);
+  endfunction
+
   // ==========================================================================
   // End checks
   // ==========================================================================
@@ -573,6 +599,7 @@
             int writes_open;
             reads_open = seq_open_at(seq_ar_accepted, seq_r_completed, charge);
             writes_open = seq_open_at(seq_aw_accepted, seq_b_completed, charge);
+            seq_read_margins(charge);
             $display("MEASURE resync_cycles build=%s load=%s value=%0d target=<=%0d reads_open=%0d writes_open=%0d",
                      cfg.build_name, seq_load, value, ResyncBound, reads_open, writes_open);
             if (reads_open < int'(cfg.outstanding))
