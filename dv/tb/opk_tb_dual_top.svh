@@ -188,7 +188,7 @@
       ret_rewind = -1;
     end else if (mismatch_pending && mon_count < size &&
                  !same_record(seen, model.exp_ret[mon_count])) begin
-      for (int k = 1; k <= dual_more_skip(); k++) begin
+      for (int k = 1; k <= dual_fault_skip(); k++) begin
         if (mon_count + k < size && same_record(seen, model.exp_ret[mon_count+k])) begin
           mon_count += k;
           break;
@@ -330,7 +330,7 @@
           if (item.index == CsrMinstret && (item.value & cfg.xmask()) != ref_minstret(position))
             fail($sformatf("core %0d restored minstret at record %0d", core, position), $sformatf(
                  "%0d", ref_minstret(position)), $sformatf("%0d", item.value & cfg.xmask()));
-          if (item.index == CsrMinstret) more_minstret_written(core, position, item.value);
+          if (item.index == CsrMinstret) mode_test_minstret_written(core, position, item.value);
         end
         2'd3: begin
           if (position < model.exp_ret.size() &&
@@ -503,7 +503,7 @@
     int length;
     bit known;
     base = words[0];
-    if (dual_more_setup(test, words)) return 1;
+    if (dual_fault_setup(test, words)) return 1;
     if (power_loss_setup(test, words)) return 1;
     if (!(base inside {"dual", "perm", "rollback", "mode", "pc2", "pc4", "pc5", "pc7", "pc7b",
                        "pc8", "pc8b", "pc9", "pc10", "pc11", "pc12", "pc12b", "pc13", "pc14"}) &&
@@ -624,7 +624,7 @@
       "rollback_watchdog": dual_safe_expected = 1;
       default: ;
     endcase
-    mode_more_setup();
+    mode_power_setup();
     dual_counters = 1;
     add_result("counters");
     add_result("status");
@@ -683,7 +683,7 @@
     ep_idle = 0;
     ep_halt_sent = 0;
     dual_aw_count = 0;
-    dual_more_start_run();
+    dual_fault_start_run();
     wr_open_word.delete();
     wr_open_total = 0;
     dev_ar_done.delete();
@@ -806,7 +806,7 @@
   function automatic void dual_observe();
     int lead;
     lead = dm.lead();
-    dual_more_observe();
+    dual_fault_observe();
 
     // Mode changes against the prediction
     if (!dm.allowed_modes[mode])
@@ -952,7 +952,7 @@
           rollback_releases++;
           if (rollback_releases >= 2) begin
             ret_rewind = position;
-            if (mismatch_cycle >= 0 && !dual_more_no_figure()) begin
+            if (mismatch_cycle >= 0 && !dual_fault_no_figure()) begin
               rollback_cycles.push_back(int'(cycle) - mismatch_cycle);
               rollback_reads.push_back(load_sampled ? load_reads : -1);
               $display("INFO cycle=%0d rollback restart %0d cycles after the mismatch", cycle,
@@ -984,7 +984,7 @@
         for (int l = 0; l < int'(Lanes); l++) begin
           if (core_ret_valid[c][l]) begin
             port_time[c][obs_pos[c] + lanes] = cycle;
-            more_ret_seen(c, l, obs_pos[c] + lanes);
+            mode_test_ret_seen(c, l, obs_pos[c] + lanes);
             if (port_trace)
               $display("TRACE cycle=%0d core %0d lane %0d record %0d pc %h", cycle, c, l,
                        obs_pos[c] + lanes, core_ret_pc[c][l]);
@@ -1998,9 +1998,9 @@
           end else part = {part, string'(dual_test[i])};
         end
         words.push_back(part);
-        if (dual_more_on) begin
+        if (dual_fault_on) begin
           bit known;
-          dual_more_sequence(known, ok);
+          dual_fault_sequence(known, ok);
         end else if (power_on) begin
           power_loss_sequence(ok);
         end else if (words[0] == "dual" && words[1] == "mismatch" && words.size() == 4) begin
@@ -2034,7 +2034,7 @@
           end
         end else begin
           bit known;
-          mode_more_sequence(known);
+          mode_power_sequence(known);
           if (!known) fail("setup", "dual-mode test sequence", dual_test);
         end
       end
@@ -2149,7 +2149,7 @@
         code_fail($sformatf("%s code%s", dm.needs[n].kind.name(), (dm.needs[n].core < 0) ? "" :
                   $sformatf(" naming core %0d", dm.needs[n].core)), "none");
     end
-    dual_more_check_codes();
+    dual_fault_check_codes();
     power_check_codes();
   endfunction
 
@@ -2309,7 +2309,7 @@
       dual_check_counters();
       apb_result = "";
     end
-    dual_more_end_checks();
+    dual_fault_end_checks();
   endtask
 
   // Voted reads issued to the plant or waiting at its ready
@@ -2341,7 +2341,7 @@
              cfg.build_name, stat_polls, stat_rejoins_judged, stat_rollbacks_judged,
              stat_resyncs_judged);
     rollback_report();
-    if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test && !dual_more_no_figure() &&
+    if (dm.rollbacks > 0 && rollback_cycles.size() == 0 && !dual_reset_test && !dual_fault_no_figure() &&
         (!dm.safe || rollback_measure_test())) begin
       $display("MEASURE rollback_cycles build=%s value=none target=<=%0d S=%0d", cfg.build_name,
                RollbackBound, dual_s);

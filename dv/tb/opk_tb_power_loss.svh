@@ -95,8 +95,8 @@
 
     dual_safe_expected = power_kind inside {"dual", "dual_deny", "second", "in_resync"};
 
-    mode_more_setup();
-    more_on = 1;
+    mode_power_setup();
+    mode_test_on = 1;
     add_result("ports");
     dual_counters = 1;
     add_result("counters");
@@ -307,7 +307,7 @@
     start = cycle;
     ok = 1;
     while (power_phase < target) begin
-      more_poll();
+      mode_test_poll();
       if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail(what, $sformatf("within %0d cycles", limit), $sformatf("phase %0d", power_phase));
@@ -345,40 +345,40 @@
       // Loss in TMR mode with traffic, then the resynchronization once the
       // domain runs again
       "loss", "deny", "long": begin
-        more_wait_records(400, 20000, ok);
+        mode_test_wait_records(400, 20000, ok);
         if (ok && !dual_stop()) power_drop(core, deny, power_length);
         if (ok && !dual_stop()) begin
-          more_wait_cycles(40);
+          mode_test_wait_cycles(40);
           power_status("during the loss", 3'b111);
-          more_wait_records(int'(mon_count) + 100, 20000, ok);
+          mode_test_wait_records(int'(mon_count) + 100, 20000, ok);
         end
         if (ok && !dual_stop())
           power_wait_phase(PhaseBack, int'(power_length) + 200, "domain back in run", ok);
         if (ok && !dual_stop())
           power_wait_phase(PhaseReleased, PowerResyncBound, "resynchronization after the loss", ok);
         if (ok && !dual_stop()) begin
-          more_wait_cycles(30);
+          mode_test_wait_cycles(30);
           check_status("after the resynchronization of the lost core");
-          more_wait_records(int'(mon_count) + 300, 40000, ok);
+          mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         end
       end
 
       // Loss of a pair core in dual mode
       "dual", "dual_deny": begin
         set_policy(2, PolicyAccept, 40, 30);
-        more_wait_records(200, 20000, ok);
-        if (ok && !dual_stop()) more_enter(ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) mode_test_enter(ok);
         if (ok && !dual_stop()) wait_dropped_settled(4000, ok);
-        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok && !dual_stop()) mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok && !dual_stop()) power_drop(core, deny, power_length);
         if (ok && !dual_stop()) power_wait_safe(2000, "loss of a pair core", ok);
         if (ok && !dual_stop()) begin
-          more_wait_cycles(30);
+          mode_test_wait_cycles(30);
           power_status("in the safe state during the loss", 3'b111);
           power_wait_phase(PhaseBack, int'(power_length) + 200, "domain back in run", ok);
         end
         if (ok && !dual_stop()) begin
-          more_wait_cycles(100);
+          mode_test_wait_cycles(100);
           power_status("in the safe state after the domain returned", 3'b111);
         end
       end
@@ -386,10 +386,10 @@
       // A fault on another core while core N is out
       "second": begin
         tb_fault_t fault;
-        more_wait_records(400, 20000, ok);
+        mode_test_wait_records(400, 20000, ok);
         if (ok && !dual_stop()) power_drop(core, 0, power_length);
         if (ok && !dual_stop()) begin
-          more_wait_cycles(40);
+          mode_test_wait_cycles(40);
           power_status("during the loss", 3'b111);
           power_flip_base = cores[power_other].fault_done.size();
           power_flip_watch = 1;
@@ -401,13 +401,13 @@
         if (ok && !dual_stop()) begin
           if (power_phase != PhaseLost)
             fail("setup", $sformatf("the second fault while core %0d is out", core), "after the return");
-          more_wait_cycles(40);
+          mode_test_wait_cycles(40);
           power_status("in the safe state during the loss", 3'b001 << core);
           power_buckets(fault);
           power_wait_phase(PhaseBack, int'(power_length) + 200, "domain back in run", ok);
         end
         if (ok && !dual_stop()) begin
-          more_wait_cycles(200);
+          mode_test_wait_cycles(200);
           power_status("in the safe state after the domain returned", 3'b001 << core);
         end
       end
@@ -418,7 +418,7 @@
         tb_fault_t fault;
         int start;
         bit halted;
-        more_wait_records(200, 40000, ok);
+        mode_test_wait_records(200, 40000, ok);
         if (ok && !dual_stop() && cores[power_other].op_index >= special_op) begin
           fail("setup", $sformatf("core %0d before op %0d", power_other, special_op), $sformatf(
                "op %0d", cores[power_other].op_index));
@@ -458,12 +458,12 @@
           power_wait_safe(3000, "loss during a resynchronization", ok);
         end
         if (ok && !dual_stop()) begin
-          more_wait_cycles(40);
+          mode_test_wait_cycles(40);
           power_status("in the safe state during the loss", 3'b111);
           power_wait_phase(PhaseBack, int'(power_length) + 200, "domain back in run", ok);
         end
         if (ok && !dual_stop()) begin
-          more_wait_cycles(100);
+          mode_test_wait_cycles(100);
           power_status("in the safe state after the domain returned", 3'b111);
         end
       end

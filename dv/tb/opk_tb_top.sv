@@ -527,7 +527,7 @@ module opk_tb_top;
   endfunction
 
 `include "opk_tb_seq.svh"
-`include "opk_tb_review.svh"
+`include "opk_tb_master_hold.svh"
 
   // ==========================================================================
   // Test selection
@@ -705,7 +705,7 @@ module opk_tb_top;
     window_core = -1;
     window_lag = 0;
     seq_clear();
-    review_clear();
+    master_hold_clear();
     check_first_cycle = (test == "reset_ready");
     present_stale = (test == "reset_stale");
     reset_at = -1;
@@ -887,7 +887,7 @@ module opk_tb_top;
       first_bit = int'($urandom % Xlen);
       add_fault(0, FLT_FLIP_WB, at, first_bit);
       add_fault(1, FLT_FLIP_WB, at, (first_bit + 1 + int'($urandom % (Xlen - 1))) % Xlen);
-    end else if (review_setup(test, words)) begin
+    end else if (master_hold_setup(test, words)) begin
       // Resynchronization with the voted master held off
     end else if (seq_setup(test, words)) begin
       // Resynchronization tests
@@ -895,7 +895,7 @@ module opk_tb_top;
       // Dual-mode, rollback and rejoin tests
     end else if (regs_setup(test, words)) begin
       // Register, parity, code and walk tests
-    end else if (more_setup(test, words)) begin
+    end else if (sweep_setup(test, words)) begin
       // Register map sweep
     end else if (cover_setup(test, words)) begin
       // Bus-lane charges, decisions and self test in sequences
@@ -1125,7 +1125,7 @@ module opk_tb_top;
         core_iack_cause[c] <= core.iack_cause ^ dual_iack_flip(c, core.iack_valid);
       end
       seq_after_cores();
-      review_after_cores();
+      master_hold_after_cores();
       abandoned_reads();
 
       // Plant
@@ -1150,7 +1150,7 @@ module opk_tb_top;
         m_b_id <= IdW'(plant.b_beat.id);
         m_b_resp <= plant.b_beat.data[1:0];
         irq <= {1'b0, plant.irq};
-        review_after_plant();
+        master_hold_after_plant();
       end
       fcu_ready <= !fcu_hold && ($urandom % 100) >= cfg.fcu_ready_off;
       if (fault_inject_cycle < 0)
@@ -1918,8 +1918,8 @@ module opk_tb_top;
 
 `include "opk_tb_dual_top.svh"
 `include "opk_tb_rollback.svh"
-`include "opk_tb_mode_more.svh"
-`include "opk_tb_dual_more.svh"
+`include "opk_tb_mode_power.svh"
+`include "opk_tb_dual_faults.svh"
 `include "opk_tb_power_loss.svh"
 
   // ==========================================================================
@@ -2300,7 +2300,7 @@ module opk_tb_top;
     apb_result = "";
     seq_settle();
     if (seq_test) seq_end_checks();
-    review_end_checks();
+    master_hold_end_checks();
     apb_result = "counters";
     if (check_counters) begin
       if (model.counters_known) check_counter_registers();
@@ -2352,7 +2352,7 @@ module opk_tb_top;
                2 * LineBytes / cfg.bus_bytes, cfg.stagger);
     end
     if (dual_active()) dual_report_measures();
-    if (dual_active()) mode_more_report();
+    if (dual_active()) mode_power_report();
     throughput_report();
   endfunction
 
@@ -2505,10 +2505,10 @@ module opk_tb_top;
         regs_sequence();
       join_none
     end
-    if (more_forks()) begin
+    if (sweep_forks()) begin
       register_busy = 1;
       fork
-        more_sequence();
+        sweep_sequence();
       join_none
     end
 
@@ -2761,8 +2761,8 @@ module opk_tb_top;
   end
 
 `include "opk_tb_regtests.svh"
-`include "opk_tb_regs_more.svh"
-`include "opk_tb_cover_more.svh"
+`include "opk_tb_reg_sweep.svh"
+`include "opk_tb_lane_charges.svh"
 `include "opk_tb_self_test.svh"
 `include "opk_tb_throughput.svh"
 

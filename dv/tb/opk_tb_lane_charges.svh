@@ -1,5 +1,5 @@
 // ============================================================================
-// opk_tb_cover_more.svh  Bus-lane charges, decisions and self test in sequences
+// opk_tb_lane_charges.svh  Bus-lane charges, decisions and self test in sequences
 // ============================================================================
 
   // ==========================================================================

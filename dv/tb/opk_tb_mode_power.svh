@@ -1,98 +1,98 @@
 // ============================================================================
-// opk_tb_mode_more.svh  Further mode, power and rejoin tests
+// opk_tb_mode_power.svh  Mode changes, Q-Channel answers and rejoins
 // ============================================================================
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  bit                more_on;
-  string             more_words              [$];
-  int                more_last_release;
-  int                more_out_cycles         [NumCores];
-  bit                more_rst_prev           [NumCores];
-  bit                more_qreqn_prev         [NumCores];
-  opk_mode_e         more_mode_history       [2];
-  logic [31:0]       more_status_prev;
-  int                more_status_prev_cycle;
-  int                more_poll_count;
-  int                more_rejoin_start;
-  int                more_rejoin_cycles      [$];
-  bit                more_withdrawn          [NumCores];
+  bit                mode_test_on;
+  string             mode_test_words              [$];
+  int                mode_test_last_release;
+  int                mode_test_out_cycles         [NumCores];
+  bit                mode_test_rst_prev           [NumCores];
+  bit                mode_test_qreqn_prev         [NumCores];
+  opk_mode_e         mode_test_mode_history       [2];
+  logic [31:0]       mode_test_status_prev;
+  int                mode_test_status_prev_cycle;
+  int                mode_test_poll_count;
+  int                mode_test_rejoin_start;
+  int                mode_test_rejoin_cycles      [$];
+  bit                mode_test_withdrawn          [NumCores];
 
   // minstret of the rejoined core
-  bit                more_minstret_on;
-  bit                more_minstret_armed;
-  int                more_minstret_reads;
-  int                more_minstret_restores;
+  bit                mode_test_minstret_on;
+  bit                mode_test_minstret_armed;
+  int                mode_test_minstret_reads;
+  int                mode_test_minstret_restores;
 
   // Dual-mode R and interrupt latency toward the pair
-  bit                more_latency_prev;
-  int unsigned       more_read_voted         [$];
-  int                more_read_shown_count   [NumCores];
-  bit                more_read_shown         [NumCores];
-  int                more_read_take          [NumCores];
-  int                more_read_max           [NumCores];
-  logic [NumIrq-1:0] more_irq_prev;
-  logic [NumIrq-1:0] more_irq_value;
-  int                more_irq_time;
-  bit                more_irq_open           [NumCores];
-  int                more_irq_max            [NumCores];
+  bit                mode_test_latency_prev;
+  int unsigned       mode_test_read_voted         [$];
+  int                mode_test_read_shown_count   [NumCores];
+  bit                mode_test_read_shown         [NumCores];
+  int                mode_test_read_take          [NumCores];
+  int                mode_test_read_max           [NumCores];
+  logic [NumIrq-1:0] mode_test_irq_prev;
+  logic [NumIrq-1:0] mode_test_irq_value;
+  int                mode_test_irq_time;
+  bit                mode_test_irq_open           [NumCores];
+  int                mode_test_irq_max            [NumCores];
 
   // ==========================================================================
   // Setup, called at the end of the dual-mode setup
   // ==========================================================================
 
-  function automatic void more_split(string test);
+  function automatic void mode_test_split(string test);
     string part;
-    more_words.delete();
+    mode_test_words.delete();
     part = "";
     for (int i = 0; i < test.len(); i++) begin
       if (test[i] == "_") begin
-        more_words.push_back(part);
+        mode_test_words.push_back(part);
         part = "";
       end else part = {part, string'(test[i])};
     end
-    more_words.push_back(part);
+    mode_test_words.push_back(part);
   endfunction
 
-  function automatic void mode_more_setup();
-    more_on = 0;
-    more_last_release = -1000;
-    more_status_prev = '0;
-    more_status_prev_cycle = -1;
-    more_poll_count = 0;
-    more_rejoin_start = -1;
-    more_rejoin_cycles.delete();
-    more_minstret_on = 0;
-    more_minstret_armed = 0;
-    more_minstret_reads = 0;
-    more_minstret_restores = 0;
+  function automatic void mode_power_setup();
+    mode_test_on = 0;
+    mode_test_last_release = -1000;
+    mode_test_status_prev = '0;
+    mode_test_status_prev_cycle = -1;
+    mode_test_poll_count = 0;
+    mode_test_rejoin_start = -1;
+    mode_test_rejoin_cycles.delete();
+    mode_test_minstret_on = 0;
+    mode_test_minstret_armed = 0;
+    mode_test_minstret_reads = 0;
+    mode_test_minstret_restores = 0;
     for (int c = 0; c < int'(NumCores); c++) begin
-      more_read_max[c] = -1000;
-      more_irq_max[c] = -1000;
-      more_out_cycles[c] = 0;
-      more_rst_prev[c] = 0;
-      more_qreqn_prev[c] = 1;
-      more_withdrawn[c] = 0;
+      mode_test_read_max[c] = -1000;
+      mode_test_irq_max[c] = -1000;
+      mode_test_out_cycles[c] = 0;
+      mode_test_rst_prev[c] = 0;
+      mode_test_qreqn_prev[c] = 1;
+      mode_test_withdrawn[c] = 0;
     end
-    more_latency_prev = 0;
-    more_split(dual_test);
-    if (more_words.size() < 2) return;
+    mode_test_latency_prev = 0;
+    mode_test_split(dual_test);
+    if (mode_test_words.size() < 2) return;
 
     // Permanent fault with the quiescence request denied
-    if (more_words[0] == "mode" && more_words[1] == "perm" && more_words.size() == 4) begin
+    if (mode_test_words[0] == "mode" && mode_test_words[1] == "perm" && mode_test_words.size() == 4) begin
       int core;
-      more_on = 1;
+      mode_test_on = 1;
       add_result("ports");
-      core = more_words[3].substr(1, 1).atoi();
+      core = mode_test_words[3].substr(1, 1).atoi();
       prologue(RegBucketThreshold, 32'h10);
       static_fault(core, FLT_FLIP_WB, find_op(prog.ops.size() / 6, 0), int'($urandom % Xlen), 0);
       dual_latency_check = 1;
       return;
     end
 
-    if (more_words[0] != "mode") return;
+    if (mode_test_words[0] != "mode") return;
     if (!(dual_test inside {"mode_round_trip", "mode_deny_write", "mode_deny_qactive",
                             "mode_deny_continue", "mode_rollback_exit", "mode_rollback_continue",
                             "mode_rollback_qactive", "mode_write_entry", "mode_write_copy",
@@ -101,21 +101,21 @@
                             "mode_qch_late_accept", "mode_qch_withdraw", "mode_safe_status",
                             "mode_qch_deny_copy"}))
       return;
-    more_on = 1;
+    mode_test_on = 1;
     add_result("ports");
 
     // minstret reads all through the run, none of mcycle
     if (dual_test == "mode_rejoin_minstret") begin
-      more_minstret_on = 1;
+      mode_test_minstret_on = 1;
       add_result("minstret");
-      prog = more_counter_program(4000);
+      prog = mode_test_counter_program(4000);
     end
 
     // Longer program for the tests with several rounds
     if (dual_test inside {"mode_round_trip", "mode_deny_write", "mode_deny_qactive",
                           "mode_deny_continue"})
       prog = make_random(12000, "fills", 0);
-    if (more_words[1] == "reset") dual_reset_test = 1;
+    if (mode_test_words[1] == "reset") dual_reset_test = 1;
     if (dual_test == "mode_safe_status") add_result("safe_status");
     if (dual_test inside {"mode_reset_safe", "mode_safe_status"}) begin
       prologue(RegPairThreshold, 32'h10);
@@ -124,7 +124,7 @@
     end
   endfunction
 
-  function automatic tb_program more_counter_program(int length);
+  function automatic tb_program mode_test_counter_program(int length);
     tb_seq_gen gen;
     void'($urandom(cfg.seed));
     gen = new(cfg);
@@ -144,20 +144,20 @@
 
   // The rejoin restores core 2 with the count of the voted stream at the
   // restore point, the same as the pair cores
-  function automatic void more_minstret_written(int core, int position, logic [63:0] value);
-    if (!more_minstret_on || core != 2 || more_rejoin_start < 0) return;
-    more_minstret_restores++;
+  function automatic void mode_test_minstret_written(int core, int position, logic [63:0] value);
+    if (!mode_test_minstret_on || core != 2 || mode_test_rejoin_start < 0) return;
+    mode_test_minstret_restores++;
     $display("INFO cycle=%0d core 2 minstret written %0d at record %0d", cycle, value & cfg.xmask(),
              position);
   endfunction
 
   // Every minstret read that the rejoined core retires returns the count
   // of the program up to that read
-  function automatic void more_ret_seen(int core, int lane, int position);
+  function automatic void mode_test_ret_seen(int core, int lane, int position);
     int op;
     logic [63:0] expected;
     logic [63:0] seen;
-    if (!more_minstret_on || !more_minstret_armed || core != 2) return;
+    if (!mode_test_minstret_on || !mode_test_minstret_armed || core != 2) return;
     if (position < 0 || position >= model.exp_ret_op.size()) return;
     if ((64'(core_ret_pc[core][lane]) & cfg.xmask()) != (model.exp_ret[position].pc & cfg.xmask())) begin
       sub_fail("minstret", $sformatf("core 2 record %0d after the rejoin", position), $sformatf(
@@ -169,7 +169,7 @@
     if (prog.ops[op].counter != CsrMinstret) return;
     expected = prog.ops[op].rec.rd_value & cfg.xmask();
     seen = 64'(core_ret_rd_value[core][lane]) & cfg.xmask();
-    more_minstret_reads++;
+    mode_test_minstret_reads++;
     if (seen != expected)
       sub_fail("minstret", $sformatf("core 2 minstret read at record %0d after the rejoin", position),
                $sformatf("%0d", expected), $sformatf("%0d", seen));
@@ -182,59 +182,59 @@
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < int'(NumCores); c++) begin
-        more_rst_prev[c] <= 1'b0;
-        more_qreqn_prev[c] <= 1'b1;
+        mode_test_rst_prev[c] <= 1'b0;
+        mode_test_qreqn_prev[c] <= 1'b1;
       end
-    end else if (running && dual_on && more_on && !obs_frozen) begin
-      more_mode_history[1] <= more_mode_history[0];
-      more_mode_history[0] <= mode;
+    end else if (running && dual_on && mode_test_on && !obs_frozen) begin
+      mode_test_mode_history[1] <= mode_test_mode_history[0];
+      mode_test_mode_history[0] <= mode;
       for (int c = 0; c < int'(NumCores); c++) begin
         bit run;
         run = core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c];
-        more_out_cycles[c] <= run ? 0 : more_out_cycles[c] + 1;
-        if (core_rst_n[c] && !more_rst_prev[c]) more_last_release <= cycle;
-        if (core_resume[c]) more_last_release <= cycle;
+        mode_test_out_cycles[c] <= run ? 0 : mode_test_out_cycles[c] + 1;
+        if (core_rst_n[c] && !mode_test_rst_prev[c]) mode_test_last_release <= cycle;
+        if (core_resume[c]) mode_test_last_release <= cycle;
 
         // QREQn falls only in run, and rises only once stopped or denied. An
         // answer withdrawn while QREQn was low still counts as the answer.
-        if (more_qreqn_prev[c] && !core_qreqn[c] && !(core_qacceptn[c] && !core_qdeny[c]))
+        if (mode_test_qreqn_prev[c] && !core_qreqn[c] && !(core_qacceptn[c] && !core_qdeny[c]))
           sub_fail("ports", $sformatf("core %0d QREQn fall", c), "only with QACCEPTn high and QDENY low",
                    $sformatf("QACCEPTn %b QDENY %b", core_qacceptn[c], core_qdeny[c]));
-        if (!more_qreqn_prev[c] && core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c] &&
-            !more_withdrawn[c])
+        if (!mode_test_qreqn_prev[c] && core_qreqn[c] && core_qacceptn[c] && !core_qdeny[c] &&
+            !mode_test_withdrawn[c])
           sub_fail("ports", $sformatf("core %0d QREQn rise", c), "only with QACCEPTn low or QDENY high",
                    "QACCEPTn high, QDENY low");
-        more_rst_prev[c] <= core_rst_n[c];
-        more_qreqn_prev[c] <= core_qreqn[c];
+        mode_test_rst_prev[c] <= core_rst_n[c];
+        mode_test_qreqn_prev[c] <= core_qreqn[c];
       end
     end
   end
 
   // STATUS read through APB and checked against the ports
-  task automatic more_poll();
+  task automatic mode_test_poll();
     logic [31:0] rdata;
     logic [2:0]  mask;
     logic [2:0]  qrun;
     int          read_from;
     read_from = cycle;
     reg_read(RegStatus, rdata);
-    more_poll_count++;
+    mode_test_poll_count++;
     mask = rdata[4:2];
     qrun = rdata[7:5];
-    if (rdata[1:0] != mode && rdata[1:0] != more_mode_history[0] && rdata[1:0] != more_mode_history[1])
+    if (rdata[1:0] != mode && rdata[1:0] != mode_test_mode_history[0] && rdata[1:0] != mode_test_mode_history[1])
       sub_fail("ports", "STATUS mode", $sformatf("mode_o %0d", mode), $sformatf("%0d", rdata[1:0]));
     if ((mask & ~qrun) != 0)
       sub_fail("ports", "STATUS vote mask", $sformatf("within the Q-Channel run bits %b", qrun),
                $sformatf("%b", mask));
     for (int c = 0; c < int'(NumCores); c++) begin
-      if (mask[c] && more_out_cycles[c] > 6)
+      if (mask[c] && mode_test_out_cycles[c] > 6)
         sub_fail("ports", $sformatf("core %0d in the vote mask", c), "Q-Channel in run at the ports",
-                 $sformatf("out of run for %0d cycles", more_out_cycles[c]));
-      if (mask[c] && !more_status_prev[2+c] && more_status_prev_cycle >= 0 &&
-          more_last_release < more_status_prev_cycle - 4)
+                 $sformatf("out of run for %0d cycles", mode_test_out_cycles[c]));
+      if (mask[c] && !mode_test_status_prev[2+c] && mode_test_status_prev_cycle >= 0 &&
+          mode_test_last_release < mode_test_status_prev_cycle - 4)
         sub_fail("ports", $sformatf("core %0d entering the vote mask", c), $sformatf(
-                 "at a release after cycle %0d", more_status_prev_cycle), $sformatf(
-                 "last release at cycle %0d", more_last_release));
+                 "at a release after cycle %0d", mode_test_status_prev_cycle), $sformatf(
+                 "last release at cycle %0d", mode_test_last_release));
     end
 
     // The safe state may freeze a sequence bit, so only TMR and dual are judged
@@ -245,8 +245,8 @@
     if (rdata[15] && rdata[1:0] == OPK_MODE_DUAL)
       sub_fail("ports", "STATUS resynchronization bit", "clear in dual mode", "set");
     status_judge(rdata, read_from);
-    more_status_prev = rdata;
-    more_status_prev_cycle = cycle;
+    mode_test_status_prev = rdata;
+    mode_test_status_prev_cycle = cycle;
   endtask
 
   // ==========================================================================
@@ -254,18 +254,18 @@
   // ==========================================================================
 
   // Polling stops at a failure, because the end checks then take the APB
-  task automatic more_wait_cycles(int count);
+  task automatic mode_test_wait_cycles(int count);
     int start;
     start = cycle;
-    while (int'(cycle) - start < count && !dual_stop()) more_poll();
+    while (int'(cycle) - start < count && !dual_stop()) mode_test_poll();
   endtask
 
-  task automatic more_wait_records(int count, int limit, output bit ok);
+  task automatic mode_test_wait_records(int count, int limit, output bit ok);
     int start;
     start = cycle;
     ok = 1;
     while (int'(mon_count) < count) begin
-      more_poll();
+      mode_test_poll();
       if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail("traffic", $sformatf("%0d records within %0d cycles", count, limit), $sformatf(
@@ -276,12 +276,12 @@
     end
   endtask
 
-  task automatic more_wait_mode(opk_mode_e target, int limit, string what, output bit ok);
+  task automatic mode_test_wait_mode(opk_mode_e target, int limit, string what, output bit ok);
     int start;
     start = cycle;
     ok = 1;
     while (mode != target) begin
-      more_poll();
+      mode_test_poll();
       if (int'(cycle) - start > limit || dual_stop()) begin
         if (fail_count == 0)
           fail(what, $sformatf("mode_o %0d within %0d cycles", target, limit), $sformatf(
@@ -292,8 +292,8 @@
     end
   endtask
 
-  task automatic more_wait_qch(int core, opk_qch_state_e target, int limit, string what,
-                             output bit ok);
+  task automatic mode_test_wait_qch(int core, opk_qch_state_e target, int limit, string what,
+                                    output bit ok);
     int start;
     start = cycle;
     ok = 1;
@@ -309,43 +309,43 @@
     end
   endtask
 
-  task automatic more_enter(output bit ok);
+  task automatic mode_test_enter(output bit ok);
     mark_event();
     dm.enter_dual(2);
     mode_write(1);
-    more_wait_mode(OPK_MODE_DUAL, 3000, "dual-mode entry", ok);
+    mode_test_wait_mode(OPK_MODE_DUAL, 3000, "dual-mode entry", ok);
   endtask
 
-  task automatic more_rejoin_register(int limit, output bit ok);
+  task automatic mode_test_rejoin_register(int limit, output bit ok);
     mark_event();
     dm.rejoin();
-    more_rejoin_start = cycle;
+    mode_test_rejoin_start = cycle;
     mode_write(0);
-    more_wait_mode(OPK_MODE_TMR, limit, "rejoin", ok);
-    if (ok) more_rejoin_cycles.push_back(int'(cycle) - more_rejoin_start);
+    mode_test_wait_mode(OPK_MODE_TMR, limit, "rejoin", ok);
+    if (ok) mode_test_rejoin_cycles.push_back(int'(cycle) - mode_test_rejoin_start);
   endtask
 
-  task automatic more_rejoin_qactive(int limit, output bit ok);
+  task automatic mode_test_rejoin_qactive(int limit, output bit ok);
     mark_event();
     dm.rejoin();
-    more_rejoin_start = cycle;
+    mode_test_rejoin_start = cycle;
     qch[2].qactive_level = 1;
-    more_wait_mode(OPK_MODE_TMR, limit, "rejoin on QACTIVE", ok);
-    if (ok) more_rejoin_cycles.push_back(int'(cycle) - more_rejoin_start);
+    mode_test_wait_mode(OPK_MODE_TMR, limit, "rejoin on QACTIVE", ok);
+    if (ok) mode_test_rejoin_cycles.push_back(int'(cycle) - mode_test_rejoin_start);
   endtask
 
   // Answer of core 2's controller held until commanded
-  task automatic more_hold_answer(bit deny, int unsigned exit_cycles);
+  task automatic mode_test_hold_answer(bit deny, int unsigned exit_cycles);
     set_policy(2, deny ? PolicyDeny : PolicyAccept, 0, exit_cycles);
     qch[2].hold_answer = 1;
   endtask
 
-  task automatic more_answer_now();
+  task automatic mode_test_answer_now();
     qch[2].cmd_answer = 1;
   endtask
 
   // Rejoin halt-and-copy phase reached: core 2 back in run and the pair reset
-  task automatic more_wait_copy(int limit, output bit ok);
+  task automatic mode_test_wait_copy(int limit, output bit ok);
     int start;
     start = cycle;
     ok = 0;
@@ -367,20 +367,20 @@
   // rejoin trigger starts (negative: before it). The MODE write takes
   // effect two or three cycles after it starts, so the offsets cover the
   // cycles around the block taking the request.
-  task automatic more_deny_round(int offset, int unsigned exit_cycles, bit by_qactive, output bit ok);
+  task automatic mode_test_deny_round(int offset, int unsigned exit_cycles, bit by_qactive, output bit ok);
 
     // The deny of the last round is history, the clock-gate check is per entry
     dm.deny[2] = 1'b0;
-    more_hold_answer(1, exit_cycles);
-    more_wait_records(int'(mon_count) + 200, 40000, ok);
-    if (ok) more_enter(ok);
+    mode_test_hold_answer(1, exit_cycles);
+    mode_test_wait_records(int'(mon_count) + 200, 40000, ok);
+    if (ok) mode_test_enter(ok);
     if (ok) wait_request(2, 2000, ok);
     if (!ok) return;
-    more_wait_cycles(20);
+    mode_test_wait_cycles(20);
     @(posedge clk);
     #1;
     if (offset < 0) begin
-      more_answer_now();
+      mode_test_answer_now();
       repeat (-offset) @(posedge clk);
       #1;
     end else begin
@@ -388,25 +388,25 @@
         begin
           repeat (offset) @(posedge clk);
           #1;
-          more_answer_now();
+          mode_test_answer_now();
         end
       join_none
     end
     $display("INFO cycle=%0d deny round offset %0d exit delay %0d", cycle, offset, exit_cycles);
     mark_event();
     dm.rejoin();
-    more_rejoin_start = cycle;
+    mode_test_rejoin_start = cycle;
     if (by_qactive) qch[2].qactive_level = 1;
     else reg_write(RegMode, 0);
     hit($sformatf("mode.deny_offset.%0d", offset));
-    more_wait_mode(OPK_MODE_TMR, 8000 + int'(exit_cycles), "rejoin after a deny", ok);
-    if (ok) more_rejoin_cycles.push_back(int'(cycle) - more_rejoin_start);
+    mode_test_wait_mode(OPK_MODE_TMR, 8000 + int'(exit_cycles), "rejoin after a deny", ok);
+    if (ok) mode_test_rejoin_cycles.push_back(int'(cycle) - mode_test_rejoin_start);
     if (qch[2].accepts != 0)
       fail("core 2 power after a deny", "never powered off", $sformatf("%0d accepts",
            qch[2].accepts));
     if (qch[2].denies == 0) fail("core 2 deny", "given by the controller", "none");
     qch[2].hold_answer = 0;
-    if (ok) more_wait_cycles(20);
+    if (ok) mode_test_wait_cycles(20);
     if (ok) check_status($sformatf("after the rejoin of deny offset %0d", offset));
   endtask
 
@@ -414,30 +414,30 @@
   // Test bodies
   // ==========================================================================
 
-  task automatic mode_more_sequence(output bit known);
+  task automatic mode_power_sequence(output bit known);
     bit ok;
     int start;
-    known = more_on;
-    if (!more_on) return;
+    known = mode_test_on;
+    if (!mode_test_on) return;
     ok = 1;
 
-    if (more_words[1] == "perm") begin
+    if (mode_test_words[1] == "perm") begin
       int core;
-      core = more_words[3].substr(1, 1).atoi();
+      core = mode_test_words[3].substr(1, 1).atoi();
       set_policy(core, PolicyDeny, 30, 10);
       dm.need(OPK_FAULT_VALUE, core);
       dm.permanent_fault(core);
       dm.enter_dual(core);
-      more_wait_mode(OPK_MODE_DUAL, 40000, "dual-mode entry on the permanent fault", ok);
+      mode_test_wait_mode(OPK_MODE_DUAL, 40000, "dual-mode entry on the permanent fault", ok);
       if (ok) wait_dropped_settled(4000, ok);
       if (ok && qch_state(core) != OPK_Q_DENIED)
         fail($sformatf("core %0d Q-Channel after the entry", core), "denied", qch_state(core).name());
       if (ok) check_status("after a denied entry on a permanent fault");
       if (ok) check_dropped_held("after a denied entry on a permanent fault");
-      if (ok) more_wait_records(int'(mon_count) + 600, 60000, ok);
+      if (ok) mode_test_wait_records(int'(mon_count) + 600, 60000, ok);
       if (ok) begin
         mode_write(0);
-        more_wait_cycles(3000);
+        mode_test_wait_cycles(3000);
         if (mode != OPK_MODE_DUAL)
           fail($sformatf("MODE write of TMR with core %0d permanent and denied", core),
                "dual mode kept", $sformatf("mode_o %0d", mode));
@@ -450,24 +450,24 @@
       // Entry and exit by register, entry again, rejoin on QACTIVE
       "mode_round_trip": begin
         set_policy(2, PolicyAccept, 50, 30);
-        more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok) mode_test_enter(ok);
         if (ok) wait_dropped_settled(6000, ok);
         if (ok) check_status("after the first entry");
-        if (ok) more_wait_records(int'(mon_count) + 600, 40000, ok);
-        if (ok) more_rejoin_register(6000, ok);
-        if (ok) more_wait_records(int'(mon_count) + 400, 40000, ok);
+        if (ok) mode_test_wait_records(int'(mon_count) + 600, 40000, ok);
+        if (ok) mode_test_rejoin_register(6000, ok);
+        if (ok) mode_test_wait_records(int'(mon_count) + 400, 40000, ok);
         if (ok) begin
           reg_write(RegControl, 32'h1);
-          more_enter(ok);
+          mode_test_enter(ok);
         end
         if (ok) wait_dropped_settled(6000, ok);
         if (ok) check_status("after the second entry");
-        if (ok) more_wait_records(int'(mon_count) + 400, 40000, ok);
-        if (ok) more_rejoin_qactive(6000, ok);
-        if (ok) more_wait_cycles(20);
+        if (ok) mode_test_wait_records(int'(mon_count) + 400, 40000, ok);
+        if (ok) mode_test_rejoin_qactive(6000, ok);
+        if (ok) mode_test_wait_cycles(20);
         if (ok) check_status("after the rejoin on QACTIVE");
-        if (ok) more_wait_records(int'(mon_count) + 400, 40000, ok);
+        if (ok) mode_test_wait_records(int'(mon_count) + 400, 40000, ok);
       end
 
       // Deny reaching the controller's outputs around a rejoin by register
@@ -478,7 +478,7 @@
         exits = '{0, 1, 3, 10, 200, 0, 1, 3, 10, 200};
         foreach (offsets[i]) begin
           if (!ok) break;
-          more_deny_round(offsets[i], exits[i], 0, ok);
+          mode_test_deny_round(offsets[i], exits[i], 0, ok);
         end
       end
 
@@ -491,7 +491,7 @@
         reg_write(RegControl, 32'h1);
         foreach (offsets[i]) begin
           if (!ok) break;
-          more_deny_round(offsets[i], exits[i], 1, ok);
+          mode_test_deny_round(offsets[i], exits[i], 1, ok);
         end
       end
 
@@ -502,7 +502,7 @@
         exits = '{0, 1, 2, 5, 600};
         foreach (exits[i]) begin
           if (!ok) break;
-          more_deny_round(-200, exits[i], 0, ok);
+          mode_test_deny_round(-200, exits[i], 0, ok);
         end
       end
 
@@ -513,20 +513,20 @@
         qactive = dual_test == "mode_rollback_qactive";
         set_policy(2, PolicyAccept, 40, 2500);
         if (qactive) reg_write(RegControl, 32'h1);
-        more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
-        if (ok) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
-        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok) mode_test_enter(ok);
+        if (ok) mode_test_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
+        if (ok) mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok) begin
           mark_event();
           dm.rejoin();
-          more_rejoin_start = cycle;
+          mode_test_rejoin_start = cycle;
           if (qactive) qch[2].qactive_level = 1;
           else mode_write(0);
-          more_wait_qch(2, OPK_Q_EXIT, 2000, "power-up request", ok);
+          mode_test_wait_qch(2, OPK_Q_EXIT, 2000, "power-up request", ok);
         end
         if (ok) begin
-          more_wait_cycles(100);
+          mode_test_wait_cycles(100);
           inject_mismatch(qactive ? 1 : 0, "ret0", 2, ok);
         end
         if (ok) wait_rollback(3000, ok);
@@ -536,37 +536,37 @@
         if (ok && mode != OPK_MODE_DUAL)
           fail("rollback during the power-up", "still dual mode at the restart", $sformatf(
                "mode_o %0d", mode));
-        if (ok) more_wait_mode(OPK_MODE_TMR, 8000, "rejoin after the rollback", ok);
-        if (ok) more_rejoin_cycles.push_back(int'(cycle) - more_rejoin_start);
-        if (ok) more_wait_cycles(20);
+        if (ok) mode_test_wait_mode(OPK_MODE_TMR, 8000, "rejoin after the rollback", ok);
+        if (ok) mode_test_rejoin_cycles.push_back(int'(cycle) - mode_test_rejoin_start);
+        if (ok) mode_test_wait_cycles(20);
         if (ok) check_status("after the rejoin that followed a rollback");
       end
 
       // Mismatch while QDENY is held high after QREQn rose
       "mode_rollback_continue": begin
         set_policy(2, PolicyDeny, 40, 2500);
-        more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
-        if (ok) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
-        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok) mode_test_enter(ok);
+        if (ok) mode_test_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok) mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok) begin
           mark_event();
           dm.rejoin();
-          more_rejoin_start = cycle;
+          mode_test_rejoin_start = cycle;
           mode_write(0);
-          more_wait_qch(2, OPK_Q_CONTINUE, 2000, "QREQn raised on the denied channel", ok);
+          mode_test_wait_qch(2, OPK_Q_CONTINUE, 2000, "QREQn raised on the denied channel", ok);
         end
         if (ok) begin
-          more_wait_cycles(100);
+          mode_test_wait_cycles(100);
           inject_mismatch(1, "ret0", 2, ok);
         end
         if (ok) wait_rollback(3000, ok);
         if (ok && qch_state(2) != OPK_Q_CONTINUE)
           fail("rollback while QDENY is high", "restart before QDENY falls", $sformatf(
                "core 2 Q-Channel %s", qch_state(2).name()));
-        if (ok) more_wait_mode(OPK_MODE_TMR, 8000, "rejoin after the rollback", ok);
-        if (ok) more_rejoin_cycles.push_back(int'(cycle) - more_rejoin_start);
-        if (ok) more_wait_cycles(20);
+        if (ok) mode_test_wait_mode(OPK_MODE_TMR, 8000, "rejoin after the rollback", ok);
+        if (ok) mode_test_rejoin_cycles.push_back(int'(cycle) - mode_test_rejoin_start);
+        if (ok) mode_test_wait_cycles(20);
         if (ok) check_status("after the rejoin that followed a rollback");
       end
 
@@ -574,7 +574,7 @@
       // completes, then the rejoin follows
       "mode_write_entry": begin
         set_policy(2, PolicyAccept, 40, 30);
-        more_wait_records(300, 20000, ok);
+        mode_test_wait_records(300, 20000, ok);
         if (ok) begin
           mark_event();
           dm.enter_dual(2);
@@ -587,10 +587,10 @@
           if (mode != OPK_MODE_TMR)
             fail("MODE write during the entry", "entry still running when written", $sformatf(
                  "mode_o %0d", mode));
-          more_wait_mode(OPK_MODE_DUAL, 3000, "entry completed before the later request", ok);
+          mode_test_wait_mode(OPK_MODE_DUAL, 3000, "entry completed before the later request", ok);
         end
-        if (ok) more_wait_mode(OPK_MODE_TMR, 8000, "rejoin requested during the entry", ok);
-        if (ok) more_wait_cycles(20);
+        if (ok) mode_test_wait_mode(OPK_MODE_TMR, 8000, "rejoin requested during the entry", ok);
+        if (ok) mode_test_wait_cycles(20);
         if (ok) check_status("after the rejoin requested during the entry");
       end
 
@@ -598,23 +598,23 @@
       // completes, then a new entry follows
       "mode_write_copy": begin
         set_policy(2, PolicyAccept, 40, 30);
-        more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok) mode_test_enter(ok);
         if (ok) wait_dropped_settled(4000, ok);
-        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok) mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok) begin
           mark_event();
           dm.rejoin();
           mode_write(0);
-          more_wait_copy(6000, ok);
+          mode_test_wait_copy(6000, ok);
         end
         if (ok) begin
           mode_write(1);
-          more_wait_mode(OPK_MODE_TMR, 4000, "rejoin completed before the later request", ok);
+          mode_test_wait_mode(OPK_MODE_TMR, 4000, "rejoin completed before the later request", ok);
         end
         if (ok) begin
           dm.enter_dual(2);
-          more_wait_mode(OPK_MODE_DUAL, 6000, "entry requested during the copy phase", ok);
+          mode_test_wait_mode(OPK_MODE_DUAL, 6000, "entry requested during the copy phase", ok);
         end
         if (ok) wait_dropped_settled(4000, ok);
         if (ok) check_status("after the entry requested during the copy phase");
@@ -623,25 +623,25 @@
       // Rejoin, then the minstret reads of core 2
       "mode_rejoin_minstret": begin
         set_policy(2, PolicyAccept, 40, 30);
-        more_wait_records(300, 20000, ok);
-        if (ok && !dual_stop()) more_enter(ok);
+        mode_test_wait_records(300, 20000, ok);
+        if (ok && !dual_stop()) mode_test_enter(ok);
         if (ok && !dual_stop()) wait_dropped_settled(4000, ok);
-        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 400, 40000, ok);
-        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
+        if (ok && !dual_stop()) mode_test_wait_records(int'(mon_count) + 400, 40000, ok);
+        if (ok && !dual_stop()) mode_test_rejoin_register(6000, ok);
         if (ok && !dual_stop()) begin
-          more_minstret_armed = 1;
-          more_wait_records(int'(mon_count) + 600, 40000, ok);
+          mode_test_minstret_armed = 1;
+          mode_test_wait_records(int'(mon_count) + 600, 40000, ok);
         end
-        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) mode_test_wait_cycles(20);
         if (ok && !dual_stop()) check_status("after the rejoin");
-        if (ok && !dual_stop() && more_minstret_restores != 1)
+        if (ok && !dual_stop() && mode_test_minstret_restores != 1)
           sub_fail("minstret", "minstret writes to core 2 at the rejoin", "1", $sformatf(
-                   "%0d", more_minstret_restores));
-        if (ok && !dual_stop() && more_minstret_reads < 5)
+                   "%0d", mode_test_minstret_restores));
+        if (ok && !dual_stop() && mode_test_minstret_reads < 5)
           sub_fail("minstret", "minstret reads of core 2 after the rejoin", "at least 5", $sformatf(
-                   "%0d", more_minstret_reads));
+                   "%0d", mode_test_minstret_reads));
         $display("INFO cycle=%0d core 2 minstret reads checked after the rejoin %0d", cycle,
-                 more_minstret_reads);
+                 mode_test_minstret_reads);
       end
 
       // QDENY rises on the stopped channel of the dropped core: no deny bit,
@@ -649,23 +649,23 @@
       // rejoin
       "mode_qch_late_deny": begin
         set_policy(2, PolicyAccept, 40, 30);
-        more_wait_records(200, 20000, ok);
-        if (ok && !dual_stop()) more_enter(ok);
-        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) mode_test_enter(ok);
+        if (ok && !dual_stop()) mode_test_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
         if (ok && !dual_stop()) begin
-          more_wait_cycles(20);
+          mode_test_wait_cycles(20);
           mark_event();
           qch[2].cmd_late_deny = 1;
           hit("mode.qch.late_deny");
-          more_wait_cycles(200);
+          mode_test_wait_cycles(200);
           check_status("after QDENY rose on the stopped channel");
           check_dropped_held("after QDENY rose on the stopped channel");
-          more_wait_records(int'(mon_count) + 300, 40000, ok);
+          mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         end
-        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
+        if (ok && !dual_stop()) mode_test_rejoin_register(6000, ok);
         if (ok && !dual_stop() && qch[2].exits != 1)
           fail("core 2 power-up at the rejoin", "one exit handshake", $sformatf("%0d", qch[2].exits));
-        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) mode_test_wait_cycles(20);
         if (ok && !dual_stop()) check_status("after the rejoin that followed the late deny");
       end
 
@@ -673,70 +673,70 @@
       // deny bit, one QCH_DENY, and rejoins without power-up
       "mode_qch_late_accept": begin
         set_policy(2, PolicyDeny, 40, 30);
-        more_wait_records(200, 20000, ok);
-        if (ok && !dual_stop()) more_enter(ok);
-        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) mode_test_enter(ok);
+        if (ok && !dual_stop()) mode_test_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
         if (ok && !dual_stop()) begin
-          more_wait_cycles(20);
+          mode_test_wait_cycles(20);
           mark_event();
           qch[2].cmd_late_accept = 1;
           hit("mode.qch.late_accept");
-          more_wait_cycles(200);
+          mode_test_wait_cycles(200);
           check_status("after QACCEPTn fell on the denied channel");
           check_dropped_held("after QACCEPTn fell on the denied channel");
-          more_wait_records(int'(mon_count) + 300, 40000, ok);
+          mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         end
-        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
-        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) mode_test_rejoin_register(6000, ok);
+        if (ok && !dual_stop()) mode_test_wait_cycles(20);
         if (ok && !dual_stop()) check_status("after the rejoin that followed the late accept");
-        more_deny_codes(1);
+        mode_test_deny_codes(1);
       end
 
       // Accept withdrawn, then deny withdrawn, each followed by a rejoin
       // that raises QREQn with the channel showing no answer
       "mode_qch_withdraw": begin
         set_policy(2, PolicyAccept, 40, 30);
-        more_wait_records(200, 20000, ok);
-        if (ok && !dual_stop()) more_enter(ok);
-        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) mode_test_enter(ok);
+        if (ok && !dual_stop()) mode_test_wait_qch(2, OPK_Q_STOPPED, 4000, "core 2 powered off", ok);
         if (ok && !dual_stop()) begin
-          more_wait_cycles(20);
+          mode_test_wait_cycles(20);
           mark_event();
-          more_withdrawn[2] = 1;
+          mode_test_withdrawn[2] = 1;
           qch[2].cmd_withdraw = 1;
           hit("mode.qch.withdraw_accept");
-          more_wait_cycles(200);
+          mode_test_wait_cycles(200);
           check_status("after the accept was withdrawn");
           check_dropped_held("after the accept was withdrawn");
-          more_wait_records(int'(mon_count) + 300, 40000, ok);
+          mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         end
-        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
-        more_withdrawn[2] = 0;
-        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) mode_test_rejoin_register(6000, ok);
+        mode_test_withdrawn[2] = 0;
+        if (ok && !dual_stop()) mode_test_wait_cycles(20);
         if (ok && !dual_stop()) check_status("after the rejoin that followed the withdrawn accept");
-        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok && !dual_stop()) mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok && !dual_stop()) begin
           dm.deny[2] = 1'b0;
           set_policy(2, PolicyDeny, 40, 30);
-          more_enter(ok);
+          mode_test_enter(ok);
         end
-        if (ok && !dual_stop()) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok && !dual_stop()) mode_test_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
         if (ok && !dual_stop()) begin
-          more_wait_cycles(20);
+          mode_test_wait_cycles(20);
           mark_event();
-          more_withdrawn[2] = 1;
+          mode_test_withdrawn[2] = 1;
           qch[2].cmd_withdraw = 1;
           hit("mode.qch.withdraw_deny");
-          more_wait_cycles(200);
+          mode_test_wait_cycles(200);
           check_status("after the deny was withdrawn");
           check_dropped_held("after the deny was withdrawn");
-          more_wait_records(int'(mon_count) + 300, 40000, ok);
+          mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         end
-        if (ok && !dual_stop()) more_rejoin_register(6000, ok);
-        more_withdrawn[2] = 0;
-        if (ok && !dual_stop()) more_wait_cycles(20);
+        if (ok && !dual_stop()) mode_test_rejoin_register(6000, ok);
+        mode_test_withdrawn[2] = 0;
+        if (ok && !dual_stop()) mode_test_wait_cycles(20);
         if (ok && !dual_stop()) check_status("after the rejoin that followed the withdrawn deny");
-        more_deny_codes(1);
+        mode_test_deny_codes(1);
       end
 
       // QDENY rises on core 2 in the copy phase of its rejoin, after the
@@ -745,34 +745,34 @@
       // QDENY falls, with no TRANSIENT code and no counter charge
       "mode_qch_deny_copy": begin
         set_policy(2, PolicyAccept, 40, 30);
-        more_wait_records(200, 20000, ok);
-        if (ok && !dual_stop()) more_enter(ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) mode_test_enter(ok);
         if (ok && !dual_stop()) wait_dropped_settled(4000, ok);
-        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok && !dual_stop()) mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok && !dual_stop()) begin
           mark_event();
           dm.rejoin();
-          more_rejoin_start = cycle;
+          mode_test_rejoin_start = cycle;
           mode_write(0);
-          more_wait_copy(6000, ok);
+          mode_test_wait_copy(6000, ok);
         end
         if (ok && !dual_stop()) begin
           dm.need(OPK_FAULT_RESYNC_DONE, 2);
           qch[2].deny_raise_cycles = 300;
           qch[2].cmd_deny_raise = 1;
           hit("mode.qch.deny_copy");
-          more_wait_mode(OPK_MODE_TMR, 4000, "rejoin completed after the loss in the copy phase", ok);
+          mode_test_wait_mode(OPK_MODE_TMR, 4000, "rejoin completed after the loss in the copy phase", ok);
         end
         if (ok && !dual_stop()) begin
           logic [31:0] rdata;
-          more_wait_cycles(30);
+          mode_test_wait_cycles(30);
           reg_read(RegStatus, rdata);
           if (qch_state(2) == OPK_Q_CONTINUE && rdata[4:2] != 3'b011)
             fail("STATUS vote mask after the rejoin with core 2 out of run", "011", $sformatf(
                  "%b", rdata[4:2]));
           start = cycle;
-          while (qch_state(2) != OPK_Q_RUN && int'(cycle) - start < 2000) more_poll();
-          more_wait_cycles(3000);
+          while (qch_state(2) != OPK_Q_RUN && int'(cycle) - start < 2000) mode_test_poll();
+          mode_test_wait_cycles(3000);
           check_status("after the resynchronization of core 2");
         end
       end
@@ -783,10 +783,10 @@
       "mode_safe_status": begin
         set_policy(2, PolicyDeny, 40, 30);
         qch[2].hold_answer = 1;
-        more_wait_records(200, 20000, ok);
-        if (ok && !dual_stop()) more_enter(ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok && !dual_stop()) mode_test_enter(ok);
         if (ok && !dual_stop()) wait_request(2, 2000, ok);
-        if (ok && !dual_stop()) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok && !dual_stop()) mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok && !dual_stop()) inject_mismatch(0, "ret0", 2, ok);
         if (ok && !dual_stop()) begin
           start = cycle;
@@ -797,42 +797,42 @@
           end
         end
         if (ok && !dual_stop()) begin
-          more_wait_cycles(20);
-          more_safe_status("in the safe state with the request of core 2 pending");
+          mode_test_wait_cycles(20);
+          mode_test_safe_status("in the safe state with the request of core 2 pending");
           mark_event();
           qch[2].cmd_answer = 1;
           hit("mode.safe.deny");
-          more_wait_cycles(100);
+          mode_test_wait_cycles(100);
           if (qch[2].denies != 1)
             fail("core 2 deny in the safe state", "given by the controller", "none");
-          more_safe_status("after the deny in the safe state");
+          mode_test_safe_status("after the deny in the safe state");
           if (!dual_stop()) mode_write(0);
-          more_wait_cycles(300);
+          mode_test_wait_cycles(300);
           if (core_qreqn[2])
             fail("MODE write of TMR in the safe state", "no rejoin, QREQn of core 2 low", "high");
-          more_safe_status("after a MODE write of TMR in the safe state");
+          mode_test_safe_status("after a MODE write of TMR in the safe state");
         end
         qch[2].hold_answer = 0;
-        more_deny_codes(1);
+        mode_test_deny_codes(1);
       end
 
       // Block resets, each with an access in the first cycle after it
       "mode_reset_tmr": begin
-        more_wait_records(800, 20000, ok);
+        mode_test_wait_records(800, 20000, ok);
         if (ok) block_reset("in TMR mode");
       end
 
       "mode_reset_copy": begin
         set_policy(2, PolicyAccept, 40, 30);
-        more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok) mode_test_enter(ok);
         if (ok) wait_dropped_settled(4000, ok);
-        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        if (ok) mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok) begin
           mark_event();
           dm.rejoin();
           mode_write(0);
-          more_wait_copy(6000, ok);
+          mode_test_wait_copy(6000, ok);
         end
         if (ok) begin
           repeat (5) @(posedge clk);
@@ -842,19 +842,19 @@
 
       "mode_reset_denied": begin
         set_policy(2, PolicyDeny, 40, 30);
-        more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
-        if (ok) more_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
-        if (ok) more_wait_records(int'(mon_count) + 200, 40000, ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok) mode_test_enter(ok);
+        if (ok) mode_test_wait_qch(2, OPK_Q_DENIED, 4000, "core 2 denied", ok);
+        if (ok) mode_test_wait_records(int'(mon_count) + 200, 40000, ok);
         if (ok) block_reset("in dual mode with the dropped core denied");
       end
 
       // Safe state from the pair bucket, then a reset of the block alone
       "mode_reset_safe": begin
         set_policy(2, PolicyAccept, 40, 30);
-        more_wait_records(200, 20000, ok);
-        if (ok) more_enter(ok);
-        if (ok) more_wait_records(int'(mon_count) + 300, 40000, ok);
+        mode_test_wait_records(200, 20000, ok);
+        if (ok) mode_test_enter(ok);
+        if (ok) mode_test_wait_records(int'(mon_count) + 300, 40000, ok);
         if (ok) inject_mismatch(0, "ret0", 2, ok);
         if (ok) begin
           start = cycle;
@@ -865,8 +865,8 @@
           end
         end
         if (ok) begin
-          more_wait_cycles(200);
-          more_reset_from_safe();
+          mode_test_wait_cycles(200);
+          mode_test_reset_from_safe();
         end
       end
 
@@ -876,7 +876,7 @@
 
   // QCH_DENY codes: one per deny given by the controller, whatever the
   // channel's inputs did after it
-  function automatic void more_deny_codes(int expected);
+  function automatic void mode_test_deny_codes(int expected);
     int count;
     count = 0;
     foreach (codes[i]) if (codes[i].kind == OPK_FAULT_QCH_DENY) count++;
@@ -888,7 +888,7 @@
   // STATUS in the safe state. The vote mask is the model's mask when the
   // safe state started less the cores out of run, and the sequence bits
   // read zero. The excluded field follows the classifier and is not judged.
-  task automatic more_safe_status(string when);
+  task automatic mode_test_safe_status(string when);
     logic [31:0] rdata;
     logic [31:0] expected;
     logic [31:0] care;
@@ -912,7 +912,7 @@
 
   // Reset of the block in the safe state. The run then starts over and
   // must end without a safe state.
-  task automatic more_reset_from_safe();
+  task automatic mode_test_reset_from_safe();
     logic [31:0] rdata;
     logic [31:0] care;
     $display("INFO cycle=%0d block reset in the safe state", cycle);
@@ -939,7 +939,7 @@
 
   // Read addresses at the cores and on the voted master, with +port_trace
   always @(posedge clk) begin
-    if (running && rst_n && dual_on && more_on && port_trace) begin
+    if (running && rst_n && dual_on && mode_test_on && port_trace) begin
       for (int c = 0; c < int'(NumCores); c++)
         if (core_rst_n[c] && core_ar_valid[c] && core_ar_ready[c])
           $display("TRACE cycle=%0d core %0d AR id %0d addr %h", cycle, c, core_ar_id[c],
@@ -963,53 +963,53 @@
   // bound counts from the later of the voted handshake and that take.
   always @(posedge clk) begin
     if (running && rst_n && dual_on && dual_latency_check && !obs_frozen) begin
-      if (lat_on && !more_latency_prev) begin
-        more_read_voted.delete();
+      if (lat_on && !mode_test_latency_prev) begin
+        mode_test_read_voted.delete();
         for (int c = 0; c < int'(NumCores); c++) begin
-          more_read_shown_count[c] = 0;
-          more_read_shown[c] = 0;
-          more_read_take[c] = -1000;
-          more_irq_open[c] = 0;
+          mode_test_read_shown_count[c] = 0;
+          mode_test_read_shown[c] = 0;
+          mode_test_read_take[c] = -1000;
+          mode_test_irq_open[c] = 0;
         end
       end
-      more_latency_prev = lat_on;
+      mode_test_latency_prev = lat_on;
       if (lat_on) begin
-        if (m_r_valid && m_r_ready) more_read_voted.push_back(cycle);
-        if (irq != more_irq_prev) begin
-          more_irq_value = irq;
-          more_irq_time = cycle;
-          for (int c = 0; c < int'(NumCores); c++) more_irq_open[c] = dm.mask[c];
+        if (m_r_valid && m_r_ready) mode_test_read_voted.push_back(cycle);
+        if (irq != mode_test_irq_prev) begin
+          mode_test_irq_value = irq;
+          mode_test_irq_time = cycle;
+          for (int c = 0; c < int'(NumCores); c++) mode_test_irq_open[c] = dm.mask[c];
         end
         for (int c = 0; c < int'(NumCores); c++) begin
           int offset;
           if (!dm.mask[c] || !core_rst_n[c]) continue;
           offset = dm.offset(c);
-          if (core_r_valid[c] && !more_read_shown[c]) begin
+          if (core_r_valid[c] && !mode_test_read_shown[c]) begin
             int k;
-            k = more_read_shown_count[c];
-            more_read_shown[c] = 1;
-            more_read_shown_count[c]++;
-            if (k < more_read_voted.size()) begin
+            k = mode_test_read_shown_count[c];
+            mode_test_read_shown[c] = 1;
+            mode_test_read_shown_count[c]++;
+            if (k < mode_test_read_voted.size()) begin
               int base;
               int latency;
-              base = int'(more_read_voted[k]);
-              if (more_read_take[c] + 1 - 2 - offset > base) base = more_read_take[c] + 1 - 2 - offset;
+              base = int'(mode_test_read_voted[k]);
+              if (mode_test_read_take[c] + 1 - 2 - offset > base) base = mode_test_read_take[c] + 1 - 2 - offset;
               latency = int'(cycle) - base - offset;
-              if (latency > more_read_max[c]) more_read_max[c] = latency;
+              if (latency > mode_test_read_max[c]) mode_test_read_max[c] = latency;
             end
           end
           if (core_r_valid[c] && core_r_ready[c]) begin
-            more_read_shown[c] = 0;
-            more_read_take[c] = cycle;
+            mode_test_read_shown[c] = 0;
+            mode_test_read_take[c] = cycle;
           end
-          if (more_irq_open[c] && core_irq[c] == more_irq_value) begin
-            more_irq_open[c] = 0;
-            if (int'(cycle) - more_irq_time - offset > more_irq_max[c])
-              more_irq_max[c] = int'(cycle) - more_irq_time - offset;
+          if (mode_test_irq_open[c] && core_irq[c] == mode_test_irq_value) begin
+            mode_test_irq_open[c] = 0;
+            if (int'(cycle) - mode_test_irq_time - offset > mode_test_irq_max[c])
+              mode_test_irq_max[c] = int'(cycle) - mode_test_irq_time - offset;
           end
         end
       end
-      more_irq_prev = irq;
+      mode_test_irq_prev = irq;
     end
   end
 
@@ -1017,27 +1017,27 @@
   // Figures
   // ==========================================================================
 
-  function automatic void mode_more_report();
+  function automatic void mode_power_report();
     if (!dual_on) return;
-    if (more_on)
-      $display("MEASURE status_polls build=%s count=%0d", cfg.build_name, more_poll_count);
-    foreach (more_rejoin_cycles[i])
+    if (mode_test_on)
+      $display("MEASURE status_polls build=%s count=%0d", cfg.build_name, mode_test_poll_count);
+    foreach (mode_test_rejoin_cycles[i])
       $display("MEASURE rejoin_cycles build=%s value=%0d S=%0d", cfg.build_name,
-               more_rejoin_cycles[i], dual_s);
+               mode_test_rejoin_cycles[i], dual_s);
     if (!dual_latency_check) return;
     for (int c = 0; c < int'(NumCores); c++) begin
       if (!dm.mask[c]) continue;
       $display("MEASURE dual_r_latency_core%0d build=%s max=%s target=2+d d=%0d", c,
-               cfg.build_name, figure(more_read_max[c] + dm.offset(c)), dm.offset(c));
+               cfg.build_name, figure(mode_test_read_max[c] + dm.offset(c)), dm.offset(c));
       $display("MEASURE dual_irq_latency_core%0d build=%s max=%s target=2+d d=%0d", c,
-               cfg.build_name, figure(more_irq_max[c] + dm.offset(c)), dm.offset(c));
-      if (more_read_max[c] < -100) fail($sformatf("dual-mode R latency core %0d", c), "measured",
+               cfg.build_name, figure(mode_test_irq_max[c] + dm.offset(c)), dm.offset(c));
+      if (mode_test_read_max[c] < -100) fail($sformatf("dual-mode R latency core %0d", c), "measured",
                                    "no sample");
-      else if (more_read_max[c] > 2)
+      else if (mode_test_read_max[c] > 2)
         fail($sformatf("dual-mode R latency core %0d", c), $sformatf("<= %0d", 2 + dm.offset(c)),
-             $sformatf("%0d", more_read_max[c] + dm.offset(c)));
-      if (more_irq_max[c] > 2)
+             $sformatf("%0d", mode_test_read_max[c] + dm.offset(c)));
+      if (mode_test_irq_max[c] > 2)
         fail($sformatf("dual-mode interrupt latency core %0d", c), $sformatf("<= %0d", 2 +
-             dm.offset(c)), $sformatf("%0d", more_irq_max[c] + dm.offset(c)));
+             dm.offset(c)), $sformatf("%0d", mode_test_irq_max[c] + dm.offset(c)));
     end
   endfunction

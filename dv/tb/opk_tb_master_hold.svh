@@ -1,5 +1,5 @@
 // ============================================================================
-// opk_tb_review.svh  Resynchronization with the voted master held off
+// opk_tb_master_hold.svh  Resynchronization with the voted master held off
 // ============================================================================
 
   // ==========================================================================
@@ -9,38 +9,38 @@
   localparam int unsigned MasterHoldCycles   = 150;
   localparam int unsigned WaitingAfterCharge = 4;
 
-  bit review_test;
-  int review_hold_op;
-  int review_hold_from;
-  int review_hold_until;
-  int review_halt_cycle;
-  int review_aw_at_halt;
-  int review_ar_at_halt;
-  int review_b_at_halt;
-  int review_r_last_at_halt;
-  bit review_ar_valid_at_halt;
-  int review_r_last;
-  bit review_aw_waiting       [int];
-  bit review_ar_waiting       [int];
-  int review_aw_index         [int];
-  int review_ar_index         [int];
+  bit master_hold_test;
+  int master_hold_op;
+  int master_hold_from;
+  int master_hold_until;
+  int master_hold_halt_cycle;
+  int master_hold_aw_at_halt;
+  int master_hold_ar_at_halt;
+  int master_hold_b_at_halt;
+  int master_hold_r_last_at_halt;
+  bit master_hold_ar_valid_at_halt;
+  int master_hold_r_last;
+  bit master_hold_aw_waiting       [int];
+  bit master_hold_ar_waiting       [int];
+  int master_hold_aw_index         [int];
+  int master_hold_ar_index         [int];
 
-  function automatic void review_clear();
-    review_test = 0;
-    review_hold_op = -1;
-    review_hold_from = -1;
-    review_hold_until = -1;
-    review_halt_cycle = -1;
-    review_aw_at_halt = -1;
-    review_ar_at_halt = -1;
-    review_b_at_halt = -1;
-    review_r_last_at_halt = -1;
-    review_ar_valid_at_halt = 0;
-    review_r_last = 0;
-    review_aw_waiting.delete();
-    review_ar_waiting.delete();
-    review_aw_index.delete();
-    review_ar_index.delete();
+  function automatic void master_hold_clear();
+    master_hold_test = 0;
+    master_hold_op = -1;
+    master_hold_from = -1;
+    master_hold_until = -1;
+    master_hold_halt_cycle = -1;
+    master_hold_aw_at_halt = -1;
+    master_hold_ar_at_halt = -1;
+    master_hold_b_at_halt = -1;
+    master_hold_r_last_at_halt = -1;
+    master_hold_ar_valid_at_halt = 0;
+    master_hold_r_last = 0;
+    master_hold_aw_waiting.delete();
+    master_hold_ar_waiting.delete();
+    master_hold_aw_index.delete();
+    master_hold_ar_index.delete();
   endfunction
 
   // ==========================================================================
@@ -59,7 +59,7 @@
     gen.random_body(300, 1);
     gen.warm_up(4);
     gen.seq_body(length / 5, 0);
-    review_hold_op = gen.prog.ops.size();
+    master_hold_op = gen.prog.ops.size();
     gen.alu_burst(4);
     gen.random_store();
     gen.fill_op();
@@ -81,9 +81,9 @@
 
   // drain_hold_sS: transient fault of core 2 while a voted AW and a voted AR
   // wait on the master for its AWREADY and ARREADY
-  function automatic bit review_setup(string test, string words[$]);
+  function automatic bit master_hold_setup(string test, string words[$]);
     int fault_op;
-    review_clear();
+    master_hold_clear();
     if (!(words.size() == 3 && words[0] == "drain" && words[1] == "hold" && words[2].len() == 2 &&
           words[2][0] == "s"))
       return 0;
@@ -96,10 +96,10 @@
     add_fault(seq_core, FLT_FLIP_WB, find_op(fault_op, 0), int'($urandom % Xlen));
     seq_expected = 1;
     seq_test = 1;
-    review_test = 1;
+    master_hold_test = 1;
     cfg.max_cycles = 60000;
-    $display("INFO review test=%s core=%0d hold from op %0d for %0d cycles", test, seq_core,
-             review_hold_op, MasterHoldCycles);
+    $display("INFO master hold test=%s core=%0d hold from op %0d for %0d cycles", test, seq_core,
+             master_hold_op, MasterHoldCycles);
     return 1;
   endfunction
 
@@ -108,41 +108,41 @@
   // ==========================================================================
 
   // Master readies held low from the leading core's hold point on
-  function automatic void review_after_cores();
-    if (!review_test) return;
-    if (review_hold_from < 0 && review_hold_op >= 0 && cores[0].op_index >= review_hold_op) begin
-      review_hold_from = int'(cycle);
-      review_hold_until = int'(cycle) + int'(MasterHoldCycles);
-      $display("INFO cycle=%0d voted AW and AR held off until cycle %0d", cycle, review_hold_until);
+  function automatic void master_hold_after_cores();
+    if (!master_hold_test) return;
+    if (master_hold_from < 0 && master_hold_op >= 0 && cores[0].op_index >= master_hold_op) begin
+      master_hold_from = int'(cycle);
+      master_hold_until = int'(cycle) + int'(MasterHoldCycles);
+      $display("INFO cycle=%0d voted AW and AR held off until cycle %0d", cycle, master_hold_until);
     end
 
     // Master state of every held cycle, for the check at the charge
-    if (review_hold_from >= 0 && int'(cycle) < review_hold_until + 20) begin
-      review_aw_waiting[int'(cycle)] = m_aw_valid && !m_aw_ready;
-      review_ar_waiting[int'(cycle)] = m_ar_valid && !m_ar_ready;
-      review_aw_index[int'(cycle)] = int'(aw_count);
-      review_ar_index[int'(cycle)] = int'(ar_count);
+    if (master_hold_from >= 0 && int'(cycle) < master_hold_until + 20) begin
+      master_hold_aw_waiting[int'(cycle)] = m_aw_valid && !m_aw_ready;
+      master_hold_ar_waiting[int'(cycle)] = m_ar_valid && !m_ar_ready;
+      master_hold_aw_index[int'(cycle)] = int'(aw_count);
+      master_hold_ar_index[int'(cycle)] = int'(ar_count);
     end
-    if (m_r_valid && m_r_ready && m_r_last) review_r_last++;
+    if (m_r_valid && m_r_ready && m_r_last) master_hold_r_last++;
 
     // First halt of the resynchronization
-    if (review_halt_cycle < 0)
+    if (master_hold_halt_cycle < 0)
       for (int c = 0; c < int'(NumCores); c++)
-        if (cores[c].halts > 0 && review_halt_cycle < 0) begin
-          review_halt_cycle = int'(cycle);
-          review_aw_at_halt = int'(aw_count);
-          review_ar_at_halt = int'(ar_count);
-          review_b_at_halt = m_b_time.size();
-          review_r_last_at_halt = review_r_last;
-          review_ar_valid_at_halt = m_ar_valid;
+        if (cores[c].halts > 0 && master_hold_halt_cycle < 0) begin
+          master_hold_halt_cycle = int'(cycle);
+          master_hold_aw_at_halt = int'(aw_count);
+          master_hold_ar_at_halt = int'(ar_count);
+          master_hold_b_at_halt = m_b_time.size();
+          master_hold_r_last_at_halt = master_hold_r_last;
+          master_hold_ar_valid_at_halt = m_ar_valid;
           $display("INFO cycle=%0d first halt, voted aw=%0d b=%0d ar=%0d r_last=%0d", cycle,
-                   aw_count, m_b_time.size(), ar_count, review_r_last);
+                   aw_count, m_b_time.size(), ar_count, master_hold_r_last);
         end
   endfunction
 
   // Runs after the plant has chosen its next readies
-  function automatic void review_after_plant();
-    if (!review_test || review_hold_from < 0 || int'(cycle) >= review_hold_until) return;
+  function automatic void master_hold_after_plant();
+    if (!master_hold_test || master_hold_from < 0 || int'(cycle) >= master_hold_until) return;
     plant.aw_ready = 0;
     plant.ar_ready = 0;
     m_aw_ready <= 1'b0;
@@ -155,46 +155,46 @@
 
   // The AW and AR that waited on the master when the fault was charged are
   // accepted and answered before the first halt
-  function automatic void review_end_checks();
+  function automatic void master_hold_end_checks();
     int charge;
     int aw_index;
     int ar_index;
-    if (!review_test) return;
+    if (!master_hold_test) return;
     charge = seq_charge_cycle();
     if (charge < 0) begin
       fail("drain hold setup", "charge cycle of the fault", "none");
       return;
     end
     for (int t = charge; t <= charge + int'(WaitingAfterCharge); t++)
-      if (!review_aw_waiting.exists(t) || !review_aw_waiting[t] || !review_ar_waiting.exists(t) ||
-          !review_ar_waiting[t]) begin
+      if (!master_hold_aw_waiting.exists(t) || !master_hold_aw_waiting[t] || !master_hold_ar_waiting.exists(t) ||
+          !master_hold_ar_waiting[t]) begin
         fail("drain hold setup", $sformatf(
              "voted AW and AR waiting on the master from the charge at cycle %0d to %0d", charge,
              charge + WaitingAfterCharge), $sformatf(
              "cycle %0d aw %0d ar %0d, hold from %0d to %0d", t,
-             review_aw_waiting.exists(t) ? review_aw_waiting[t] : 0,
-             review_ar_waiting.exists(t) ? review_ar_waiting[t] : 0, review_hold_from,
-             review_hold_until));
+             master_hold_aw_waiting.exists(t) ? master_hold_aw_waiting[t] : 0,
+             master_hold_ar_waiting.exists(t) ? master_hold_ar_waiting[t] : 0, master_hold_from,
+             master_hold_until));
         return;
       end
-    aw_index = review_aw_index[charge];
-    ar_index = review_ar_index[charge];
+    aw_index = master_hold_aw_index[charge];
+    ar_index = master_hold_ar_index[charge];
     $display("INFO voted AW %0d and AR %0d waiting at the charge in cycle %0d, first halt %0d",
-             aw_index, ar_index, charge, review_halt_cycle);
-    if (review_halt_cycle < 0) begin
+             aw_index, ar_index, charge, master_hold_halt_cycle);
+    if (master_hold_halt_cycle < 0) begin
       fail("halt after the drain", "a halt", "none");
       return;
     end
-    if (review_aw_at_halt <= aw_index || review_b_at_halt <= aw_index)
+    if (master_hold_aw_at_halt <= aw_index || master_hold_b_at_halt <= aw_index)
       fail("voted AW waiting at the sequence start", $sformatf(
            "AW %0d accepted and its B delivered before the halt", aw_index), $sformatf(
-           "halt at cycle %0d with %0d AW accepted and %0d B", review_halt_cycle,
-           review_aw_at_halt, review_b_at_halt));
-    if (review_ar_at_halt <= ar_index || review_r_last_at_halt <= ar_index)
+           "halt at cycle %0d with %0d AW accepted and %0d B", master_hold_halt_cycle,
+           master_hold_aw_at_halt, master_hold_b_at_halt));
+    if (master_hold_ar_at_halt <= ar_index || master_hold_r_last_at_halt <= ar_index)
       fail("voted AR waiting at the sequence start", $sformatf(
            "AR %0d accepted and its last R beat delivered before the halt", ar_index), $sformatf(
-           "halt at cycle %0d with %0d AR accepted and %0d last beats", review_halt_cycle,
-           review_ar_at_halt, review_r_last_at_halt));
-    if (review_ar_valid_at_halt)
+           "halt at cycle %0d with %0d AR accepted and %0d last beats", master_hold_halt_cycle,
+           master_hold_ar_at_halt, master_hold_r_last_at_halt));
+    if (master_hold_ar_valid_at_halt)
       fail("voted AR at the halt", "none waiting on the master", "AR valid");
   endfunction

@@ -1,5 +1,5 @@
 // ============================================================================
-// opk_tb_regs_more.svh  Register map sweep and resynchronization status
+// opk_tb_reg_sweep.svh  Register map sweep and STATUS through a resynchronization
 // ============================================================================
 
   // ==========================================================================
@@ -10,34 +10,34 @@
   localparam int unsigned MisalignedEnd = 12'h180;
   localparam int unsigned ResyncStatusLimit = 3000;
 
-  string more_kind;
-  int    more_core;
+  string sweep_kind;
+  int    sweep_core;
 
   // ==========================================================================
   // Hooks of the harness
   // ==========================================================================
 
-  function automatic bit more_setup(string test, string words[$]);
-    more_kind = "";
-    more_core = -1;
+  function automatic bit sweep_setup(string test, string words[$]);
+    sweep_kind = "";
+    sweep_core = -1;
     if (test == "regs_sweep") begin
       prog = make_random(1500, "", 0);
-      more_kind = "sweep";
+      sweep_kind = "sweep";
     end else if (words.size() == 3 && words[0] == "status" && words[1] == "resync" &&
                  words[2].len() == 2 && words[2][0] == "c") begin
-      more_core = words[2].substr(1, 1).atoi();
-      if (more_core < 0 || more_core >= int'(NumCores)) return 0;
+      sweep_core = words[2].substr(1, 1).atoi();
+      if (sweep_core < 0 || sweep_core >= int'(NumCores)) return 0;
       prog = make_random(1500, "", 0);
-      single_fault("flip_wb", more_core, 100);
-      more_kind = "resync";
+      single_fault("flip_wb", sweep_core, 100);
+      sweep_kind = "resync";
     end else begin
       return 0;
     end
     return 1;
   endfunction
 
-  function automatic bit more_forks();
-    return more_kind != "";
+  function automatic bit sweep_forks();
+    return sweep_kind != "";
   endfunction
 
   // ==========================================================================
@@ -110,7 +110,7 @@
     bit          seen;
     bit          seen_out;
     int unsigned first_seen;
-    others = 3'b111 & ~(3'b001 << more_core);
+    others = 3'b111 & ~(3'b001 << sweep_core);
     seen = 0;
     seen_out = 0;
     first_seen = 0;
@@ -130,7 +130,7 @@
       fail("STATUS resynchronization bit", "seen high after the charge", "never high");
     end else if (!seen_out) begin
       fail("STATUS during the resynchronization", $sformatf(
-           "core %0d excluded and out of the vote mask in some read", more_core), "never");
+           "core %0d excluded and out of the vote mask in some read", sweep_core), "never");
     end else begin
       reg_read(RegStatus, status);
       if (status != StatusRunning)
@@ -140,11 +140,11 @@
     end
   endtask
 
-  task automatic more_sequence();
+  task automatic sweep_sequence();
     logic [31:0] rdata;
     register_busy = 1;
     while (prologue_busy) @(posedge clk);
-    if (more_kind == "resync") begin
+    if (sweep_kind == "resync") begin
       resync_status_sequence();
       register_busy = 0;
       return;

@@ -1,47 +1,47 @@
 // ============================================================================
-// opk_tb_dual_more.svh  Further dual-mode, store-hold and rollback tests
+// opk_tb_dual_faults.svh  Dual-mode faults, store hold and rollback
 // ============================================================================
 
   // ==========================================================================
   // Test state
   // ==========================================================================
 
-  bit              dual_more_on;
-  string           dual_more_kind;
-  int              dual_more_core;
-  int              dual_more_fault_op;
-  bit              dual_more_unmeasured;
-  bit              dual_more_expect_fire;
-  opk_fault_e      dual_more_any_kinds     [$];
+  bit              dual_fault_on;
+  string           dual_fault_kind;
+  int              dual_fault_core;
+  int              dual_fault_op;
+  bit              dual_fault_unmeasured;
+  bit              dual_fault_expect_fire;
+  opk_fault_e      dual_fault_any_kinds     [$];
 
   // Voted W beats and acknowledges against the verified epochs
-  int              dual_more_aw_count;
-  int              dual_more_w_count;
-  int              dual_more_iack_count;
-  int              dual_more_iack_record   [$];
+  int              dual_fault_aw_count;
+  int              dual_fault_w_count;
+  int              dual_fault_iack_count;
+  int              dual_fault_iack_record   [$];
 
   // No voted write of the epoch of a pending mismatch
-  bit              dual_more_strict;
-  int              dual_more_strict_from;
+  bit              dual_fault_strict;
+  int              dual_fault_strict_from;
 
   // Retire groups of the pair at the ports, for the slot-depth rule
-  bit              dual_more_track;
-  bit              dual_more_late;
-  int              dual_more_groups        [NumCores];
-  int              dual_more_diff_max;
-  int              dual_more_late_fired;
+  bit              dual_fault_track;
+  bit              dual_fault_late;
+  int              dual_fault_groups        [NumCores];
+  int              dual_fault_diff_max;
+  int              dual_fault_late_fired;
 
   // Interrupt taken again after the rollback
-  int              dual_more_irq_op;
-  int              dual_more_irq_index;
-  int              dual_more_lead_iacks;
+  int              dual_fault_irq_op;
+  int              dual_fault_irq_index;
+  int              dual_fault_lead_iacks;
 
   // Held writes when the rollback reset the pair
-  int              dual_more_held;
+  int              dual_fault_held;
 
   // Device read issued before the resume PC difference
-  bit              dual_more_dev_watch;
-  bit              dual_more_dev_read_seen;
+  bit              dual_fault_dev_watch;
+  bit              dual_fault_dev_read_seen;
 
   localparam int   SlotDepth = 16;
 
@@ -51,34 +51,34 @@
 
   // The kind tests meet their mismatch where the ports cannot place it (a
   // copy left alone, a core ahead), so they give no rollback figure
-  function automatic bit dual_more_no_figure();
-    return dual_more_on && dual_more_unmeasured;
+  function automatic bit dual_fault_no_figure();
+    return dual_fault_on && dual_fault_unmeasured;
   endfunction
 
   // Records of a pending mismatch that the monitor may pass over. A
   // corrupted register can spoil several records in a row, and none of
   // those slots is forwarded.
-  function automatic int dual_more_skip();
-    return (dual_more_on && dual_more_kind == "corrupt_reg") ? SlotDepth : 2;
+  function automatic int dual_fault_skip();
+    return (dual_fault_on && dual_fault_kind == "corrupt_reg") ? SlotDepth : 2;
   endfunction
 
-  function automatic void dual_more_start_run();
-    dual_more_aw_count = 0;
-    dual_more_w_count = 0;
-    dual_more_iack_count = 0;
-    dual_more_lead_iacks = 0;
-    dual_more_diff_max = 0;
-    dual_more_late_fired = -1;
-    dual_more_dev_watch = 0;
-    dual_more_dev_read_seen = 0;
-    dual_more_strict_from = -1;
-    for (int c = 0; c < int'(NumCores); c++) dual_more_groups[c] = 0;
-    dual_more_iack_record.delete();
+  function automatic void dual_fault_start_run();
+    dual_fault_aw_count = 0;
+    dual_fault_w_count = 0;
+    dual_fault_iack_count = 0;
+    dual_fault_lead_iacks = 0;
+    dual_fault_diff_max = 0;
+    dual_fault_late_fired = -1;
+    dual_fault_dev_watch = 0;
+    dual_fault_dev_read_seen = 0;
+    dual_fault_strict_from = -1;
+    for (int c = 0; c < int'(NumCores); c++) dual_fault_groups[c] = 0;
+    dual_fault_iack_record.delete();
     if (prog != null) foreach (prog.ops[i])
-      if (prog.ops[i].kind == OP_IRQ) dual_more_iack_record.push_back(model.record_of_op(i));
+      if (prog.ops[i].kind == OP_IRQ) dual_fault_iack_record.push_back(model.record_of_op(i));
   endfunction
 
-  function automatic int dual_more_allowed();
+  function automatic int dual_fault_allowed();
     int allowed;
     allowed = (obs_bracket > obs_verified) ? obs_bracket : obs_verified;
     if (obs_candidate > allowed) allowed = obs_candidate;
@@ -86,7 +86,7 @@
   endfunction
 
   // Normal stores retired by the leading core in the open epoch
-  function automatic int dual_more_open_stores();
+  function automatic int dual_fault_open_stores();
     int count;
     count = 0;
     for (int r = obs_verified; r < obs_pos[dm.lead()] && r < model.exp_ret_op.size(); r++) begin
@@ -99,44 +99,44 @@
 
   // Called at the start of every observed dual-mode cycle, before the
   // observer moves the verified position
-  function automatic void dual_more_observe();
+  function automatic void dual_fault_observe();
     int allowed;
-    allowed = dual_more_allowed();
+    allowed = dual_fault_allowed();
 
     // Write data and acknowledges of closed epochs only
     if (m_w_valid && m_w_ready) begin
-      if (in_dual() && dual_more_w_count < model.exp_aw_op.size()) begin
+      if (in_dual() && dual_fault_w_count < model.exp_aw_op.size()) begin
         int record;
-        record = model.record_of_op(model.exp_aw_op[dual_more_w_count]);
+        record = model.record_of_op(model.exp_aw_op[dual_fault_w_count]);
         if (record >= allowed)
-          fail($sformatf("voted W %0d of record %0d", dual_more_w_count, record), $sformatf(
+          fail($sformatf("voted W %0d of record %0d", dual_fault_w_count, record), $sformatf(
                "from a closed epoch (below record %0d)", allowed), "unverified");
-        if (dual_more_strict && mismatch_pending && dual_more_strict_from >= 0 && record >= dual_more_strict_from)
-          fail($sformatf("voted W %0d of record %0d", dual_more_w_count, record), $sformatf(
+        if (dual_fault_strict && mismatch_pending && dual_fault_strict_from >= 0 && record >= dual_fault_strict_from)
+          fail($sformatf("voted W %0d of record %0d", dual_fault_w_count, record), $sformatf(
                "no write of the epoch from record %0d while its mismatch is pending",
-               dual_more_strict_from), "written");
+               dual_fault_strict_from), "written");
       end
-      dual_more_w_count++;
+      dual_fault_w_count++;
     end
     if (m_aw_valid && m_aw_ready) begin
-      if (in_dual() && dual_more_strict && mismatch_pending && dual_more_strict_from >= 0 &&
-          dual_more_aw_count < model.exp_aw_op.size()) begin
+      if (in_dual() && dual_fault_strict && mismatch_pending && dual_fault_strict_from >= 0 &&
+          dual_fault_aw_count < model.exp_aw_op.size()) begin
         int record;
-        record = model.record_of_op(model.exp_aw_op[dual_more_aw_count]);
-        if (record >= dual_more_strict_from)
-          fail($sformatf("voted AW %0d of record %0d", dual_more_aw_count, record), $sformatf(
+        record = model.record_of_op(model.exp_aw_op[dual_fault_aw_count]);
+        if (record >= dual_fault_strict_from)
+          fail($sformatf("voted AW %0d of record %0d", dual_fault_aw_count, record), $sformatf(
                "no write of the epoch from record %0d while its mismatch is pending",
-               dual_more_strict_from), "written");
+               dual_fault_strict_from), "written");
       end
-      dual_more_aw_count++;
+      dual_fault_aw_count++;
     end
     if (irq_ack_valid) begin
-      if (in_dual() && dual_more_iack_count < dual_more_iack_record.size() &&
-          dual_more_iack_record[dual_more_iack_count] >= allowed)
-        fail($sformatf("voted acknowledge %0d of record %0d", dual_more_iack_count,
-             dual_more_iack_record[dual_more_iack_count]), $sformatf("from a closed epoch (below record %0d)",
+      if (in_dual() && dual_fault_iack_count < dual_fault_iack_record.size() &&
+          dual_fault_iack_record[dual_fault_iack_count] >= allowed)
+        fail($sformatf("voted acknowledge %0d of record %0d", dual_fault_iack_count,
+             dual_fault_iack_record[dual_fault_iack_count]), $sformatf("from a closed epoch (below record %0d)",
              allowed), "unverified");
-      dual_more_iack_count++;
+      dual_fault_iack_count++;
     end
 
     // Reads over words of writes not yet answered (PC-10) or released and
@@ -149,45 +149,45 @@
       foreach (wr_open_word[id]) foreach (wr_open_word[id][k])
         if (wr_open_word[id][k] >= first && wr_open_word[id][k] <= last)
           hit("store_hold.read_over_unanswered_write");
-      for (int i = dual_more_aw_count; i < model.exp_aw_op.size(); i++) begin
+      for (int i = dual_fault_aw_count; i < model.exp_aw_op.size(); i++) begin
         logic [63:0] word;
         if (model.record_of_op(model.exp_aw_op[i]) >= obs_verified) break;
         word = 64'(model.exp_aw[i].addr) & ~64'(Xlen / 8 - 1);
         if (word >= first && word <= last) hit("store_hold.read_over_unissued_write");
       end
     end
-    if (!dual_more_on) return;
+    if (!dual_fault_on) return;
 
-    if (core_iack_valid[dm.lead()] && core_rst_n[dm.lead()]) dual_more_lead_iacks++;
+    if (core_iack_valid[dm.lead()] && core_rst_n[dm.lead()]) dual_fault_lead_iacks++;
 
-    if (m_ar_valid && m_ar_ready && in_dual() && dual_more_dev_watch && is_device(64'(m_ar_addr)))
-      dual_more_dev_read_seen = 1;
+    if (m_ar_valid && m_ar_ready && in_dual() && dual_fault_dev_watch && is_device(64'(m_ar_addr)))
+      dual_fault_dev_read_seen = 1;
 
     // Start of the epoch whose write mismatches, taken at the fault
-    if (dual_more_strict && !mismatch_pending) dual_more_strict_from = -1;
-    else if (dual_more_strict && dual_more_strict_from < 0) dual_more_strict_from = obs_verified;
+    if (dual_fault_strict && !mismatch_pending) dual_fault_strict_from = -1;
+    else if (dual_fault_strict && dual_fault_strict_from < 0) dual_fault_strict_from = obs_verified;
 
     // A pair core whose retire count runs 17 groups past the other's has
     // presented a group 16 slots past the oldest open slot (section 5.1)
-    if (dual_more_track && in_dual()) begin
+    if (dual_fault_track && in_dual()) begin
       int diff;
       int lead;
       int partner;
       lead = dm.lead();
       partner = dm.partner();
       for (int c = 0; c < int'(NumCores); c++)
-        if (core_rst_n[c] && core_ret_valid[c] != 0) dual_more_groups[c]++;
-      diff = dual_more_groups[lead] - dual_more_groups[partner];
+        if (core_rst_n[c] && core_ret_valid[c] != 0) dual_fault_groups[c]++;
+      diff = dual_fault_groups[lead] - dual_fault_groups[partner];
       if (diff < 0) diff = -diff;
-      if (watch_fired && !mismatch_pending && rollback_resets == 0 && diff > dual_more_diff_max)
-        dual_more_diff_max = diff;
-      if (dual_more_late && watch_fired && dual_more_late_fired < 0) dual_more_late_fired = cycle;
-      if (dual_more_late && watch_fired && !mismatch_pending && dm.rollbacks == 0 &&
+      if (watch_fired && !mismatch_pending && rollback_resets == 0 && diff > dual_fault_diff_max)
+        dual_fault_diff_max = diff;
+      if (dual_fault_late && watch_fired && dual_fault_late_fired < 0) dual_fault_late_fired = cycle;
+      if (dual_fault_late && watch_fired && !mismatch_pending && dm.rollbacks == 0 &&
           diff >= SlotDepth + 1) begin
         tb_fault_t fault;
         fault = watch_fault;
         mismatch_pending = 1;
-        mismatch_core = dual_more_core;
+        mismatch_core = dual_fault_core;
         mismatch_fire = cycle;
         mismatch_record = -1;
         mismatch_cycle = cycle;
@@ -199,17 +199,17 @@
 
       // A close that halts the late core at another boundary leaves the
       // other core's copies alone, so the hang time or the slot depth ends it
-      if (dual_more_late && watch_fired && !mismatch_pending && dm.rollbacks == 0 &&
+      if (dual_fault_late && watch_fired && !mismatch_pending && dm.rollbacks == 0 &&
           core_halted[lead] && core_halted[partner] && obs_pos[lead] != obs_pos[partner]) begin
         tb_fault_t fault;
         fault = watch_fault;
         mismatch_pending = 1;
-        mismatch_core = dual_more_core;
+        mismatch_core = dual_fault_core;
         mismatch_fire = cycle;
         mismatch_record = -1;
         mismatch_cycle = cycle;
         dm.mismatch(fault, 0, LaneOpen);
-        dual_more_any_kinds = '{OPK_FAULT_LONE, OPK_FAULT_AHEAD};
+        dual_fault_any_kinds = '{OPK_FAULT_LONE, OPK_FAULT_AHEAD};
         dm.allow(OPK_FAULT_LONE);
         dm.allow(OPK_FAULT_AHEAD);
         hit("dual.kind.late_split_halt");
@@ -220,15 +220,15 @@
   endfunction
 
   // At least one code of the listed kinds for the mismatch of a kind test
-  function automatic void dual_more_check_codes();
+  function automatic void dual_fault_check_codes();
     int count;
     string names;
-    if (!dual_more_on || dual_more_any_kinds.size() == 0) return;
+    if (!dual_fault_on || dual_fault_any_kinds.size() == 0) return;
     count = 0;
     names = "";
-    foreach (dual_more_any_kinds[k]) begin
-      names = {names, (k == 0) ? "" : " or ", dual_more_any_kinds[k].name()};
-      foreach (codes[i]) if (codes[i].kind == dual_more_any_kinds[k]) count++;
+    foreach (dual_fault_any_kinds[k]) begin
+      names = {names, (k == 0) ? "" : " or ", dual_fault_any_kinds[k].name()};
+      foreach (codes[i]) if (codes[i].kind == dual_fault_any_kinds[k]) count++;
     end
     if (count == 0) code_fail({names, " code of the mismatch"}, "none");
   endfunction
@@ -253,8 +253,8 @@
 
   // Fault on one pair core kept from the model, which predicts the
   // fault-free streams in dual mode
-  function automatic void dual_more_fault(int core, tb_fault_kind_e kind, int at, int bit_index,
-                                     bit is_mismatch);
+  function automatic void dual_fault_inject(int core, tb_fault_kind_e kind, int at, int bit_index,
+                                            bit is_mismatch);
     tb_fault_t fault;
     if (at < 0) begin
       fail("setup", $sformatf("a position for %s", fault_name(kind)), "none in program");
@@ -284,12 +284,12 @@
     watch_mismatch = is_mismatch;
     watch_fired = 0;
     watch_on_record = 0;
-    dual_more_fault_op = fault.at_op;
+    dual_fault_op = fault.at_op;
     hit($sformatf("fault.c%0d.%s", core, fault_name(kind)));
   endfunction
 
   // Random program with a directed piece after the dual-mode entry
-  function automatic tb_program dual_more_program(string piece, int length);
+  function automatic tb_program dual_fault_program(string piece, int length);
     tb_seq_gen gen;
     void'($urandom(cfg.seed));
     gen = new(cfg);
@@ -346,7 +346,7 @@
   // Setup
   // ==========================================================================
 
-  function automatic bit dual_more_setup(string test, string words[$]);
+  function automatic bit dual_fault_setup(string test, string words[$]);
     int length;
     string name;
     bit is_kind;
@@ -361,20 +361,20 @@
                                    "reset_rollback_held", "dual_read_unanswered",
                                    "dual_read_unissued"}))
       return 0;
-    dual_more_on = 1;
-    dual_more_kind = "";
-    dual_more_core = -1;
-    dual_more_fault_op = -1;
-    dual_more_unmeasured = 0;
-    dual_more_expect_fire = 0;
-    dual_more_any_kinds.delete();
-    dual_more_strict = 0;
-    dual_more_strict_from = -1;
-    dual_more_track = 0;
-    dual_more_late = 0;
-    dual_more_irq_op = -1;
-    dual_more_irq_index = -1;
-    dual_more_held = -1;
+    dual_fault_on = 1;
+    dual_fault_kind = "";
+    dual_fault_core = -1;
+    dual_fault_op = -1;
+    dual_fault_unmeasured = 0;
+    dual_fault_expect_fire = 0;
+    dual_fault_any_kinds.delete();
+    dual_fault_strict = 0;
+    dual_fault_strict_from = -1;
+    dual_fault_track = 0;
+    dual_fault_late = 0;
+    dual_fault_irq_op = -1;
+    dual_fault_irq_index = -1;
+    dual_fault_held = -1;
 
     dual_defaults();
     cfg.max_cycles = 40000;
@@ -403,11 +403,11 @@
     if (is_kind) begin
       string special;
       int from;
-      dual_more_kind = words[2];
-      for (int i = 3; i < words.size() - 1; i++) dual_more_kind = {dual_more_kind, "_", words[i]};
-      dual_more_core = words[words.size()-1].substr(1, 1).atoi();
+      dual_fault_kind = words[2];
+      for (int i = 3; i < words.size() - 1; i++) dual_fault_kind = {dual_fault_kind, "_", words[i]};
+      dual_fault_core = words[words.size()-1].substr(1, 1).atoi();
       special = "";
-      case (dual_more_kind)
+      case (dual_fault_kind)
         "run_ahead": special = "run_ahead";
         "lone_ar", "lone_ret": special = "lone";
         "slow_rready": special = "slow_r";
@@ -416,98 +416,98 @@
       endcase
       prog = make_random(length, special, 0);
       from = prog.ops.size() / 3;
-      dual_more_unmeasured = 1;
-      dual_more_expect_fire = 1;
-      dual_more_track = 1;
-      case (dual_more_kind)
+      dual_fault_unmeasured = 1;
+      dual_fault_expect_fire = 1;
+      dual_fault_track = 1;
+      case (dual_fault_kind)
         "corrupt_reg": begin
-          dual_more_fault(dual_more_core, FLT_CORRUPT_REG, find_op(from, 5), int'($urandom % Xlen), 1);
-          dual_more_any_kinds = '{OPK_FAULT_NO_MAJORITY, OPK_FAULT_AHEAD, OPK_FAULT_LONE};
+          dual_fault_inject(dual_fault_core, FLT_CORRUPT_REG, find_op(from, 5), int'($urandom % Xlen), 1);
+          dual_fault_any_kinds = '{OPK_FAULT_NO_MAJORITY, OPK_FAULT_AHEAD, OPK_FAULT_LONE};
         end
         "hang": begin
-          dual_more_fault(dual_more_core, FLT_HANG, plain_run(from, 40), 0, 1);
-          dual_more_any_kinds = '{OPK_FAULT_AHEAD, OPK_FAULT_LONE};
+          dual_fault_inject(dual_fault_core, FLT_HANG, plain_run(from, 40), 0, 1);
+          dual_fault_any_kinds = '{OPK_FAULT_AHEAD, OPK_FAULT_LONE};
         end
         "late": begin
-          dual_more_fault(dual_more_core, FLT_LATE, plain_run(from, 40), 0, 0);
-          dual_more_late = 1;
+          dual_fault_inject(dual_fault_core, FLT_LATE, plain_run(from, 40), 0, 0);
+          dual_fault_late = 1;
         end
         "run_ahead": begin
-          dual_more_fault(dual_more_core, FLT_RUN_AHEAD, special_op, 0, 1);
-          dual_more_any_kinds = '{OPK_FAULT_AHEAD};
+          dual_fault_inject(dual_fault_core, FLT_RUN_AHEAD, special_op, 0, 1);
+          dual_fault_any_kinds = '{OPK_FAULT_AHEAD};
         end
         "skip_irq": begin
-          dual_more_fault(dual_more_core, FLT_SKIP_IRQ, find_op(from, 3), 0, 1);
-          dual_more_any_kinds = '{OPK_FAULT_NO_MAJORITY, OPK_FAULT_AHEAD, OPK_FAULT_LONE};
+          dual_fault_inject(dual_fault_core, FLT_SKIP_IRQ, find_op(from, 3), 0, 1);
+          dual_fault_any_kinds = '{OPK_FAULT_NO_MAJORITY, OPK_FAULT_AHEAD, OPK_FAULT_LONE};
         end
         "lone_ar": begin
-          dual_more_fault(dual_more_core, FLT_SPURIOUS_AR, special_op, 0, 1);
-          dual_more_any_kinds = '{OPK_FAULT_LONE};
+          dual_fault_inject(dual_fault_core, FLT_SPURIOUS_AR, special_op, 0, 1);
+          dual_fault_any_kinds = '{OPK_FAULT_LONE};
         end
         "lone_ret": begin
-          dual_more_fault(dual_more_core, FLT_SPURIOUS_RET, special_op, 0, 1);
-          dual_more_any_kinds = '{OPK_FAULT_LONE};
+          dual_fault_inject(dual_fault_core, FLT_SPURIOUS_RET, special_op, 0, 1);
+          dual_fault_any_kinds = '{OPK_FAULT_LONE};
         end
         // With two voting cores a slow response take is no fault (section 5.3)
-        "slow_rready": dual_more_fault(dual_more_core, FLT_SLOW_RREADY, special_op, 0, 0);
-        "slow_bready": dual_more_fault(dual_more_core, FLT_SLOW_BREADY, special_op, 0, 0);
-        default: fail("setup", "known fault kind", dual_more_kind);
+        "slow_rready": dual_fault_inject(dual_fault_core, FLT_SLOW_RREADY, special_op, 0, 0);
+        "slow_bready": dual_fault_inject(dual_fault_core, FLT_SLOW_BREADY, special_op, 0, 0);
+        default: fail("setup", "known fault kind", dual_fault_kind);
       endcase
     end
 
     case (name)
       "dual_same_word_ooo": begin
-        prog = dual_more_program("same_word_ids", length);
+        prog = dual_fault_program("same_word_ids", length);
         knob_defer = 1;
         knob_slow_word = DirectedBase;
         knob_slow_delay = 50;
         knob_slow_count = 1;
       end
-      "dual_store_dev_read": prog = dual_more_program("stores_device_load", length);
+      "dual_store_dev_read": prog = dual_fault_program("stores_device_load", length);
 
       // PC-10 and PC-11 with the load after the release
       "dual_read_unanswered": begin
-        prog = dual_more_program("store_close_gap_load", length);
+        prog = dual_fault_program("store_close_gap_load", length);
         knob_defer = 1;
         knob_b_latency = 20;
         knob_r_latency = 60;
       end
       "dual_read_unissued": begin
-        prog = dual_more_program("store_close_gap_load", length);
+        prog = dual_fault_program("store_close_gap_load", length);
         knob_defer = 1;
         knob_aw_period = 64;
         knob_aw_open = 4;
       end
       "dual_w_dev_read": begin
         int at;
-        prog = dual_more_program("stores_device_load", length);
+        prog = dual_fault_program("stores_device_load", length);
         at = piece_op(special_op, 1);
-        dual_more_fault(1, FLT_FLIP_W, at, (at < 0) ? 0 : 8 * int'(prog.ops[at].addr % cfg.bus_bytes) +
+        dual_fault_inject(1, FLT_FLIP_W, at, (at < 0) ? 0 : 8 * int'(prog.ops[at].addr % cfg.bus_bytes) +
                    int'($urandom % 8), 1);
         watch_on_record = 1;
-        dual_more_strict = 1;
+        dual_fault_strict = 1;
       end
       "dual_irq_rollback": begin
-        prog = dual_more_program("timer", length);
-        dual_more_irq_op = first_kind_op(special_op, OP_IRQ);
-        dual_more_irq_index = 0;
-        for (int i = 0; i < dual_more_irq_op; i++) if (prog.ops[i].kind == OP_IRQ) dual_more_irq_index++;
-        dual_more_fault(0, FLT_FLIP_WB, find_op(dual_more_irq_op + 1, 0), int'($urandom % Xlen), 1);
+        prog = dual_fault_program("timer", length);
+        dual_fault_irq_op = first_kind_op(special_op, OP_IRQ);
+        dual_fault_irq_index = 0;
+        for (int i = 0; i < dual_fault_irq_op; i++) if (prog.ops[i].kind == OP_IRQ) dual_fault_irq_index++;
+        dual_fault_inject(0, FLT_FLIP_WB, find_op(dual_fault_irq_op + 1, 0), int'($urandom % Xlen), 1);
         watch_on_record = 1;
       end
       "dual_resume_pc_c1", "dual_pair_threshold", "dual_rollbacks", "reset_rollback_held":
         prog = make_random(length, "", 0);
       "dual_dev_read_pc": begin
-        prog = dual_more_program("stores_device_load", length);
+        prog = dual_fault_program("stores_device_load", length);
         dual_safe_expected = 1;
       end
       "dual_minstret": begin
         int read_op;
-        prog = dual_more_program("minstret", length);
+        prog = dual_fault_program("minstret", length);
         read_op = -1;
         for (int i = special_op; i < prog.ops.size() && read_op < 0; i++)
           if (prog.ops[i].counter == CsrMinstret) read_op = i;
-        dual_more_fault(1, FLT_FLIP_WB, find_op(read_op + 1, 0), int'($urandom % Xlen), 1);
+        dual_fault_inject(1, FLT_FLIP_WB, find_op(read_op + 1, 0), int'($urandom % Xlen), 1);
         watch_on_record = 1;
       end
       default: ;
@@ -523,7 +523,7 @@
   // ==========================================================================
 
   // Dual mode entered before the fault or directed piece
-  task automatic dual_more_enter(output bit ok);
+  task automatic dual_fault_enter(output bit ok);
     set_policy(2, PolicyAccept, 30, 10);
     enter_by_register(150, ok);
     if (ok && special_op >= 0 && int'(mon_count) > model.record_of_op(special_op)) begin
@@ -531,7 +531,7 @@
            mon_count));
       ok = 0;
     end
-    if (ok && dual_more_fault_op >= 0 && int'(mon_count) > model.record_of_op(dual_more_fault_op)) begin
+    if (ok && dual_fault_op >= 0 && int'(mon_count) > model.record_of_op(dual_fault_op)) begin
       fail("setup", "dual mode before the fault", $sformatf("entered at record %0d", mon_count));
       ok = 0;
     end
@@ -581,29 +581,29 @@
     pc_flip_armed = 0;
   endtask
 
-  task automatic dual_more_sequence(output bit known, output bit ok);
+  task automatic dual_fault_sequence(output bit known, output bit ok);
     int start;
-    known = dual_more_on;
+    known = dual_fault_on;
     ok = 1;
     if (!known) return;
 
-    if (dual_more_kind != "") begin
-      dual_more_enter(ok);
+    if (dual_fault_kind != "") begin
+      dual_fault_enter(ok);
       if (ok && watch_mismatch) dm.mismatch(watch_fault, 0, LaneOpen);
-      foreach (dual_more_any_kinds[k]) dm.allow(dual_more_any_kinds[k]);
+      foreach (dual_fault_any_kinds[k]) dm.allow(dual_fault_any_kinds[k]);
       if (ok) wait_fired(40000, ok);
-      if (ok && dual_more_late) begin
+      if (ok && dual_fault_late) begin
         // The late core has caught up once the counts are close again
         start = cycle;
         while (int'(cycle) - start < 400 && !mismatch_pending) @(posedge clk);
-        $display("INFO largest pair retire count difference %0d", dual_more_diff_max);
+        $display("INFO largest pair retire count difference %0d", dual_fault_diff_max);
         if (mismatch_pending) wait_rollback(40000, ok);
       end else if (ok && watch_mismatch) begin
         wait_rollback(40000, ok);
       end
       if (ok && dm.rollbacks == 0)
         $display("INFO %s on core %0d gave no mismatch, largest pair count difference %0d",
-                 dual_more_kind, dual_more_core, dual_more_diff_max);
+                 dual_fault_kind, dual_fault_core, dual_fault_diff_max);
       return;
     end
 
@@ -612,7 +612,7 @@
       // memory judge the run
       "dual_same_word_ooo", "dual_store_dev_read", "dual_read_unanswered", "dual_read_unissued": begin
         string point;
-        dual_more_enter(ok);
+        dual_fault_enter(ok);
         if (ok) wait_records(model.record_of_op(prog.ops.size() - 1), 200000, ok);
         if (ok && dual_test == "dual_same_word_ooo" && dplant.slow_left != 0)
           fail("setup", "the first write to the directed word answered late", "not written");
@@ -623,7 +623,7 @@
       end
 
       "dual_w_dev_read", "dual_minstret": begin
-        dual_more_enter(ok);
+        dual_fault_enter(ok);
         if (ok) begin
           dm.mismatch(watch_fault, 1);
           wait_fired(40000, ok);
@@ -635,34 +635,34 @@
       // after it discards the acknowledge and the replay takes it again
       "dual_irq_rollback": begin
         int lead_before;
-        dual_more_enter(ok);
+        dual_fault_enter(ok);
         if (ok) begin
           dm.mismatch(watch_fault, 1);
           wait_fired(40000, ok);
         end
         if (ok) begin
-          lead_before = dual_more_lead_iacks;
-          if (int'(iack_count) > dual_more_irq_index)
-            fail("setup", $sformatf("mismatch before acknowledge %0d is released", dual_more_irq_index),
+          lead_before = dual_fault_lead_iacks;
+          if (int'(iack_count) > dual_fault_irq_index)
+            fail("setup", $sformatf("mismatch before acknowledge %0d is released", dual_fault_irq_index),
                  $sformatf("%0d acknowledges on the chip side", iack_count));
           wait_rollback(40000, ok);
         end
         if (ok) begin
           start = cycle;
-          while (dual_more_lead_iacks == lead_before && int'(cycle) - start < 20000) @(posedge clk);
-          if (dual_more_lead_iacks == lead_before)
+          while (dual_fault_lead_iacks == lead_before && int'(cycle) - start < 20000) @(posedge clk);
+          if (dual_fault_lead_iacks == lead_before)
             fail("interrupt after the rollback", "taken again by the leading core", "not taken");
           start = cycle;
-          while (int'(iack_count) <= dual_more_irq_index && int'(cycle) - start < 20000) @(posedge clk);
-          if (int'(iack_count) <= dual_more_irq_index)
-            fail($sformatf("voted acknowledge %0d after the rollback", dual_more_irq_index), "once",
+          while (int'(iack_count) <= dual_fault_irq_index && int'(cycle) - start < 20000) @(posedge clk);
+          if (int'(iack_count) <= dual_fault_irq_index)
+            fail($sformatf("voted acknowledge %0d after the rollback", dual_fault_irq_index), "once",
                  "none");
           else hit("dual.irq_retaken");
         end
       end
 
       "dual_resume_pc_c1": begin
-        dual_more_enter(ok);
+        dual_fault_enter(ok);
         if (ok) wait_records(int'(mon_count) + 200, 40000, ok);
         if (ok) begin
           tb_fault_t none;
@@ -682,12 +682,12 @@
       // its close cannot be rolled back and requests the safe state. The
       // classifier still reports the mismatch with a ROLLBACK code.
       "dual_dev_read_pc": begin
-        dual_more_enter(ok);
+        dual_fault_enter(ok);
         if (ok) begin
-          dual_more_dev_watch = 1;
+          dual_fault_dev_watch = 1;
           start = cycle;
-          while (!dual_more_dev_read_seen && int'(cycle) - start < 40000 && !dual_stop()) @(posedge clk);
-          if (!dual_more_dev_read_seen) begin
+          while (!dual_fault_dev_read_seen && int'(cycle) - start < 40000 && !dual_stop()) @(posedge clk);
+          if (!dual_fault_dev_read_seen) begin
             fail("setup", "the directed device read on the voted master", "none");
             ok = 0;
           end
@@ -725,7 +725,7 @@
       "dual_pair_threshold": begin
         string lanes[3];
         lanes = '{"ret0", "w", "ret0"};
-        dual_more_enter(ok);
+        dual_fault_enter(ok);
         for (int round = 0; round < 3 && ok; round++) begin
           wait_records(int'(mon_count) + 200, 40000, ok);
           if (ok) inject_mismatch(round % 2, lanes[round], 8, ok);
@@ -742,7 +742,7 @@
       "dual_rollbacks": begin
         string lanes[6];
         lanes = '{"w", "aw", "ret0", "w", "aw", "ret0"};
-        dual_more_enter(ok);
+        dual_fault_enter(ok);
         for (int round = 0; round < 6 && ok; round++) begin
           wait_records(int'(mon_count) + 150, 40000, ok);
           if (ok) inject_mismatch(round % 2, lanes[round], 4, ok);
@@ -754,12 +754,12 @@
       // Block reset once the rollback has reset the pair with normal stores
       // of the discarded epoch still held
       "reset_rollback_held": begin
-        dual_more_enter(ok);
+        dual_fault_enter(ok);
         if (ok) wait_records(int'(mon_count) + 200, 40000, ok);
         if (ok) begin
           start = cycle;
-          while (dual_more_open_stores() == 0 && int'(cycle) - start < 20000) @(posedge clk);
-          if (dual_more_open_stores() == 0) begin
+          while (dual_fault_open_stores() == 0 && int'(cycle) - start < 20000) @(posedge clk);
+          if (dual_fault_open_stores() == 0) begin
             fail("setup", "a held store in the open epoch", "none");
             ok = 0;
           end
@@ -768,11 +768,11 @@
         if (ok) begin
           start = cycle;
           while (rollback_resets == 0 && int'(cycle) - start < 3000) @(posedge clk);
-          dual_more_held = dual_more_open_stores();
+          dual_fault_held = dual_fault_open_stores();
           $display("INFO cycle=%0d pair reset by the rollback with %0d stores of the epoch held",
-                   cycle, dual_more_held);
+                   cycle, dual_fault_held);
           if (rollback_resets == 0) fail("rollback", "pair reset after the mismatch", "none");
-          else if (dual_more_held == 0) fail("setup", "held stores at the rollback reset", "none");
+          else if (dual_fault_held == 0) fail("setup", "held stores at the rollback reset", "none");
           else block_reset("during a rollback with held stores");
         end
       end
@@ -785,13 +785,13 @@
   // End of run
   // ==========================================================================
 
-  function automatic void dual_more_end_checks();
-    if (!dual_more_on) return;
-    if (dual_more_expect_fire && !watch_fired)
-      fail(dual_more_kind, $sformatf("fault fired on core %0d", dual_more_core), "never");
-    if (dual_more_late)
+  function automatic void dual_fault_end_checks();
+    if (!dual_fault_on) return;
+    if (dual_fault_expect_fire && !watch_fired)
+      fail(dual_fault_kind, $sformatf("fault fired on core %0d", dual_fault_core), "never");
+    if (dual_fault_late)
       $display("MEASURE dual_late_difference build=%s core=%0d value=%0d ahead_from=%0d rollbacks=%0d",
-               cfg.build_name, dual_more_core, dual_more_diff_max, SlotDepth + 1, dm.rollbacks);
+               cfg.build_name, dual_fault_core, dual_fault_diff_max, SlotDepth + 1, dm.rollbacks);
 
     // What each pair core still waits for when the program did not end
     if (!dm.safe && !stream_done())
