@@ -1298,6 +1298,9 @@ mode_safe_status         Safe state from the pair bucket while the entry's quies
                          ``NAME_safe_status``)
 =======================  ==============================================================
 
+The reset_close test resets the block two cycles after an epoch close has
+halted the leading pair core.
+
 Every block reset of these tests and of the reset_* tests is followed by a
 STATUS read whose setup phase is in the first cycle after reset. It must read
 TMR mode, no sequence, no permanent core and no safe state. The program then
@@ -1348,8 +1351,9 @@ Block reset in TMR, dual and safe mode, first  mode_reset_tmr, reset_dual,     P
 access in the first cycle after it             mode_reset_denied,
                                                mode_reset_safe
 Block reset during a resynchronization, an     reset_resync, seq_reset_copy,   Passes
-entry, a rollback and a rejoin (Q-Channel and  reset_entry, reset_rollback,
-copy phase)                                    reset_rejoin, mode_reset_copy
+entry, a rollback, an epoch close and a        reset_entry, reset_rollback,
+rejoin (Q-Channel and copy phase)              reset_close, reset_rejoin,
+                                               mode_reset_copy
 PC-1, PC-1b, PC-3 and PC-6 (resynchronization) seq_pc1, seq_pc1b, seq_pc3,     Passes
                                                seq_pc6, each at S = 0 and 3
 PC-2 (fault during entry)                      pc2_s0, pc2_s3                  Passes

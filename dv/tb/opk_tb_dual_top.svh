@@ -508,7 +508,7 @@
     if (!(base inside {"dual", "perm", "rollback", "mode", "pc2", "pc4", "pc5", "pc7", "pc7b",
                        "pc8", "pc8b", "pc9", "pc10", "pc11", "pc12", "pc12b", "pc13", "pc14"}) &&
         !(base == "reset" && words.size() == 2 && words[1] inside {"dual", "entry", "rollback",
-                                                                  "rejoin", "resync"}))
+                                                                  "rejoin", "resync", "close"}))
       return 0;
     dual_defaults();
     dual_s = stagger_of(words);
@@ -1971,6 +1971,23 @@
           while (!core_qreqn[2] && int'(cycle) - start < 3000) @(posedge clk);
           wait_cycles(20);
           block_reset("during a rejoin");
+        end
+      end
+
+      // Reset two cycles after an epoch close has halted the leading pair core
+      "reset_close": begin
+        set_policy(2, PolicyAccept, 30, 10);
+        enter_by_register(150, ok);
+        if (ok) wait_records(int'(mon_count) + 200, 40000, ok);
+        if (ok) begin
+          start = cycle;
+          while (!core_halted[dm.lead()] && int'(cycle) - start < 20000) @(posedge clk);
+          if (!core_halted[dm.lead()]) begin
+            fail("epoch close", "halt of the leading pair core", "none");
+          end else begin
+            wait_cycles(2);
+            block_reset("during an epoch close");
+          end
         end
       end
 

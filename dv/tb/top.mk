@@ -108,7 +108,7 @@ TOP_PROTOCOL_CASES   := pc2 pc4 pc5 pc7 pc7b pc8 pc8b pc9 pc10 pc11 pc12 pc12b p
 TOP_DUAL_TESTS := dual_entry dual_exit dual_rejoin_qactive dual_deny_entry dual_deny_edge \
   dual_qch_random dual_two_writes dual_dev_load dual_bus_error perm_second \
   mode_resync mode_rollback mode_rejoin rollback_watchdog \
-  reset_dual reset_entry reset_rollback reset_rejoin reset_resync \
+  reset_dual reset_entry reset_rollback reset_rejoin reset_resync reset_close \
   $(foreach core,0 1 2,$(foreach stagger,0 1 2 3,perm_c$(core)_s$(stagger))) \
   $(foreach case,$(TOP_PROTOCOL_CASES),$(case)_s0 $(case)_s3)
 
