@@ -1381,6 +1381,13 @@ STATUS in the safe state, a deny there, no     mode_safe_status                S
 rejoin started by a MODE write of TMR
 =============================================  ==============================  ==================
 
+Three cases have no directed test. No block reset is applied during the start
+sequence that follows a reset or during the resynchronization that follows a
+run-state loss. The power-controller model cannot raise QDENY in the exit
+handshake of a rejoin (QREQn high, QACCEPTn still low), which the Q-Channel
+protocol does not allow, so only a QDENY that rises in the run state or in the
+copy phase is tested.
+
 11.3 Port checks
 ----------------
 
