@@ -663,6 +663,15 @@ handshakes less the last R beats and the B handshakes. A run fails when fewer
 reads than the build's outstanding limit (16 large, 4 small) are outstanding
 there, because the load named in the figure is then not met.
 
+Both runs issue one line fill per outstanding slot at a plant latency of 40
+cycles just before the faulted record. seq_measure_bp adds the backpressure of
+the backpressure test on every channel, and its faulted record follows the
+fills after a stall of 18 cycles. Every voted AR has then been accepted at the
+charging slot, although the AR channel is held off in 30 % of the cycles, and
+the first line has not yet returned. The runs also print the cycle of the last
+voted AR handshake before the charging slot and of the first read completed
+after it.
+
 7. Results
 ==========
 
@@ -1286,6 +1295,9 @@ mode_safe_status         Safe state from the pair bucket while the entry's quies
                          ``NAME_safe_status``)
 =======================  ==============================================================
 
+The reset_close test resets the block two cycles after an epoch close has
+halted the leading pair core.
+
 Every block reset of these tests and of the reset_* tests is followed by a
 STATUS read whose setup phase is in the first cycle after reset. It must read
 TMR mode, no sequence, no permanent core and no safe state. The program then
@@ -1336,8 +1348,9 @@ Block reset in TMR, dual and safe mode, first  mode_reset_tmr, reset_dual,     P
 access in the first cycle after it             mode_reset_denied,
                                                mode_reset_safe
 Block reset during a resynchronization, an     reset_resync, seq_reset_copy,   Passes
-entry, a rollback and a rejoin (Q-Channel and  reset_entry, reset_rollback,
-copy phase)                                    reset_rejoin, mode_reset_copy
+entry, a rollback, an epoch close and a        reset_entry, reset_rollback,
+rejoin (Q-Channel and copy phase)              reset_close, reset_rejoin,
+                                               mode_reset_copy
 PC-1, PC-1b, PC-3 and PC-6 (resynchronization) seq_pc1, seq_pc1b, seq_pc3,     Passes
                                                seq_pc6, each at S = 0 and 3
 PC-2 (fault during entry)                      pc2_s0, pc2_s3                  Passes
@@ -1364,6 +1377,13 @@ resynchronization
 STATUS in the safe state, a deny there, no     mode_safe_status                See section 11.6
 rejoin started by a MODE write of TMR
 =============================================  ==============================  ==================
+
+Three cases have no directed test. No block reset is applied during the start
+sequence that follows a reset or during the resynchronization that follows a
+run-state loss. The power-controller model cannot raise QDENY in the exit
+handshake of a rejoin (QREQn high, QACCEPTn still low), which the Q-Channel
+protocol does not allow, so only a QDENY that rises in the run state or in the
+copy phase is tested.
 
 11.3 Port checks
 ----------------
