@@ -52,7 +52,7 @@ Q-Channel. The specification is `doc/interface.rst`.
 | APB4 configuration registers with parity and lock | Built |
 | Error pair, fault-code FIFO and voter self test | Built |
 | Sequence engine: resynchronization by state copy, with halt, drain, reset, invalidate, copy and release | Built, tested at the top level |
-| Mode and power manager with one Q-Channel controller per core, dual-mode entry and rejoin | Built, tested at the top level (known issues list the failing cases) |
+| Mode and power manager with one Q-Channel controller per core, dual-mode entry and rejoin | Built, tested at the top level |
 | Rollback unit: 32-entry store-hold buffer, read merge, device-read bracket, epoch closes, close watchdog | Built, tested at the top level, store hold and read merge proved in `make formal` |
 
 ## Use
@@ -72,7 +72,7 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 | `make formal` | SymbiYosys proofs of the store-hold buffer, read merge, absent classifier lane, single-fault masking of the aligner and voter, and single-fault masking of the bus voter |
 | `make model` | rumur protocol models, Debian package `rumur` (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
-| `make pnr` | OpenROAD flow layout of the small build's units one at a time, from one configuration and one SDC, timed at the slow and fast corners, needs `FLOW_HOME` (outside CI). Every unit runs at the size of the build, and the bus voter is laid out as its four lanes plus the logic between them |
+| `make pnr` | OpenROAD flow layout of the small build's units one at a time, from one configuration and one SDC, timed at the slow and fast corners, needs `FLOW_HOME` (outside CI). The bus voter is laid out as its four lanes plus the logic between them, the rollback unit as its read merge, its store-hold buffer and the rest, and the retire aligner at 8 slots instead of 16; every other unit runs at the size of the build |
 | `make pnr_synth` | The flow's synthesis step alone for the same units, with the cell count and longest path of each, failing on a unit above 40,000 cells (outside CI) |
 | `make gate_xcheck` | Icarus run of the synthesized small build from an unknown reset, checking that every control output is known (outside CI) |
 | `make gate_test` | One top-level test on the gate-level netlist of each build (outside CI) |
@@ -113,8 +113,8 @@ buckets.
 | Voted R and B beat to the core with offset 2S, S = 0, 1, 2, 3 | `make test` | 2, 4, 6, 8 cycles | at most 2 + 2S |
 | R throughput at S = 3, back-to-back line fills | `make test` | no stall cycle | one beat per cycle |
 | Voted streams with one faulty core, every injection kind on every core, TMR with resynchronization | `make test` | equal to the fault-free trace | equal |
-| Resynchronization, transient fault to three cores voting, large build, 16 transactions outstanding at 40 cycles, without / with memory backpressure | `make test` (`seq_measure`, `seq_measure_bp`) | 191 / 233 cycles | at most 3,000 |
-| The same, small build (4 outstanding) | `make test` | 138 / 150 cycles | |
+| Resynchronization, transient fault to three cores voting, large build, 16 transactions outstanding at 40 cycles, without / with memory backpressure | `make test` (`seq_measure`, `seq_measure_bp`) | 192 / 215 cycles | at most 3,000 |
+| The same, small build (4 outstanding) | `make test` (`seq_measure`, `seq_measure_bp`) | 139 / 132 cycles | |
 | Resynchronization watchdog, a core that never acknowledges | `make test` (`seq_no_ack`) | safe state 3,008 cycles after the charging slot | 3,000 cycles after the fault |
 | Added R latency through the rollback unit, TMR and dual mode | `make test` (`unit_rollback`) | 0 cycles | |
 | Added latency in dual mode after a permanent fault, pair re-staggered to 0 and S, retire and normal reads, S = 0, 1, 2, 3, both builds | `make test` (`perm_cN_sS`, `dual_retire_latency`, `dual_ar_latency`) | 2, 3, 4, 5 cycles | at most S + 2 |
@@ -137,7 +137,7 @@ buckets.
 | Cells, flops, clock gates, small build | `make synth` | 179,290, 30,517, 784 | |
 | Cell area, small build | `make synth` | 23,418 um2 | |
 | Flops behind a clock gate, small build | `make synth` | 99.0 % (95.3 % before the clock-enable changes) | |
-| Layout units after the flow's synthesis, small build. The bus voter runs as its AW, W, AR and IACK lanes plus the logic between them, each at the size of the build, because no reduced slot or outstanding count brings the whole voter below 40,000 cells | `make pnr_synth` | lanes 26,962 / 32,365 / 26,962 / 5,110 cells, logic between them 651. Longest paths 21 / 21 / 21 / 17 / 11 cells. `u_rollback` 46,760 and `u_retire_align` 43,861 cells, above the limit | at most 40,000 cells per unit |
+| Layout units after the flow's synthesis, small build. The bus voter runs as its AW, W, AR and IACK lanes plus the logic between them, each at the size of the build, because no reduced slot or outstanding count brings the whole voter below 40,000 cells. The rollback unit runs as its read merge, store-hold buffer and the rest. The retire aligner runs at 8 slots | `make pnr_synth` | bus lanes 26,962 / 32,365 / 26,962 / 5,110 cells, logic between them 651, longest paths 21 / 21 / 21 / 17 / 11 cells. Read merge 24,588, store-hold buffer 21,898, rest of the rollback unit 3,248 cells, longest paths 31 / 24 / 10. Retire aligner at 8 slots 21,928 cells, longest path 25 cells against 28 at 16 slots (43,861 cells) | at most 40,000 cells per unit, logic depth of the shipped build |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` | full proofs on 4 entries (progress on 2) | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
@@ -166,12 +166,8 @@ with its reason. The failing tests stay in the suite and are listed in
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 6 of the 122 cover points of the test plan are never hit, listed with reasons in `dv/coverage/known_misses.txt`: SELF_TEST on lanes RET0 to AR, which needs a broken voter compare that no port stimulus can make (section 11 of the specification), and the cycle watchdog, which only a failing run reaches. |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). |
-| Top-level file length | Missed rule | `rtl/opk_tmr_top.sv` holds 863 lines that are neither blank nor comments, most of them instance port connections, above the split guideline of about 600 lines of logic. The other RTL files are below it. |
 | Setup timing of the large build | Failing | `make synth` of the large build failed setup by 82.7 ps at 400 MHz on 11 endpoints (TNS -322.1 ps), measured on the RTL in which the run state of each Q-Channel controller is decoded from QREQn and the synchronized inputs alone (88.6 ps on 19 endpoints before). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode and the vote mask of the mode and power manager, and ends in the offset decode of the retire aligner after the writeback voter (51 cells). The vote mask now takes the run state as its last term, behind the safe-state select, which is estimated from that run's path report to recover up to about 118 ps; this is an estimate, because synthesis of the large build had not been repeated on that RTL (`doc/implementation.rst` section 6). A registered run state that keeps the port timing of section 10.2 would need logic between the two synchronizer flops, which is not done. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` here took 37 minutes with a synthesis job running beside it. The landing run of the previous revision took 1,718 s (29 minutes). The test stage now holds 735 top-level runs. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC. Four of eleven units were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier). The error signaling, writeback voter, input distributor, shadow state, retire aligner, rollback unit and bus voter have no layout result, the large build was not laid out, and paths that cross units without a flop are timed only before layout by `make synth`. |
 | Gate-level top-level test | Not run | `make gate_test` runs `fault_free` on the gate-level netlist of each build. On the small build the Verilator build of the testbench did not finish in the time available (with module inlining it stalls in the inlining decision, without it the Verilator step had not ended after about an hour on a loaded machine), and the large netlist was not synthesized, so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
-| Loss of a core's run state after a rejoin issue | Failing test | `mode_qch_deny_copy` fails on both builds. A QDENY that rises on the dropped core in the copy phase of its rejoin keeps the core in reset at the release, but when QDENY falls the core leaves reset with the state of the rejoin copy and votes at once, instead of being resynchronized with the other cores (section 10.2). The sequence engine's run bit of the core stays set after the release and the vote mask takes the core back as soon as its channel runs. The same gap applies to any core whose domain leaves and regains its run state in TMR mode. The voters charge the stale core and resynchronize it, so the voted streams stay correct, but the test's codes and counters differ from the specification. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
-| Charge of a core with equal copies after a common cause | Failing test | `cover_common_iack` fails its counter and code results on the small build. After cores 1 and 2 are charged together on the interrupt acknowledge, core 0 is charged VALUE on AW and W in a slot whose three copies are equal, at the lowest set bit of its own records, and the COMMON_CAUSE code that follows names lane AW (specification sections 5.1 and 6.2). |
-| Dual-mode AHEAD charge of one pair core | Failing test | The counter results of `dual_kind_hang`, `dual_kind_late` and `dual_kind_run_ahead` fail on the small build on both pair cores and on the large build for hang and late on core 0 and run ahead on either core. A pair core that gets ahead of its partner by the slot depth is charged alone, while the specification (section 6.2) charges both pair cores for every dual-mode mismatch, because a core ahead can be the correct one whose partner has stopped. LONE and no-majority mismatches charge both cores as specified. |
