@@ -1224,41 +1224,24 @@ in section 3, on a path outside the unit.
 10. Power
 =========
 
-Power is taken from OpenSTA ``report_power`` with the switching activity of a
-gate-level run of the top-level testbench. Figures below name the target that
-measured them and the RTL they were measured on. ``make power``
-(``syn/power.mk``) uses the netlists of ``make synth`` and writes its output
+Power is taken from OpenSTA ``report_power`` on the netlists of ``make synth``,
+with the switching activity of an RTL run of the top-level testbench mapped
+onto the netlist. Figures below name the target that measured them and the
+RTL they were measured on. ``make power`` (``syn/power.mk``) writes its output
 under ``build/power/<build>``. The target is not part of ``make ci``. It fails
 while the idle figure misses its limit, and it fails when a build or a window
 has no figure.
 
 The requirement is an idle dynamic power below 10% of the dynamic power at the
-full TMR retire rate, on both builds.
+full TMR retire rate, on both builds, measured by OpenSTA ``report_power`` on
+activity dumped by a top-level test.
 
 10.1 Method
 -----------
 
-The netlist takes the place of the RTL below the top-level testbench, which is
-compiled by Verilator. Icarus Verilog 13 was tried for the whole testbench and
-stops at the first named struct literal of the package, so it serves only the
-reset check of section 11.4. The cell models are written by Yosys
-``read_liberty`` from the same Liberty files as synthesis. The clock gate
-``ICGx1_ASAP7_75t_R`` is described by a state table, which Yosys does not
-read, and the register file macro ``fakeregfile_128x64`` of the large build
-has a platform Verilog model whose pins differ from its Liberty view. Both are
-therefore modelled in ``syn/power_cells.v``. The macro model writes under
-``wmask_in``, reads on ``rclk`` when ``ren_in`` is high and holds
-``rdata_out`` otherwise, as ``opk_ram_1r1w`` expects.
-
-The register tests of the testbench reach into flops of the configuration
-registers, the shadow mcycle word and the IACK lane, whose names the netlist
-does not keep. ``make power`` therefore builds from a copy of the testbench in
-which these references read zero and the upsets are dropped. The copy fails if
-the number of rewritten lines changes. The tests run on the netlist use none
-of these references.
-
-Three windows of 1,000 cycles are dumped as VCD, one per run. Each run that
-goes through its whole test must pass every check of the testbench.
+The top-level testbench is built from the RTL with the flags of ``make test``,
+without the coverage counters and with the Verilator VCD writer. Each run
+dumps one window of 1,000 cycles of the design below ``opk_tb_top.dut``.
 
 .. list-table::
    :header-rows: 1
@@ -1270,9 +1253,7 @@ goes through its whole test must pass every check of the testbench.
    * - Traffic
      - ``full_rate``, seed 1, cycle 1,000 after reset
      - Every retire lane of every core valid in every cycle, with stores, CSR
-       writes and line fills. On RTL the small build gives 1,000 records,
-       125 AW and W, 62 AR and 498 R transfers, and the large build 2,000
-       records, 125 AW and W, 125 AR and 500 R transfers.
+       writes and line fills
    * - Idle
      - ``full_rate``, seed 1, after the end-of-test checks
      - TMR mode, every core running, no retire record and no AXI or APB
@@ -1289,24 +1270,68 @@ build), issued beside a retire. A line is used four fills after its own fill.
 The plant latency of the test is 16 cycles, so that the stores and fills in
 flight stay below the outstanding limit of each build and no retire waits on
 the bus. The summary of ``make power`` checks that every lane was valid in
-every cycle of the traffic window at the core ports and that AXI reads and
-writes ran in it.
+every cycle of the traffic window at the core ports, that AXI reads and writes
+ran in it, and that the idle and dual windows hold no record and no transfer.
+The idle and dual runs go through their whole test, and every check of the
+testbench must pass (``RESULT power_run_*`` lines of the summary).
 
-The testbench clock has a period of 10 time units of 1 ps. The timescale of
-each VCD is rewritten to 250 ps, so that the period is the 2,500 ps of
-``syn/opk_tmr.sdc``. OpenSTA reads each window with ``read_vcd -scope
-opk_tb_top/dut`` onto the netlist, the SDC and the slow-corner libraries of
-``make synth``. Dynamic power is the sum of internal and switching power.
+``syn/power_activity.py`` counts the transitions and the time at one of every
+signal bit in the VCD and maps them onto driver pins of the netlist. OpenSTA
+``read_vcd`` is not used for this, because it only annotates pins named by a
+cell instance and pin in the VCD, which an RTL dump does not hold. The
+mapping sets these pins, with the activity in transitions per cycle and the
+duty:
 
-Besides the groups and units of ``report_power``, ``syn/power.tcl`` writes one
-``flops`` line per unit and window. It gives the flops of the unit, the flops
-whose clock pin toggles in the window, and the clocked flop cycles per cycle,
-which is the clock activity of each flop divided by that of the clock pin of a
-clock gate, summed over the flops of the unit. The store-hold buffer, the read
-merge, the two delay lines of the input distributor and the shadow CSR words
-are split from their units. ``make power_table`` turns these lines into one
-table per build with ``syn/power_table.py``. No table has been written yet,
-because no window has been dumped (section 10.3).
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Pin
+     - RTL signal
+   * - Flop output
+     - The register bit that the flop holds. Synthesis names each flop after
+       its register bit and cell type (``u_csr.g_word[8].g_on.u_word.slot_q[3]$_DFFE_PP_``
+       in ``u_shadow_state``), and the instance path of the netlist gives the
+       scope. A ``QN`` output takes the inverted duty.
+   * - Macro read data
+     - The read data bit of the RAM wrapper (large build, ``rdata_o``)
+   * - Other cell output
+     - The RTL signal whose name its net keeps, directly or through an
+       ``assign`` of the netlist. Most clock-gate enables are annotated in this
+       way.
+   * - Top-level input port
+     - The port of the same name. The clock takes its activity from the SDC.
+
+OpenSTA propagates the activity from these pins through the combinational
+cells and the clock gates. A gated clock opens with the duty of its enable.
+The result is therefore not a gate-level simulation. Glitches are not
+counted, and where a net has no RTL name its activity is computed from its
+inputs as if they were independent. The requirement asks for activity dumped
+by a top-level test, which this method uses.
+
+``syn/power.tcl`` fails when an instance of the mapping is missing from the
+netlist, when its count of flop outputs differs from that of OpenSTA, and when
+fewer than 95% of the flop outputs are annotated from the dump
+(``POWER_ANNOTATION_MIN``), so that a name mismatch cannot fall back to the
+default activity of OpenSTA. Its ``annotation`` line gives the pins set per
+kind, and its ``origin`` lines count the output pins of all cells by the origin
+of their activity (``user`` from the dump, ``propagated`` by OpenSTA). The
+``gates`` lines count the clock-gate enables by origin, and the gated flops
+whose output toggles more often than their gate opens, which would show an
+enable estimate that is too low. The flops whose outputs are not annotated are
+listed in ``<window>_unmatched.txt``.
+
+Dynamic power is the sum of internal and switching power, on the netlist, the
+SDC and the slow-corner libraries of ``make synth``. Besides the groups and
+units of ``report_power``, ``syn/power.tcl`` writes one ``flops`` line per
+unit and window. It gives the flops of the unit, the flops whose clock pin
+toggles in the window, and the clocked flop cycles per cycle, which is the
+clock activity of each flop divided by that of the clock pin of a clock gate,
+summed over the flops of the unit. The store-hold buffer, the read merge, the
+two delay lines of the input distributor and the shadow CSR words are split
+from their units. ``make power_table`` turns these lines into one table per
+build with ``syn/power_table.py``, and ``<window>_clocked.rpt`` lists the
+clocked registers by dynamic power.
 
 10.2 Clock enables
 ------------------

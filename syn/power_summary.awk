@@ -22,15 +22,19 @@
   print build, $0
 }
 
-# Testbench checks of the gate-level runs
+# Testbench checks of the activity runs
 /^RESULT / && FILENAME ~ /\.log$/ {
   results[FILENAME]++
-  sub(/^RESULT /, "RESULT gate_")
+  sub(/^RESULT /, "RESULT power_run_")
   print
 }
 
 $1 == "window" {
   dynamic[$2] = $4
+  print build, $0
+}
+
+$1 == "activity" || $1 == "annotation" || $1 == "origin" || $1 == "gates" {
   print build, $0
 }
 
