@@ -1297,13 +1297,24 @@ duty:
      - The read data bit of the RAM wrapper (large build, ``rdata_o``)
    * - Other cell output
      - The RTL signal whose name its net keeps, directly or through an
-       ``assign`` of the netlist. Most clock-gate enables are annotated in this
-       way.
+       ``assign`` of the netlist
+   * - Enable of an ``opk_clock_gate`` cell
+     - ``en_i`` of the RTL instance (the group gates of section 10.2)
    * - Top-level input port
      - The port of the same name. The clock takes its activity from the SDC.
 
+Registers whose FSM Yosys recodes keep their name but not their bits, so
+they are read from the ``Extracting FSM`` lines of the synthesis log and left
+out. Yosys flattens an unpacked array that it keeps as memory words into one
+vector per word, with the first element in the top bits
+(``u_w_lane.slot_q[0][1000]`` is bit 51 of ``slot_q[0][2]``). This order was
+checked on a test module with the same frontend and, for the bit within an
+element, on the data pins of the small netlist.
+
 OpenSTA propagates the activity from these pins through the combinational
 cells and the clock gates. A gated clock opens with the duty of its enable.
+The leaf gates inserted by the ``clockgate`` step have enables without an RTL
+name, so their duty is propagated.
 The result is therefore not a gate-level simulation. Glitches are not
 counted, and where a net has no RTL name its activity is computed from its
 inputs as if they were independent. The requirement asks for activity dumped

@@ -3,7 +3,6 @@
 # ============================================================================
 
 set top     opk_tmr_top
-set scope   opk_tb_top/dut
 set out_dir $::env(POWER_OUT)
 set window  $::env(POWER_WINDOW)
 set units {
@@ -29,10 +28,10 @@ read_sdc $::env(SYNTH_SDC)
 # pin, transitions per cycle and duty. Instances are matched by their full
 # name, because the flattened names hold dots and brackets that a get_cells
 # pattern would take apart.
-set cycle_time [sta::clock_min_period [sta::cmd_mode_name]]
-set activity   [dict create]
-set ports      {}
-set state_cells {}
+set cycle_time     [sta::clock_min_period [sta::cmd_mode_name]]
+set activity       [dict create]
+set ports          {}
+set state_cells    {}
 set expected_flops -1
 set stream [open $out_dir/${window}_activity.tsv]
 foreach line [split [read $stream] \n] {
@@ -70,7 +69,7 @@ proc annotate {pin rate duty} {
   sta::set_power_pin_activity $pin [expr {$rate / $::cycle_time}] $duty
 }
 
-set set_count [dict create flop 0 net 0 port 0]
+set set_count [dict create flop 0 net 0 gate 0 port 0]
 foreach {name rate duty} $ports {
   set port [get_ports -quiet $name]
   if {[llength $port] != 1} {
@@ -81,10 +80,10 @@ foreach {name rate duty} $ports {
 }
 
 # Flop outputs are counted from the netlist as OpenSTA holds it
-set leaves      {}
-set flop_pins   0
-set flop_set    0
-set gates       {}
+set leaves    {}
+set flop_pins 0
+set flop_set  0
+set gates     {}
 foreach inst [get_cells -hierarchical *] {
   if {[get_property $inst is_hierarchical]} {
     continue
@@ -124,9 +123,9 @@ if {$flop_pins != $expected_flops} {
   error "netlist has $flop_pins flop outputs, the activity file $expected_flops"
 }
 set flop_share [expr {100.0 * $flop_set / $flop_pins}]
-puts [format "annotation %-7s flop %d net %d port %d, flop outputs %d of %d (%.2f %%)" \
-  $window [dict get $set_count flop] [dict get $set_count net] [dict get $set_count port] \
-  $flop_set $flop_pins $flop_share]
+puts [format "annotation %-7s flop %d net %d gate enable %d port %d, flop outputs %d of %d (%.2f %%)" \
+  $window [dict get $set_count flop] [dict get $set_count net] [dict get $set_count gate] \
+  [dict get $set_count port] $flop_set $flop_pins $flop_share]
 if {$flop_share < $::env(POWER_ANNOTATION_MIN)} {
   error "flop outputs annotated from the RTL dump below $::env(POWER_ANNOTATION_MIN) %"
 }

@@ -74,7 +74,7 @@ def read_liberty(paths):
 
 TOKEN = re.compile(r"\\(\S+)\s|(\w+)(?:\[(\d+)(?::(\d+))?\])?|(\d+)'[hbd]([0-9a-fA-FxXzZ]+)|([{},])")
 CONNECTION = re.compile(r"\.(\w+)\s*\(\s*(.*?)\s*\)\s*(?=,\s*\.|$)", re.S)
-DECLARATION = re.compile(r"^(wire|input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+\s|\w+)")
+DECLARATION = re.compile(r"^(wire|reg|input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)")
 FLOP_NAME = re.compile(r"^(.*)\$_\w+_$")
 FSM = re.compile(r"^Extracting FSM `\\(\S+)' from module `\\(\S+)'\.$")
 
@@ -289,7 +289,26 @@ def split_bit(name):
     return name, None
 
 
-def lookup(names, key):
+def array_index(names):
+    # Unpacked array elements by every prefix of their indices, so that
+    # ring_data[0][5][0] is found from ring_data and from ring_data[0]
+    arrays = defaultdict(list)
+    for key, entry in names.items():
+        indices = []
+        base = key
+        while True:
+            match = re.match(r"^(.*)\[(\d+)\]$", base)
+            if not match:
+                break
+            base = match[1]
+            indices.insert(0, int(match[2]))
+            arrays[base].append((tuple(indices), entry))
+    for elements in arrays.values():
+        elements.sort()
+    return arrays
+
+
+def lookup(names, arrays, key):
     base, index = split_bit(key)
     entry = names.get(base)
     if entry is not None and index is not None:
@@ -299,6 +318,17 @@ def lookup(names, key):
     entry = names.get(key)
     if entry is not None and entry[1] == 1:
         return entry[0], 1, 0
+
+    # Yosys flattens the unpacked dimensions it does not keep as memory words
+    # into one vector, with the first element in the top bits
+    elements = arrays.get(base)
+    if elements and index is not None:
+        width = elements[0][1][1]
+        if all(entry[1] == width and entry[3] == 0 for _, entry in elements):
+            position = len(elements) - 1 - index // width
+            if 0 <= position < len(elements):
+                code, width, _, _ = elements[position][1]
+                return code, width, index % width
     return None
 
 
@@ -363,6 +393,13 @@ def main():
                     elif state and match:
                         entry[1].append(("flop", match[1], pin.endswith("QN")))
                     entry[1].append(("net", bit, False))
+        # Clock gates of opk_clock_gate keep the instance name, and their
+        # enable is the en_i port of the RTL instance
+        for kind, name, pins in module.cells:
+            cell = cells.get(kind)
+            if cell is not None and cell.clock_gate and name.endswith(".u_icg"):
+                names[(name, "ENA")] = (False, [("gate", name[:-len(".u_icg")] + ".en_i", False)])
+
         for left, right in module.assigns:
             left_bits = expand(left, module.widths)
             right_bits = expand(right, module.widths)
@@ -387,6 +424,7 @@ def main():
     opener = gzip.open if args.vcd.endswith(".gz") else open
     with opener(args.vcd, "rt") as stream:
         rtl = read_header(stream, scope)
+        arrays = array_index(rtl)
 
         # Every driver pin takes the first of its names that the VCD holds
         plan = []
@@ -402,7 +440,7 @@ def main():
                     if re.match(r"^_\d+_$", signal) or split_bit(signal)[0] in recoded[name]:
                         continue
                     key = f"{prefix}.{signal}" if prefix else signal
-                    hit = lookup(rtl, key)
+                    hit = lookup(rtl, arrays, key)
                     if hit:
                         found = (source, hit, inverted)
                         break
@@ -425,7 +463,7 @@ def main():
             indices = [None] if width is None else \
                 range(min(width), max(width) + 1)
             for index in indices:
-                hit = lookup(rtl, bit_name(port, index))
+                hit = lookup(rtl, arrays, bit_name(port, index))
                 if hit:
                     plan.append(("", bit_name(port, index), ("port", hit, False)))
 
@@ -459,7 +497,8 @@ def main():
             out.write(f"{source}\t{full}\t{pin}\t{toggles / cycles:.6g}\t{duty:.6g}\n")
     Path(args.unmatched).write_text("\n".join(unmatched) + ("\n" if unmatched else ""))
     print(f"activity {Path(args.vcd).stem} {cycles:.0f} cycles, {flops_found} of {flops} flop outputs "
-          f"annotated, {counts['flop']} flop, {counts['net']} net and {counts['port']} port pins")
+          f"annotated, {counts['flop']} flop, {counts['net']} net, {counts['gate']} gate enable "
+          f"and {counts['port']} port pins")
 
 
 if __name__ == "__main__":
