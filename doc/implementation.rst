@@ -1650,39 +1650,237 @@ of this section.
 10.3 Results
 ------------
 
-No idle or traffic figure of the current RTL has been measured, on either
-build, because the gate-level testbench has not yet been built in the time
-available on the shared machine. The attempts on the small build are listed
-below. The netlists were those of ``make synth`` on the RTL before the group
-gates of section 10.2 (177,225 cells, 30,517 flops, 784 clock gates) and on
-the RTL of section 10.2 (179,942 cells, 30,520 flops, 810 clock gates, setup
-and hold slacks positive).
+The figures were measured by ``make power`` on the netlists of ``make synth``
+of the current RTL, with section 10.2 in place. The netlists were
+synthesized once and copied into the build folder of the target, so ``make
+power`` did not run synthesis itself. The idle figure meets the limit of 10%
+on both builds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 28 18 18 18 18
 
-   * - Gate-level build
-     - Outcome
-   * - Verilator, module inlining on
-     - Stopped after 20 minutes of CPU time in the inlining decision, which
-       counts the instances of a cell once per instance
-   * - Verilator, ``-fno-inline``
-     - Passed the inlining step, but had not written its C++ after about an
-       hour of wall-clock time (20 minutes of CPU time) on a machine with a
-       load average above 22, and was stopped
-   * - Yosys flattening of the cell models into the units, then Verilator
-     - The flattened netlist took 4 minutes and 147 MB. Verilator grew past
-       5.8 GB while reading it and was stopped to protect the other jobs.
+   * - Figure
+     - Small, traffic
+     - Small, idle
+     - Large, traffic
+     - Large, idle
+   * - Sequential
+     - 1.275 mW
+     - 0.082 mW
+     - 2.717 mW
+     - 0.092 mW
+   * - Combinational
+     - 4.083 mW
+     - 0.132 mW
+     - 10.709 mW
+     - 0.193 mW
+   * - Clock
+     - 0.359 mW
+     - 0.076 mW
+     - 0.625 mW
+     - 0.090 mW
+   * - Macro
+     - 0
+     - 0
+     - 8.073 mW
+     - 0
+   * - Dynamic power
+     - 5.718 mW
+     - 0.290 mW
+     - 22.125 mW
+     - 0.374 mW
+   * - Leakage
+     - 0.307 mW
+     - 0.360 mW
+     - 1.021 mW
+     - 1.122 mW
 
-``make power`` uses ``-fno-inline``. A flattened netlist without the internal
-wires of the cells would be far smaller, and needs a Yosys clean-up that keeps
-every net name of the netlist, so that ``read_vcd`` still finds them.
+The results of each build follow.
 
-The last figures measured by ``make power`` are those of the netlist before
-the change, in which the mode and power manager, the sequence engine, the
-rollback unit and the Q-Channel synchronizer were still flattened into the top
-level. The following table gives its dynamic power by the groups of
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Result
+     - Small
+     - Large
+   * - Idle against traffic (``power_idle``)
+     - 5.07%, pass
+     - 1.69%, pass
+   * - Dual idle window
+     - 0.279 mW (4.88%)
+     - DUAL_LARGE
+   * - Traffic window
+     - 1.00 records per cycle, every lane valid in 1,000 of 1,000 cycles,
+       125 AW, 125 W, 62 AR and 498 R transfers
+     - 2.00 records per cycle, every lane valid in 1,000 of 1,000 cycles,
+       125 AW, 125 W, 125 AR and 500 R transfers
+   * - Idle and dual windows
+     - No record and no transfer
+     - No record and no transfer
+   * - Testbench checks of the idle and dual runs
+     - 10 results, all pass
+     - 10 results, all pass
+   * - Flop outputs annotated from the dump
+     - 30,646 of 30,686 (99.87%)
+     - 52,617 of 52,760 (99.73%)
+   * - Other pins annotated from the dump
+     - 8,993 net drivers, 19 gate enables, 1,244 ports
+     - 15,073 net drivers, 20 gate enables, 2,616 ports
+   * - Cell output pins by origin
+     - 39,639 from the dump, 141,672 propagated, 35 input default
+     - 67,546 from the dump, 237,469 propagated, 38 input default, 328
+       unknown
+   * - Clock gates, enables propagated
+     - 800 of 819
+     - 827 of 847
+   * - Gated flops above their gate, traffic and idle
+     - 3,667 and 0
+     - 6,194 and 0
+
+The flops left without annotation are the recoded FSM registers of the
+Q-Channel controllers, the shadow CSR slot and the bus-lane capture source,
+and six flops of ``u_resync.u_copy`` without a register name. On the large
+build the 112 spare read data pins of the register file macros, which hold no
+word bit, have no RTL signal and are counted as well. The 328 output pins of
+unknown origin are macro read data pins, which have no Liberty function.
+
+In the traffic window the propagated enables of many leaf gates are lower
+than the load rate of their flops, so the clock power of the gated flops in
+traffic is underestimated, which raises the idle ratio. The combinational
+group takes most of the traffic figure, and nearly all of its activity is
+propagated under the independence assumption of section 10.1. The earlier
+gate-level figure of section 10.6 had a combinational share of 0.80 mW
+against the 4.08 mW here, so part of the margin to the limit rests on the
+propagated traffic activity. Without the combinational group the idle ratio
+of the small build is 9.65% (0.158 mW against 1.634 mW), which is still
+below the limit. The macro group of the large build is the clock-pin energy
+of ``fakeregfile_128x64`` in every cycle with a read or write. Without it the
+large ratio is 2.66%.
+
+The run times below were measured on the shared machine, with a load average
+above 20.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Small
+     - Large
+   * - RTL testbench build, wall time and peak memory
+     - 602 s, 4.0 GB
+     - 571 s, 4.0 GB
+   * - Traffic, idle and dual runs
+     - 6 s, 9 s and 20 s
+     - 4 s, 6 s and 12 s
+   * - ``syn/power_activity.py`` per window
+     - 13 s, 0.25 GB
+     - 14 s, 0.43 GB
+   * - OpenSTA per window
+     - 196 s to 252 s, 1.35 GB
+     - 418 s, 2.2 GB (two windows at once)
+
+10.4 Idle power by unit
+-----------------------
+
+The following table gives the idle dynamic power of each unit, from the
+``unit`` lines of ``make power``. The flops clocked per unit are given by
+``make power_table``, and the clocked registers by power in
+``build/power/<build>/idle_clocked.rpt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Small
+     - Large
+   * - ``u_shadow_state``
+     - 147.8 uW
+     - 224.3 uW
+   * - ``u_bus_voter``
+     - 29.8 uW
+     - 33.4 uW
+   * - ``u_mode_pwr``
+     - 25.2 uW
+     - 25.2 uW
+   * - ``u_resync``
+     - 18.1 uW
+     - 18.1 uW
+   * - ``u_input_dist``
+     - 14.5 uW
+     - 14.5 uW
+   * - ``u_rollback``
+     - 14.4 uW
+     - 11.2 uW
+   * - ``u_fault_class``
+     - 11.8 uW
+     - 13.2 uW
+   * - ``u_err_sig``
+     - 9.9 uW
+     - 13.2 uW
+   * - ``u_retire_align``
+     - 8.8 uW
+     - 10.5 uW
+   * - ``u_cfg_regs``
+     - 4.2 uW
+     - 4.2 uW
+   * - ``u_wb_voter``
+     - 0.6 uW
+     - 1.2 uW
+
+The shadow state takes half of the idle figure of the small build and 60% of
+the large one. Its mcycle word (``u_csr.g_word[8].g_on.u_word.slot_q``, 39
+flops on the small build and 72 on the large) is loaded in every cycle while
+the cores run, and the SECDED code of the word is computed again from the
+new count in every cycle. The flops take 17 uW and 30 uW. The rest of the
+unit figure is in its combinational cells and has not been broken down by
+cell. The encoder of the word is the likely part, because the count is the
+only register of the unit that changes in every cycle of the window. Keeping the
+running count in a plain counter and writing the coded word only when it is
+read, copied or checkpointed would remove most of it. The next contributors
+are the 244 ungated flops of the small build (239 on the large, 0.06 mW
+together), mostly in ``u_mode_pwr``, ``u_resync``, ``u_err_sig`` and the
+Q-Channel synchronizer, and the clock pins of the gates that take the
+free-running clock (clock group, 0.08 mW and 0.09 mW). The changes listed in
+section 10.5 address both.
+
+10.5 Remaining idle power
+-------------------------
+
+The RTL changes below would reduce the idle figure further. None is needed to
+meet the limit.
+
+- The mcycle word of the shadow state, as given in section 10.4.
+- The ungated flops in units not changed in section 10.2: the mode and power
+  manager with its Q-Channel parts (81), the sequence engine (58), the fault
+  classifier (21) and the Q-Channel synchronizer (18). The registers of the
+  first three can take the same shared change enables as in section 10.2.
+- The gates on the free-running clock. The read merge (42), the shadow CSR
+  words (33), the shadow register flags (32), the fault classifier (35) and
+  the lane-level gates of the bus lanes (13 per lane) can each be placed
+  behind a group gate in the same way as the arrays of section 10.2.
+
+10.6 Limits
+-----------
+
+The figures are pre-layout, so they include no wire capacitance and no clock
+tree. Both would raise the traffic and the idle figures. Only the slow corner
+is analysed. The idle window keeps the block in TMR mode with every core
+running, and no power state of the mode and power manager is requested.
+
+The activity is that of the RTL, not of a gate-level simulation. A flop of
+the netlist takes the activity of the register bit of the same name, which
+assumes that synthesis keeps the function of every named register. FSM
+registers, which it recodes, are left out for this reason. The order of the
+flattened unpacked arrays has not been checked on the netlists beyond the
+bit within an element.
+
+The earlier gate-level figures, measured by ``make power`` with a gate-level
+run on the netlist before the group gates of section 10.2, are kept for
+comparison. The following table gives their dynamic power by the groups of
 ``report_power``. The clock group held the 673 clock gates of that netlist.
 
 .. list-table::
@@ -1708,46 +1906,27 @@ level. The following table gives its dynamic power by the groups of
      - 0.314 mW
      - 0.355 mW
 
-Idle dynamic power was 38.7% of the traffic figure against the limit of 10%.
-In that idle window 1,428 ungated flops took 0.583 mW (0.41 uW each), and the
-clock pins of the clock gates took most of the clock group (0.13 uW per gate).
+Idle dynamic power was 38.7% of the traffic figure at that time. The
+gate-level testbench, which ``make gate_test`` still uses, was not built on
+the current netlists. Its earlier attempts on the small build are listed
+below.
 
-The idle figure of the RTL of section 10.2 is estimated from the counts of
-``make gate_count`` and these per-flop and per-gate figures: 230 ungated flops
-give 0.094 mW, the 328 gates on the clock 0.043 mW, the 39 data flops of the
-mcycle word 0.017 mW and the combinational logic 0.016 mW, together 0.170 mW
-or 9.3% of the traffic figure. This is an estimate and not a measurement. It
-leaves out the clock wiring ahead of the gates, which a pre-layout netlist
-does not hold, and it assumes that every group gate stays closed in the idle
-window. Only ``make power`` on a netlist of this RTL can show whether the 10%
-limit is met.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
 
-10.4 Remaining idle power
--------------------------
-
-The estimate leaves these contributors:
-
-- The 230 ungated flops, of which 178 are in units not changed here: the mode
-  and power manager with its Q-Channel parts (81), the sequence engine (58),
-  the fault classifier (21) and the Q-Channel synchronizer (18). The
-  registers of the first three can take the same shared change enables as in
-  section 10.2.
-- The 328 gates on the free-running clock. The read merge (42), the shadow
-  CSR words (33), the shadow register flags (32), the fault classifier (35)
-  and the lane-level gates of the bus lanes (13 per lane) can each be placed
-  behind a group gate in the same way as the arrays of section 10.2.
-- The mcycle word of the shadow state, which steps in every cycle.
-
-10.5 Limits
------------
-
-The figures are pre-layout, so they include no wire capacitance and no clock
-tree. Both would raise the traffic and the idle figures. Only the slow corner
-is analysed. The idle window keeps the block in TMR mode with every core
-running, and no power state of the mode and power manager is requested. The
-``full_rate`` test holds every lane valid in every cycle of the window on
-RTL, on both builds, and passes every check of the testbench. It has not been
-run on a netlist.
+   * - Gate-level build
+     - Outcome
+   * - Verilator, module inlining on
+     - Stopped after 20 minutes of CPU time in the inlining decision, which
+       counts the instances of a cell once per instance
+   * - Verilator, ``-fno-inline``
+     - Passed the inlining step, but had not written its C++ after about an
+       hour of wall-clock time (20 minutes of CPU time) on a machine with a
+       load average above 22, and was stopped
+   * - Yosys flattening of the cell models into the units, then Verilator
+     - The flattened netlist took 4 minutes and 147 MB. Verilator grew past
+       5.8 GB while reading it and was stopped to protect the other jobs.
 
 11. Layout
 ==========
@@ -1981,12 +2160,12 @@ are listed below.
        cycles after release.
      - Small build passed on the netlists of the RTL before and after the
        group gates of section 10.2, 27 outputs checked, none unknown (2 min
-       45 s each). Large build not run, no netlist.
+       45 s each). Large build not run.
    * - ``make gate_test``
      - The top-level test ``fault_free`` (seed 1) on the gate-level
        testbench of ``make power``. The run must report a result, pass every
        check and exit with status 0.
-     - Not run, the gate-level build has not finished (section 10.3)
+     - Not run, the gate-level build has not finished (section 10.6)
 
 The testbench of ``make gate_xcheck`` is written by ``dv/gate/xcheck_tb.py``
 from the port list of the netlist. The checked outputs are the valid and
@@ -2038,4 +2217,4 @@ The following items are open.
    * - Gate-level top-level test
      - ``make gate_test`` has not passed on either build. The gate-level
        Verilator build of the small netlist did not finish in the time
-       available (section 10.3), and the large netlist was not synthesized.
+       available (section 10.6).
