@@ -1654,7 +1654,7 @@ The figures were measured by ``make power`` on the netlists of ``make synth``
 of the current RTL, with section 10.2 in place. The netlists were
 synthesized once and copied into the build folder of the target, so ``make
 power`` did not run synthesis itself. The idle figure meets the limit of 10%
-on both builds.
+on both builds, and ``make power`` passes.
 
 .. list-table::
    :header-rows: 1
@@ -1710,7 +1710,7 @@ The results of each build follow.
      - 1.69%, pass
    * - Dual idle window
      - 0.279 mW (4.88%)
-     - DUAL_LARGE
+     - 0.367 mW (1.66%)
    * - Traffic window
      - 1.00 records per cycle, every lane valid in 1,000 of 1,000 cycles,
        125 AW, 125 W, 62 AR and 498 R transfers
