@@ -76,7 +76,7 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 | `make pnr_synth` | The flow's synthesis step alone for the same units, with the cell count and longest path of each, failing on a unit above 40,000 cells (outside CI) |
 | `make gate_xcheck` | Icarus run of the synthesized small build from an unknown reset, checking that every control output is known (outside CI) |
 | `make gate_test` | One top-level test on the gate-level netlist of each build (outside CI) |
-| `make power` | OpenSTA `report_power` on gate-level activity of `full_rate` (traffic and idle windows) and `dual_entry` (dual idle window), both builds (outside CI) |
+| `make power` | OpenSTA `report_power` on the netlists of `make synth`, with the switching activity of RTL runs of `full_rate` (traffic and idle windows) and `dual_entry` (dual idle window) mapped onto their flops, clock-gate enables, named nets and ports, both builds (outside CI) |
 
 `make ci` runs `make test` with lint and elab beside it, then `make coverage`,
 `make mutants` and `make formal` side by side. The test
@@ -127,7 +127,7 @@ buckets.
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.4 % of lines, 99.2 % of branch arms; 116 of 122 test-plan cover points hit, 6 listed as known misses | 90 %, every cover point |
 | Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 33 killed (M19 and M20 by the classifier unit testbench); M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 on both builds); M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a synthesis job beside it | `.ci/run` | 2,237 s (37 minutes), passed | 30 minutes |
-| Idle dynamic power against full-rate TMR, small build, before the clock-enable changes of the lanes, aligner, read merge, store-hold buffer and shadow state | `make power` | 38.7 % (0.708 mW against 1.831 mW) | below 10 % |
+| Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small / large build, RTL before the split of the top | `make power` | 5.07 % (0.290 mW against 5.718 mW) / 1.69 % (0.374 mW against 22.125 mW); dual mode with core 2 powered off 0.279 / 0.367 mW | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +97.7 ps (from the safe-state flop of the error signaling through the vote mask into the retire aligner) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
 | Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | -88.6 ps, 19 failing endpoints (TNS -417.9 ps), from the QREQn flop of a Q-Channel controller through the vote mask, the aligner and the writeback voter into the aligner's offset decode | no negative slack |
@@ -157,7 +157,7 @@ with its reason. The failing tests stay in the suite and are listed in
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
-| Idle power below 10 % of full-rate TMR | Not measured | Idle dynamic power was 38.7 % of TMR traffic on the small build before the load enables and group clock gates (`make power`, gate-level activity of `fault_free` at 0.45 records per cycle). The traffic window is now the `full_rate` test, which holds every retire lane valid in every cycle with AXI reads and writes running. `make power` has not produced a figure of the current RTL on either build, because the gate-level testbench build did not finish (`doc/implementation.rst` section 10.3), so the target is neither met nor missed by measurement. |
+| Power from RTL activity | Reduced | `make power` maps the activity of an RTL run onto the flops, clock-gate enables, named nets and ports of the netlist and lets OpenSTA propagate the rest, so glitches are not counted and nets without an RTL name take an activity computed as if their inputs were independent (`doc/implementation.rst` section 10.1). Leaving the propagated combinational power out of both windows gives 9.65 % on the small build. The figures were measured on the netlists of the RTL before the top was split into a vote path and a control part, which moved no flop. |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the four units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
@@ -169,5 +169,5 @@ with its reason. The failing tests stay in the suite and are listed in
 | Setup timing of the large build | Failing | `make synth` of the large build failed setup by 82.7 ps at 400 MHz on 11 endpoints (TNS -322.1 ps), measured on the RTL in which the run state of each Q-Channel controller is decoded from QREQn and the synchronized inputs alone (88.6 ps on 19 endpoints before). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode and the vote mask of the mode and power manager, and ends in the offset decode of the retire aligner after the writeback voter (51 cells). The vote mask now takes the run state as its last term, behind the safe-state select, which is estimated from that run's path report to recover up to about 118 ps; this is an estimate, because synthesis of the large build had not been repeated on that RTL (`doc/implementation.rst` section 6). A registered run state that keeps the port timing of section 10.2 would need logic between the two synchronizer flops, which is not done. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` here took 37 minutes with a synthesis job running beside it. The landing run of the previous revision took 1,718 s (29 minutes). The test stage now holds 735 top-level runs. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC. Four of eleven units were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier). The error signaling, writeback voter, input distributor, shadow state, retire aligner, rollback unit and bus voter have no layout result, the large build was not laid out, and paths that cross units without a flop are timed only before layout by `make synth`. |
-| Gate-level top-level test | Not run | `make gate_test` runs `fault_free` on the gate-level netlist of each build. On the small build the Verilator build of the testbench did not finish in the time available (with module inlining it stalls in the inlining decision, without it the Verilator step had not ended after about an hour on a loaded machine), and the large netlist was not synthesized, so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
+| Gate-level top-level test | Missed | `make gate_test` runs `fault_free` on the gate-level netlist of each build. Its Verilator build did not finish on this machine in three attempts (with module inlining it stalls in the inlining decision, without inlining the Verilator step had not ended after about an hour, and a Yosys-flattened netlist of 147 MB needed over 5.8 GB without finishing), and Icarus Verilog cannot compile the top-level testbench (struct literals), so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
