@@ -2456,12 +2456,22 @@ cores, so the times are well above those of an idle machine.
      - all
      - 83 min
      - 1
+   * - ``u_err_sig``
+     - 4,072
+     - 518.6
+     - 55.2%
+     - +812.0 / +0.3
+     - +1,280.7 / +5.2
+     - 0
+     - all
+     - 125 min
+     - 2
 
 Every unit in the table has every net routed, no violation in the router's
 DRC report and no negative slack at either corner. The worst setup paths
-start at an input, as listed below. The worst hold paths run from an input
-straight into a flop, where the minimum input delay of 32 ps and the hold
-buffers of the flow meet the hold time with 4 ps to 10 ps to spare at the
+are listed below. In the first four units the worst hold paths run from an
+input straight into a flop, where the minimum input delay of 32 ps and the
+hold buffers of the flow meet the hold time with 4 ps to 10 ps to spare at the
 slow corner.
 
 .. list-table::
@@ -2488,10 +2498,16 @@ slow corner.
      - +342.0 ps
      - ``leak_period_i[1]``
      - ``permanent_o[1]`` flop
+   * - ``u_err_sig``
+     - +812.0 ps
+     - ``read_ptr_q[1]`` flop
+     - ``fcu_code_o[2]`` (output)
 
-The other seven units have no result. ``u_err_sig`` was stopped in
-floorplanning to leave the processor to ``u_fault_class``, ``u_wb_voter`` was
-stopped after floorplanning when the time available ran out, and
+The units of the table were laid out from the RTL before the top was split
+into its two halves, which changed no unit module. ``u_err_sig`` has the
+smallest hold margin of the table, +0.3 ps at the slow corner, from ``rst_ni``
+to the reset pin of a ``passed_q`` flop of the self test. The other units have
+no result. ``u_wb_voter`` was in the flow when the time available ran out, and
 ``u_input_dist``, ``u_shadow_state``, ``u_retire_align``, the three units of
 the rollback unit and the five units of the bus voter were not started. Only
 the synthesis step of section 11.2 was run for the bus voter, the rollback
