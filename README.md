@@ -168,6 +168,6 @@ with its reason. The failing tests stay in the suite and are listed in
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). |
 | Setup timing of the large build | Failing | `make synth` of the large build failed setup by 82.7 ps at 400 MHz on 11 endpoints (TNS -322.1 ps), measured on the RTL in which the run state of each Q-Channel controller is decoded from QREQn and the synchronized inputs alone (88.6 ps on 19 endpoints before). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode and the vote mask of the mode and power manager, and ends in the offset decode of the retire aligner after the writeback voter (51 cells). The vote mask now takes the run state as its last term, behind the safe-state select, which is estimated from that run's path report to recover up to about 118 ps; this is an estimate, because synthesis of the large build had not been repeated on that RTL (`doc/implementation.rst` section 6). A registered run state that keeps the port timing of section 10.2 would need logic between the two synchronizer flops, which is not done. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` here took 37 minutes with a synthesis job running beside it. The landing run of the previous revision took 1,718 s (29 minutes). The test stage now holds 735 top-level runs. |
-| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC. Four of eleven units were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier). The error signaling, writeback voter, input distributor, shadow state, retire aligner, rollback unit and bus voter have no layout result, the large build was not laid out, and paths that cross units without a flop are timed only before layout by `make synth`. |
+| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Five were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier, error signaling). The writeback voter, input distributor, shadow state, retire aligner and the rollback and bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Gate-level top-level test | Missed | `make gate_test` runs `fault_free` on the gate-level netlist of each build. Its Verilator build did not finish on this machine in three attempts (with module inlining it stalls in the inlining decision, without inlining the Verilator step had not ended after about an hour, and a Yosys-flattened netlist of 147 MB needed over 5.8 GB without finishing), and Icarus Verilog cannot compile the top-level testbench (struct literals), so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
