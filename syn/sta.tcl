@@ -62,7 +62,13 @@ proc path_shape {path_end} {
     set name [get_full_name $pin]
     set parts [split $name /]
     if {[llength $parts] > 1} {
-      set unit [expr {[llength $parts] > 2 ? [lindex $parts 0] : "top"}]
+      set unit top
+      if {[llength $parts] > 2} {
+        set unit [lindex $parts 0]
+        if {$unit in {u_vote_path u_control} && [llength $parts] > 3} {
+          set unit [lindex $parts 1]
+        }
+      }
       if {[lindex $units end] ne $unit} {
         lappend units $unit
       }
