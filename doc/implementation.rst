@@ -167,9 +167,10 @@ No multicycle path is set.
 3. Results per build
 ====================
 
-The following table gives the results measured by ``make synth``. Both builds
-were run on the RTL with the run state of each Q-Channel controller decoded
-from QREQn and the synchronized inputs alone (section 6). A cell count
+The following table gives the results measured by ``make synth`` on the RTL
+with the top split into its vote path and control part, in which the vote
+mask takes the run state of each Q-Channel channel as its last term
+(section 6). A cell count
 includes flops, clock gates and macros. Area is the Liberty cell area reported by Yosys ``stat``, macros
 included. Recovery and removal are not checked before placement (section 2).
 
@@ -181,34 +182,34 @@ included. Recovery and removal are not checked before placement (section 2).
      - Large
      - Small
    * - Cells
-     - 301,539
-     - 177,225
+     - 304,776
+     - 180,420
    * - Flops
-     - 52,335
-     - 30,517
+     - 52,504
+     - 30,686
    * - Clock gates (``ICGx1``)
-     - 812
-     - 784
+     - 847
+     - 819
    * - Flops behind a clock gate
-     - 52,049 (99.5%)
-     - 30,224 (99.0%)
+     - 52,265 (99.5%)
+     - 30,442 (99.2%)
    * - ``fakeregfile_128x64`` macros
      - 4
      - 0
    * - Cell area
-     - 40,582 um2
-     - 23,348 um2
+     - 40,917 um2
+     - 23,527 um2
    * - Worst setup slack, register and port paths
-     - -82.7 ps
-     - +93.8 ps
+     - -71.1 ps
+     - +219.9 ps
    * - Total negative setup slack
-     - -322.1 ps
+     - -1,689.7 ps
      - 0
    * - Worst hold slack, register and port paths
      - +51.3 ps
      - +56.8 ps
    * - Failing setup endpoints
-     - 11
+     - 40
      - 0
    * - Failing hold endpoints
      - 0
@@ -222,10 +223,10 @@ a shadow-bank macro. In the small build it runs from the input
 cell between, so its slack rests on the minimum input delay of section 2. The
 small build meets setup and hold.
 
-Synthesis took about 94 minutes for the large build and 30 minutes for the
-small build, one after the other, on a machine shared with other synthesis,
-layout and simulation jobs (load average about 25 on 8 cores). Earlier runs on
-a less loaded machine took 41 and 21 minutes.
+Synthesis took about 100 minutes for the large build and 40 minutes for the
+small build, side by side, on a machine shared with other synthesis, layout and
+simulation jobs (load average 12 to 25 on 8 cores). Earlier runs on a less
+loaded machine took 41 and 21 minutes.
 
 4. Flops per unit
 =================
@@ -257,9 +258,7 @@ module together with every part row that follows it. The units sit in the two
 halves of the top, the vote path (``u_vote_path``) and the control part
 (``u_control``), which keep their own modules. Their glue logic is counted in
 the top-level row. The top-level flops are the Q-Channel synchronizer
-(``u_control.u_qch_sync``), nine inputs at two stages. The figures were
-measured before the top was split into these two halves, which moved no flop,
-and the instance names are given at their present depth. The following table
+(``u_control.u_qch_sync``), nine inputs at two stages. The following table
 gives the large build.
 
 .. list-table::
@@ -274,19 +273,19 @@ gives the large build.
      - Macros
      - Area (um2)
    * - ``u_vote_path.u_input_dist``
-     - 13,438
+     - 13,504
      - 1,987
-     - 58
-     - 99.0%
+     - 62
+     - 98.9%
      - 0
-     - 1,658.8
+     - 1,666.7
    * - ``u_vote_path.u_retire_align``
-     - 90,684
+     - 90,673
      - 21,604
-     - 136
+     - 140
      - 100%
      - 0
-     - 12,928.5
+     - 12,922.5
    * - ``u_vote_path.u_wb_voter``
      - 24,098
      - 476
@@ -295,47 +294,47 @@ gives the large build.
      - 0
      - 2,395.1
    * - ``u_vote_path.u_bus_voter``
-     - 92,818
+     - 93,836
      - 16,261
-     - 327
+     - 335
      - 99.9%
      - 0
-     - 11,942.9
+     - 12,005.6
    * - ``u_vote_path.u_rollback``
-     - 44,552
-     - 6,945
-     - 75
-     - 99.6%
+     - 44,103
+     - 6,948
+     - 80
+     - 100.0%
      - 0
-     - 5,676.9
+     - 5,645.4
    * - ``u_vote_path.u_rollback.u_epoch``
-     - 312
+     - 358
      - 41
-     - 3
-     - 70.7%
+     - 4
+     - 100%
      - 0
-     - 42.1
+     - 46.8
    * - ``u_vote_path.u_rollback.u_read_merge``
-     - 22,503
+     - 22,072
      - 2,621
      - 27
-     - 99.9%
+     - 100.0%
      - 0
-     - 2,822.6
+     - 2,793.8
    * - ``u_vote_path.u_rollback.u_store_hold``
-     - 20,994
+     - 20,914
      - 4,243
-     - 40
-     - 99.9%
+     - 42
+     - 100%
      - 0
-     - 2,733.0
+     - 2,724.3
    * - ``u_control.u_shadow_state``
-     - 21,639
+     - 21,688
      - 3,083
-     - 112
+     - 114
      - 99.9%
      - 4
-     - 4,093.4
+     - 4,083.8
    * - ``u_control.u_shadow_state.g_bank[0].u_ram``
      - 4
      - 0
@@ -351,7 +350,7 @@ gives the large build.
      - 2
      - 550.5
    * - ``u_control.u_resync``
-     - 1,708
+     - 1,704
      - 294
      - 11
      - 80.3%
@@ -365,12 +364,12 @@ gives the large build.
      - 0
      - 50.1
    * - ``u_control.u_resync.u_cores``
-     - 181
+     - 172
      - 23
      - 0
      - 0.0%
      - 0
-     - 23.2
+     - 21.6
    * - ``u_control.u_resync.u_cycle``
      - 62
      - 11
@@ -386,12 +385,12 @@ gives the large build.
      - 0
      - 86.3
    * - ``u_control.u_mode_pwr``
-     - 962
-     - 153
+     - 1,038
+     - 168
      - 5
-     - 47.1%
+     - 44.6%
      - 0
-     - 131.5
+     - 143.0
    * - ``u_control.u_mode_pwr.u_mode_cmd``
      - 97
      - 0
@@ -428,26 +427,26 @@ gives the large build.
      - 0
      - 3.8
    * - ``u_control.u_fault_class``
-     - 6,055
-     - 750
-     - 40
-     - 97.1%
+     - 8,429
+     - 901
+     - 49
+     - 98.8%
      - 0
-     - 806.4
+     - 1,094.4
    * - ``u_control.u_cfg_regs``
-     - 1,964
+     - 1,990
      - 199
-     - 11
-     - 93.5%
+     - 12
+     - 100%
      - 0
-     - 239.8
+     - 242.5
    * - ``u_control.u_err_sig``
-     - 3,564
+     - 3,656
      - 565
-     - 33
-     - 95.2%
+     - 35
+     - 96.5%
      - 0
-     - 464.3
+     - 474.5
    * - Top level
      - 57
      - 18
@@ -475,68 +474,68 @@ threshold and is built from flops.
      - Macros
      - Area (um2)
    * - ``u_vote_path.u_input_dist``
-     - 8,528
+     - 8,544
      - 1,219
-     - 58
-     - 98.4%
+     - 62
+     - 98.3%
      - 0
-     - 1,067.9
+     - 1,071.9
    * - ``u_vote_path.u_retire_align``
-     - 30,100
+     - 29,733
      - 6,388
-     - 88
+     - 92
      - 100%
      - 0
-     - 4,221.5
+     - 4,176.9
    * - ``u_vote_path.u_wb_voter``
-     - 7,274
+     - 7,238
      - 142
      - 2
      - 99.3%
      - 0
-     - 749.4
+     - 732.5
    * - ``u_vote_path.u_bus_voter``
-     - 67,150
+     - 69,119
      - 11,564
-     - 315
+     - 323
      - 99.9%
      - 0
-     - 8,672.3
+     - 8,721.7
    * - ``u_vote_path.u_rollback``
-     - 34,313
-     - 5,502
-     - 90
-     - 99.4%
+     - 33,426
+     - 5,505
+     - 96
+     - 100.0%
      - 0
-     - 4,445.6
+     - 4,351.1
    * - ``u_vote_path.u_rollback.u_epoch``
-     - 299
+     - 333
      - 41
-     - 3
-     - 70.7%
+     - 4
+     - 100%
      - 0
-     - 41.7
+     - 44.2
    * - ``u_vote_path.u_rollback.u_read_merge``
-     - 18,493
+     - 17,564
      - 2,586
-     - 42
-     - 99.8%
+     - 43
+     - 100.0%
      - 0
-     - 2,395.3
+     - 2,299.2
    * - ``u_vote_path.u_rollback.u_store_hold``
-     - 14,965
+     - 14,957
      - 2,835
-     - 40
-     - 99.8%
+     - 42
+     - 100%
      - 0
-     - 1,946.3
+     - 1,943.6
    * - ``u_control.u_shadow_state``
-     - 16,692
+     - 16,868
      - 3,928
-     - 138
+     - 139
      - 99.7%
      - 0
-     - 2,474.5
+     - 2,477.7
    * - ``u_control.u_shadow_state.g_bank[0].u_ram``
      - 7,910
      - 2,535
@@ -545,12 +544,12 @@ threshold and is built from flops.
      - 0
      - 1,204.4
    * - ``u_control.u_resync``
-     - 1,347
+     - 1,345
      - 230
      - 11
      - 74.8%
      - 0
-     - 183.7
+     - 183.8
    * - ``u_control.u_resync.u_copy``
      - 255
      - 86
@@ -559,12 +558,12 @@ threshold and is built from flops.
      - 0
      - 39.7
    * - ``u_control.u_resync.u_cores``
-     - 179
+     - 172
      - 23
      - 0
      - 0.0%
      - 0
-     - 23.0
+     - 21.6
    * - ``u_control.u_resync.u_cycle``
      - 62
      - 11
@@ -580,26 +579,26 @@ threshold and is built from flops.
      - 0
      - 46.1
    * - ``u_control.u_mode_pwr``
-     - 956
-     - 153
+     - 1,032
+     - 168
      - 5
-     - 47.1%
+     - 44.6%
      - 0
-     - 131.1
+     - 142.3
    * - ``u_control.u_mode_pwr.u_mode_cmd``
-     - 92
+     - 91
      - 0
      - 0
      - n/a
      - 0
-     - 8.7
+     - 8.4
    * - ``u_control.u_mode_pwr.u_mode_qch``
-     - 164
+     - 165
      - 30
      - 1
      - 13.3%
      - 0
-     - 23.7
+     - 23.8
    * - ``u_control.u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
      - 26
      - 4
@@ -622,26 +621,26 @@ threshold and is built from flops.
      - 0
      - 3.8
    * - ``u_control.u_fault_class``
-     - 5,483
-     - 644
-     - 35
-     - 96.7%
+     - 7,799
+     - 795
+     - 44
+     - 98.6%
      - 0
-     - 715.3
+     - 986.1
    * - ``u_control.u_cfg_regs``
-     - 1,992
+     - 1,970
      - 199
-     - 11
-     - 93.5%
+     - 12
+     - 100%
      - 0
-     - 244.4
+     - 243.4
    * - ``u_control.u_err_sig``
-     - 3,336
+     - 3,292
      - 530
-     - 31
-     - 95.5%
+     - 33
+     - 96.8%
      - 0
-     - 433.5
+     - 430.8
    * - Top level
      - 54
      - 18
@@ -714,17 +713,16 @@ so a packed entry array is not split over the ports that read it.
 6. Worst setup paths
 ====================
 
-The ten worst register paths of the large build, one per endpoint, start at the
-``qreqn_q`` flop of the Q-Channel controller of core 1 and end in the retire
-aligner. In the small build they start at the safe-state flop ``safe_q`` of
-``u_control.u_err_sig``, which selects the vote mask in
-``u_control.u_mode_pwr``, and take the same way through the aligner and the
-writeback voter. The controller decodes ``run_o`` from that flop and the
-synchronized ``QACCEPTn`` and ``QDENY``, and ``u_control.u_mode_pwr`` turns it
-into the vote mask of the aligner. The path then takes the aligner's slot
-decision through ``u_vote_path.u_wb_voter`` and back into
-``u_vote_path.u_retire_align``. The table below gives the worst paths measured
-by ``make synth``. Depth is the number of cells after the launching flop.
+The worst register paths of the large build start at the ``qreqn_q`` flop of
+the Q-Channel controller of core 1 and end in the retire aligner. The
+controller decodes ``run_o`` from that flop and the synchronized ``QACCEPTn``
+and ``QDENY``, and ``u_control.u_mode_pwr`` turns it into the vote mask of the
+aligner. The path then takes the aligner's slot decision through
+``u_vote_path.u_wb_voter`` and back into ``u_vote_path.u_retire_align``. The
+worst path of the small build starts at the head pointer of the store-hold
+buffer and ends in the quiet count of the sequence engine. The table below
+gives the worst paths measured by ``make synth``. Depth is the number of cells
+after the launching flop.
 
 .. list-table::
    :header-rows: 1
@@ -736,32 +734,24 @@ by ``make synth``. Depth is the number of cells after the launching flop.
      - Start
      - End
    * - Large
-     - -82.7 ps
-     - 51
-     - ``u_control/u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
-     - ``u_vote_path/u_retire_align/dec_offset_q[3]`` (also ``[4]`` at
-       -65.7 ps and ``[2]`` at -18.9 ps)
-   * - Large
-     - -34.6 ps
+     - -71.1 ps
      - 52
      - ``u_control/u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
-     - ``u_vote_path/u_retire_align/forward_q[13]`` (also ``[12]``, ``[4]``
-       and ``[15]``, down to -7.9 ps)
+     - ``u_vote_path/u_retire_align/forward_q[7]`` (seven ``forward_q`` bits
+       down to -70.4 ps, 40 failing endpoints down to a few ps)
    * - Large
-     - -20.2 ps
+     - -58.5 ps
      - 50
      - ``u_control/u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
-     - Enable of three clock gates of ``u_vote_path.u_retire_align``, down
-       to -8.3 ps
+     - Enable of a clock gate of ``u_vote_path.u_retire_align``
    * - Small
-     - +93.8 ps
-     - 50
-     - ``u_control/u_err_sig/safe_q``
-     - ``u_vote_path/u_retire_align/forward_q[15]`` (nine ``forward_q`` bits
-       up to +94.7 ps)
+     - +219.9 ps
+     - 52
+     - ``u_vote_path/u_rollback/u_store_hold/head_q[0]``
+     - ``u_control/u_resync/quiet_q[1]``
 
-The worst path of the large build arrives at 2,548.5 ps against a required
-time of 2,465.8 ps. Its time is spent as follows.
+The worst path of the large build arrives at 2,559.9 ps against a required
+time of 2,488.8 ps. Its time is spent as follows.
 
 .. list-table::
    :header-rows: 1
@@ -771,30 +761,32 @@ time of 2,465.8 ps. Its time is spent as follows.
      - Time (ps)
      - Cells
    * - ``u_qch_ctrl``, ``qreqn_q`` to ``run_o``
-     - 272.7
+     - 279.7
      - Flop (83.7), buffer and inverter on ``qreqn_q`` (70.4), ``AND3x1``
-       driving 20 loads (118.6)
+       driving 22 loads (125.6)
    * - ``u_mode_pwr``, vote mask
-     - 174.9
-     - Four cells, with the safe-state select
+     - 190.8
+     - Four cells
    * - ``u_retire_align``, slot decision
-     - 856.4
-     - 19 cells
-   * - ``u_wb_voter``
-     - 1,007.0
+     - 819.1
      - 20 cells
-   * - ``u_retire_align``, offset decode
-     - 237.5
-     - 5 cells
+   * - ``u_wb_voter``
+     - 981.5
+     - 21 cells
+   * - ``u_retire_align``, forward flags
+     - 288.8
+     - 6 cells
 
-Before the answer decode was added to the Q-Channel controllers the same path
-had +145.7 ps. The run state is now decoded from ``qreqn_q``, ``QACCEPTn`` and
-``QDENY`` alone, without the answer flops, which gained 5.9 ps (from -88.6 ps,
-19 endpoints). Most of the loss lies in the weak ``AND3x1`` that drives the run
-state to 20 loads and in the safe-state select of the vote mask. Because abc
-maps each kept module on its own against the full period, it sizes the
-controller's output for its own small logic and not for the path across the
-units. Section 7 lists the changes that remain.
+Two changes were tried on this path. Decoding the run state from ``qreqn_q``,
+``QACCEPTn`` and ``QDENY`` alone, without the answer flops of the controller,
+moved the large build from -88.6 ps on 19 endpoints to -82.7 ps on 11.
+Taking the run state as the last term of the vote mask, behind the safe-state
+select, gave the small build 114 ps (from +93.8 ps to +207.7 ps on the same
+path) but the large build only -63.7 ps on 51 endpoints before the top was
+split and -71.1 ps on 40 after it, because abc maps each kept module on its
+own against the full period and still places four cells of the mask after the
+weak ``AND3x1`` of the run state. The setup target of the large build is
+therefore missed. Section 7 gives the change that remains.
 
 The full paths are in ``setup_paths.rpt`` of each build.
 
@@ -810,19 +802,18 @@ The following items are open.
    * - Item
      - Finding
    * - Setup, large build
-     - Fails by -82.7 ps on 11 endpoints (section 6), so ``make synth`` exits
+     - Fails by -71.1 ps on 40 endpoints (section 6), so ``make synth`` exits
        with an error. A run state that leaves the controller straight from a
-       flop is estimated to remove about 130 ps of the path, the decode and
-       its weak driver, which has not been measured. That flop must be loaded
-       from the next QREQn and the next synchronized inputs, which are the
-       outputs of the first synchronizer stage. Decoding those needs logic
+       flop would remove the decode and its weak driver, about 280 ps from the
+       launch to the mask, which has not been measured. That flop must be
+       loaded from the next QREQn and the next synchronized inputs, which are
+       the outputs of the first synchronizer stage. Decoding those needs logic
        between the two flops of ``opk_sync`` and a fan-out of the first stage
-       to several flops, which a synchronizer must not have. Registering the
-       decode of the synchronized inputs instead delays every Q-Channel input
-       by one cycle at the ports of the mode and power manager and at the
-       block ports. The safe-state select of the vote mask in ``u_mode_pwr``
-       can take the run state as its last AND, ahead of which about 118 ps are
-       spent today.
+       to several flops, which a synchronizer must not have. A third
+       synchronizer stage with the decode registered after the second delays
+       every Q-Channel input by one cycle at the ports of the mode and power
+       manager, which changes the port timing of the specification (section
+       10.2). Neither is done.
    * - Array limit
      - The retire aligner copy storage and the W, AR and AW slot arrays of the
        bus voter are flops above 4,096 bits. They are accepted exceptions,
