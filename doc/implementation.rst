@@ -738,7 +738,7 @@ after the launching flop.
      - 52
      - ``u_control/u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
      - ``u_vote_path/u_retire_align/forward_q[7]`` (seven ``forward_q`` bits
-       down to -70.4 ps, 40 failing endpoints down to a few ps)
+       down to -70.4 ps, 40 failing endpoints in all)
    * - Large
      - -58.5 ps
      - 50
