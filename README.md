@@ -128,15 +128,15 @@ buckets.
 | Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 33 killed (M19 and M20 by the classifier unit testbench); M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 on both builds); M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a synthesis job beside it | `.ci/run` | 2,237 s (37 minutes), passed | 30 minutes |
 | Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small / large build, RTL before the split of the top | `make power` | 5.07 % (0.290 mW against 5.718 mW) / 1.69 % (0.374 mW against 22.125 mW); dual mode with core 2 powered off 0.279 / 0.367 mW | below 10 % |
-| Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +97.7 ps (from the safe-state flop of the error signaling through the vote mask into the retire aligner) | no negative slack |
+| Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +219.9 ps (from the head pointer of the store-hold buffer into the quiet count of the sequence engine) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
-| Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | -88.6 ps, 19 failing endpoints (TNS -417.9 ps), from the QREQn flop of a Q-Channel controller through the vote mask, the aligner and the writeback voter into the aligner's offset decode | no negative slack |
+| Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | -71.1 ps, 40 failing endpoints (TNS -1,689.7 ps), from the QREQn flop of a Q-Channel controller through the run decode, the vote mask, the aligner and the writeback voter into the aligner's forward flags | no negative slack |
 | Hold slack, slow corner, before layout, large build | `make synth` | +51.3 ps | no negative slack |
-| Cells, flops, clock gates, large build | `make synth` | 301,523, 52,335, 812 (99.5 % of flops behind a clock gate) | |
-| Cell area, large build | `make synth` | 40,584 um2 | |
-| Cells, flops, clock gates, small build | `make synth` | 179,290, 30,517, 784 | |
-| Cell area, small build | `make synth` | 23,418 um2 | |
-| Flops behind a clock gate, small build | `make synth` | 99.0 % (95.3 % before the clock-enable changes) | |
+| Cells, flops, clock gates, large build | `make synth` | 304,776, 52,504, 847 (99.5 % of flops behind a clock gate) | |
+| Cell area, large build | `make synth` | 40,917 um2 | |
+| Cells, flops, clock gates, small build | `make synth` | 180,420, 30,686, 819 | |
+| Cell area, small build | `make synth` | 23,527 um2 | |
+| Flops behind a clock gate, small build | `make synth` | 99.2 % (95.3 % before the clock-enable changes) | |
 | Layout units after the flow's synthesis, small build. The bus voter runs as its AW, W, AR and IACK lanes plus the logic between them, each at the size of the build, because no reduced slot or outstanding count brings the whole voter below 40,000 cells. The rollback unit runs as its read merge, store-hold buffer and the rest. The retire aligner runs at 8 slots | `make pnr_synth` | bus lanes 26,962 / 32,365 / 26,962 / 5,110 cells, logic between them 651, longest paths 21 / 21 / 21 / 17 / 11 cells. Read merge 24,588, store-hold buffer 21,898, rest of the rollback unit 3,248 cells, longest paths 31 / 24 / 10. Retire aligner at 8 slots 21,928 cells, longest path 25 cells against 28 at 16 slots (43,861 cells) | at most 40,000 cells per unit, logic depth of the shipped build |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` | full proofs on 4 entries (progress on 2) | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
@@ -166,7 +166,7 @@ with its reason. The failing tests stay in the suite and are listed in
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 6 of the 122 cover points of the test plan are never hit, listed with reasons in `dv/coverage/known_misses.txt`: SELF_TEST on lanes RET0 to AR, which needs a broken voter compare that no port stimulus can make (section 11 of the specification), and the cycle watchdog, which only a failing run reaches. |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). |
-| Setup timing of the large build | Failing | `make synth` of the large build failed setup by 82.7 ps at 400 MHz on 11 endpoints (TNS -322.1 ps), measured on the RTL in which the run state of each Q-Channel controller is decoded from QREQn and the synchronized inputs alone (88.6 ps on 19 endpoints before). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode and the vote mask of the mode and power manager, and ends in the offset decode of the retire aligner after the writeback voter (51 cells). The vote mask now takes the run state as its last term, behind the safe-state select, which is estimated from that run's path report to recover up to about 118 ps; this is an estimate, because synthesis of the large build had not been repeated on that RTL (`doc/implementation.rst` section 6). A registered run state that keeps the port timing of section 10.2 would need logic between the two synchronizer flops, which is not done. |
+| Setup timing of the large build | Missed | `make synth` of the large build fails setup by 71.1 ps at 400 MHz on 40 endpoints (TNS -1,689.7 ps). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode (an `AND3x1` driving 22 loads) and the vote mask of the mode and power manager, and ends in the forward flags of the retire aligner after the writeback voter (52 cells). Two RTL changes were made on this path (the run state decoded without the answer flops, -88.6 to -82.7 ps; the run state as the last term of the vote mask, which gained 114 ps on the small build but left the large build at -63.7 ps and, after the split of the top, -71.1 ps). The remaining fix, a registered run state, needs either logic between the synchronizer flops or one more cycle of Q-Channel input latency, which changes section 10.2 of the specification, and is not done (`doc/implementation.rst` sections 6 and 7). The small build meets setup with +219.9 ps. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` here took 37 minutes with a synthesis job running beside it. The landing run of the previous revision took 1,718 s (29 minutes). The test stage now holds 735 top-level runs. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Five were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier, error signaling). The writeback voter, input distributor, shadow state, retire aligner and the rollback and bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Gate-level top-level test | Missed | `make gate_test` runs `fault_free` on the gate-level netlist of each build. Its Verilator build did not finish on this machine in three attempts (with module inlining it stalls in the inlining decision, without inlining the Verilator step had not ended after about an hour, and a Yosys-flattened netlist of 147 MB needed over 5.8 GB without finishing), and Icarus Verilog cannot compile the top-level testbench (struct literals), so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
