@@ -122,6 +122,8 @@ buckets.
 | Rollback, mismatch to both cores restarted, 40-cycle memory latency, S = 3, worst of three rollbacks per run and seeds 1 and 2, with / without backpressure, large build | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 232 cycles (8 reads outstanding at the mismatch) / 203 cycles (15) | at most 400 |
 | The same, small build | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 194 cycles (3 reads outstanding) / 179 cycles (4) | at most 400 |
 | Longest epoch counted at the core ports, full retire rate, S = 3, large / small | `make test` (`rollback_latency`) | 233 / 236 retires | at most EPOCH_LEN (256) |
+| Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small: retires per cycle in TMR and dual mode, epochs per 1,000 retires, share of closes by trigger | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | large 0.326 / 0.242 (dual 74 % of TMR), 41.7 epochs, closes 0 % high-water, 44 % device read, 6 % interrupt acknowledge, 51 % device write; small 0.291 / 0.217 (75 %), 44.8 epochs, 0 % / 44 % / 5 % / 51 % | |
+| The same on the store-heavy trace `stress_mem`, 20-cycle memory | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | large 0.121 / 0.113 (93 %), 47.8 epochs, closes 50 % high-water, 30 % device read, 20 % device write; small 0.107 / 0.105 (98 %), 37.8 epochs, 48 % / 31 % / 21 % | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 112 to 163 / 79 to 82 cycles; the rejoin completes 2,593 to 2,688 cycles after its request | at most 400 |
 | Test results, unit testbenches and 735 top-level runs, both builds | `make test` | 4,454 results passed (3,601 of them top-level), 0 unexpected failures, 10 failing results listed as known (`dv/tb/known_issues.txt`) | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.4 % of lines, 99.2 % of branch arms; 116 of 122 test-plan cover points hit, 6 listed as known misses | 90 %, every cover point |
