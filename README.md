@@ -126,7 +126,7 @@ buckets.
 | The same on the store-heavy trace `stress_mem`, 20-cycle memory | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | large 0.121 / 0.113 (93 %), 47.8 epochs, closes 50 % high-water, 30 % device read, 20 % device write; small 0.107 / 0.105 (98 %), 37.8 epochs, 48 % / 31 % / 21 % | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 112 to 163 / 79 to 82 cycles; the rejoin completes 2,593 to 2,688 cycles after its request | at most 400 |
 | Test results, unit testbenches and 735 top-level runs, both builds | `make test` | 4,454 results passed (3,601 of them top-level), 0 unexpected failures, 10 failing results listed as known (`dv/tb/known_issues.txt`) | |
-| Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.4 % of lines, 99.2 % of branch arms; 116 of 122 test-plan cover points hit, 6 listed as known misses | 90 %, every cover point |
+| Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.6 % of lines, 99.1 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 33 killed (M19 and M20 by the classifier unit testbench); M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 on both builds); M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a synthesis job beside it | `.ci/run` | 2,237 s (37 minutes), passed | 30 minutes |
 | Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small / large build, RTL before the split of the top | `make power` | 5.07 % (0.290 mW against 5.718 mW) / 1.69 % (0.374 mW against 22.125 mW); dual mode with core 2 powered off 0.279 / 0.367 mW | below 10 % |
@@ -166,7 +166,7 @@ with its reason. The failing tests stay in the suite and are listed in
 | Formal proofs of the rollback unit and bus voter | Reduced | The read-merge data check is bounded (depth 6) and checks that bytes come from the read's own snapshot, not that each is the newest entry's. The drain step bound is proved on 2 entries. The bus-voter proof is bounded (depth 10 to 13) at stagger 1 in TMR mode, without vote-mask changes, dual mode or self test, and has no bound on when a beat is voted; a full proof with `abc pdr` did not close within 12 minutes. |
 | Clock gates in the formal proofs | Reduced | The proofs of `make formal` read `opk_clock_gate` with `FORMAL` defined, where it passes the clock on, because the solvers take one global clock. The group and leaf gate enables of the voters and the store-hold buffer are therefore checked by the simulation assertions of each unit (a write only with its group gate open), not by the proofs. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
-| Test-plan cover points | Not hit | 6 of the 122 cover points of the test plan are never hit, listed with reasons in `dv/coverage/known_misses.txt`: SELF_TEST on lanes RET0 to AR, which needs a broken voter compare that no port stimulus can make (section 11 of the specification), and the cycle watchdog, which only a failing run reaches. |
+| Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (48 % to 50 % of closes, below half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
 | Setup timing of the large build | Missed | `make synth` of the large build fails setup by 71.1 ps at 400 MHz on 40 endpoints (TNS -1,689.7 ps). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode (an `AND3x1` driving 22 loads) and the vote mask of the mode and power manager, and ends in the forward flags of the retire aligner after the writeback voter (52 cells). Two RTL changes were made on this path (the run state decoded without the answer flops, -88.6 to -82.7 ps; the run state as the last term of the vote mask, which gained 114 ps on the small build but left the large build at -63.7 ps and, after the split of the top, -71.1 ps). The remaining fix, a registered run state, needs either logic between the synchronizer flops or one more cycle of Q-Channel input latency, which changes section 10.2 of the specification, and is not done (`doc/implementation.rst` sections 6 and 7). The small build meets setup with +219.9 ps. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` here took 37 minutes with a synthesis job running beside it. The landing run of the previous revision took 1,718 s (29 minutes). The test stage now holds 735 top-level runs. |
