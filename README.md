@@ -125,7 +125,7 @@ buckets.
 | Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small: retires per cycle in TMR and dual mode, epochs per 1,000 retires, share of closes by trigger | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | large 0.326 / 0.242 (dual 74 % of TMR), 41.7 epochs, closes 0 % high-water, 44 % device read, 6 % interrupt acknowledge, 51 % device write; small 0.291 / 0.217 (75 %), 44.8 epochs, 0 % / 44 % / 5 % / 51 % | |
 | The same on the store-heavy trace `stress_mem`, 20-cycle memory | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | large 0.121 / 0.113 (93 %), 47.8 epochs, closes 50 % high-water, 30 % device read, 20 % device write; small 0.107 / 0.105 (98 %), 37.8 epochs, 48 % / 31 % / 21 % | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 112 to 163 / 79 to 82 cycles; the rejoin completes 2,593 to 2,688 cycles after its request | at most 400 |
-| Test results, unit testbenches and 735 top-level runs, both builds | `make test` | 4,454 results passed (3,601 of them top-level), 0 unexpected failures, 10 failing results listed as known (`dv/tb/known_issues.txt`) | |
+| Test results, unit testbenches and 794 top-level runs, both builds | `make test` | 8,164 results passed (3,956 of them top-level), 0 unexpected failures, no failing result listed as known | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.6 % of lines, 99.1 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 33 killed (M19 and M20 by the classifier unit testbench); M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 on both builds); M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a synthesis job beside it | `.ci/run` | 2,237 s (37 minutes), passed | 30 minutes |
