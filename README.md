@@ -152,9 +152,9 @@ The flop table per unit, the timing checks and the power breakdown are in
 
 ## Known issues
 
-Each line names a failing test, a missed target or a feature not yet built,
-with its reason. The failing tests stay in the suite and are listed in
-`dv/known_issues.txt` and `dv/tb/known_issues.txt`.
+Each line names a missed target, a reduced check or a limit, with its reason.
+A failing test stays in the suite and is listed in `dv/known_issues.txt` or
+`dv/tb/known_issues.txt`. Both lists are empty in this revision.
 
 | Item | Kind | Reason |
 |---|---|---|
