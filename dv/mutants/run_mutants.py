@@ -170,6 +170,8 @@ def simulate(row, work, known_tests, objects):
 # ----------------------------------------------------------------------------
 
 def prove(row, work, jobs):
+    # eqy runs in the copy, so every path it is given must be absolute
+    work = work.resolve()
     folder = REPO / "dv" / "mutants" / "eqy"
     notes = []
     for build in BUILDS:
