@@ -1653,7 +1653,7 @@ of this section.
 ------------
 
 The figures were measured by ``make power`` on the netlists of ``make synth``
-of the current RTL, with section 10.2 in place. The netlists were
+of the current RTL (section 3), with section 10.2 in place. The netlists were
 synthesized once and copied into the build folder of the target, so ``make
 power`` did not run synthesis itself. The idle figure meets the limit of 10%
 on both builds, and ``make power`` passes.
@@ -1668,19 +1668,19 @@ on both builds, and ``make power`` passes.
      - Large, traffic
      - Large, idle
    * - Sequential
-     - 1.275 mW
+     - 1.240 mW
      - 0.082 mW
-     - 2.717 mW
-     - 0.092 mW
+     - 2.741 mW
+     - 0.091 mW
    * - Combinational
-     - 4.083 mW
-     - 0.132 mW
-     - 10.709 mW
-     - 0.193 mW
+     - 4.054 mW
+     - 0.128 mW
+     - 10.653 mW
+     - 0.164 mW
    * - Clock
-     - 0.359 mW
+     - 0.353 mW
      - 0.076 mW
-     - 0.625 mW
+     - 0.631 mW
      - 0.090 mW
    * - Macro
      - 0
@@ -1688,14 +1688,14 @@ on both builds, and ``make power`` passes.
      - 8.073 mW
      - 0
    * - Dynamic power
-     - 5.718 mW
-     - 0.290 mW
-     - 22.125 mW
-     - 0.374 mW
+     - 5.647 mW
+     - 0.286 mW
+     - 22.091 mW
+     - 0.345 mW
    * - Leakage
-     - 0.307 mW
-     - 0.360 mW
-     - 1.021 mW
+     - 0.305 mW
+     - 0.358 mW
+     - 1.022 mW
      - 1.122 mW
 
 The results of each build follow.
@@ -1708,11 +1708,11 @@ The results of each build follow.
      - Small
      - Large
    * - Idle against traffic (``power_idle``)
-     - 5.07%, pass
-     - 1.69%, pass
+     - 5.06%, pass
+     - 1.56%, pass
    * - Dual idle window
-     - 0.279 mW (4.88%)
-     - 0.367 mW (1.66%)
+     - 0.277 mW (4.90%)
+     - 0.329 mW (1.49%)
    * - Traffic window
      - 1.00 records per cycle, every lane valid in 1,000 of 1,000 cycles,
        125 AW, 125 W, 62 AR and 498 R transfers
@@ -1728,18 +1728,18 @@ The results of each build follow.
      - 30,646 of 30,686 (99.87%)
      - 52,617 of 52,760 (99.73%)
    * - Other pins annotated from the dump
-     - 8,993 net drivers, 19 gate enables, 1,244 ports
-     - 15,073 net drivers, 20 gate enables, 2,616 ports
+     - 8,998 net drivers, 19 gate enables, 1,244 ports
+     - 15,078 net drivers, 20 gate enables, 2,616 ports
    * - Cell output pins by origin
-     - 39,639 from the dump, 141,672 propagated, 35 input default
-     - 67,546 from the dump, 237,469 propagated, 38 input default, 328
+     - 39,644 from the dump, 140,741 propagated, 35 input default
+     - 67,551 from the dump, 237,111 propagated, 38 input default, 328
        unknown
    * - Clock gates, enables propagated
      - 800 of 819
      - 827 of 847
    * - Gated flops above their gate, traffic and idle
-     - 3,667 and 0
-     - 6,194 and 0
+     - 3,632 and 0
+     - 6,155 and 0
 
 The flops left without annotation are the recoded FSM registers of the
 Q-Channel controllers, the shadow CSR slot and the bus-lane capture source,
@@ -1754,15 +1754,16 @@ traffic is underestimated, which raises the idle ratio. The combinational
 group takes most of the traffic figure, and nearly all of its activity is
 propagated under the independence assumption of section 10.1. The earlier
 gate-level figure of section 10.6 had a combinational share of 0.80 mW
-against the 4.08 mW here, so part of the margin to the limit rests on the
+against the 4.05 mW here, so part of the margin to the limit rests on the
 propagated traffic activity. Without the combinational group the idle ratio
-of the small build is 9.65% (0.158 mW against 1.634 mW), which is still
+of the small build is 9.9% (0.158 mW against 1.593 mW), which is still
 below the limit. The macro group of the large build is the clock-pin energy
 of ``fakeregfile_128x64`` in every cycle with a read or write. Without it the
-large ratio is 2.66%.
+large ratio is 2.5%.
 
 The run times below were measured on the shared machine, with a load average
-above 20.
+above 20, on the netlists before the split of the top. The RTL testbench
+builds of the final run took 679 s (small) and 874 s (large).
 
 .. list-table::
    :header-rows: 1

@@ -129,8 +129,7 @@ buckets.
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.6 % of lines, 99.1 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 33 killed (M19 and M20 by the classifier unit testbench); M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 on both builds); M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a synthesis job beside it | `.ci/run` | 2,237 s (37 minutes), passed | 30 minutes |
-| Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small build | `make power` | 5.06 % (0.286 mW against 5.647 mW); dual mode with core 2 powered off 0.277 mW | below 10 % |
-| The same, large build, netlist of the RTL before the split of the top | `make power` | 1.69 % (0.374 mW against 22.125 mW, of which 8.073 mW in the register-file macros); dual mode 0.367 mW | below 10 % |
+| Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small / large build | `make power` | 5.06 % (0.286 mW against 5.647 mW) / 1.56 % (0.345 mW against 22.091 mW, of which 8.073 mW in the register-file macros); dual mode with core 2 powered off 0.277 / 0.329 mW | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +219.9 ps (from the head pointer of the store-hold buffer into the quiet count of the sequence engine) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
 | Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | -71.1 ps, 40 failing endpoints (TNS -1,689.7 ps), from the QREQn flop of a Q-Channel controller through the run decode, the vote mask, the aligner and the writeback voter into the aligner's forward flags | no negative slack |
@@ -160,7 +159,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
-| Power from RTL activity | Reduced | `make power` maps the activity of an RTL run onto the flops, clock-gate enables, named nets and ports of the netlist and lets OpenSTA propagate the rest, so glitches are not counted and nets without an RTL name take an activity computed as if their inputs were independent (`doc/implementation.rst` section 10.1). Leaving the propagated combinational power out of both windows gives 9.65 % on the small build. The large-build figure was measured on the netlist of the RTL before the top was split into a vote path and a control part, which moved no flop. |
+| Power from RTL activity | Reduced | `make power` maps the activity of an RTL run onto the flops, clock-gate enables, named nets and ports of the netlist and lets OpenSTA propagate the rest, so glitches are not counted and nets without an RTL name take an activity computed as if their inputs were independent (`doc/implementation.rst` section 10.1). Leaving the combinational power out of both windows gives 9.9 % on the small build. |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the four units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
