@@ -127,7 +127,7 @@ buckets.
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 112 to 163 / 79 to 82 cycles; the rejoin completes 2,593 to 2,688 cycles after its request | at most 400 |
 | Test results, unit testbenches and 794 top-level runs, both builds | `make test` | 8,164 results passed (3,956 of them top-level), 0 unexpected failures, no failing result listed as known | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.6 % of lines, 99.1 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
-| Deliberate test bugs caught, 40 rows | `make mutants`, `make mutant_proofs` | 33 killed (M19 and M20 by the classifier unit testbench); M21, M22, M23, M31 and M39 proved equivalent by eqy (M21 on both builds); M09 and M11 waived | every survivor tested or proved, at most two waived |
+| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22 and M23 proved equivalent by eqy on both builds; M31 and M39 proved equivalent by eqy before the split of the top and the vote-mask change, and not proved again on the current RTL (the rerun had not ended when this revision was made); M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with synthesis, power, layout and simulation jobs beside it (load average 12 to 16) | `.ci/run` | 4,150 s (69 minutes), passed | 30 minutes |
 | Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small / large build | `make power` | 5.06 % (0.286 mW against 5.647 mW) / 1.56 % (0.345 mW against 22.091 mW, of which 8.073 mW in the register-file macros); dual mode with core 2 powered off 0.277 / 0.329 mW | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +219.9 ps (from the head pointer of the store-hold buffer into the quiet count of the sequence engine) | no negative slack |
