@@ -160,7 +160,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
 | Power from RTL activity | Reduced | `make power` maps the activity of an RTL run onto the flops, clock-gate enables, named nets and ports of the netlist and lets OpenSTA propagate the rest, so glitches are not counted and nets without an RTL name take an activity computed as if their inputs were independent (`doc/implementation.rst` section 10.1). Leaving the combinational power out of both windows gives 9.9 % on the small build. |
-| Flops clocked in idle cycles | Open | In the idle window of the small build 287 flops are clocked in every cycle: 97 of the 168 flops of the mode and power manager, 58 of the 230 of the sequence engine, 17 of the error signaling, 11 of the classifier, 41 of the shadow CSR words (the mcycle count, which steps every cycle) and the 18 flops of the Q-Channel synchronizer, which must sample every cycle (`make power`, per-unit `flops` lines). The mode and power manager, sequence engine and classifier registers have no load enables yet, and the exceptions are not each given a reason (`doc/implementation.rst` section 10.5). |
+| Flops clocked in idle cycles | Open | In the idle window of the small build 287 flops are clocked in every cycle: 97 of the 168 flops of the mode and power manager, 58 of the 230 of the sequence engine, 17 of the error signaling, 11 of the classifier, 41 of the shadow CSR words (among them the mcycle count, which steps every cycle), 45 in the bus voter, input distributor, shadow state, read merge and writeback voter, and the 18 flops of the Q-Channel synchronizer, which must sample every cycle (`make power`, per-unit `flops` lines). The mode and power manager, sequence engine and classifier registers have no load enables yet, and the exceptions are not each given a reason (`doc/implementation.rst` section 10.5). |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the five units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
