@@ -2458,6 +2458,16 @@ cores, so the times are well above those of an idle machine.
      - all
      - 125 min
      - 2
+   * - ``u_wb_voter``
+     - 8,374
+     - 835.1
+     - 55.0%
+     - +4.9 / +7.0
+     - +520.9 / +7.5
+     - 0
+     - all
+     - 98 min
+     - 2
 
 Every unit in the table has every net routed, no violation in the router's
 DRC report and no negative slack at either corner. The worst setup paths
@@ -2494,13 +2504,21 @@ slow corner.
      - +812.0 ps
      - ``read_ptr_q[1]`` flop
      - ``fcu_code_o[2]`` (output)
+   * - ``u_wb_voter``
+     - +4.9 ps
+     - ``charge_lone_i[0]``
+     - ``dec_forward_o`` (no flop between)
 
-The units of the table were laid out from the RTL before the top was split
-into its two halves, which changed no unit module. ``u_err_sig`` has the
+``u_err_sig`` and ``u_wb_voter`` were laid out from the RTL before the top
+was split into its two halves, which changed neither module. The first four
+units were laid out on earlier revisions, and the mode and power manager and
+the classifier have changed since without a new layout. ``u_err_sig`` has the
 smallest hold margin of the table, +0.3 ps at the slow corner, from ``rst_ni``
-to the reset pin of a ``passed_q`` flop of the self test. The other units have
-no result. ``u_wb_voter`` was in the flow when the time available ran out, and
-``u_input_dist``, ``u_shadow_state``, ``u_retire_align``, the three units of
+to the reset pin of a ``passed_q`` flop of the self test. The writeback voter meets setup
+with +4.9 ps on a path from an input to an output with no flop between, whose
+budget is set by the port delays of section 11.3; the path across the aligner
+and the voter is timed by ``make synth`` (section 6). The other units have no
+result. ``u_input_dist``, ``u_shadow_state``, ``u_retire_align``, the three units of
 the rollback unit and the five units of the bus voter were not started. Only
 the synthesis step of section 11.2 was run for the bus voter, the rollback
 unit and the retire aligner. Detailed routing took most of each run, 57

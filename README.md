@@ -162,7 +162,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Power from RTL activity | Reduced | `make power` maps the activity of an RTL run onto the flops, clock-gate enables, named nets and ports of the netlist and lets OpenSTA propagate the rest, so glitches are not counted and nets without an RTL name take an activity computed as if their inputs were independent (`doc/implementation.rst` section 10.1). Leaving the combinational power out of both windows gives 9.9 % on the small build. |
 | Flops clocked in idle cycles | Open | In the idle window of the small build 287 flops are clocked in every cycle: 97 of the 168 flops of the mode and power manager, 58 of the 230 of the sequence engine, 17 of the error signaling, 11 of the classifier, 41 of the shadow CSR words (among them the mcycle count, which steps every cycle), 45 in the bus voter, input distributor, shadow state, read merge and writeback voter, and the 18 flops of the Q-Channel synchronizer, which must sample every cycle (`make power`, per-unit `flops` lines). The mode and power manager, sequence engine and classifier registers have no load enables yet, and the exceptions are not each given a reason (`doc/implementation.rst` section 10.5). |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
-| Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the five units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
+| Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the six units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
 | Formal proofs of the rollback unit and bus voter | Reduced | The read-merge data check is bounded (depth 6) and checks that bytes come from the read's own snapshot, not that each is the newest entry's. The drain step bound is proved on 2 entries. The bus-voter proof is bounded (depth 10 to 13) at stagger 1 in TMR mode, without vote-mask changes, dual mode or self test, and has no bound on when a beat is voted; a full proof with `abc pdr` did not close within 12 minutes. |
 | Clock gates in the formal proofs | Reduced | The proofs of `make formal` read `opk_clock_gate` with `FORMAL` defined, where it passes the clock on, because the solvers take one global clock. The group and leaf gate enables of the voters and the store-hold buffer are therefore checked by the simulation assertions of each unit (a write only with its group gate open), not by the proofs. |
@@ -172,7 +172,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Setup timing of the large build | Missed | `make synth` of the large build fails setup by 71.1 ps at 400 MHz on 40 endpoints (TNS -1,689.7 ps). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode (an `AND3x1` driving 22 loads) and the vote mask of the mode and power manager, and ends in the forward flags of the retire aligner after the writeback voter (52 cells). Two RTL changes were made on this path (the run state decoded without the answer flops, -88.6 to -82.7 ps; the run state as the last term of the vote mask, which gained 114 ps on the small build but left the large build at -63.7 ps and, after the split of the top, -71.1 ps). The remaining fix, a registered run state, needs either logic between the synchronizer flops or one more cycle of Q-Channel input latency, which changes section 10.2 of the specification, and is not done (`doc/implementation.rst` sections 6 and 7). The small build meets setup with +219.9 ps. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` took 69 minutes on a machine loaded with synthesis, power, layout and simulation jobs, and its longest stage was the 22-minute store-hold safety proof beside the mutant runs. The landing run of the previous revision took 1,891 s (32 minutes) on the CI machine. The test stage holds 794 top-level runs. |
 | Equivalence proofs of M31 and M39 | Not rerun | The eqy proofs of the mutant rows M31 (control part, formerly the top) and M39 (mode and power manager) were last completed before the split of the top and the vote-mask change. `make mutant_proofs` was started again on this revision and proved M21, M22 and M23 on both builds, but its M31 run was still partitioning the design when this revision was made, so these two rows stand on the earlier proofs. |
-| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Five were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier, error signaling). The writeback voter, input distributor, shadow state, retire aligner and the rollback and bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
+| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Six were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier, error signaling, writeback voter); the mode and power manager and the classifier have changed since their layout. The input distributor, shadow state, retire aligner and the rollback and bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Gate-level top-level test | Missed | `make gate_test` runs `fault_free` on the gate-level netlist of each build. Its Verilator build did not finish on this machine in three attempts (with module inlining it stalls in the inlining decision, without inlining the Verilator step had not ended after about an hour, and a Yosys-flattened netlist of 147 MB needed over 5.8 GB without finishing), and Icarus Verilog cannot compile the top-level testbench (struct literals), so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
 | Bus-lane report after a vote-mask change | Reasoned, not tested | A bus-lane slot that was decided before a core left the vote mask compares each remaining copy with the majority of the stored copies of all three cores, which equals the voted value. This holds only while the stored copies of a decided slot stay unchanged until it closes. A core that left the vote mask and came back while one of its decided slots was still open would break it. The sequence engine returns a core only after a halt and drain, so this is not expected to happen, and no test or proof covers it. |
