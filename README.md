@@ -127,8 +127,8 @@ buckets.
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 112 to 163 / 79 to 82 cycles; the rejoin completes 2,593 to 2,688 cycles after its request | at most 400 |
 | Test results, unit testbenches and 794 top-level runs, both builds | `make test` | 8,164 results passed (3,956 of them top-level), 0 unexpected failures, no failing result listed as known | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.6 % of lines, 99.1 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
-| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22 and M23 proved equivalent by eqy on both builds; M31 and M39 proved equivalent by eqy before the split of the top and the vote-mask change, and not proved again on the current RTL (the rerun had not ended when this revision was made); M09 and M11 waived | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with synthesis, power, layout and simulation jobs beside it (load average 12 to 16) | `.ci/run` | 4,150 s (69 minutes), passed | 30 minutes |
+| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22 and M23 proved equivalent by eqy on both builds; M31 and M39 proved equivalent by eqy before the split of the top and the vote-mask change, and not proved again on the current RTL (M31 ended undecided, M39 was not reached); M09 and M11 waived | every survivor tested or proved, at most two waived |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run and the mutant proofs beside it | `.ci/run` | 3,719 s (62 minutes), passed | 30 minutes |
 | Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small / large build | `make power` | 5.06 % (0.286 mW against 5.647 mW) / 1.56 % (0.345 mW against 22.091 mW, of which 8.073 mW in the register-file macros); dual mode with core 2 powered off 0.277 / 0.329 mW | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +219.9 ps (from the head pointer of the store-hold buffer into the quiet count of the sequence engine) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
@@ -170,8 +170,8 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (48 % to 50 % of closes, below half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
 | Setup timing of the large build | Missed | `make synth` of the large build fails setup by 71.1 ps at 400 MHz on 40 endpoints (TNS -1,689.7 ps). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode (an `AND3x1` driving 22 loads) and the vote mask of the mode and power manager, and ends in the forward flags of the retire aligner after the writeback voter (52 cells). Two RTL changes were made on this path (the run state decoded without the answer flops, -88.6 to -82.7 ps; the run state as the last term of the vote mask, which gained 114 ps on the small build but left the large build at -63.7 ps and, after the split of the top, -71.1 ps). The remaining fix, a registered run state, needs either logic between the synchronizer flops or one more cycle of Q-Channel input latency, which changes section 10.2 of the specification, and is not done (`doc/implementation.rst` sections 6 and 7). The small build meets setup with +219.9 ps. |
-| CI run time | Missed aim | The last clean-clone `.ci/run` took 69 minutes on a machine loaded with synthesis, power, layout and simulation jobs, and its longest stage was the 22-minute store-hold safety proof beside the mutant runs. The landing run of the previous revision took 1,891 s (32 minutes) on the CI machine. The test stage holds 794 top-level runs. |
-| Equivalence proofs of M31 and M39 | Not rerun | The eqy proofs of the mutant rows M31 (control part, formerly the top) and M39 (mode and power manager) were last completed before the split of the top and the vote-mask change. `make mutant_proofs` was started again on this revision and proved M21, M22 and M23 on both builds, but its M31 run was still partitioning the design when this revision was made, so these two rows stand on the earlier proofs. |
+| CI run time | Missed aim | The last clean-clone `.ci/run` took 62 minutes with a layout run and the mutant proofs beside it (the test stage 41 minutes, then the formal proofs, coverage and mutants), and 69 minutes on a more loaded machine before that. The landing run of the previous revision took 1,891 s (32 minutes) on the CI machine. The test stage holds 794 top-level runs. |
+| Equivalence proofs of M31 and M39 | Not rerun | The eqy proofs of the mutant rows M31 (control part, formerly the top) and M39 (mode and power manager) were last completed before the split of the top and the vote-mask change. `make mutant_proofs` was run again on this revision and proved M21, M22 and M23 on both builds. Its M31 proof of the large build ended undecided after 50 minutes, because the `abc pdr` strategy failed with an engine error on a partition of the copy walk of the sequence engine (`u_control.u_resync.u_copy.write_d`), and M39 was not reached, so these two rows stand on the earlier proofs. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Six were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier, error signaling, writeback voter); the mode and power manager and the classifier have changed since their layout. The input distributor, shadow state, retire aligner and the rollback and bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Gate-level top-level test | Missed | `make gate_test` runs `fault_free` on the gate-level netlist of each build. Its Verilator build did not finish on this machine in three attempts (with module inlining it stalls in the inlining decision, without inlining the Verilator step had not ended after about an hour, and a Yosys-flattened netlist of 147 MB needed over 5.8 GB without finishing), and Icarus Verilog cannot compile the top-level testbench (struct literals), so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
