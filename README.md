@@ -170,7 +170,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (48 % to 50 % of closes, below half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
 | Setup timing of the large build | Missed | `make synth` of the large build fails setup by 71.1 ps at 400 MHz on 40 endpoints (TNS -1,689.7 ps). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode (an `AND3x1` driving 22 loads) and the vote mask of the mode and power manager, and ends in the forward flags of the retire aligner after the writeback voter (52 cells). Two RTL changes were made on this path (the run state decoded without the answer flops, -88.6 to -82.7 ps; the run state as the last term of the vote mask, which gained 114 ps on the small build but left the large build at -63.7 ps and, after the split of the top, -71.1 ps). The remaining fix, a registered run state, needs either logic between the synchronizer flops or one more cycle of Q-Channel input latency, which changes section 10.2 of the specification, and is not done (`doc/implementation.rst` sections 6 and 7). The small build meets setup with +219.9 ps. |
-| CI run time | Missed aim | The last clean-clone `.ci/run` took 62 minutes with a layout run and the mutant proofs beside it (the test stage 41 minutes, then the formal proofs, coverage and mutants), and 69 minutes on a more loaded machine before that. The landing run of the previous revision took 1,891 s (32 minutes) on the CI machine. The test stage holds 794 top-level runs. |
+| CI run time | Missed aim | The last clean-clone `.ci/run` took 62 minutes with a layout run and the mutant proofs beside it (about 40 minutes of it in the test stage, the rest in the formal proofs, coverage and mutants), and 69 minutes on a more loaded machine before that. The landing run of the previous revision took 1,891 s (32 minutes) on the CI machine. The test stage holds 794 top-level runs. |
 | Equivalence proofs of M31 and M39 | Not rerun | The eqy proofs of the mutant rows M31 (control part, formerly the top) and M39 (mode and power manager) were last completed before the split of the top and the vote-mask change. `make mutant_proofs` was run again on this revision and proved M21, M22 and M23 on both builds. Its M31 proof of the large build ended undecided after 50 minutes, because the `abc pdr` strategy failed with an engine error on a partition of the copy walk of the sequence engine (`u_control.u_resync.u_copy.write_d`), and M39 was not reached, so these two rows stand on the earlier proofs. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Six were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier, error signaling, writeback voter); the mode and power manager and the classifier have changed since their layout. The input distributor, shadow state, retire aligner and the rollback and bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Gate-level top-level test | Missed | `make gate_test` runs `fault_free` on the gate-level netlist of each build. Its Verilator build did not finish on this machine in three attempts (with module inlining it stalls in the inlining decision, without inlining the Verilator step had not ended after about an hour, and a Yosys-flattened netlist of 147 MB needed over 5.8 GB without finishing), and Icarus Verilog cannot compile the top-level testbench (struct literals), so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
