@@ -154,7 +154,6 @@ module opk_mode_pwr
   logic         [CoreIdxW-1:0] dropped_d;
   core_mask_t                  mask_d;
   offsets_t                    offset_d;
-  logic                        valid_d;
   opk_seq_cmd_t                cmd_d;
   logic                        run_d;
   opk_seq_cmd_t                run_cmd_d;
@@ -163,10 +162,8 @@ module opk_mode_pwr
   logic                        job_issued_d;
   logic                        fault_d;
   logic         [CoreIdxW-1:0] fault_core_d;
-  logic                        mode_pend_d;
   opk_mode_e                   mode_val_d;
   logic                        rollback_pend_d;
-  logic                        close_pend_d;
 
   // Events of this cycle
   logic                        active;
@@ -202,6 +199,7 @@ module opk_mode_pwr
   core_mask_t                  deny_event;
   logic                        rejoin_idle;
   logic                        rejoin_wait;
+  logic                        mode_taken;
 
   assign all_cores = '1;
   assign pair = all_cores & ~core_bit(dropped_q);
@@ -374,7 +372,6 @@ module opk_mode_pwr
     dropped_d       = dropped_q;
     mask_d          = mask_q;
     offset_d        = offset_q;
-    valid_d         = valid_q;
     cmd_d           = cmd_q;
     run_d           = run_q;
     run_cmd_d       = run_cmd_q;
@@ -383,10 +380,8 @@ module opk_mode_pwr
     job_issued_d    = job_issued_q;
     fault_d         = fault_q;
     fault_core_d    = fault_core_q;
-    mode_pend_d     = mode_pend_q;
     mode_val_d      = mode_val_q;
     rollback_pend_d = rollback_pend_q;
-    close_pend_d    = close_pend_q;
     safe_set        = 1'b0;
     safe_watchdog   = 1'b0;
     rollback_ok     = 1'b0;
@@ -397,6 +392,7 @@ module opk_mode_pwr
     rejoin_retry    = 1'b0;
     rejoin_issue    = 1'b0;
     entry_ok        = 1'b0;
+    mode_taken      = 1'b0;
 
     // ------------------------------------------------------------------------
     // Engine handshake
@@ -406,18 +402,13 @@ module opk_mode_pwr
     end
 
     if (take) begin
-      valid_d   = 1'b0;
       run_d     = 1'b1;
       run_cmd_d = seq_cmd_o;
-      if (seq_cmd_o.op == OPK_SEQ_ROLLBACK) begin
-        close_pend_d = 1'b0;
-        if (run_q && run_cmd_q.op == OPK_SEQ_REJOIN) begin
-          rejoin_retry = 1'b1;
-        end
+      if (seq_cmd_o.op == OPK_SEQ_ROLLBACK && run_q && run_cmd_q.op == OPK_SEQ_REJOIN) begin
+        rejoin_retry = 1'b1;
       end
     end else if (rb_present) begin
-      valid_d = 1'b1;
-      cmd_d   = rb_cmd;
+      cmd_d = rb_cmd;
     end
 
     if (rb_present) begin
@@ -425,14 +416,10 @@ module opk_mode_pwr
     end
 
     if (issue) begin
-      valid_d      = 1'b1;
       cmd_d        = issue_cmd;
       job_issued_d = job_q != JOB_NONE;
       if (issue_cmd.op == OPK_SEQ_REJOIN) begin
         rejoin_issue = 1'b1;
-      end
-      if (issue_cmd.op == OPK_SEQ_CLOSE || issue_cmd.op == OPK_SEQ_REJOIN) begin
-        close_pend_d = 1'b0;
       end
     end
 
@@ -543,13 +530,12 @@ module opk_mode_pwr
     // Mode writes, taken between sequences
     // ------------------------------------------------------------------------
     if (mode_wr_i) begin
-      mode_pend_d = 1'b1;
-      mode_val_d  = mode_req_i;
+      mode_val_d = mode_req_i;
     end else if (mode_pend_q && active) begin
       if (!dual_q) begin
         if (job_q == JOB_NONE && !fault_q && !new_fault && engine_free && !issue &&
             mask_q == all_cores && run == all_cores) begin
-          mode_pend_d = 1'b0;
+          mode_taken = 1'b1;
           if (mode_val_q == OPK_MODE_DUAL) begin
             job_d        = JOB_ENTRY;
             job_core_d   = DefaultDrop;
@@ -557,7 +543,7 @@ module opk_mode_pwr
           end
         end
       end else if (rejoin_idle && !rb_want && !run_q && !valid_q) begin
-        mode_pend_d = 1'b0;
+        mode_taken = 1'b1;
         if (mode_val_q == OPK_MODE_TMR && !permanent_i[dropped_q]) begin
           rejoin_go = 1'b1;
         end
@@ -576,13 +562,6 @@ module opk_mode_pwr
       if (rollback_req_i && !rb_running && !rb_held && !rb_present) begin
         rollback_pend_d = 1'b1;
       end
-      if (close_req_i && !close_busy) begin
-        close_pend_d = 1'b1;
-      end
-    end
-
-    if (!dual_d) begin
-      close_pend_d = 1'b0;
     end
 
     // ------------------------------------------------------------------------
@@ -591,49 +570,31 @@ module opk_mode_pwr
     // ------------------------------------------------------------------------
     if (safe_i || safe_req_q) begin
       rollback_pend_d = 1'b0;
-      close_pend_d    = 1'b0;
     end
   end
 
+  // The job and fault registers follow a run-state loss in the same cycle.
+  // They are loaded in every cycle, because an enable would take the run
+  // decode of the Q-Channel controllers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q       <= 1'b0;
-      dual_q          <= 1'b0;
-      dropped_q       <= DefaultDrop;
-      mask_q          <= '0;
-      offset_q        <= '0;
-      valid_q         <= 1'b0;
-      cmd_q           <= '0;
-      run_q           <= 1'b0;
-      run_cmd_q       <= '0;
-      job_q           <= JOB_NONE;
-      job_core_q      <= OpkCoreNone;
-      job_issued_q    <= 1'b0;
-      fault_q         <= 1'b0;
-      fault_core_q    <= OpkCoreNone;
-      mode_pend_q     <= 1'b0;
-      mode_val_q      <= OPK_MODE_TMR;
-      rollback_pend_q <= 1'b0;
-      close_pend_q    <= 1'b0;
+      offset_q     <= '0;
+      cmd_q        <= '0;
+      run_cmd_q    <= '0;
+      job_q        <= JOB_NONE;
+      job_core_q   <= OpkCoreNone;
+      job_issued_q <= 1'b0;
+      fault_q      <= 1'b0;
+      fault_core_q <= OpkCoreNone;
     end else begin
-      started_q       <= started_d;
-      dual_q          <= dual_d;
-      dropped_q       <= dropped_d;
-      mask_q          <= mask_d;
-      offset_q        <= offset_d;
-      valid_q         <= valid_d;
-      cmd_q           <= cmd_d;
-      run_q           <= run_d;
-      run_cmd_q       <= run_cmd_d;
-      job_q           <= job_d;
-      job_core_q      <= job_core_d;
-      job_issued_q    <= job_issued_d;
-      fault_q         <= fault_d;
-      fault_core_q    <= fault_core_d;
-      mode_pend_q     <= mode_pend_d;
-      mode_val_q      <= mode_val_d;
-      rollback_pend_q <= rollback_pend_d;
-      close_pend_q    <= close_pend_d;
+      offset_q     <= offset_d;
+      cmd_q        <= cmd_d;
+      run_cmd_q    <= run_cmd_d;
+      job_q        <= job_d;
+      job_core_q   <= job_core_d;
+      job_issued_q <= job_issued_d;
+      fault_q      <= fault_d;
+      fault_core_q <= fault_core_d;
     end
   end
 
@@ -676,14 +637,6 @@ module opk_mode_pwr
 
   assign safe_new = safe_set && !safe_i && !safe_req_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      safe_req_q <= 1'b0;
-    end else if (safe_new) begin
-      safe_req_q <= 1'b1;
-    end
-  end
-
   always_comb begin
     code_set                    = '0;
     code_core_set               = code_core_q;
@@ -719,24 +672,8 @@ module opk_mode_pwr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      code_pend_q <= '0;
-      code_core_q <= '0;
+      seq_fault_code_o <= '0;
     end else begin
-      code_pend_q <= (code_pend_q & ~code_grant) | code_set;
-      for (int s = 0; s < NumCodes; s++) begin
-        if (code_set[s]) begin
-          code_core_q[s] <= code_core_set[s];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_fault_valid_o <= 1'b0;
-      seq_fault_code_o  <= '0;
-    end else begin
-      seq_fault_valid_o <= code_grant != '0;
       for (int s = 0; s < NumCodes; s++) begin
         if (code_grant[s]) begin
           seq_fault_code_o <= seq_code(code_kind[s], code_core_q[s]);
@@ -750,24 +687,15 @@ module opk_mode_pwr
   // ==========================================================================
 
   logic       [NumCores-1:0] readmit_q;
+  logic       [NumCores-1:0] readmit_d;
   logic                      rollback_done_q;
   core_mask_t                vote_base;
   core_mask_t                vote_live;
   core_mask_t                safe_mask_q;
 
   // Exclusion clears in the cycle the mask loads at the release
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      readmit_q       <= '0;
-      rollback_done_q <= 1'b0;
-    end else begin
-      readmit_q       <= '0;
-      rollback_done_q <= rollback_ok;
-      if (seq_rel_i && run_cmd_q.op inside {OPK_SEQ_RESYNC, OPK_SEQ_ROLLBACK, OPK_SEQ_REJOIN}) begin
-        readmit_q <= run_cmd_q.mask;
-      end
-    end
-  end
+  assign readmit_d = (seq_rel_i && run_cmd_q.op inside {OPK_SEQ_RESYNC, OPK_SEQ_ROLLBACK,
+                                                        OPK_SEQ_REJOIN}) ? run_cmd_q.mask : '0;
 
   // The safe state keeps the vote of its last cycle before, so the W beats
   // still forwarded are voted by the same cores whatever the engine and the
@@ -804,6 +732,101 @@ module opk_mode_pwr
   // The rejoin status ends with dual mode at the release, a few cycles
   // before the engine reports the rejoin done
   assign rejoin_active_o   = !rejoin_idle && dual_q && !safe_i;
+
+  // ==========================================================================
+  // Flag group
+  // ==========================================================================
+
+  // The flags and small registers share one enable. Registers whose next
+  // value can follow the run state take a wider term below that is free of
+  // it, so no gate of the enable hangs on the run decode. Their next values
+  // are written without a hold mux, which synthesis would otherwise turn
+  // into an enable per register.
+  logic                              flag_load;
+  logic                              flag_change;
+  logic                              flag_may;
+  logic                              issue_may;
+  logic                              safe_may;
+  logic                              close_clear;
+  logic                              close_set;
+  logic                              valid_next;
+  logic                              mode_pend_next;
+  logic                              close_pend_next;
+  logic                              safe_req_next;
+  logic                              fault_valid_next;
+  logic [NumCodes-1:0]               code_pend_next;
+  logic [NumCodes-1:0][CoreIdxW-1:0] code_core_next;
+
+  // Next values
+  assign valid_next     = issue || (!take && (valid_q || rb_present));
+  assign mode_pend_next = mode_wr_i || (mode_pend_q && !mode_taken);
+  assign close_clear    = (take && seq_cmd_o.op == OPK_SEQ_ROLLBACK) ||
+                          (issue && issue_cmd.op inside {OPK_SEQ_CLOSE, OPK_SEQ_REJOIN});
+  assign close_set      = active && dual_q && close_req_i && !close_busy;
+  assign close_pend_next  = ((close_pend_q && !close_clear) || close_set) && dual_d && !safe_i
+                         && !safe_req_q;
+  assign safe_req_next    = safe_req_q || safe_new;
+  assign fault_valid_next = code_grant != '0;
+  assign code_pend_next   = (code_pend_q & ~code_grant) | code_set;
+
+  for (genvar s = 0; s < NumCodes; s++) begin : g_code_core
+    assign code_core_next[s] = (code_core_set[s] & {CoreIdxW{code_set[s]}})
+                             | (code_core_q[s] & {CoreIdxW{!code_set[s]}});
+  end
+
+  // Terms free of the run state
+  assign issue_may = cmd_free && (!started_q || resync_due || entry_due ||
+                                  (dual_q && (rejoin_wait || close_due)));
+  assign safe_may  = seq_done_i || fault_q || (job_q != JOB_NONE) ||
+                     (active && (dual_q || ones(permanent_i) > 2'd1));
+
+  assign flag_change = (started_d != started_q) || (dual_d != dual_q) || (dropped_d != dropped_q)
+                    || (mask_d != mask_q) || (run_d != run_q)
+                    || (rollback_pend_d != rollback_pend_q) || (mode_val_d != mode_val_q)
+                    || (readmit_d != readmit_q) || (rollback_ok != rollback_done_q)
+                    || (fault_valid_next != seq_fault_valid_o);
+  assign flag_may = take || rb_present || issue_may || mode_wr_i || mode_pend_q || close_pend_q
+                 || (active && dual_q && close_req_i) || safe_may || (code_pend_q != '0)
+                 || (deny_event != '0);
+  assign flag_load = flag_change || flag_may;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q         <= 1'b0;
+      dual_q            <= 1'b0;
+      dropped_q         <= DefaultDrop;
+      mask_q            <= '0;
+      valid_q           <= 1'b0;
+      run_q             <= 1'b0;
+      mode_pend_q       <= 1'b0;
+      mode_val_q        <= OPK_MODE_TMR;
+      rollback_pend_q   <= 1'b0;
+      close_pend_q      <= 1'b0;
+      safe_req_q        <= 1'b0;
+      code_pend_q       <= '0;
+      code_core_q       <= '0;
+      seq_fault_valid_o <= 1'b0;
+      readmit_q         <= '0;
+      rollback_done_q   <= 1'b0;
+    end else if (flag_load) begin
+      started_q         <= started_d;
+      dual_q            <= dual_d;
+      dropped_q         <= dropped_d;
+      mask_q            <= mask_d;
+      valid_q           <= valid_next;
+      run_q             <= run_d;
+      mode_pend_q       <= mode_pend_next;
+      mode_val_q        <= mode_val_d;
+      rollback_pend_q   <= rollback_pend_d;
+      close_pend_q      <= close_pend_next;
+      safe_req_q        <= safe_req_next;
+      code_pend_q       <= code_pend_next;
+      code_core_q       <= code_core_next;
+      seq_fault_valid_o <= fault_valid_next;
+      readmit_q         <= readmit_d;
+      rollback_done_q   <= rollback_ok;
+    end
+  end
 
   // ==========================================================================
   // Assertions
@@ -896,6 +919,13 @@ module opk_mode_pwr
         held_q[c] && active && !dual_q |-> ##[0:2] (job_q != JOB_NONE || !active))
     else $error("opk_mode_pwr: lost core held out with no sequence due");
   end
+
+  // No flag of the group changes while its enable is low
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !flag_load |-> valid_next == valid_q && mode_pend_next == mode_pend_q
+      && close_pend_next == close_pend_q && safe_req_next == safe_req_q
+      && code_pend_next == code_pend_q && code_core_next == code_core_q)
+  else $error("opk_mode_pwr: flag changed with its enable low");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

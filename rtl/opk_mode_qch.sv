@@ -81,14 +81,6 @@ module opk_mode_qch
         .run_o     (run[c])
     );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        qch_state_q[c] <= OPK_Q_RUN;
-      end else begin
-        qch_state_q[c] <= qch_state[c];
-      end
-    end
-
     assign deny_event[c] = (qch_state[c] == OPK_Q_DENIED) && (qch_state_q[c] != OPK_Q_DENIED);
     assign stop_event[c] = (qch_state[c] == OPK_Q_STOPPED) && (qch_state_q[c] == OPK_Q_REQUEST);
   end
@@ -109,26 +101,23 @@ module opk_mode_qch
   core_mask_t                  gate_d;
   core_mask_t                  quiesce_d;
   core_mask_t                  deny_d;
+  logic                        rejoin_start;
+  logic                        rejoin_run;
+  logic                        rejoin_lost;
+  logic          [        1:0] rejoin_bits;
+  logic                        rejoin_may;
+  logic                        phase_load;
 
   always_comb begin
-    rejoin_d  = rejoin_q;
     drop_d    = drop_q;
     settle_d  = settle_q;
     gate_d    = gate_q;
     quiesce_d = quiesce_q;
     deny_d    = deny_q | deny_event;
 
-    // Rejoin commands: a preempted or refused halt phase waits for the
-    // engine again, and a completed rejoin clears the deny status
-    if (rejoin_retry_i) begin
-      rejoin_d = REJOIN_WAIT;
-    end
-    if (rejoin_issue_i) begin
-      rejoin_d = REJOIN_HALT;
-    end
+    // A completed rejoin clears the deny status
     if (rejoin_done_i) begin
-      rejoin_d = REJOIN_IDLE;
-      deny_d   = deny_event;
+      deny_d = deny_event;
     end
 
     // Dropped core: reset settles, then clock gate and quiescence
@@ -157,43 +146,65 @@ module opk_mode_qch
     endcase
 
     // Rejoin: Q-Channel phase while the pair runs, then the halt phase
-    if (rejoin_go_i && rejoin_q == REJOIN_IDLE) begin
-      rejoin_d             = REJOIN_QCH;
+    if (rejoin_start) begin
       drop_d               = DROP_IDLE;
       quiesce_d[dropped_i] = 1'b0;
     end
 
-    case (rejoin_q)
-      REJOIN_QCH: begin
-        if (qch_state[dropped_i] == OPK_Q_RUN && !quiesce_q[dropped_i]) begin
-          rejoin_d          = REJOIN_WAIT;
-          gate_d[dropped_i] = 1'b0;
-        end
-      end
-      REJOIN_WAIT: begin
-        if (!run[dropped_i] && !issue_i) begin
-          rejoin_d = REJOIN_QCH;
-        end
-      end
-      default: ;
-    endcase
+    if (rejoin_run) begin
+      gate_d[dropped_i] = 1'b0;
+    end
   end
+
+  // --------------------------------------------------------------------------
+  // Rejoin phase
+  // --------------------------------------------------------------------------
+
+  // The phase is written as logic on its two bits rather than as a state
+  // machine, so that it keeps the group enable and is not recoded. Later
+  // terms take priority: the channel steps over the command results, a
+  // completed rejoin over an issue, and an issue over a retry, which
+  // returns a preempted or refused halt phase to the wait.
+  assign rejoin_start = rejoin_go_i && (rejoin_q == REJOIN_IDLE);
+  assign rejoin_run   = (rejoin_q == REJOIN_QCH) && (qch_state[dropped_i] == OPK_Q_RUN)
+                     && !quiesce_q[dropped_i];
+  assign rejoin_lost  = (rejoin_q == REJOIN_WAIT) && !run[dropped_i] && !issue_i;
+
+  assign rejoin_bits[1] = rejoin_run || (!(rejoin_lost || rejoin_start) && !rejoin_done_i
+                                        && (rejoin_issue_i || rejoin_retry_i || rejoin_q[1]));
+  assign rejoin_bits[0] = !rejoin_run && (rejoin_lost || rejoin_start
+                                         || (!rejoin_done_i && (rejoin_issue_i
+                                                                || (!rejoin_retry_i && rejoin_q[0]))));
+  assign rejoin_d = rejoin_phase_e'(rejoin_bits);
+
+  // Channel states and phases share one enable. The rejoin phase can
+  // follow the run state of the dropped core, so it takes a wider term that
+  // is free of the run decode. A rejoin command is issued only in the wait
+  // phase.
+  assign rejoin_may = rejoin_retry_i || rejoin_done_i || rejoin_go_i
+                   || (rejoin_q == REJOIN_QCH) || (rejoin_q == REJOIN_WAIT);
+
+  assign phase_load = (qch_state != qch_state_q) || (drop_d != drop_q) || (settle_d != settle_q)
+                   || (gate_d != gate_q) || (quiesce_d != quiesce_q) || (deny_d != deny_q)
+                   || rejoin_may;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rejoin_q  <= REJOIN_IDLE;
-      drop_q    <= DROP_IDLE;
-      settle_q  <= '0;
-      gate_q    <= '0;
-      quiesce_q <= '0;
-      deny_q    <= '0;
-    end else begin
-      rejoin_q  <= rejoin_d;
-      drop_q    <= drop_d;
-      settle_q  <= settle_d;
-      gate_q    <= gate_d;
-      quiesce_q <= quiesce_d;
-      deny_q    <= deny_d;
+      qch_state_q <= {NumCores{OPK_Q_RUN}};
+      rejoin_q    <= REJOIN_IDLE;
+      drop_q      <= DROP_IDLE;
+      settle_q    <= '0;
+      gate_q      <= '0;
+      quiesce_q   <= '0;
+      deny_q      <= '0;
+    end else if (phase_load) begin
+      qch_state_q <= qch_state;
+      rejoin_q    <= rejoin_d;
+      drop_q      <= drop_d;
+      settle_q    <= settle_d;
+      gate_q      <= gate_d;
+      quiesce_q   <= quiesce_d;
+      deny_q      <= deny_d;
     end
   end
 
@@ -231,6 +242,12 @@ module opk_mode_qch
     assert property (@(posedge clk_i) disable iff (!rst_ni) quiesce_q[c] |-> gate_q[c])
     else $error("opk_mode_qch: quiescence requested with the clock on");
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rejoin_issue_i |-> rejoin_q == REJOIN_WAIT)
+  else $error("opk_mode_qch: rejoin issued outside the wait phase");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !phase_load |-> rejoin_d == rejoin_q)
+  else $error("opk_mode_qch: rejoin phase changed with its enable low");
 
   // Only the dropped core is quiesced or gated
   assert property (@(posedge clk_i) disable iff (!rst_ni)
