@@ -172,9 +172,9 @@ module opk_mode_qch
 
   assign rejoin_bits[1] = rejoin_run || (!(rejoin_lost || rejoin_start) && !rejoin_done_i
                                         && (rejoin_issue_i || rejoin_retry_i || rejoin_q[1]));
-  assign rejoin_bits[0] = !rejoin_run && (rejoin_lost || rejoin_start
-                                         || (!rejoin_done_i && (rejoin_issue_i
-                                                                || (!rejoin_retry_i && rejoin_q[0]))));
+  assign rejoin_bits[0] = !rejoin_run
+                       && (rejoin_lost || rejoin_start || (!rejoin_done_i
+                           && (rejoin_issue_i || (!rejoin_retry_i && rejoin_q[0]))));
   assign rejoin_d = rejoin_phase_e'(rejoin_bits);
 
   // Channel states and phases share one enable. The rejoin phase can
@@ -243,7 +243,8 @@ module opk_mode_qch
     else $error("opk_mode_qch: quiescence requested with the clock on");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rejoin_issue_i |-> rejoin_q == REJOIN_WAIT)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rejoin_issue_i |-> rejoin_q == REJOIN_WAIT)
   else $error("opk_mode_qch: rejoin issued outside the wait phase");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !phase_load |-> rejoin_d == rejoin_q)
