@@ -357,13 +357,9 @@ module opk_resync
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= StIdle;
-      cmd_q   <= '0;
-    end else begin
-      state_q <= state_d;
-      if (take) begin
-        cmd_q <= seq_cmd_i;
-      end
+      cmd_q <= '0;
+    end else if (take) begin
+      cmd_q <= seq_cmd_i;
     end
   end
 
@@ -373,7 +369,10 @@ module opk_resync
 
   logic                    enter;
   logic                    all_acked;
+  logic                    ack_clear;
+  logic [   AckCountW-1:0] ack_count_d;
   logic                    wd_on_q;
+  logic                    wd_on_d;
   logic [SeqWatchdogW-1:0] wd_q;
 
   // The reset hold counts on through the copy
@@ -383,33 +382,28 @@ module opk_resync
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q     <= '0;
-      ack_count_q <= '0;
-    end else begin
-      if (enter) begin
-        count_q <= '0;
-      end else if (count_q != CountW'(StopGuard)) begin
-        count_q <= count_q + 1'b1;
-      end
-      if (enter || !all_acked || (state_q != StHalt)) begin
-        ack_count_q <= '0;
-      end else if (ack_count_q != AckCountW'(AckSettle)) begin
-        ack_count_q <= ack_count_q + 1'b1;
-      end
+      count_q <= '0;
+    end else if (enter) begin
+      count_q <= '0;
+    end else if (count_q != CountW'(StopGuard)) begin
+      count_q <= count_q + 1'b1;
     end
   end
 
+  assign ack_clear   = enter || !all_acked || (state_q != StHalt);
+  assign ack_count_d = ack_clear ? '0
+                                 : ack_count_q + AckCountW'(ack_count_q != AckCountW'(AckSettle));
+
   // The watchdog finishes a command exactly its limit after the take
+  assign wd_on_d = take ? (!safe_i && (watchdog_of(seq_cmd_i.op) != '0))
+                        : (wd_on_q && !finish && !rel_start);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wd_on_q <= 1'b0;
-      wd_q    <= '0;
+      wd_q <= '0;
     end else if (take) begin
-      wd_on_q <= !safe_i && (watchdog_of(seq_cmd_i.op) != '0);
-      wd_q    <= watchdog_of(seq_cmd_i.op) - 1'b1;
-    end else if (finish || rel_start) begin
-      wd_on_q <= 1'b0;
-    end else if (wd_on_q) begin
+      wd_q <= watchdog_of(seq_cmd_i.op) - 1'b1;
+    end else if (!finish && !rel_start && wd_on_q) begin
       wd_q <= wd_q - 1'b1;
     end
   end
@@ -508,15 +502,9 @@ module opk_resync
       .core_sw_priv_o  (core_sw_priv_o)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copied_q <= 1'b0;
-    end else if (take) begin
-      copied_q <= 1'b0;
-    end else if (copy_end) begin
-      copied_q <= 1'b1;
-    end
-  end
+  logic copied_d;
+
+  assign copied_d = !take && (copied_q || copy_end);
 
   // ==========================================================================
   // Bus stop and line quiet
@@ -524,20 +512,15 @@ module opk_resync
 
   // The leading AW ready opens again during the halt step until every
   // awaited acknowledge is in, so retired stores can be accepted
-  logic aw_open;
-  logic line_event;
+  logic              aw_open;
+  logic              line_event;
+  logic              stop_d;
+  logic [QuietW-1:0] quiet_d;
 
   assign aw_open = (state_q == StHalt) && (ack_count_q == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stop_q <= 1'b0;
-    end else if (take) begin
-      stop_q <= seq_cmd_i.stop;
-    end else if ((run_start && !safe_i) || (finish && (finish_result == OPK_SEQ_OK))) begin
-      stop_q <= 1'b0;
-    end
-  end
+  assign stop_d  = take ? seq_cmd_i.stop
+                        : (stop_q && !(run_start && !safe_i)
+                           && !(finish && (finish_result == OPK_SEQ_OK)));
 
   assign stop_aw_o  = safe_i || (stop_q && !aw_open);
   assign stop_ar_o  = safe_i || stop_q;
@@ -545,16 +528,7 @@ module opk_resync
   // Counts cycles since the last halt, resume or run change entered the line,
   // or since the last voted transaction of a stopped command
   assign line_event = core_event || (stop_q && (wr_outstanding_i || rd_outstanding_i));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quiet_q <= '0;
-    end else if (line_event) begin
-      quiet_q <= '0;
-    end else if (quiet_q != QuietW'(QuietCycles)) begin
-      quiet_q <= quiet_q + 1'b1;
-    end
-  end
+  assign quiet_d    = line_event ? '0 : quiet_q + QuietW'(quiet_q != QuietW'(QuietCycles));
 
   // ==========================================================================
   // Cycle count
@@ -593,6 +567,8 @@ module opk_resync
   opk_seq_result_e result_q;
   opk_seq_op_e     done_op_q;
   logic            copying_q;
+  logic            copying_d;
+  logic            step_load;
   logic            rollback_take;
   logic            rollback_rel;
   logic            discard;
@@ -621,35 +597,64 @@ module opk_resync
       StIdle, new_steps
   ) == StHalt) && ((seq_cmd_i.op == OPK_SEQ_RESYNC) || (seq_cmd_i.op == OPK_SEQ_ENTRY)));
 
+  assign copying_d = (take || (state_d == StIdle)) ? copying_set : (copying_q || copying_set);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_q  <= 1'b0;
-      close_q    <= 1'b0;
-      release_q  <= 1'b0;
-      discard_q  <= 1'b0;
-      rollback_q <= 1'b0;
-      rel_q      <= 1'b0;
-      done_q     <= 1'b0;
-      result_q   <= OPK_SEQ_OK;
-      done_op_q  <= OPK_SEQ_START;
-      copying_q  <= 1'b0;
-    end else begin
-      capture_q  <= pass_boundary && wait_any;
-      close_q    <= checkpoint;
-      release_q  <= checkpoint;
-      discard_q  <= discard;
-      rollback_q <= rollback_take || rollback_rel;
-      rel_q      <= rel_start;
-      done_q     <= finish;
-      if (finish) begin
-        result_q  <= finish_result;
-        done_op_q <= finish_op;
-      end
-      if (take || (state_d == StIdle)) begin
-        copying_q <= copying_set;
-      end else if (copying_set) begin
-        copying_q <= 1'b1;
-      end
+      result_q  <= OPK_SEQ_OK;
+      done_op_q <= OPK_SEQ_START;
+    end else if (finish) begin
+      result_q  <= finish_result;
+      done_op_q <= finish_op;
+    end
+  end
+
+  // ==========================================================================
+  // Step group
+  // ==========================================================================
+
+  // The step state, its flags and pulses share one enable that is high when
+  // one of them changes. The quiet count takes its own terms, which are
+  // shorter on the path from the bus to the count.
+  assign step_load = (state_d != state_q) || ((pass_boundary && wait_any) != capture_q)
+                  || (checkpoint != close_q) || (checkpoint != release_q)
+                  || (discard != discard_q) || ((rollback_take || rollback_rel) != rollback_q)
+                  || (rel_start != rel_q) || (finish != done_q) || (copying_d != copying_q)
+                  || (copied_d != copied_q) || (stop_d != stop_q) || (wd_on_d != wd_on_q)
+                  || (ack_count_d != ack_count_q) || line_event
+                  || (quiet_q != QuietW'(QuietCycles));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      capture_q   <= 1'b0;
+      close_q     <= 1'b0;
+      release_q   <= 1'b0;
+      discard_q   <= 1'b0;
+      rollback_q  <= 1'b0;
+      rel_q       <= 1'b0;
+      done_q      <= 1'b0;
+      copying_q   <= 1'b0;
+      copied_q    <= 1'b0;
+      stop_q      <= 1'b0;
+      wd_on_q     <= 1'b0;
+      ack_count_q <= '0;
+      quiet_q     <= '0;
+    end else if (step_load) begin
+      state_q     <= state_d;
+      capture_q   <= pass_boundary && wait_any;
+      close_q     <= checkpoint;
+      release_q   <= checkpoint;
+      discard_q   <= discard;
+      rollback_q  <= rollback_take || rollback_rel;
+      rel_q       <= rel_start;
+      done_q      <= finish;
+      copying_q   <= copying_d;
+      copied_q    <= copied_d;
+      stop_q      <= stop_d;
+      wd_on_q     <= wd_on_d;
+      ack_count_q <= ack_count_d;
+      quiet_q     <= quiet_d;
     end
   end
 

@@ -59,6 +59,35 @@ module opk_resync_copy
     logic                last;
   } write_t;
 
+  localparam int unsigned NumSlots = 2 ** CsrSlotW;
+
+  typedef logic [CsrAddrW-1:0][NumSlots-1:0] csr_bits_t;
+
+  function automatic csr_bits_t csr_bits();
+    csr_bits_t           bits;
+    logic [CsrAddrW-1:0] addr;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      addr = opk_csr_addr(opk_csr_slot_e'(slot));
+      for (int b = 0; b < CsrAddrW; b++) begin
+        bits[b][slot] = addr[b];
+      end
+    end
+    return bits;
+  endfunction
+
+  // CSR address bits by slot. The address is taken as an AND-OR of the
+  // decoded slot, because synthesis reads a lookup on the slot as a ROM and
+  // builds its output register without an enable.
+  localparam csr_bits_t CsrBits = csr_bits();
+
+  function automatic logic [CsrAddrW-1:0] csr_index(logic [CsrSlotW-1:0] slot);
+    logic [CsrAddrW-1:0] index;
+    for (int b = 0; b < CsrAddrW; b++) begin
+      index[b] = |(CsrBits[b] & (NumSlots'(1) << slot));
+    end
+    return index;
+  endfunction
+
   // ==========================================================================
   // Walk
   // ==========================================================================
@@ -100,22 +129,22 @@ module opk_resync_copy
     endcase
   end
 
+  logic  walk_d;
+  item_t item_d;
+
+  assign walk_d = !abort_i && (start_i || (walk_q && !item_q.last));
+  assign item_d = abort_i ? item_q
+                : start_i ? '{kind: OPK_RESTORE_INT, index: '0, last: 1'b0}
+                : walk_q  ? item_next
+                          : item_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_q   <= 1'b0;
-      item_q   <= '{kind: OPK_RESTORE_INT, index: '0, last: 1'b0};
       copy_q   <= OPK_COPY_LIVE;
       target_q <= '0;
-    end else if (abort_i) begin
-      walk_q <= 1'b0;
-    end else if (start_i) begin
-      walk_q   <= 1'b1;
-      item_q   <= '{kind: OPK_RESTORE_INT, index: '0, last: 1'b0};
+    end else if (!abort_i && start_i) begin
       copy_q   <= copy_i;
       target_q <= target_i;
-    end else if (walk_q) begin
-      walk_q <= !item_q.last;
-      item_q <= item_next;
     end
   end
 
@@ -140,21 +169,10 @@ module opk_resync_copy
     write_d.target = opk_sw_target_e'(read_item_q.kind);
     write_d.last   = read_item_q.last;
     case (read_item_q.kind)
-      OPK_RESTORE_CSR:
-      write_d.index = opk_csr_addr(opk_csr_slot_e'(read_item_q.index[CsrSlotW-1:0]));
-      OPK_RESTORE_PC: write_d.index = '0;
-      default: write_d.index = CsrAddrW'(read_item_q.index[RegIdxW-1:0]);
+      OPK_RESTORE_CSR: write_d.index = csr_index(read_item_q.index[CsrSlotW-1:0]);
+      OPK_RESTORE_PC:  write_d.index = '0;
+      default:         write_d.index = CsrAddrW'(read_item_q.index[RegIdxW-1:0]);
     endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-      data_valid_q <= 1'b0;
-    end else begin
-      read_valid_q <= walk_q && !abort_i;
-      data_valid_q <= read_valid_q && !abort_i;
-    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -177,22 +195,51 @@ module opk_resync_copy
   logic           [    Xlen-1:0] sw_value_q;
   logic                          sw_priv_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sw_valid_q <= 1'b0;
-      done_q     <= 1'b0;
-    end else begin
-      sw_valid_q <= data_valid_q && !abort_i;
-      done_q     <= data_valid_q && data_write_q.last && !abort_i;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (data_valid_q) begin
       sw_target_q <= data_write_q.target;
       sw_index_q  <= data_write_q.index;
       sw_value_q  <= rs_data_i;
       sw_priv_q   <= rs_priv_i && (data_write_q.target == OPK_SW_PC);
+    end
+  end
+
+  // ==========================================================================
+  // Valid group
+  // ==========================================================================
+
+  // The walk, the item and the stage valids share one enable, high when one
+  // of them changes
+  logic read_valid_d;
+  logic data_valid_d;
+  logic sw_valid_d;
+  logic done_d;
+  logic valid_load;
+
+  assign read_valid_d = walk_q && !abort_i;
+  assign data_valid_d = read_valid_q && !abort_i;
+  assign sw_valid_d   = data_valid_q && !abort_i;
+  assign done_d       = data_valid_q && data_write_q.last && !abort_i;
+
+  assign valid_load = (walk_d != walk_q) || (item_d != item_q) || (read_valid_d != read_valid_q)
+                   || (data_valid_d != data_valid_q) || (sw_valid_d != sw_valid_q)
+                   || (done_d != done_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q       <= 1'b0;
+      item_q       <= '{kind: OPK_RESTORE_INT, index: '0, last: 1'b0};
+      read_valid_q <= 1'b0;
+      data_valid_q <= 1'b0;
+      sw_valid_q   <= 1'b0;
+      done_q       <= 1'b0;
+    end else if (valid_load) begin
+      walk_q       <= walk_d;
+      item_q       <= item_d;
+      read_valid_q <= read_valid_d;
+      data_valid_q <= data_valid_d;
+      sw_valid_q   <= sw_valid_d;
+      done_q       <= done_d;
     end
   end
 

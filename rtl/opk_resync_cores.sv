@@ -87,22 +87,6 @@ module opk_resync_cores
   assign run_d = ((run_start_i && !safe_i) ? (run_q | cmd_i.release_set) : run_q) & ~reset_now;
   assign halt_sent_d = (halt_sent_q | halt_d) & ~reset_now & ~resume_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q       <= '0;
-      halt_sent_q <= '0;
-      halt_q      <= '0;
-      resume_q    <= '0;
-      safe_seen_q <= 1'b0;
-    end else begin
-      run_q       <= run_d;
-      halt_sent_q <= halt_sent_d;
-      halt_q      <= halt_d;
-      resume_q    <= resume_d;
-      safe_seen_q <= safe_i;
-    end
-  end
-
   assign halt_o       = halt_q;
   assign resume_o     = resume_q;
   assign run_o        = run_q;
@@ -147,14 +131,6 @@ module opk_resync_cores
     out_d = out_d | hold_i;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_q <= '1;
-    end else begin
-      out_q <= out_d;
-    end
-  end
-
   assign out_mask_o = out_q;
   assign offset_o   = offset;
 
@@ -165,29 +141,55 @@ module opk_resync_cores
   cores_t inv_q;
   logic   inv_sent_q;
   cores_t inv_wait_q;
+  logic   inv_send;
+  cores_t inv_d;
+  logic   inv_sent_d;
+  cores_t inv_wait_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inv_q      <= '0;
-      inv_sent_q <= 1'b0;
-      inv_wait_q <= '0;
-    end else begin
-      inv_q <= '0;
-      if (take_i) begin
-        inv_sent_q <= 1'b0;
-        inv_wait_q <= '0;
-      end else if (advance_i && copy_step_i && (count_i == CountW'(ResetHold - 1))) begin
-        inv_q      <= cmd_i.restore_set;
-        inv_sent_q <= 1'b1;
-        inv_wait_q <= cmd_i.restore_set;
-      end else begin
-        inv_wait_q <= inv_wait_q & ~(core_inv_done_i & ~inv_q);
-      end
-    end
-  end
+  assign inv_send   = !take_i && advance_i && copy_step_i && (count_i == CountW'(ResetHold - 1));
+  assign inv_d      = inv_send ? cmd_i.restore_set : '0;
+  assign inv_sent_d = !take_i && (inv_send || inv_sent_q);
+  assign inv_wait_d = take_i   ? '0
+                    : inv_send ? cmd_i.restore_set
+                               : inv_wait_q & ~(core_inv_done_i & ~inv_q);
 
   assign core_inv_o = inv_q;
   assign inv_done_o = inv_sent_q && (inv_wait_q == '0);
+
+  // ==========================================================================
+  // Core state group
+  // ==========================================================================
+
+  // One enable, high when any of the registers changes
+  logic core_load;
+
+  assign core_load = (run_d != run_q) || (halt_sent_d != halt_sent_q) || (halt_d != halt_q)
+                  || (resume_d != resume_q) || (safe_i != safe_seen_q) || (out_d != out_q)
+                  || (inv_d != inv_q) || (inv_sent_d != inv_sent_q) || (inv_wait_d != inv_wait_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q       <= '0;
+      halt_sent_q <= '0;
+      halt_q      <= '0;
+      resume_q    <= '0;
+      safe_seen_q <= 1'b0;
+      out_q       <= '1;
+      inv_q       <= '0;
+      inv_sent_q  <= 1'b0;
+      inv_wait_q  <= '0;
+    end else if (core_load) begin
+      run_q       <= run_d;
+      halt_sent_q <= halt_sent_d;
+      halt_q      <= halt_d;
+      resume_q    <= resume_d;
+      safe_seen_q <= safe_i;
+      out_q       <= out_d;
+      inv_q       <= inv_d;
+      inv_sent_q  <= inv_sent_d;
+      inv_wait_q  <= inv_wait_d;
+    end
+  end
 
   // ==========================================================================
   // Assertions

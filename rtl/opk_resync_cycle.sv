@@ -48,16 +48,12 @@ module opk_resync_cycle
   logic                               count_before_halt;
   logic                               count_after_halt;
   logic                               count_cycle_q;
+  logic   [NumCores-1:0][OffsetW-1:0] live_offset_d;
+  logic                               count_cycle_d;
+  logic                               cycle_load;
 
-  assign wait_any = (wait_set_i != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_offset_q <= '0;
-    end else if (rel_start_i) begin
-      live_offset_q <= offset_i;
-    end
-  end
+  assign wait_any      = (wait_set_i != '0);
+  assign live_offset_d = rel_start_i ? offset_i : live_offset_q;
 
   always_comb begin
     ack_lead        = '0;
@@ -67,14 +63,6 @@ module opk_resync_cycle
         ack_lead        = cores_t'(1) << c;
         ack_lead_offset = live_offset_q[c];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_lead_q <= 1'b0;
-    end else begin
-      running_lead_q <= running_lead;
     end
   end
 
@@ -94,11 +82,22 @@ module opk_resync_cycle
   assign count_after_halt  = halt_step_i && ((ack_lead & halt_sent_i & ~core_halted_i) != '0)
                           && (count_i >= CountW'(ack_lead_offset));
 
+  assign count_cycle_d = count_before_halt || count_after_halt;
+
+  // The offsets and both flags share one enable, high when one of them
+  // changes. The flags hold while the cores run without a command.
+  assign cycle_load = (live_offset_d != live_offset_q) || (running_lead != running_lead_q)
+                   || (count_cycle_d != count_cycle_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_cycle_q <= 1'b0;
-    end else begin
-      count_cycle_q <= count_before_halt || count_after_halt;
+      live_offset_q  <= '0;
+      running_lead_q <= 1'b0;
+      count_cycle_q  <= 1'b0;
+    end else if (cycle_load) begin
+      live_offset_q  <= live_offset_d;
+      running_lead_q <= running_lead;
+      count_cycle_q  <= count_cycle_d;
     end
   end
 
