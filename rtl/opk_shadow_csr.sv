@@ -76,6 +76,7 @@ module opk_shadow_csr
   /* verilator lint_off UNUSEDSIGNAL */
   logic [  NumWords-1:0]            live_valid;
   logic [  NumWords-1:0][CodeW-1:0] live_code;
+  logic [  NumWords-1:0]            in_place;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [      Xlen-1:0]            mcycle_live;
   logic [      Xlen-1:0]            minstret_live;
@@ -153,6 +154,27 @@ module opk_shadow_csr
   assign mcycle_step   = count_i & ~mcycle_written;
   assign minstret_step = (|valid_i) & ~minstret_written;
 
+  // mcycle write mask
+  localparam int unsigned CycleLowW = 4;
+
+  logic             mcycle_clean_step;
+  logic             mcycle_carry;
+  logic [CodeW-1:0] mcycle_mask;
+
+  // A step of a clean count in its own slot changes the check bits and the
+  // low data bits, and the upper data bits only on a carry out of the low
+  // ones. The upper bits therefore load once in 2**CycleLowW steps.
+  assign mcycle_clean_step = mcycle_step & live_valid[OPK_CSR_MCYCLE] & in_place[OPK_CSR_MCYCLE]
+                           & ~mcycle_single & ~mcycle_double;
+  assign mcycle_carry      = &mcycle_live[CycleLowW-1:0];
+
+  always_comb begin
+    mcycle_mask = '1;
+    if (mcycle_clean_step && !mcycle_carry) begin
+      mcycle_mask[Xlen-1:CycleLowW] = '0;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Word writes
   // --------------------------------------------------------------------------
@@ -206,6 +228,26 @@ module opk_shadow_csr
   // Words
   // --------------------------------------------------------------------------
 
+  // One gate ahead of the word gates, open for any use of a word and during
+  // reset, which a simulator applies only at a clock edge when it is low from
+  // the start. mcycle steps in every cycle while the cores run, so it takes
+  // the clock directly.
+  localparam logic [NumWords-1:0] CycleWord = NumWords'(1) << OPK_CSR_MCYCLE;
+
+  logic words_clk_en;
+  logic words_clk;
+  logic priv_we;
+
+  assign words_clk_en = ((word_we & ~CycleWord) != '0) | priv_we | close_i | rollback_i | read_i
+                      | ~rst_ni;
+
+  opk_clock_gate u_words_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (words_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (words_clk)
+  );
+
   logic [NumWords-1:0]            word_read;
   logic [NumWords-1:0]            word_read_valid;
   logic [NumWords-1:0][CodeW-1:0] word_read_code;
@@ -220,20 +262,33 @@ module opk_shadow_csr
                                                   : (read_slot_i == CsrSlotW'(word)));
 
     if (Present) begin : g_on
+      logic             word_clk;
+      logic [CodeW-1:0] word_mask;
+
+      if (word == int'(OPK_CSR_MCYCLE)) begin : g_cycle
+        assign word_clk  = clk_i;
+        assign word_mask = mcycle_mask;
+      end else begin : g_other
+        assign word_clk  = words_clk;
+        assign word_mask = '1;
+      end
+
       opk_shadow_word #(
           .DataW(Xlen)
       ) u_word (
-          .clk_i       (clk_i),
+          .clk_i       (word_clk),
           .rst_ni      (rst_ni),
           .dual_i      (dual_i),
           .close_i     (close_i),
           .rollback_i  (rollback_i),
           .we_i        (word_we[word]),
           .wdata_i     (word_code[word]),
+          .wmask_i     (word_mask),
           .read_i      (word_read[word]),
           .read_copy_i (read_copy_i),
           .live_valid_o(live_valid[word]),
           .live_code_o (live_code[word]),
+          .in_place_o  (in_place[word]),
           .read_valid_o(word_read_valid[word]),
           .read_code_o (word_read_code[word]),
           .corr_o      (word_corr[word]),
@@ -242,6 +297,7 @@ module opk_shadow_csr
     end else begin : g_off
       assign live_valid[word]      = 1'b0;
       assign live_code[word]       = '0;
+      assign in_place[word]        = 1'b0;
       assign word_read_valid[word] = 1'b0;
       assign word_read_code[word]  = '0;
       assign word_corr[word]       = 1'b0;
@@ -255,11 +311,11 @@ module opk_shadow_csr
 
   logic [PrivCodeW-1:0] priv_machine_code;
   logic [PrivCodeW-1:0] priv_code;
-  logic                 priv_we;
   // The privilege word never steps, so its live slot is not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic                 priv_live_valid;
   logic [PrivCodeW-1:0] priv_live_code;
+  logic                 priv_in_place;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                 priv_corr;
   logic                 priv_uncorr;
@@ -278,17 +334,19 @@ module opk_shadow_csr
   opk_shadow_word #(
       .DataW(1)
   ) u_priv (
-      .clk_i       (clk_i),
+      .clk_i       (words_clk),
       .rst_ni      (rst_ni),
       .dual_i      (dual_i),
       .close_i     (close_i),
       .rollback_i  (rollback_i),
       .we_i        (priv_we),
       .wdata_i     (priv_code),
+      .wmask_i     ('1),
       .read_i      (read_i & read_pc_i),
       .read_copy_i (read_copy_i),
       .live_valid_o(priv_live_valid),
       .live_code_o (priv_live_code),
+      .in_place_o  (priv_in_place),
       .read_valid_o(priv_valid_o),
       .read_code_o (priv_code_o),
       .corr_o      (priv_corr),
@@ -325,6 +383,12 @@ module opk_shadow_csr
 `ifndef SYNTHESIS
   a_one_word_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(word_read));
+
+  // Bits left out of the mcycle mask already hold their next value
+  a_mcycle_mask_unchanged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_we[OPK_CSR_MCYCLE] |-> ((word_code[OPK_CSR_MCYCLE] ^ live_code[OPK_CSR_MCYCLE])
+      & ~mcycle_mask) == '0);
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_assert
     a_csr_slot_in_range :

@@ -133,7 +133,22 @@ module opk_shadow_reg_flags
     assign flag_en[index] = flag_use[index] & ~flag_double[index] & (update | flag_single[index]);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // One gate ahead of the per-register gates, open for any write, close,
+  // rollback or read. It also opens during reset, because a simulator applies
+  // an asynchronous reset that is low from the start only at a clock edge.
+  logic flags_clk_en;
+  logic flags_clk;
+
+  assign flags_clk_en = (we_i != '0) | close_i | rollback_i | read_i | ~rst_ni;
+
+  opk_clock_gate u_flags_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (flags_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (flags_clk)
+  );
+
+  always_ff @(posedge flags_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int index = 0; index < NumRegs; index++) begin
         flag_q[index] <= '0;

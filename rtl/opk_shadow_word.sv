@@ -16,10 +16,12 @@ module opk_shadow_word
     input  logic                  rollback_i,
     input  logic                  we_i,
     input  logic      [CodeW-1:0] wdata_i,
+    input  logic      [CodeW-1:0] wmask_i,
     input  logic                  read_i,
     input  opk_copy_e             read_copy_i,
     output logic                  live_valid_o,
     output logic      [CodeW-1:0] live_code_o,
+    output logic                  in_place_o,
     output logic                  read_valid_o,
     output logic      [CodeW-1:0] read_code_o,
     output logic                  corr_o,
@@ -110,10 +112,14 @@ module opk_shadow_word
   // Data slots
   // --------------------------------------------------------------------------
 
+  // A bit outside the write mask keeps its value. The writer clears a mask
+  // bit only where it knows that the bit does not change.
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot
     always_ff @(posedge clk_i) begin
-      if (we_i && (target_slot == 1'(slot))) begin
-        slot_q[slot] <= wdata_i;
+      for (int index = 0; index < CodeW; index++) begin
+        if (we_i && (target_slot == 1'(slot)) && wmask_i[index]) begin
+          slot_q[slot][index] <= wdata_i[index];
+        end
       end
     end
   end
@@ -124,6 +130,7 @@ module opk_shadow_word
 
   assign live_valid_o = flags.valid[live_slot];
   assign live_code_o  = slot_q[live_slot];
+  assign in_place_o   = (target_slot == live_slot);
 
   assign read_slot    = (read_copy_i == OPK_COPY_VERIFIED) ? flags.verified : live_slot;
   assign read_valid_o = flags.valid[read_slot];
