@@ -157,23 +157,15 @@ module opk_shadow_csr
   // mcycle write mask
   localparam int unsigned CycleLowW = 4;
 
-  logic             mcycle_clean_step;
-  logic             mcycle_carry;
-  logic [CodeW-1:0] mcycle_mask;
+  logic mcycle_clean_step;
+  logic mcycle_upper;
 
   // A step of a clean count in its own slot changes the check bits and the
   // low data bits, and the upper data bits only on a carry out of the low
   // ones. The upper bits therefore load once in 2**CycleLowW steps.
   assign mcycle_clean_step = mcycle_step & live_valid[OPK_CSR_MCYCLE] & in_place[OPK_CSR_MCYCLE]
                            & ~mcycle_single & ~mcycle_double;
-  assign mcycle_carry      = &mcycle_live[CycleLowW-1:0];
-
-  always_comb begin
-    mcycle_mask = '1;
-    if (mcycle_clean_step && !mcycle_carry) begin
-      mcycle_mask[Xlen-1:CycleLowW] = '0;
-    end
-  end
+  assign mcycle_upper      = !mcycle_clean_step || (&mcycle_live[CycleLowW-1:0]);
 
   // --------------------------------------------------------------------------
   // Word writes
@@ -262,28 +254,20 @@ module opk_shadow_csr
                                                   : (read_slot_i == CsrSlotW'(word)));
 
     if (Present) begin : g_on
-      logic             word_clk;
-      logic [CodeW-1:0] word_mask;
-
-      if (word == int'(OPK_CSR_MCYCLE)) begin : g_cycle
-        assign word_clk  = clk_i;
-        assign word_mask = mcycle_mask;
-      end else begin : g_other
-        assign word_clk  = words_clk;
-        assign word_mask = '1;
-      end
+      localparam bit Cycle = (word == int'(OPK_CSR_MCYCLE));
 
       opk_shadow_word #(
-          .DataW(Xlen)
+          .DataW   (Xlen),
+          .UpperLsb(Cycle ? CycleLowW : Xlen)
       ) u_word (
-          .clk_i       (word_clk),
+          .clk_i       (Cycle ? clk_i : words_clk),
           .rst_ni      (rst_ni),
           .dual_i      (dual_i),
           .close_i     (close_i),
           .rollback_i  (rollback_i),
           .we_i        (word_we[word]),
           .wdata_i     (word_code[word]),
-          .wmask_i     (word_mask),
+          .upper_i     (Cycle ? mcycle_upper : 1'b1),
           .read_i      (word_read[word]),
           .read_copy_i (read_copy_i),
           .live_valid_o(live_valid[word]),
@@ -341,7 +325,7 @@ module opk_shadow_csr
       .rollback_i  (rollback_i),
       .we_i        (priv_we),
       .wdata_i     (priv_code),
-      .wmask_i     ('1),
+      .upper_i     (1'b1),
       .read_i      (read_i & read_pc_i),
       .read_copy_i (read_copy_i),
       .live_valid_o(priv_live_valid),
@@ -384,11 +368,11 @@ module opk_shadow_csr
   a_one_word_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(word_read));
 
-  // Bits left out of the mcycle mask already hold their next value
-  a_mcycle_mask_unchanged :
+  // The upper mcycle bits already hold their next value when left unloaded
+  a_mcycle_upper_unchanged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      word_we[OPK_CSR_MCYCLE] |-> ((word_code[OPK_CSR_MCYCLE] ^ live_code[OPK_CSR_MCYCLE])
-      & ~mcycle_mask) == '0);
+      word_we[OPK_CSR_MCYCLE] && !mcycle_upper |-> in_place[OPK_CSR_MCYCLE]
+      && word_code[OPK_CSR_MCYCLE][Xlen-1:CycleLowW] == live_code[OPK_CSR_MCYCLE][Xlen-1:CycleLowW]);
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_assert
     a_csr_slot_in_range :

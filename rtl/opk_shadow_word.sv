@@ -6,8 +6,9 @@ module opk_shadow_word
   import opk_pkg::*;
   import opk_secded_pkg::*;
 #(
-    parameter  int unsigned DataW = 64,
-    localparam int unsigned CodeW = DataW + opk_secded_check_w(DataW)
+    parameter  int unsigned DataW    = 64,
+    parameter  int unsigned UpperLsb = DataW,
+    localparam int unsigned CodeW    = DataW + opk_secded_check_w(DataW)
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -16,7 +17,7 @@ module opk_shadow_word
     input  logic                  rollback_i,
     input  logic                  we_i,
     input  logic      [CodeW-1:0] wdata_i,
-    input  logic      [CodeW-1:0] wmask_i,
+    input  logic                  upper_i,
     input  logic                  read_i,
     input  opk_copy_e             read_copy_i,
     output logic                  live_valid_o,
@@ -112,12 +113,14 @@ module opk_shadow_word
   // Data slots
   // --------------------------------------------------------------------------
 
-  // A bit outside the write mask keeps its value. The writer clears a mask
-  // bit only where it knows that the bit does not change.
+  // Data bits from UpperLsb up load only with upper_i. The writer lowers it
+  // only where it knows that these bits keep their value.
+  localparam logic [CodeW-1:0] UpperMask = CodeW'(((CodeW + 1)'(1) << DataW) - ((CodeW + 1)'(1) << UpperLsb));
+
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot
     always_ff @(posedge clk_i) begin
       for (int index = 0; index < CodeW; index++) begin
-        if (we_i && (target_slot == 1'(slot)) && wmask_i[index]) begin
+        if (we_i && (target_slot == 1'(slot)) && (!UpperMask[index] || upper_i)) begin
           slot_q[slot][index] <= wdata_i[index];
         end
       end
