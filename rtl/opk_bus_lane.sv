@@ -36,7 +36,8 @@ module opk_bus_lane
 
     input  opk_st_req_t   st_req_i,
     output opk_vote_rpt_t rpt_o,
-    output logic          idle_o
+    output logic          idle_o,
+    output logic          slot_active_o
 );
 
   // ==========================================================================
@@ -92,6 +93,10 @@ module opk_bus_lane
   logic       [   Depth-1:0]               forward_q;
 
   rec_t                                    slot_q      [NumCores][Depth];
+
+  // Lane registers outside the slots, on the lane group gate below
+  logic                                    lane_clk_en;
+  logic                                    lane_clk;
 
   // ==========================================================================
   // Core side acceptance
@@ -298,7 +303,7 @@ module opk_bus_lane
   assign lone_go = lone_wait && (hang_q == hang_time_i);
   assign lone_charge = dual_mode_i ? decide_eligible : decide_present;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge lane_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       hang_q <= '0;
     end else if (lone_wait && !lone_go) begin
@@ -384,7 +389,7 @@ module opk_bus_lane
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge lane_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
     end else if (close_go) begin
@@ -392,7 +397,7 @@ module opk_bus_lane
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge lane_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       decide_q <= '0;
     end else if (decide_go) begin
@@ -401,7 +406,7 @@ module opk_bus_lane
   end
 
   for (genvar c = 0; c < NumCores; c++) begin : g_count
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge lane_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[c] <= '0;
       end else if (count_load[c]) begin
@@ -417,6 +422,8 @@ module opk_bus_lane
 
   assign slot_clk_en = (have_q != '0) || (lost_q != '0) || (window_q != '0) || (head_q != decide_q)
                     || (handshake != '0);
+
+  assign slot_active_o = slot_clk_en;
 
   opk_clock_gate u_slot_clock_gate (
       .clk_i    (clk_i),
@@ -450,7 +457,7 @@ module opk_bus_lane
   assign decide_select = Depth'(1) << decide_index;
   assign forward_d = (forward_q & ~decide_select) | (decide_select & {Depth{decide_forward}});
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge lane_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       forward_q <= '0;
     end else if (decide_go) begin
@@ -469,7 +476,7 @@ module opk_bus_lane
   assign out_valid_d   = !flush_i && (load_out || (out_valid_q && !out_ready_i));
   assign out_forward_d = (out_forward_q && !load_out) || (decide_forward && load_out);
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge lane_clk) begin
     if (load_out) begin
       out_rec_q <= decide_majority;
     end
@@ -508,7 +515,7 @@ module opk_bus_lane
   assign capture_load    = close_go || test_go;
   assign capture_valid_d = close_go || test_go || event_take;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge lane_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_source_q  <= ReportClose;
       capture_present_q <= '0;
@@ -538,7 +545,7 @@ module opk_bus_lane
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge lane_clk) begin
     if (capture_load) begin
       for (int c = 0; c < NumCores; c++) begin
         capture_copy_q[c] <= close_go ? slot_q[c][head_index] : test_copy[c];
@@ -689,7 +696,7 @@ module opk_bus_lane
   assign idle_o = lane_empty && !out_valid_q
                 && !(capture_valid_q && (capture_source_q != ReportSelfTest));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge lane_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       runs_ahead_q    <= '0;
       lone_pending_q  <= '0;
@@ -709,7 +716,7 @@ module opk_bus_lane
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge lane_clk) begin
     if (capture_valid_q) begin
       report_q <= report_d;
     end
@@ -719,6 +726,35 @@ module opk_bus_lane
     rpt_o       = report_q;
     rpt_o.valid = report_valid_q;
   end
+
+  // ==========================================================================
+  // Lane group gate
+  // ==========================================================================
+
+  // Every lane register write needs a held copy or mark, an undecided slot, a
+  // count off the oldest slot, a pending charge, a report or voted beat in
+  // flight, a handshake or a self-test request. The enable is taken from
+  // those flops and inputs rather than from the close and decision strobes,
+  // which depend on the vote mask.
+  logic count_off_head;
+
+  always_comb begin
+    count_off_head = 1'b0;
+    for (int c = 0; c < NumCores; c++) begin
+      count_off_head |= count_q[c] != head_q;
+    end
+  end
+
+  assign lane_clk_en = slot_clk_en || count_off_head || (hang_q != '0) || event_pending
+                    || (runs_ahead_q != '0) || capture_valid_q || report_valid_q || out_valid_q
+                    || st_req_i.valid;
+
+  opk_clock_gate u_lane_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (lane_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (lane_clk)
+  );
 
   // ==========================================================================
   // Assertions
@@ -778,6 +814,16 @@ module opk_bus_lane
   // slot holding no copy, mark or window.
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_load != '0 |-> slot_clk_en)
   else $error("opk_bus_lane: slot state written with its group gate closed");
+
+  // The lane gate opens for every write of a lane register
+  logic lane_write;
+
+  assign lane_write = close_go || decide_go || (count_load != '0) || (lone_wait && !lone_go)
+                   || (hang_q != '0) || capture_load || event_take || control_load
+                   || capture_valid_q;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_write |-> lane_clk_en)
+  else $error("opk_bus_lane: lane register written with its group gate closed");
 
   // Voted output holds until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -84,6 +84,10 @@ module opk_bus_voter
   logic [NumBusLanes-1:0] lane_idle;
   logic [NumBusLanes-1:0] lane_idle_except_ar;
 
+  // Burst queue, beat and outstanding counts, on the queue group gate below
+  logic                   queue_clk_en;
+  logic                   queue_clk;
+
   // Idle apart from the read address lane
   assign lane_idle_except_ar = lane_idle | (NumBusLanes'(1) << BusLaneAr);
 
@@ -103,6 +107,7 @@ module opk_bus_voter
   ax_t                     aw_decided_rec;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    lead_aw_ready_raw;
+  logic                    aw_slot_active;
 
   // The stop of the leading readies leaves copies that the cores have already
   // handed over, so the safe state also stops the address decisions. Bursts
@@ -135,7 +140,8 @@ module opk_bus_voter
       .dec_rec_o    (aw_decided_rec),
       .st_req_i     (st_req_i[BusLaneAw]),
       .rpt_o        (rpt_o[BusLaneAw]),
-      .idle_o       (lane_idle[BusLaneAw])
+      .idle_o       (lane_idle[BusLaneAw]),
+      .slot_active_o(aw_slot_active)
   );
 
   assign lead_aw_ready_o = lead_aw_ready_raw && !stop_aw_i;
@@ -150,6 +156,7 @@ module opk_bus_voter
   logic ar_decided_forward_unused;
   ax_t  ar_decided_rec_unused;
   logic lead_ar_ready_raw;
+  logic ar_slot_active_unused;
 
   assign ar_allow = !safe_i && ((rd_count_q + OutstandingW'(m_ar_valid_o)) < OutstandingMax);
 
@@ -178,7 +185,8 @@ module opk_bus_voter
       .dec_rec_o    (ar_decided_rec_unused),
       .st_req_i     (st_req_i[BusLaneAr]),
       .rpt_o        (rpt_o[BusLaneAr]),
-      .idle_o       (lane_idle[BusLaneAr])
+      .idle_o       (lane_idle[BusLaneAr]),
+      .slot_active_o(ar_slot_active_unused)
   );
 
   assign lead_ar_ready_o = lead_ar_ready_raw && !stop_ar_i;
@@ -192,6 +200,7 @@ module opk_bus_voter
   logic  iack_decided_forward_unused;
   iack_t iack_decided_rec_unused;
   logic  lead_iack_ready_unused;
+  logic  iack_slot_active_unused;
 
   opk_bus_lane #(
       .Cfg        (Cfg),
@@ -218,7 +227,8 @@ module opk_bus_voter
       .dec_rec_o    (iack_decided_rec_unused),
       .st_req_i     (st_req_i[BusLaneIack]),
       .rpt_o        (rpt_o[BusLaneIack]),
-      .idle_o       (lane_idle[BusLaneIack])
+      .idle_o       (lane_idle[BusLaneIack]),
+      .slot_active_o(iack_slot_active_unused)
   );
 
   // ==========================================================================
@@ -233,6 +243,7 @@ module opk_bus_voter
   logic w_decided_unused;
   logic w_decided_forward_unused;
   w_t   w_decided_rec_unused;
+  logic w_slot_active_unused;
 
   opk_bus_lane #(
       .Cfg        (Cfg),
@@ -259,7 +270,8 @@ module opk_bus_voter
       .dec_rec_o    (w_decided_rec_unused),
       .st_req_i     (st_req_i[BusLaneW]),
       .rpt_o        (rpt_o[BusLaneW]),
-      .idle_o       (lane_idle[BusLaneW])
+      .idle_o       (lane_idle[BusLaneW]),
+      .slot_active_o(w_slot_active_unused)
   );
 
   // ==========================================================================
@@ -282,7 +294,7 @@ module opk_bus_voter
   assign burst_valid = burst_count_q != '0;
   assign burst_head  = burst_q[burst_read_q];
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge queue_clk) begin
     for (int i = 0; i < BurstDepth; i++) begin
       if (burst_push && (burst_write_q == BurstPtrW'(i))) begin
         burst_q[i].forward <= aw_decided_forward;
@@ -291,7 +303,7 @@ module opk_bus_voter
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge queue_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_write_q <= '0;
       burst_read_q  <= '0;
@@ -342,7 +354,7 @@ module opk_bus_voter
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge queue_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q   <= '0;
       poison_q <= 1'b0;
@@ -370,7 +382,7 @@ module opk_bus_voter
   assign rd_up   = m_ar_valid_o && m_ar_ready_i;
   assign rd_down = m_r_done_i && (rd_count_q != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge queue_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_count_q <= '0;
       rd_count_q <= '0;
@@ -379,6 +391,23 @@ module opk_bus_voter
       rd_count_q <= rd_count_q + OutstandingW'(rd_up) - OutstandingW'(rd_down);
     end
   end
+
+  // ==========================================================================
+  // Queue group gate
+  // ==========================================================================
+
+  // A push needs a decision of the write address lane, and so a slot of that
+  // lane in use. The enable takes that condition from the lane's flops and
+  // handshake instead of its decision strobe.
+  assign queue_clk_en = aw_slot_active || burst_valid || m_aw_valid_o || m_ar_valid_o
+                     || m_b_done_i || m_r_done_i;
+
+  opk_clock_gate u_queue_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (queue_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (queue_clk)
+  );
 
   assign wr_outstanding_o = wr_count_q;
   assign rd_outstanding_o = rd_count_q;
@@ -439,6 +468,12 @@ module opk_bus_voter
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_count_q <= BurstCountW'(BurstDepth))
   else $error("opk_bus_voter: burst queue overflow");
+
+  // The queue gate opens for every write behind it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_push || burst_pop || burst_drop || w_take || wr_up || wr_down || rd_up || rd_down
+      |-> queue_clk_en)
+  else $error("opk_bus_voter: queue register written with its group gate closed");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
