@@ -107,6 +107,26 @@ module opk_read_merge
   endfunction
 
   // ==========================================================================
+  // Group gate
+  // ==========================================================================
+
+  // Every register of the merge loads on a read taken, a read beat or a
+  // beat of the fill engine, so one gate ahead of their gates stops them
+  // while no read is in flight
+  logic fill_busy_q;
+  logic merge_clk_en;
+  logic merge_clk;
+
+  assign merge_clk_en = ar_take_i || r_fire_i || fill_busy_q;
+
+  opk_clock_gate u_merge_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (merge_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (merge_clk)
+  );
+
+  // ==========================================================================
   // Snapshot at the read request
   // ==========================================================================
 
@@ -181,7 +201,6 @@ module opk_read_merge
 
   // One beat per cycle: beat 0 in the cycle the read is taken, beat j in the
   // j-th cycle after. Beat j cannot return before the cycle after that.
-  logic               fill_busy_q;
   logic [  SlotW-1:0] fill_slot_q;
   logic [  BeatW-1:0] fill_beat_q;
   logic [AxiLenW-1:0] fill_left_q;
@@ -269,7 +288,7 @@ module opk_read_merge
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge merge_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_busy_q <= 1'b0;
     end else if (fill_busy_q) begin
@@ -279,7 +298,7 @@ module opk_read_merge
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge merge_clk) begin
     if (fill_busy_q) begin
       fill_beat_q <= fill_beat_q + 1'b1;
       fill_left_q <= fill_left_q - 1'b1;
@@ -296,7 +315,7 @@ module opk_read_merge
 
   for (genvar s = 0; s < Slots; s++) begin : g_overlay
     for (genvar j = 0; j < MergeBeats; j++) begin : g_beat
-      always_ff @(posedge clk_i) begin
+      always_ff @(posedge merge_clk) begin
         if (src_valid && (src_slot == SlotW'(s)) && (src_beat == BeatW'(j))) begin
           slot_overlay_q[s][j] <= src_overlay;
         end
@@ -339,7 +358,7 @@ module opk_read_merge
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge merge_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       id_count_q <= '0;
     end else if (ar_take_i || r_last_counted) begin
@@ -396,7 +415,7 @@ module opk_read_merge
   count_t [Slots-1:0]            slot_skip_d;
   logic   [Slots-1:0][BeatW-1:0] slot_beat_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge merge_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_active_q <= '0;
       slot_beat_q   <= '0;
@@ -422,7 +441,7 @@ module opk_read_merge
     assign slot_beat_d[s] = take ? '0 : slot_beat_q[s] + BeatW'(r_fire_i && slot_select[s]);
     assign slot_skip_d[s] = take ? ar_skip : slot_skip_q[s] - count_t'(older_ends);
 
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge merge_clk) begin
       if (take) begin
         slot_id_q[s]   <= ar_i.id;
         slot_snap_q[s] <= ar_snap;
@@ -462,7 +481,7 @@ module opk_read_merge
   assign dev_active_d = dev_take || (dev_active_q && !dev_done_o);
   assign dev_skip_d   = dev_take ? ar_skip : dev_skip_q - count_t'(dev_match && !dev_done_o);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge merge_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       dev_active_q <= 1'b0;
       dev_skip_q   <= '0;
@@ -472,7 +491,7 @@ module opk_read_merge
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge merge_clk) begin
     if (ar_take_i && ar_device && dual_mode_i) begin
       dev_id_q <= ar_i.id;
     end
@@ -531,6 +550,12 @@ module opk_read_merge
   a_stale_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       r_fire_i && r_stale |-> slot_select == '0 && !dev_match);
+
+  // The group gate is open for every register write
+  a_merge_gate_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      src_valid || fill_busy_q || alloc || ar_take_i || r_fire_i || r_last_counted || dev_take
+      || dev_match |-> merge_clk_en);
 
   c_stale_beat :
   cover property (@(posedge clk_i) disable iff (!rst_ni) r_last_fire && r_stale);

@@ -17,12 +17,13 @@ merge: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-pin: read_slang -D SYNTHESIS opk_pkg.sv opk_read_merge.sv opk_rm_formal.sv --top opk_rm_formal
-merge: read_slang -D SYNTHESIS -D MERGE_DATA opk_pkg.sv opk_read_merge.sv opk_rm_formal.sv --top opk_rm_formal
-cover: read_slang -D SYNTHESIS -D MERGE_DATA opk_pkg.sv opk_read_merge.sv opk_rm_formal.sv --top opk_rm_formal
+pin: read_slang -D SYNTHESIS -D FORMAL opk_pkg.sv opk_clock_gate.sv opk_read_merge.sv opk_rm_formal.sv --top opk_rm_formal
+merge: read_slang -D SYNTHESIS -D FORMAL -D MERGE_DATA opk_pkg.sv opk_clock_gate.sv opk_read_merge.sv opk_rm_formal.sv --top opk_rm_formal
+cover: read_slang -D SYNTHESIS -D FORMAL -D MERGE_DATA opk_pkg.sv opk_clock_gate.sv opk_read_merge.sv opk_rm_formal.sv --top opk_rm_formal
 prep -top opk_rm_formal
 
 [files]
 rtl/opk_pkg.sv
+rtl/opk_clock_gate.sv
 rtl/opk_read_merge.sv
 dv/formal/read_merge/opk_rm_formal.sv
