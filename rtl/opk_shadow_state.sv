@@ -147,6 +147,10 @@ module opk_shadow_state
       .code_o(resume_priv_code)
   );
 
+  // Stage, read and pulse registers, on the pipeline group gate below
+  logic                                 pipe_clk_en;
+  logic                                 pipe_clk;
+
   // Stage registers
   logic [    Lanes-1:0]                 lane_valid_q;
   logic [    Lanes-1:0]                 rd_we_q;
@@ -185,7 +189,7 @@ module opk_shadow_state
 
   // Leaving dual mode closes the open epoch, because TMR mode keeps the
   // verified copy equal to the live one
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pipe_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_valid_q <= '0;
       rd_we_q      <= '0;
@@ -209,7 +213,7 @@ module opk_shadow_state
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge pipe_clk) begin
     for (int lane = 0; lane < Lanes; lane++) begin
       if (rd_we[lane]) begin
         rd_reg_q[lane] <= rd_reg[lane];
@@ -229,7 +233,7 @@ module opk_shadow_state
   end
 
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge pipe_clk) begin
     if (halt_capture_i) begin
       resume_pc_code_q   <= resume_pc_code;
       resume_priv_code_q <= resume_priv_code;
@@ -398,7 +402,7 @@ module opk_shadow_state
   logic    [    CodeW-1:0] read_csr_code_q;
   logic    [PrivCodeW-1:0] read_priv_code_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pipe_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       source_q     <= SourceZero;
       read_bank_q  <= 1'b0;
@@ -412,7 +416,7 @@ module opk_shadow_state
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge pipe_clk) begin
     if (csr_read && csr_read_valid) begin
       read_csr_code_q <= csr_read_code;
     end
@@ -471,7 +475,7 @@ module opk_shadow_state
   logic            rs_priv_q;
 
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge pipe_clk) begin
     if (read_valid_q) begin
       rs_data_q <= data_used ? read_data : '0;
       rs_priv_q <= priv_used & priv_data;
@@ -502,7 +506,7 @@ module opk_shadow_state
   assign pulse_load = rs_req_i || read_valid_q || rs_valid_q
                    || ({ecc_corr_d, ecc_uncorr_d} != {ecc_corr_q, ecc_uncorr_q});
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge pipe_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
       rs_valid_q   <= 1'b0;
@@ -515,6 +519,22 @@ module opk_shadow_state
       ecc_uncorr_q <= ecc_uncorr_d;
     end
   end
+
+  // ==========================================================================
+  // Pipeline group gate
+  // ==========================================================================
+
+  // Open for a record, a flag or strobe change, a halt capture or a restore
+  // read, the only cycles in which a register of this level loads
+  assign pipe_clk_en = stage_load || pulse_load || halt_capture_i
+                    || ({rd_we, csr_we, trap} != '0);
+
+  opk_clock_gate u_pipe_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (pipe_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (pipe_clk)
+  );
 
   assign ecc_corr_o = ecc_corr_q;
   assign ecc_uncorr_o = ecc_uncorr_q;
@@ -535,6 +555,12 @@ module opk_shadow_state
 
   a_restore_no_spurious :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rs_valid_o |-> $past(rs_req_i, 2));
+
+  // The pipeline gate is open for every write behind it
+  a_pipe_gate_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_load || ({rd_we, csr_we, trap} != '0) || halt_capture_i || rs_req_i || read_valid_q
+      || pulse_load |-> pipe_clk_en);
 
   a_close_rollback_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(epoch_close_i && rollback_i));
