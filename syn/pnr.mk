@@ -107,41 +107,76 @@ GATE_BUILDS   ?= large small
 GATE_TEST     ?= +test=fault_free +seed=1
 GATE_DIR      := $(BUILD)/gate
 
-.PHONY: gate_xcheck gate_test
-.PRECIOUS: $(GATE_DIR)/%/xcheck.log $(GATE_DIR)/%/test.log
+GATE_CELLS    := $(GATE_DIR)/cells.v syn/power_cells.v
 
-# Icarus run of the synthesized top from an unknown reset, with the cell
-# models of make power
+.PHONY: gate_xcheck gate_test
+.PRECIOUS: $(GATE_DIR)/%/xcheck.log $(GATE_DIR)/%/ports.txt $(GATE_DIR)/%/replay_tb.sv \
+           $(GATE_DIR)/%/test.log
+
+# Cell models from the Liberty views, except the clock gate and the register
+# file macro of syn/power_cells.v
+$(GATE_DIR)/cells.v: $(SYNTH_LIBS)
+	@mkdir -p $(@D)
+	@$(YOSYS) -q -p "$(foreach lib,$(SYNTH_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  write_verilog -noattr $@"
+
+# Icarus run of the synthesized top from an unknown reset
 gate_xcheck: $(foreach build,$(GATE_BUILDS),$(GATE_DIR)/$(build)/xcheck.log)
 	@for log in $^; do echo "== $$log"; grep -E '^(X|MEASURE|RESULT) ' $$log; done
 	@for log in $^; do grep -q '^RESULT gate_reset_x_.* PASS' $$log || exit 1; done
 
-$(GATE_DIR)/%/xcheck.log: $(SYNTH_DIR)/%/netlist.v $(POWER_DIR)/cells.v syn/power_cells.v \
-                          dv/gate/xcheck_tb.py
+$(GATE_DIR)/%/xcheck.log: $(SYNTH_DIR)/%/netlist.v $(GATE_CELLS) dv/gate/xcheck_tb.py
 	@mkdir -p $(@D)
 	@echo "gate xcheck $*"
 	@$(PYTHON) dv/gate/xcheck_tb.py --netlist $< --name $* > $(@D)/xcheck_tb.sv
 	@$(IVERILOG) -g2012 -o $(@D)/xcheck.vvp -s opk_gate_xcheck_tb $(@D)/xcheck_tb.sv $< \
-	  $(POWER_DIR)/cells.v syn/power_cells.v > $(@D)/xcheck_build.log 2>&1 \
+	  $(GATE_CELLS) > $(@D)/xcheck_build.log 2>&1 \
 	  || { tail -20 $(@D)/xcheck_build.log; exit 1; }
 	@$(VVP) -n $(@D)/xcheck.vvp > $@.tmp 2>&1 || { tail -20 $@.tmp; exit 1; }
 	@mv $@.tmp $@
 
-# One top-level test per build on the gate-level testbench of make power,
-# without an activity dump. A run without a RESULT line, with a failing check
-# or with a nonzero exit status fails.
+# The top-level test runs on the RTL with a record of every DUT port, and the
+# netlist is replayed from that record under Icarus. The RTL run must pass
+# every check of the testbench. Cycles in reset at their rising edge are
+# driven but not compared. In every other cycle each control output is
+# compared, and each payload output while its valid is high, so that the
+# unreset payload flops do not count. An unknown bit is a mismatch.
+GATE_SEEDS    := +verilator+rand+reset+2 +verilator+seed+1
+
 gate_test: $(foreach build,$(GATE_BUILDS),$(GATE_DIR)/$(build)/test.log)
-	@for log in $^; do echo "== $$log"; grep -E '^(RESULT|MEASURE|RUNTIME) ' $$log; done
+	@for log in $^; do echo "== $$log"; grep -E '^(rtl RESULT|MISMATCH|BAD|MEASURE|RESULT|RUNTIME) ' $$log; done
 	@for log in $^; do \
-	  grep -q '^RESULT ' $$log || { echo "no result in $$log"; exit 1; }; \
-	  ! grep -q '^RESULT .* FAIL' $$log || exit 1; \
-	  grep -q '^RUNTIME exit 0 ' $$log || { echo "nonzero exit in $$log"; exit 1; }; \
+	  grep -q '^RESULT gate_replay_.* PASS' $$log && grep -q '^RUNTIME replay exit 0,' $$log || exit 1; \
 	done
 
-$(GATE_DIR)/%/test.log: $(POWER_DIR)/%/opk_tb_top
+$(GATE_DIR)/%/ports.txt: $(BUILD)/top_%/opk_tb_top
 	@mkdir -p $(@D)
-	@echo "gate test $* $(GATE_TEST)"
+	@echo "gate test rtl $* $(GATE_TEST)"
+	@rm -f $@ $(@D)/rtl.log
 	@start=$$(date +%s); \
-	  (cd $(@D) && $(abspath $<) $(GATE_TEST) $(POWER_SEEDS) > test.log.tmp 2>&1); \
-	  rc=$$?; echo "RUNTIME exit $$rc $$(( $$(date +%s) - start )) s" >> $(@D)/test.log.tmp
-	@mv $(@D)/test.log.tmp $@
+	  (cd $(@D) && $(abspath $<) $(GATE_TEST) $(GATE_SEEDS) +port_dump=ports.txt.tmp \
+	    > rtl.log.tmp 2>&1); \
+	  rc=$$?; echo "RUNTIME rtl exit $$rc $$(( $$(date +%s) - start )) s" >> $(@D)/rtl.log.tmp
+	@mv $(@D)/rtl.log.tmp $(@D)/rtl.log
+	@grep -q '^RUNTIME rtl exit 0 ' $(@D)/rtl.log || { tail -20 $(@D)/rtl.log; exit 1; }
+	@grep -q '^RESULT .* PASS' $(@D)/rtl.log || { echo "no passing result in $(@D)/rtl.log"; exit 1; }
+	@! grep '^RESULT .* FAIL' $(@D)/rtl.log
+	@mv $@.tmp $@
+
+$(GATE_DIR)/%/replay_tb.sv: $(GATE_DIR)/%/ports.txt $(SYNTH_DIR)/%/netlist.v \
+                            dv/gate/replay_tb.py dv/gate/xcheck_tb.py
+	@$(PYTHON) dv/gate/replay_tb.py --netlist $(SYNTH_DIR)/$*/netlist.v --dump $< \
+	  --vectors $(@D)/vectors.txt --name $* --out $@.tmp
+	@mv $@.tmp $@
+
+$(GATE_DIR)/%/test.log: $(GATE_DIR)/%/replay_tb.sv $(SYNTH_DIR)/%/netlist.v $(GATE_CELLS)
+	@echo "gate test replay $*"
+	@start=$$(date +%s); \
+	  $(IVERILOG) -g2012 -o $(@D)/replay.vvp -s opk_gate_replay_tb $< $(SYNTH_DIR)/$*/netlist.v \
+	    $(GATE_CELLS) > $(@D)/replay_build.log 2>&1 \
+	    || { tail -20 $(@D)/replay_build.log; exit 1; }; \
+	  middle=$$(date +%s); \
+	  $(VVP) -n $(@D)/replay.vvp > $@.tmp 2>&1; \
+	  rc=$$?; echo "RUNTIME replay exit $$rc, build $$((middle - start)) s, run $$(( $$(date +%s) - middle )) s" >> $@.tmp
+	@grep -E '^(INFO|RESULT|RUNTIME) ' $(@D)/rtl.log | sed 's/^/rtl /' >> $@.tmp
+	@mv $@.tmp $@

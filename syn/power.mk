@@ -16,28 +16,12 @@ POWER_RUN_dual    := $(POWER_DUAL)
 POWER_DIR     := $(BUILD)/power
 POWER_SEEDS   := +verilator+rand+reset+2 +verilator+seed+1
 
-# The gate-level testbench serves make gate_test. Its flags are those of the
-# top-level testbench without coverage. Module inlining is off,
-# because its decision step counts the instances of a cell once per instance,
-# which on the 177,000 cells of the small netlist ran for over 20 minutes
-# without finishing. The netlist is mostly flat, so its C++ is split into many
-# files and compiled without optimization. Yosys writes some output buses as
-# copies of their own bits, which Verilator takes for a combinational loop
-# (UNOPTFLAT). The DFG optimization is off, as in the RTL build.
 POWER_JOBS    ?= 2
-POWER_VERILATOR_FLAGS := --cc --exe --main --timing --assert -j $(POWER_JOBS) \
-  -fno-dfg -fno-inline $(POWER_VERILATOR_EXTRA) \
-  --output-split 20000 --output-split-cfuncs 2000 \
-  --x-assign unique --x-initial unique -Irtl --top-module opk_tb_top \
-  -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-SYNCASYNCNET \
-  --trace --trace-underscore -Wno-PINNOTFOUND -Wno-UNOPTFLAT
-POWER_VERILATOR_EXTRA ?=
 POWER_CXX_MAKEFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
   OBJCACHE=$(shell command -v ccache 2>/dev/null)
 
 .PHONY: power power_table
-.PRECIOUS: $(POWER_DIR)/%/opk_tb_top $(POWER_DIR)/%/rtl/opk_tb_top $(POWER_DIR)/%.vcd \
-            $(POWER_DIR)/%_activity.tsv $(POWER_DIR)/%.txt
+.PRECIOUS: $(POWER_DIR)/%/rtl/opk_tb_top $(POWER_DIR)/%.vcd $(POWER_DIR)/%_activity.tsv $(POWER_DIR)/%.txt
 
 power: $(foreach build,$(POWER_BUILDS),$(POWER_DIR)/$(build)/summary.txt)
 	@cat $^
@@ -49,61 +33,6 @@ power_table: $(foreach build,$(POWER_BUILDS),$(POWER_DIR)/$(build)/flops.rst)
 
 $(POWER_DIR)/%/flops.rst: $(POWER_DIR)/%/traffic.txt $(POWER_DIR)/%/idle.txt syn/power_table.py
 	@$(PYTHON) syn/power_table.py --dir $(@D) --build $* > $@
-
-# ----------------------------------------------------------------------------
-# Gate-level testbench
-# ----------------------------------------------------------------------------
-
-# Cell models from the Liberty views, except the clock gate
-$(POWER_DIR)/cells.v: $(SYNTH_LIBS)
-	@mkdir -p $(@D)
-	@$(YOSYS) -q -p "$(foreach lib,$(SYNTH_LIBS),read_liberty -ignore_miss_func $(lib);) \
-	  write_verilog -noattr $@"
-
-# The register tests reach into flops of the configuration registers, the
-# shadow mcycle word and the IACK lane, whose names the netlist does not keep.
-# The gate-level copy of the testbench reads zero there and drops the upsets.
-# Only fault_free runs on it, which uses none of these tests. The copy fails
-# if the number of rewritten references changes.
-POWER_TB_DIR    := $(POWER_DIR)/tb
-POWER_TB_REWRITE := \
-  -e 's/dut\.u_control\.u_cfg_regs\.\(parity_q\|ctrl_q\)\[index\] <= !dut\.u_control\.u_cfg_regs\.\(parity_q\|ctrl_q\)\[index\];/begin end/' \
-  -e 's/dut\.u_control\.u_cfg_regs\.parity_error_q/1'"'"'b0/g' \
-  -e 's/word = dut\.u_control\.u_shadow_state\.u_csr\.g_word\[8\]\.g_on\.u_word\.slot_q\[slot\];/word = '"'"'0;/' \
-  -e 's/dut\.u_control\.u_shadow_state\.u_csr\.g_word\[8\]\.g_on\.u_word\.slot_q\[slot\] <= word;/;/' \
-  -e 's/force dut\.u_vote_path\.u_bus_voter\.u_iack_lane\.capture_test_ok_q = 1'"'"'b0;/;/' \
-  -e 's/release dut\.u_vote_path\.u_bus_voter\.u_iack_lane\.capture_test_ok_q;/;/'
-
-$(POWER_TB_DIR)/opk_tb_top.sv: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_TB_REGS_HEADER)
-	@rm -rf $(@D) && mkdir -p $(@D)
-	@cp dv/tb/*.sv dv/tb/*.svh $(@D)
-	@count=$$(grep -c -E 'dut\.(u_control\.u_cfg_regs\.(parity|ctrl)|u_control\.u_shadow_state\.u_csr|u_vote_path\.u_bus_voter\.u_iack_lane)' \
-	  $(@D)/opk_tb_regtests.svh); \
-	  test "$$count" -eq 13 || { echo "gate-level testbench: $$count lines to rewrite, 13 expected"; exit 1; }
-	@sed -i $(POWER_TB_REWRITE) $(@D)/opk_tb_regtests.svh
-	@! grep -n -E 'dut\.(u_control\.u_cfg_regs\.(parity|ctrl)|u_control\.u_shadow_state\.u_csr|u_vote_path\.u_bus_voter\.u_iack_lane)' \
-	  $(@D)/opk_tb_regtests.svh || { echo "gate-level testbench: references left"; exit 1; }
-
-# The netlist takes the place of the RTL, so only the packages are read from
-# the file list. The netlist has no Build parameter, so the override in the
-# testbench is waived.
-$(POWER_DIR)/%/opk_tb_top: $(SYNTH_DIR)/%/netlist.v $(POWER_DIR)/cells.v syn/power_cells.v \
-                           syn/power.vlt $(POWER_TB_DIR)/opk_tb_top.sv
-	@mkdir -p $(@D)
-	@echo "gate-level testbench $*"
-	@grep -e '^+' -e '_pkg\.sv$$' rtl/opk_$*.f > $(@D)/packages.f
-	@start=$$(date +%s); \
-	$(VERILATOR) $(POWER_VERILATOR_FLAGS) -I$(POWER_TB_DIR) $(if $(filter small,$*),-DOPK_TB_SMALL) \
-	  syn/power.vlt -f $(@D)/packages.f \
-	  $< $(POWER_DIR)/cells.v syn/power_cells.v $(TOP_TB_FILES:dv/tb/%=$(POWER_TB_DIR)/%) \
-	  --Mdir $(@D)/obj -o ../opk_tb_top > $(@D)/build.log 2>&1 \
-	  || { tail -40 $(@D)/build.log; exit 1; }; \
-	middle=$$(date +%s); \
-	$(MAKE) --no-print-directory -C $(@D)/obj -f Vopk_tb_top.mk -j $(POWER_JOBS) \
-	  $(POWER_CXX_MAKEFLAGS) ../opk_tb_top >> $(@D)/build.log 2>&1 \
-	  || { tail -40 $(@D)/build.log; exit 1; }; \
-	echo "build time verilator $$((middle - start)) s, C++ $$(( $$(date +%s) - middle )) s" \
-	  | tee $(@D)/build_time.txt
 
 # ----------------------------------------------------------------------------
 # RTL testbench with activity dump

@@ -2765,5 +2765,6 @@ module opk_tb_top;
 `include "opk_tb_lane_charges.svh"
 `include "opk_tb_self_test.svh"
 `include "opk_tb_throughput.svh"
+`include "opk_tb_port_dump.svh"
 
 endmodule
