@@ -276,7 +276,7 @@ def testbench(args, fields, cycles, inputs, outputs, input_bits, output_bits):
 
     $display("MEASURE gate_replay_{name} cycles %0d, compared %0d, in reset %0d, outputs {len(outputs)} ({output_bits} bits, {len(qualifiers)} compared while valid), inputs {len(inputs) + 1} ({input_bits + 1} bits), valid payload samples %0d",
              cycle, compared, reset_cycles, valid_elements);
-    $display("RESULT gate_replay_{name} %s cycles compared %0d of %0d, mismatches %0d, payload differing while not valid %0d%s%s",
+    $display("RESULT gate_replay_{name} %s cycles compared %0d of %0d, outputs {len(outputs)}, mismatches %0d, payload differing while not valid %0d%s%s",
              (!bad_line && mismatches == 0 && compared > 0) ? "PASS" : "FAIL",
              compared, Cycles, mismatches, invalid_differs, first_mismatch, bad_text);
     $finish;
