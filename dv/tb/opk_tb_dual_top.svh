@@ -508,7 +508,8 @@
     if (!(base inside {"dual", "perm", "rollback", "mode", "pc2", "pc4", "pc5", "pc7", "pc7b",
                        "pc8", "pc8b", "pc9", "pc10", "pc11", "pc12", "pc12b", "pc13", "pc14"}) &&
         !(base == "reset" && words.size() == 2 && words[1] inside {"dual", "entry", "rollback",
-                                                                  "rejoin", "resync", "close"}))
+                                                                  "rejoin", "resync", "close",
+                                                                  "start"}))
       return 0;
     dual_defaults();
     dual_s = stagger_of(words);
@@ -595,6 +596,7 @@
         dual_safe_expected = 1;
       end
       "dual_rejoin_qactive": prologue(RegControl, 32'h1);
+      "reset_start": hold_domains(40, 55, 47);
       "rollback_latency": begin
         bursty = 1;
         dual_measure_run = 1;
@@ -1990,6 +1992,8 @@
           end
         end
       end
+
+      "reset_start": reset_start_sequence(ok);
 
       "reset_resync": begin
         wait_records(300, 20000, ok);

@@ -99,7 +99,7 @@
                             "mode_reset_tmr", "mode_reset_safe", "mode_reset_copy",
                             "mode_reset_denied", "mode_rejoin_minstret", "mode_qch_late_deny",
                             "mode_qch_late_accept", "mode_qch_withdraw", "mode_safe_status",
-                            "mode_qch_deny_copy"}))
+                            "mode_qch_deny_copy", "mode_qch_exit_deny"}))
       return;
     mode_test_on = 1;
     add_result("ports");
@@ -869,6 +869,8 @@
           mode_test_reset_from_safe();
         end
       end
+
+      "mode_qch_exit_deny": mode_exit_deny_sequence(ok);
 
       default: fail("setup", "mode test sequence", dual_test);
     endcase

@@ -47,8 +47,9 @@
   // power_loss_[KIND_]cN[_sS]: KIND is empty (QACCEPTn falls), deny (QDENY
   // rises), long (a loss past the resynchronization watchdog), dual or
   // dual_deny (a pair core in dual mode), second (a fault on another core
-  // while core N is out) or in_resync (core N lost while another core is
-  // resynchronized)
+  // while core N is out), in_resync (core N lost while another core is
+  // resynchronized), reset or reset_copy (a block reset in the
+  // resynchronization after the loss) or open (losses timed at bus slots)
   function automatic bit power_loss_setup(string test, string words[$]);
     string name;
     int    last;
@@ -65,7 +66,8 @@
     power_kind = "";
     for (int i = 2; i < last; i++) power_kind = (power_kind == "") ? words[i] : {power_kind, "_", words[i]};
     if (power_kind == "") power_kind = "loss";
-    if (!(power_kind inside {"loss", "deny", "long", "dual", "dual_deny", "second", "in_resync"}))
+    if (!(power_kind inside {"loss", "deny", "long", "dual", "dual_deny", "second", "in_resync",
+                             "reset", "reset_copy", "open"}))
       return 0;
     power_core = words[last].substr(1, 1).atoi();
     if (power_core > 2) return 0;
@@ -86,7 +88,7 @@
     prologue(RegLeakPeriod, 32'hFFFF);
     prologue(RegPairThreshold, 32'h100);
 
-    length = (power_kind == "long") ? 9000 : 3000;
+    length = (power_kind == "long") ? 9000 : (power_kind == "open") ? 6000 : 3000;
     prog = make_random(length, "fills", 0);
     power_length = (power_kind == "long") ? 4000 : 400;
     if (power_kind == "second") power_length = 1500;
@@ -94,6 +96,11 @@
                   (power_kind == "in_resync") ? (power_core + 2) % 3 : -1;
 
     dual_safe_expected = power_kind inside {"dual", "dual_deny", "second", "in_resync"};
+
+    if (power_kind == "open") begin
+      bursty = 1;
+      open_setup();
+    end
 
     mode_power_setup();
     mode_test_on = 1;
@@ -468,6 +475,9 @@
         end
       end
 
+      "reset", "reset_copy": power_reset_sequence(ok);
+      "open": power_open_sequence(ok);
+
       default: fail("setup", "power loss test sequence", dual_test);
     endcase
   endtask
@@ -510,5 +520,9 @@
     end
     if (power_kind inside {"loss", "deny", "long"} && done != 1)
       code_fail($sformatf("one RESYNC_DONE code naming core %0d", power_core), $sformatf("%0d", done));
+    // The block reset ends the resynchronization before its release
+    if (power_kind inside {"reset", "reset_copy"} && done != 0)
+      code_fail("no RESYNC_DONE code", $sformatf("%0d", done));
+    if (power_kind == "open") open_check_codes(done);
     if (dual_safe_expected && common == 0) code_fail("a COMMON_CAUSE code", "none");
   endfunction

@@ -47,6 +47,11 @@ module opk_tb_qch (
   bit          cmd_late_accept;
   bit          cmd_withdraw;
 
+  // QDENY raised in the exit handshake (QREQn high, QACCEPTn low) and held
+  // for exit_deny_cycles, past the rise of QACCEPTn if the exit ends first
+  bit          cmd_exit_deny;
+  int unsigned exit_deny_cycles;
+
   // Answer of a pending request held until commanded
   bit          hold_answer;
   bit          cmd_answer;
@@ -68,6 +73,7 @@ module opk_tb_qch (
   bit          powered;
   bit          forbidden;
   bit          changed;
+  bit          exit_deny;
   int unsigned since_change;
   int unsigned random_state;
 
@@ -96,6 +102,8 @@ module opk_tb_qch (
     cmd_late_deny = 0;
     cmd_late_accept = 0;
     cmd_withdraw = 0;
+    cmd_exit_deny = 0;
+    exit_deny_cycles = 0;
     hold_answer = 0;
     cmd_answer = 0;
     requests = 0;
@@ -182,6 +190,7 @@ module opk_tb_qch (
       powered <= 1'b1;
       forbidden <= 1'b0;
       changed <= 1'b0;
+      exit_deny <= 1'b0;
       since_change <= 0;
     end else begin
       cycle_now <= cycle_now + 1;
@@ -271,17 +280,36 @@ module opk_tb_qch (
             end
           end else if (!qreqn_i) begin
             state <= OPK_Q_STOPPED;
-          end else if (count >= answer_exit) begin
-            count <= 0;
-            accept_q <= 1'b1;
-            deny_q <= 1'b0;
-            changed <= 1'b0;
-            powered <= 1'b1;
-            exits <= exits + 1;
-            if (qactive_drop_at_run) qactive_level <= 1'b0;
-            state <= OPK_Q_RUN;
           end else begin
-            count <= count + 1;
+            if (cmd_exit_deny) begin
+              cmd_exit_deny <= 1'b0;
+              exit_deny <= 1'b1;
+              deny_q <= 1'b1;
+              drop_left <= exit_deny_cycles;
+            end else if (exit_deny && drop_left > 0) begin
+              drop_left <= drop_left - 1;
+            end else if (exit_deny) begin
+              exit_deny <= 1'b0;
+              deny_q <= 1'b0;
+            end
+            if (count >= answer_exit) begin
+              count <= 0;
+              accept_q <= 1'b1;
+              changed <= 1'b0;
+              powered <= 1'b1;
+              exits <= exits + 1;
+              // A deny still held leaves the channel in continue
+              if ((exit_deny && drop_left > 0) || cmd_exit_deny) begin
+                state <= OPK_Q_CONTINUE;
+              end else begin
+                deny_q <= 1'b0;
+                exit_deny <= 1'b0;
+                if (qactive_drop_at_run) qactive_level <= 1'b0;
+                state <= OPK_Q_RUN;
+              end
+            end else begin
+              count <= count + 1;
+            end
           end
         end
         OPK_Q_DENIED: begin
@@ -307,6 +335,14 @@ module opk_tb_qch (
             else begin
               deny_q <= 1'b0;
               forbidden <= 1'b0;
+              state <= OPK_Q_RUN;
+            end
+          end else if (exit_deny) begin
+            if (drop_left > 0) drop_left <= drop_left - 1;
+            else begin
+              deny_q <= 1'b0;
+              exit_deny <= 1'b0;
+              if (qactive_drop_at_run) qactive_level <= 1'b0;
               state <= OPK_Q_RUN;
             end
           end else if (!qreqn_i) begin

@@ -1921,6 +1921,7 @@ module opk_tb_top;
 `include "opk_tb_mode_power.svh"
 `include "opk_tb_dual_faults.svh"
 `include "opk_tb_power_loss.svh"
+`include "opk_tb_reset_cases.svh"
 
   // ==========================================================================
   // Run control

@@ -12,7 +12,7 @@ TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/
 TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_master_hold.svh \
   dv/tb/opk_tb_dual_top.svh dv/tb/opk_tb_rollback.svh dv/tb/opk_tb_mode_power.svh \
   dv/tb/opk_tb_dual_faults.svh dv/tb/opk_tb_self_test.svh dv/tb/opk_tb_throughput.svh \
-  dv/tb/opk_tb_power_loss.svh
+  dv/tb/opk_tb_power_loss.svh dv/tb/opk_tb_reset_cases.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_reg_sweep.svh dv/tb/opk_tb_lane_charges.svh \
   dv/tb/opk_tb_waivers.vlt
 TOP_COVERAGE_SCOPE := dv/coverage/coverage.vlt
@@ -108,7 +108,7 @@ TOP_PROTOCOL_CASES   := pc2 pc4 pc5 pc7 pc7b pc8 pc8b pc9 pc10 pc11 pc12 pc12b p
 TOP_DUAL_TESTS := dual_entry dual_exit dual_rejoin_qactive dual_deny_entry dual_deny_edge \
   dual_qch_random dual_two_writes dual_dev_load dual_bus_error perm_second \
   mode_resync mode_rollback mode_rejoin rollback_watchdog \
-  reset_dual reset_entry reset_rollback reset_rejoin reset_resync reset_close \
+  reset_dual reset_entry reset_rollback reset_rejoin reset_resync reset_close reset_start \
   $(foreach core,0 1 2,$(foreach stagger,0 1 2 3,perm_c$(core)_s$(stagger))) \
   $(foreach case,$(TOP_PROTOCOL_CASES),$(case)_s0 $(case)_s3)
 
@@ -129,18 +129,20 @@ TOP_MODE_TESTS := mode_round_trip mode_deny_write mode_deny_qactive mode_deny_co
   mode_write_copy mode_reset_tmr mode_reset_safe mode_reset_copy mode_reset_denied \
   $(foreach core,0 1 2,mode_perm_deny_c$(core)) \
   mode_rejoin_minstret mode_qch_late_deny mode_qch_late_accept mode_qch_withdraw mode_safe_status \
-  mode_qch_deny_copy \
+  mode_qch_deny_copy mode_qch_exit_deny \
   $(foreach test,mode_round_trip mode_deny_write mode_rollback_exit,$(test)_s0 $(test)_s3)
 TOP_DUAL_TESTS += $(TOP_MODE_TESTS)
 
 # Run state lost without a request: in TMR mode on each core, by QACCEPTn
 # falling or QDENY rising, at stagger 0 and 3 and past the resynchronization
 # watchdog; on a pair core in dual mode; with a second fault on another core;
-# and while another core is resynchronized
+# while another core is resynchronized; with a block reset in the
+# resynchronization that follows; and timed at bus slots of core 0
 TOP_POWER_TESTS := $(foreach core,0 1 2,power_loss_c$(core) power_loss_deny_c$(core)) \
   power_loss_c0_s0 power_loss_c2_s3 power_loss_deny_c1_s0 power_loss_deny_c1_s3 power_loss_long_c1 \
   power_loss_dual_c0 power_loss_dual_c1 power_loss_dual_deny_c1 power_loss_second_c0 \
-  power_loss_second_c2 power_loss_in_resync_c0 power_loss_in_resync_c1
+  power_loss_second_c2 power_loss_in_resync_c0 power_loss_in_resync_c1 \
+  power_loss_reset_c1 power_loss_reset_copy_c2 power_loss_open_c2_s3
 TOP_DUAL_TESTS += $(TOP_POWER_TESTS)
 TOP_ROLLBACK_SEEDS := 1 2
 
