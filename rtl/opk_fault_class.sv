@@ -141,6 +141,7 @@ module opk_fault_class
 
   logic                               safe_set;
   logic                               pair_rules_q;
+  logic                               class_clk;
 
   // ==========================================================================
   // Mode rules
@@ -159,13 +160,11 @@ module opk_fault_class
   assign tmr        = (mode_i == OPK_MODE_TMR) || (safe_mode && !pair_rules_q);
   assign dual       = (mode_i == OPK_MODE_DUAL) || (safe_mode && pair_rules_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pair_rules_q <= 1'b0;
-    end else if (!safe_mode && (pair_rules_q != (mode_i == OPK_MODE_DUAL))) begin
-      pair_rules_q <= (mode_i == OPK_MODE_DUAL);
-    end
-  end
+  logic pair_rules_change;
+  logic pair_rules_next;
+
+  assign pair_rules_change = !safe_mode && (pair_rules_q != (mode_i == OPK_MODE_DUAL));
+  assign pair_rules_next   = (pair_rules_q && safe_mode) || (!safe_mode && (mode_i == OPK_MODE_DUAL));
 
   // ==========================================================================
   // Report alignment
@@ -179,7 +178,7 @@ module opk_fault_class
   opk_vote_rpt_t [NumLanes-1:0] lane_rpt;
   opk_vote_rpt_t [RetLanes-1:0] ret_rpt_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge class_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ret_rpt_q <= '0;
     end else begin
@@ -318,7 +317,7 @@ module opk_fault_class
                 || named || pc_mismatch_i;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge class_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q <= '0;
     end else if (stage_d.any || stage_q.any) begin
@@ -336,7 +335,7 @@ module opk_fault_class
 
       assign charge = stage_q.any ? stage_q.charge[c][l] : '0;
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
+      always_ff @(posedge class_clk or negedge rst_ni) begin
         if (!rst_ni) begin
           counter_o[c][l] <= '0;
         end else if (cnt_clear_i) begin
@@ -372,7 +371,7 @@ module opk_fault_class
 
   assign leak = bucket_busy && (leak_period_i != '0) && (leak_timer_q >= (leak_period_i - 1'b1));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge class_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       leak_timer_q <= '0;
     end else if (!bucket_busy || leak_period_i == '0 || leak) begin
@@ -405,7 +404,7 @@ module opk_fault_class
     assign bucket_d[c] = (sum > (BucketW + SlotCountW)'(BucketMax)) ? BucketMax : sum[BucketW-1:0];
     assign reaches_threshold[c] = bucket_d[c] >= bucket_threshold_i;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge class_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         bucket_q[c] <= '0;
       end else if (bucket_d[c] != bucket_q[c]) begin
@@ -433,30 +432,22 @@ module opk_fault_class
     end
   end
 
-  for (genvar c = 0; c < NumCores; c++) begin : g_exclude
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        excluded_q[c] <= 1'b0;
-      end else if (stage_q.any && stage_q.charged[c] && !stage_q.mismatch) begin
-        excluded_q[c] <= 1'b1;
-      end else if (readmit_i[c] && !permanent_q[c] && excluded_q[c]) begin
-        excluded_q[c] <= 1'b0;
-      end
-    end
+  logic [NumCores-1:0] excluded_next;
+  logic [NumCores-1:0] permanent_next;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        permanent_q[c] <= 1'b0;
-      end else if (decide && decide_permanent && (decide_core == CoreIdxW'(c))) begin
-        permanent_q[c] <= 1'b1;
-      end
-    end
+  // A charge excludes the core, a readmission of a core that is not
+  // permanent takes it back
+  for (genvar c = 0; c < NumCores; c++) begin : g_exclude
+    assign excluded_next[c] = (stage_q.any && stage_q.charged[c] && !stage_q.mismatch)
+                           || (excluded_q[c] && !(readmit_i[c] && !permanent_q[c]));
+    assign permanent_next[c] = permanent_q[c]
+                            || (decide && decide_permanent && (decide_core == CoreIdxW'(c)));
   end
 
   assign excluded_o  = excluded_q;
   assign permanent_o = permanent_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge class_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       resync_req_o  <= 1'b0;
       resync_core_o <= OpkCoreNone;
@@ -489,7 +480,7 @@ module opk_fault_class
   assign pair_over     = pair_charge && (pair_bucket_d >= pair_threshold_i);
   assign pair_bucket_o = pair_bucket_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge class_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_bucket_q <= '0;
     end else if (pair_bucket_d != pair_bucket_q) begin
@@ -497,37 +488,16 @@ module opk_fault_class
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rollback_pending_q <= 1'b0;
-    end else if (rollback) begin
-      rollback_pending_q <= 1'b1;
-    end else if ((rollback_done_i || mode_i != OPK_MODE_DUAL) && rollback_pending_q) begin
-      rollback_pending_q <= 1'b0;
-    end
-  end
+  logic rollback_pending_next;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rollback_req_o <= 1'b0;
-    end else if (rollback_req_o != rollback) begin
-      rollback_req_o <= rollback;
-    end
-  end
+  assign rollback_pending_next = rollback
+                              || (rollback_pending_q && !(rollback_done_i || mode_i != OPK_MODE_DUAL));
 
   // ==========================================================================
   // Stage 2: safe state
   // ==========================================================================
 
   assign safe_set = (stage_q.any && (stage_q.common || stage_q.ecc_uncorr)) || pair_over;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      safe_q <= 1'b0;
-    end else if (safe_set && !safe_q) begin
-      safe_q <= 1'b1;
-    end
-  end
 
   assign safe_req_o = safe_q;
 
@@ -598,7 +568,7 @@ module opk_fault_class
   logic            [NumSources-1:0] raised_q;
   opk_fault_code_t [NumSources-1:0] raised_code_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge class_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       raised_q <= '0;
     end else if ((source_valid != '0) || (raised_q != '0)) begin
@@ -607,7 +577,7 @@ module opk_fault_class
   end
 
   for (genvar s = 0; s < NumSources; s++) begin : g_raised
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge class_clk) begin
       if (source_valid[s]) begin
         raised_code_q[s] <= source_code[s];
       end
@@ -668,14 +638,14 @@ module opk_fault_class
   end
 
   for (genvar e = 0; e < QueueDepth; e++) begin : g_slot
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge class_clk) begin
       if (slot_write[e]) begin
         queue_q[e] <= slot_code[e];
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge class_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q  <= '0;
       count_q <= '0;
@@ -692,7 +662,7 @@ module opk_fault_class
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge class_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_count_o <= '0;
     end else if ((drop_count != '0) || (drop_count_o != '0)) begin
@@ -700,19 +670,77 @@ module opk_fault_class
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_valid_o <= 1'b0;
-    end else if (fault_valid_o != (total != '0)) begin
-      fault_valid_o <= (total != '0);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge class_clk) begin
     if (total != '0) begin
       fault_code_o <= leaving_code;
     end
   end
+
+  // ==========================================================================
+  // Decision flags
+  // ==========================================================================
+
+  // The single-bit flags share one enable, so that they sit behind one clock
+  // gate. The enable is taken from the stage register and the flags rather
+  // than from the decisions, to keep it off the bucket and threshold paths.
+  logic flag_load;
+
+  assign flag_load = stage_q.any || (readmit_i != '0) || rollback_req_o || rollback_pending_q
+                  || fault_valid_o || (raised_q != '0) || (count_q != '0) || pair_rules_change;
+
+  always_ff @(posedge class_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excluded_q         <= '0;
+      permanent_q        <= '0;
+      safe_q             <= 1'b0;
+      rollback_pending_q <= 1'b0;
+      rollback_req_o     <= 1'b0;
+      fault_valid_o      <= 1'b0;
+      pair_rules_q       <= 1'b0;
+    end else if (flag_load) begin
+      excluded_q         <= excluded_next;
+      permanent_q        <= permanent_next;
+      safe_q             <= safe_q || safe_set;
+      rollback_pending_q <= rollback_pending_next;
+      rollback_req_o     <= rollback;
+      fault_valid_o      <= (total != '0);
+      pair_rules_q       <= pair_rules_next;
+    end
+  end
+
+  // ==========================================================================
+  // Group clock gate
+  // ==========================================================================
+
+  // Every register of the unit sits behind this gate. It opens for a report,
+  // a late pulse, a code or a control input on its way in, and while any
+  // stage, bucket, timer, request or queue still holds state. It also opens
+  // during reset, which a simulator applies only at a clock edge when the
+  // reset is low from the start.
+  logic class_clk_en;
+
+  always_comb begin
+    class_clk_en = (late_r_i != '0) || (late_b_i != '0) || ecc_corr_i || ecc_uncorr_i
+                || pc_mismatch_i || seq_fault_valid_i || bus_fault_valid_i || cnt_clear_i
+                || (readmit_i != '0) || pair_rules_change;
+    for (int l = 0; l < NumLanes; l++) begin
+      class_clk_en = class_clk_en || (opk_lane_present(Cfg, l) && rpt_i[l].valid);
+    end
+    for (int l = 0; l < RetLanes; l++) begin
+      class_clk_en = class_clk_en || (opk_lane_present(Cfg, l) && ret_rpt_q[l].valid);
+    end
+    class_clk_en = class_clk_en || stage_q.any || bucket_busy || (leak_timer_q != '0)
+                || resync_req_o || perm_req_o || rollback_req_o || rollback_pending_q
+                || (raised_q != '0) || (count_q != '0) || (drop_count_o != '0) || fault_valid_o
+                || !rst_ni;
+  end
+
+  opk_clock_gate u_class_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (class_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (class_clk)
+  );
 
   // ==========================================================================
   // Idle
@@ -794,6 +822,14 @@ module opk_fault_class
       ));
     end
   end
+
+  // Nothing of the unit changes while its group gate is closed
+  a_gate_closed_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !class_clk_en |-> !stage_d.any && (bucket_d == bucket_q) && (pair_bucket_d == pair_bucket_q)
+      && (source_valid == '0) && (excluded_next == excluded_q) && (permanent_next == permanent_q)
+      && (pair_rules_next == pair_rules_q) && (rollback_pending_next == rollback_pending_q)
+      && (rollback == rollback_req_o) && (safe_q || !safe_set));
 
   a_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= QueueCountW'(QueueDepth));

@@ -10,10 +10,11 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS opk_pkg.sv opk_fault_class.sv opk_fc_formal.sv --top opk_fc_formal
+read_slang -D SYNTHESIS -D FORMAL opk_pkg.sv opk_clock_gate.sv opk_fault_class.sv opk_fc_formal.sv --top opk_fc_formal
 prep -top opk_fc_formal
 
 [files]
 rtl/opk_pkg.sv
+rtl/opk_clock_gate.sv
 rtl/opk_fault_class.sv
 dv/formal/fault_class/opk_fc_formal.sv

@@ -6,7 +6,7 @@ BUILD ?= build
 
 FAULT_CLASS_DIR  := dv/unit/fault_class
 FAULT_CLASS_OUT  := $(BUILD)/unit_fault_class
-FAULT_CLASS_SRC  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_fault_class.sv \
+FAULT_CLASS_SRC  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_clock_gate.sv $(RTL_DIR)/opk_fault_class.sv \
                     $(FAULT_CLASS_DIR)/tb_fault_class.sv
 FAULT_CLASS_SEEDS ?= 1 2 3 4 5 6 7 8
 
