@@ -96,6 +96,11 @@ module opk_err_sig
   logic [NumLanes-1:0]                test_miss;
   logic [NumLanes-1:0][ CoreIdxW-1:0] test_core;
   logic [NumLanes-1:0][FirstBitW-1:0] test_bit;
+  logic [NumLanes-1:0]                lane_request;
+  logic [NumLanes-1:0]                lane_timing;
+  logic                               walk_clk;
+  logic                               timer_clk;
+  logic                               err_clk;
 
   assign test_enable = (self_test_rate_i != '0) && !safe_q;
 
@@ -128,7 +133,7 @@ module opk_err_sig
       assign test_miss[l] = tested && !st_rpt_i[l].self_test_ok && !safe_q;
 
       // Request after the rate in cycles without one
-      always_ff @(posedge clk_i or negedge rst_ni) begin
+      always_ff @(posedge walk_clk or negedge rst_ni) begin
         if (!rst_ni) begin
           request_q <= 1'b0;
         end else if (!test_enable || served || raise) begin
@@ -136,7 +141,7 @@ module opk_err_sig
         end
       end
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
+      always_ff @(posedge timer_clk or negedge rst_ni) begin
         if (!rst_ni) begin
           timer_q <= '0;
         end else if (!test_enable || request_q || raise) begin
@@ -149,7 +154,7 @@ module opk_err_sig
       end
 
       // Walk over every bit, then over every core
-      always_ff @(posedge clk_i or negedge rst_ni) begin
+      always_ff @(posedge walk_clk or negedge rst_ni) begin
         if (!rst_ni) begin
           core_q <= '0;
           bit_q  <= '0;
@@ -164,7 +169,7 @@ module opk_err_sig
       end
 
       // Passed positions, wrapping so that software keeps seeing progress
-      always_ff @(posedge clk_i or negedge rst_ni) begin
+      always_ff @(posedge walk_clk or negedge rst_ni) begin
         if (!rst_ni) begin
           passed_q <= '0;
         end else if (served) begin
@@ -172,6 +177,8 @@ module opk_err_sig
         end
       end
 
+      assign lane_request[l]       = request_q;
+      assign lane_timing[l]        = timer_q != '0;
       assign st_req_o[l].valid     = request_q;
       assign st_req_o[l].core      = core_q;
       assign st_req_o[l].bit_index = bit_q;
@@ -222,13 +229,15 @@ module opk_err_sig
 `endif
     end else begin : g_absent
       // The absent lane has no voter behind it
-      assign st_req_o[l]    = '0;
-      assign test_miss[l]   = 1'b0;
-      assign test_core[l]   = '0;
-      assign test_bit[l]    = '0;
-      assign st_core_o[l]   = '0;
-      assign st_bit_o[l]    = '0;
-      assign st_passed_o[l] = '0;
+      assign st_req_o[l]     = '0;
+      assign lane_request[l] = 1'b0;
+      assign lane_timing[l]  = 1'b0;
+      assign test_miss[l]    = 1'b0;
+      assign test_core[l]    = '0;
+      assign test_bit[l]     = '0;
+      assign st_core_o[l]    = '0;
+      assign st_bit_o[l]     = '0;
+      assign st_passed_o[l]  = '0;
 
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_report;
@@ -236,6 +245,29 @@ module opk_err_sig
       /* verilator lint_on UNUSEDSIGNAL */
     end
   end
+
+  // Group gates of the walk and the timers. A held request, a running timer
+  // or an enabled test opens them, and so does reset, which a simulator
+  // applies only at a clock edge when it is low from the start.
+  logic walk_clk_en;
+  logic timer_clk_en;
+
+  assign walk_clk_en  = test_enable || (lane_request != '0) || !rst_ni;
+  assign timer_clk_en = test_enable || (lane_timing != '0) || !rst_ni;
+
+  opk_clock_gate u_walk_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (walk_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (walk_clk)
+  );
+
+  opk_clock_gate u_timer_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (timer_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (timer_clk)
+  );
 
   // Lowest missing lane names the code
   logic            test_fail;
@@ -259,7 +291,7 @@ module opk_err_sig
   logic st_fail_q;
   logic flag_load;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge err_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       st_fail_q <= 1'b0;
     end else if (flag_load) begin
@@ -328,7 +360,7 @@ module opk_err_sig
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge err_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
     end else if (push_count != '0) begin
@@ -336,7 +368,7 @@ module opk_err_sig
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge err_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_ptr_q <= '0;
     end else if (pop) begin
@@ -351,7 +383,7 @@ module opk_err_sig
   assign fifo_clk_en = fault_valid_i || internal_valid;
 
   opk_clock_gate u_fifo_clock_gate (
-      .clk_i    (clk_i),
+      .clk_i    (err_clk),
       .en_i     (fifo_clk_en),
       .test_en_i(1'b0),
       .clk_o    (fifo_clk)
@@ -388,7 +420,7 @@ module opk_err_sig
   assign parity_pending_d   = parity_rise || (parity_pending_q && !parity_push);
   assign test_pending_d     = test_fail || (test_pending_q && !test_push);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge err_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       overflow_pending_q <= 1'b0;
       parity_seen_q      <= 1'b0;
@@ -402,7 +434,7 @@ module opk_err_sig
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge err_clk) begin
     if (test_fail && (!test_pending_q || test_push)) begin
       test_pending_code_q <= test_code;
     end
@@ -415,7 +447,7 @@ module opk_err_sig
   assign lost_sum = (CounterW + 2)'(lost_q) + (CounterW + 2)'(class_lost_i)
                   + (CounterW + 2)'(event_lost) + (CounterW + 2)'(test_lost);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge err_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_q <= '0;
     end else if (any_lost) begin
@@ -447,7 +479,7 @@ module opk_err_sig
     fault_set_d[OPK_FAULT_OVERFLOW]   = event_onehot[OPK_FAULT_OVERFLOW] || any_lost;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge err_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_set_q <= '0;
     end else if ((fault_set_d != '0) || (fault_set_q != '0)) begin
@@ -470,7 +502,7 @@ module opk_err_sig
   assign safe_d     = safe_q || safe_req_i || parity_error_i || test_fail;
   assign signaled_d = signaled_q || safe_d || ((fault_set_d & signal_mask_i) != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge err_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       safe_q     <= 1'b0;
       signaled_q <= 1'b0;
@@ -486,6 +518,21 @@ module opk_err_sig
                   || (parity_seen_d != parity_seen_q) || (parity_pending_d != parity_pending_q)
                   || (test_pending_d != test_pending_q) || (safe_d != safe_q)
                   || (signaled_d != signaled_q);
+
+  // Group gate of the FIFO, the flags and the status. It opens for a code or
+  // a flag change on its way in, while codes wait and while a status bit is
+  // set, and during reset.
+  logic err_clk_en;
+
+  assign err_clk_en = fault_valid_i || internal_valid || fcu_valid_o || flag_load || test_fail
+                   || class_lost || (fault_set_q != '0) || !rst_ni;
+
+  opk_clock_gate u_err_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (err_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (err_clk)
+  );
 
   // Both lines low once signaled, a level that no healthy cycle produces
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -555,6 +602,11 @@ module opk_err_sig
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fcu_valid_o |-> tag_q[read_ptr_q[FifoIdxW-1:0]] == pop_total_q)
   else $error("opk_err_sig: fault code out of order");
+
+  // Nothing behind the status gate changes while it is closed
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !err_clk_en |-> push_count == '0 && !any_lost && fault_set_d == fault_set_q)
+  else $error("opk_err_sig: status gate closed on a change");
 
   // Error pair
   assert property (@(posedge clk_i) disable iff (!rst_ni) !signaled_q |-> err_p_o != err_n_o)
