@@ -321,12 +321,13 @@ module opk_cfg_regs
   // Access phase
   // ==========================================================================
 
+  logic      cfg_clk;
   logic      slave_error_q;
   data_t     read_data_q;
   reg_mask_t write_select_q;
   reg_mask_t write_enable;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cfg_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q      <= 1'b0;
       slave_error_q  <= 1'b0;
@@ -338,7 +339,7 @@ module opk_cfg_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cfg_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       read_data_q <= '0;
     end else if (decode) begin
@@ -402,7 +403,7 @@ module opk_cfg_regs
   assign lock_next    = (ctrl_q.lock & !small_select[RegLock])
                       | (ctrl_write.lock & small_select[RegLock]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cfg_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_q   <= OpkCtrlReset;
       parity_q <= ParityReset;
@@ -461,7 +462,7 @@ module opk_cfg_regs
   // MODE write, in the first cycle that shows the new value
   logic mode_wr_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cfg_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_wr_q <= 1'b0;
     end else if (small_load) begin
@@ -479,7 +480,7 @@ module opk_cfg_regs
   assign parity_mismatch = parity_of(ctrl_q) ^ parity_q;
   assign parity_error_d  = parity_error_q || (parity_mismatch != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cfg_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       parity_error_q <= 1'b0;
     end else if (small_load) begin
@@ -503,7 +504,7 @@ module opk_cfg_regs
   assign counter_clear_d = decode && apb_pwrite_i && !slave_error
                         && write_target[RegCounterClear] && apb_pwdata_i[0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cfg_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       counter_clear_q <= 1'b0;
     end else if (small_load) begin
@@ -521,13 +522,35 @@ module opk_cfg_regs
   // A kind set in the cycle of its clear stays set
   assign fault_clear = write_enable[RegFaultStatus] ? apb_pwdata_i[NumFaultKinds-1:0] : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cfg_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_status_q <= '0;
     end else if ((fault_set_i != '0) || (fault_clear != '0)) begin
       fault_status_q <= (fault_status_q & ~fault_clear) | fault_set_i;
     end
   end
+
+  // ==========================================================================
+  // Group clock gate
+  // ==========================================================================
+
+  // Every register of the unit sits behind this gate. It opens for an APB
+  // transfer, the cycle after a MODE write or a clear, a parity mismatch not
+  // yet flagged and a fault kind being set. It also opens during reset,
+  // which a simulator applies only at a clock edge when it is low from the
+  // start.
+  logic cfg_clk_en;
+
+  assign cfg_clk_en = apb_psel_i || pending_q || mode_wr_q || counter_clear_q
+                   || ((parity_mismatch != '0) && !parity_error_q) || (fault_set_i != '0)
+                   || !rst_ni;
+
+  opk_clock_gate u_cfg_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (cfg_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (cfg_clk)
+  );
 
   // ==========================================================================
   // Unused inputs

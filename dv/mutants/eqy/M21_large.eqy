@@ -8,11 +8,11 @@
 # are the decode terms that mask it, so that the proof sees them together.
 
 [gold]
-read_slang -D SYNTHESIS -f @GOLD@ --top opk_cfg_regs -G Cfg=opk_pkg::OpkCfgLarge
+read_slang -D SYNTHESIS -D FORMAL -f @GOLD@ --top opk_cfg_regs -G Cfg=opk_pkg::OpkCfgLarge
 prep -top opk_cfg_regs
 
 [gate]
-read_slang -D SYNTHESIS -f @GATE@ --top opk_cfg_regs -G Cfg=opk_pkg::OpkCfgLarge
+read_slang -D SYNTHESIS -D FORMAL -f @GATE@ --top opk_cfg_regs -G Cfg=opk_pkg::OpkCfgLarge
 prep -top opk_cfg_regs
 
 [match opk_cfg_regs]

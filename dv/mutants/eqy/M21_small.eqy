@@ -10,11 +10,11 @@
 # decode terms that mask it are not match points.
 
 [gold]
-read_slang -D SYNTHESIS -f @GOLD@ dv/mutants/eqy/opk_cfg_regs_tied.sv --top opk_cfg_regs_tied
+read_slang -D SYNTHESIS -D FORMAL -f @GOLD@ dv/mutants/eqy/opk_cfg_regs_tied.sv --top opk_cfg_regs_tied
 prep -top opk_cfg_regs_tied -flatten
 
 [gate]
-read_slang -D SYNTHESIS -f @GATE@ dv/mutants/eqy/opk_cfg_regs_tied.sv --top opk_cfg_regs_tied
+read_slang -D SYNTHESIS -D FORMAL -f @GATE@ dv/mutants/eqy/opk_cfg_regs_tied.sv --top opk_cfg_regs_tied
 prep -top opk_cfg_regs_tied -flatten
 
 [match opk_cfg_regs_tied]

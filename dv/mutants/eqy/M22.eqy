@@ -3,11 +3,11 @@
 # ============================================================================
 
 [gold]
-read_slang -D SYNTHESIS -f @GOLD@ --top opk_cfg_regs -G Cfg=opk_pkg::@CFG@
+read_slang -D SYNTHESIS -D FORMAL -f @GOLD@ --top opk_cfg_regs -G Cfg=opk_pkg::@CFG@
 prep -top opk_cfg_regs
 
 [gate]
-read_slang -D SYNTHESIS -f @GATE@ --top opk_cfg_regs -G Cfg=opk_pkg::@CFG@
+read_slang -D SYNTHESIS -D FORMAL -f @GATE@ --top opk_cfg_regs -G Cfg=opk_pkg::@CFG@
 prep -top opk_cfg_regs
 
 [strategy sat]

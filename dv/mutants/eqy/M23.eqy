@@ -7,11 +7,11 @@
 # match points and proved by induction together with the check.
 
 [gold]
-read_slang -D SYNTHESIS -f @GOLD@ --top opk_cfg_regs -G Cfg=opk_pkg::@CFG@
+read_slang -D SYNTHESIS -D FORMAL -f @GOLD@ --top opk_cfg_regs -G Cfg=opk_pkg::@CFG@
 prep -top opk_cfg_regs
 
 [gate]
-read_slang -D SYNTHESIS -f @GATE@ --top opk_cfg_regs -G Cfg=opk_pkg::@CFG@
+read_slang -D SYNTHESIS -D FORMAL -f @GATE@ --top opk_cfg_regs -G Cfg=opk_pkg::@CFG@
 prep -top opk_cfg_regs
 
 [match opk_cfg_regs]
