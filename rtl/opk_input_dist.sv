@@ -158,14 +158,26 @@ module opk_input_dist
 
   // Reset release leaves a flop so that the core reset never glitches
   logic [NumCores-1:0] run_q;
+  logic [NumCores-1:0] run_change;
   logic [NumCores-1:0] live;
+  logic                run_clk;
+
+  // The three flops are too few for a synthesized gate, so an explicit one
+  // stops their clock while no core reset changes
+  opk_clock_gate u_run_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (run_change != '0),
+      .test_en_i(1'b0),
+      .clk_o    (run_clk)
+  );
 
   for (genvar c = 0; c < NumCores; c++) begin : g_run
     logic run_d;
 
-    assign run_d = view[c].run[c] & run_mask_i[c];
+    assign run_d         = view[c].run[c] & run_mask_i[c];
+    assign run_change[c] = run_d != run_q[c];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge run_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         run_q[c] <= 1'b0;
       end else if (run_d != run_q[c]) begin

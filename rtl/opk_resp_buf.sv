@@ -112,6 +112,10 @@ module opk_resp_buf
   logic  [NumCores-1:0] holder;
   logic  [NumCores-1:0] late_q;
 
+  // Pointers, counters and flags, on the control group gate below
+  logic                 control_clk_en;
+  logic                 control_clk;
+
   assign m_ready_o = ready_q;
   assign write     = m_valid_i & ready_q & (|holder);  // discarded with no holder
 
@@ -136,7 +140,7 @@ module opk_resp_buf
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge control_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= '0;
     end else if (write) begin
@@ -144,7 +148,7 @@ module opk_resp_buf
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge control_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       arrive_q <= 1'b0;
     end else if (arrive_q != write) begin
@@ -161,6 +165,7 @@ module opk_resp_buf
   ptr_t [NumCores-1:0] visible_q;
   ptr_t [NumCores-1:0] read_q;
   logic [NumCores-1:0] take;
+  logic [NumCores-1:0] read_change;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
     ptr_t visible_d;
@@ -188,7 +193,7 @@ module opk_resp_buf
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge control_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         visible_q[c] <= '0;
       end else if (arrive_i[c]) begin
@@ -196,7 +201,9 @@ module opk_resp_buf
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    assign read_change[c] = read_d != read_q[c];
+
+    always_ff @(posedge control_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         read_q[c] <= '0;
       end else if (read_d != read_q[c]) begin
@@ -228,7 +235,7 @@ module opk_resp_buf
 
   assign ready_d = write ? (occupancy < (IdxW + 1)'(Entries - 1)) : (occupancy < (IdxW + 1)'(Entries));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge control_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
     end else if (ready_d != ready_q) begin
@@ -253,11 +260,14 @@ module opk_resp_buf
   logic   [HistDepth-1:0] step_q;
   logic                   step;
   logic   [ NumCores-1:0] late_now;
+  logic   [ NumCores-1:0] aligned_change;
 
   assign judge = (&holder) & (&live_i);
 
   for (genvar c = 0; c < NumCores; c++) begin : g_aligned
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    assign aligned_change[c] = judge ? take_aligned_i[c] : (aligned_q[c] != '0);
+
+    always_ff @(posedge control_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         aligned_q[c] <= '0;
       end else if (!judge) begin
@@ -273,7 +283,7 @@ module opk_resp_buf
   assign median = count_median(aligned_q[0], aligned_q[1], aligned_q[2]);
   assign step   = judge & (median != median_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge control_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       median_q <= '0;
       step_q   <= '0;
@@ -294,7 +304,7 @@ module opk_resp_buf
   for (genvar c = 0; c < NumCores; c++) begin : g_late
     assign late_now[c] = judge & count_ahead(due_q, aligned_q[c]);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge control_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         late_q[c] <= 1'b0;
       end else if (!live_i[c]) begin
@@ -306,7 +316,7 @@ module opk_resp_buf
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge control_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         late_o[c] <= 1'b0;
       end else if (late_o[c] != late_now[c]) begin
@@ -314,6 +324,32 @@ module opk_resp_buf
       end
     end
   end
+
+  // ==========================================================================
+  // Control group gate
+  // ==========================================================================
+
+  // One gate ahead of the gates of every register outside the entries. It
+  // opens on a beat written, an arrival, a pointer, count or flag about to
+  // change, so the late flags, ready and arrival strobe, which are single
+  // flops with enables of their own, stop with it while idle.
+  logic [NumCores-1:0] late_change;
+  logic                median_change;
+
+  assign late_change   = (~live_i & late_q) | late_now | (late_o ^ late_now);
+  assign median_change = judge ? (step || (step_q != '0))
+                               : ((median_q != '0) || (step_q != '0) || (due_q != '0));
+
+  assign control_clk_en = write || (arrive_q != write) || (ready_d != ready_q) || (arrive_i != '0)
+                       || (read_change != '0) || (aligned_change != '0) || median_change
+                       || (late_change != '0);
+
+  opk_clock_gate u_control_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (control_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (control_clk)
+  );
 
   // ==========================================================================
   // Assertions
@@ -390,6 +426,16 @@ module opk_resp_buf
     a_late_holds :
     assert property (@(posedge clk_i) disable iff (!rst_ni) late_q[c] |-> !holder[c]);
   end
+
+  // The control gate is open for every write behind it
+  a_control_gate_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write || (arrive_q != write) || (arrive_i != '0) || (read_change != '0)
+      || (ready_d != ready_q) || (aligned_change != '0)
+      || (judge && (step || (step_q != '0)))
+      || (!judge && ((median_q != '0) || (step_q != '0) || (due_q != '0)))
+      || ((~live_i & late_q) != '0) || ((live_i & late_now) != '0) || (late_o != late_now)
+      |-> control_clk_en);
 
   a_one_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(late_now));
