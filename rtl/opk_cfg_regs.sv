@@ -536,14 +536,11 @@ module opk_cfg_regs
 
   // Every register of the unit sits behind this gate. It opens for an APB
   // transfer, the cycle after a MODE write or a clear, a parity mismatch not
-  // yet flagged and a fault kind being set. It also opens during reset,
-  // which a simulator applies only at a clock edge when it is low from the
-  // start.
+  // yet flagged and a fault kind being set.
   logic cfg_clk_en;
 
   assign cfg_clk_en = apb_psel_i || pending_q || mode_wr_q || counter_clear_q
-                   || ((parity_mismatch != '0) && !parity_error_q) || (fault_set_i != '0)
-                   || !rst_ni;
+                   || ((parity_mismatch != '0) && !parity_error_q) || (fault_set_i != '0);
 
   opk_clock_gate u_cfg_clock_gate (
       .clk_i    (clk_i),

@@ -247,13 +247,12 @@ module opk_err_sig
   end
 
   // Group gates of the walk and the timers. A held request, a running timer
-  // or an enabled test opens them, and so does reset, which a simulator
-  // applies only at a clock edge when it is low from the start.
+  // or an enabled test opens them.
   logic walk_clk_en;
   logic timer_clk_en;
 
-  assign walk_clk_en  = test_enable || (lane_request != '0) || !rst_ni;
-  assign timer_clk_en = test_enable || (lane_timing != '0) || !rst_ni;
+  assign walk_clk_en  = test_enable || (lane_request != '0);
+  assign timer_clk_en = test_enable || (lane_timing != '0);
 
   opk_clock_gate u_walk_clock_gate (
       .clk_i    (clk_i),
@@ -512,6 +511,19 @@ module opk_err_sig
     end
   end
 
+  // The safe state leaves the unit from a copy of safe_q, so that the loads
+  // inside the unit do not slow the vote mask of the mode and power manager.
+  // keep stops synthesis from merging the two flops.
+  (* keep *) logic safe_out_q;
+
+  always_ff @(posedge err_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_out_q <= 1'b0;
+    end else if (flag_load) begin
+      safe_out_q <= safe_d;
+    end
+  end
+
   // The single-bit flags share one enable, high only when one of them
   // changes, so that they sit behind one clock gate
   assign flag_load = (test_fail != st_fail_q) || (overflow_pending_d != overflow_pending_q)
@@ -521,11 +533,11 @@ module opk_err_sig
 
   // Group gate of the FIFO, the flags and the status. It opens for a code or
   // a flag change on its way in, while codes wait and while a status bit is
-  // set, and during reset.
+  // set.
   logic err_clk_en;
 
   assign err_clk_en = fault_valid_i || internal_valid || fcu_valid_o || flag_load || test_fail
-                   || class_lost || (fault_set_q != '0) || !rst_ni;
+                   || class_lost || (fault_set_q != '0);
 
   opk_clock_gate u_err_clock_gate (
       .clk_i    (clk_i),
@@ -547,7 +559,7 @@ module opk_err_sig
 
   assign err_p_o      = err_p_q;
   assign err_n_o      = err_n_q;
-  assign safe_state_o = safe_q;
+  assign safe_state_o = safe_out_q;
 
   // ==========================================================================
   // Assertions

@@ -714,9 +714,7 @@ module opk_fault_class
 
   // Every register of the unit sits behind this gate. It opens for a report,
   // a late pulse, a code or a control input on its way in, and while any
-  // stage, bucket, timer, request or queue still holds state. It also opens
-  // during reset, which a simulator applies only at a clock edge when the
-  // reset is low from the start.
+  // stage, bucket, timer, request or queue still holds state.
   logic class_clk_en;
 
   always_comb begin
@@ -731,8 +729,7 @@ module opk_fault_class
     end
     class_clk_en = class_clk_en || stage_q.any || bucket_busy || (leak_timer_q != '0)
                 || resync_req_o || perm_req_o || rollback_req_o || rollback_pending_q
-                || (raised_q != '0) || (count_q != '0) || (drop_count_o != '0) || fault_valid_o
-                || !rst_ni;
+                || (raised_q != '0) || (count_q != '0) || (drop_count_o != '0) || fault_valid_o;
   end
 
   opk_clock_gate u_class_clock_gate (

@@ -614,15 +614,13 @@ module opk_resync
   // ==========================================================================
 
   // The step state, its flags and pulses share one enable that is high when
-  // one of them changes. The quiet count takes its own terms, which are
-  // shorter on the path from the bus to the count.
+  // one of them changes
   assign step_load = (state_d != state_q) || ((pass_boundary && wait_any) != capture_q)
                   || (checkpoint != close_q) || (checkpoint != release_q)
                   || (discard != discard_q) || ((rollback_take || rollback_rel) != rollback_q)
                   || (rel_start != rel_q) || (finish != done_q) || (copying_d != copying_q)
                   || (copied_d != copied_q) || (stop_d != stop_q) || (wd_on_d != wd_on_q)
-                  || (ack_count_d != ack_count_q) || line_event
-                  || (quiet_q != QuietW'(QuietCycles));
+                  || (ack_count_d != ack_count_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -639,7 +637,6 @@ module opk_resync
       stop_q      <= 1'b0;
       wd_on_q     <= 1'b0;
       ack_count_q <= '0;
-      quiet_q     <= '0;
     end else if (step_load) begin
       state_q     <= state_d;
       capture_q   <= pass_boundary && wait_any;
@@ -654,7 +651,17 @@ module opk_resync
       stop_q      <= stop_d;
       wd_on_q     <= wd_on_d;
       ack_count_q <= ack_count_d;
-      quiet_q     <= quiet_d;
+    end
+  end
+
+  // The quiet count stays out of the step group. Its line event comes late
+  // from the bus, and as a group enable it would have to meet the setup time
+  // of a clock gate. Its three flops keep a hold mux instead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else if (line_event || (quiet_q != QuietW'(QuietCycles))) begin
+      quiet_q <= quiet_d;
     end
   end
 

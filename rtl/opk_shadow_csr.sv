@@ -220,18 +220,17 @@ module opk_shadow_csr
   // Words
   // --------------------------------------------------------------------------
 
-  // One gate ahead of the word gates, open for any use of a word and during
-  // reset, which a simulator applies only at a clock edge when it is low from
-  // the start. mcycle steps in every cycle while the cores run, so it takes
-  // the clock directly.
+  // One gate ahead of the word gates, open for any use of a word. mcycle
+  // steps in every cycle while the cores run, so it takes the clock directly.
+  // The reset is asynchronous and needs no clock, so it is kept out of the
+  // enable.
   localparam logic [NumWords-1:0] CycleWord = NumWords'(1) << OPK_CSR_MCYCLE;
 
   logic words_clk_en;
   logic words_clk;
   logic priv_we;
 
-  assign words_clk_en = ((word_we & ~CycleWord) != '0) | priv_we | close_i | rollback_i | read_i
-                      | ~rst_ni;
+  assign words_clk_en = ((word_we & ~CycleWord) != '0) | priv_we | close_i | rollback_i | read_i;
 
   opk_clock_gate u_words_clock_gate (
       .clk_i    (clk_i),

@@ -134,12 +134,11 @@ module opk_shadow_reg_flags
   end
 
   // One gate ahead of the per-register gates, open for any write, close,
-  // rollback or read. It also opens during reset, because a simulator applies
-  // an asynchronous reset that is low from the start only at a clock edge.
+  // rollback or read
   logic flags_clk_en;
   logic flags_clk;
 
-  assign flags_clk_en = (we_i != '0) | close_i | rollback_i | read_i | ~rst_ni;
+  assign flags_clk_en = (we_i != '0) | close_i | rollback_i | read_i;
 
   opk_clock_gate u_flags_clock_gate (
       .clk_i    (clk_i),

@@ -822,6 +822,9 @@ module tb_fault_class
     void'($urandom(case_seed));
     case_errors = 0;
     case_count++;
+    // Falling reset edge, also for the flops behind the closed group gate
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     st.mode = OPK_MODE_TMR;
     st.mask = '1;

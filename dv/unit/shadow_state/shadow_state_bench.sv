@@ -516,8 +516,12 @@ module shadow_state_bench
     repeat (n) step(stim_idle(), read_none());
   endtask
 
+  // Reset rises for 1 ps first, so that every flop with an asynchronous reset
+  // sees a falling edge, also behind a closed clock gate
   task automatic enter_reset();
     engine_on = 1'b0;
+    rst_ni = 1'b1;
+    #1;
     rst_ni = 1'b0;
     drive_idle();
     dual_mode   = 1'b0;
