@@ -1293,10 +1293,23 @@ mode_safe_status         Safe state from the pair bucket while the entry's quies
                          state, a deny that arrives there (deny bit and QCH_DENY), and
                          a MODE write of TMR that starts no rejoin (result
                          ``NAME_safe_status``)
+mode_qch_exit_deny       QDENY rises on core 2 20 cycles into the 200-cycle exit
+                         handshake of a rejoin by a MODE write and stays high for 400
+                         cycles, past the rise of QACCEPTn. Core 2 must stay in reset
+                         and out of the vote mask with no deny bit, the mode must stay
+                         dual until QDENY falls, and the rejoin must then complete
+                         with one exit handshake and no QCH_DENY code
 =======================  ==============================================================
 
 The reset_close test resets the block two cycles after an epoch close has
 halted the leading pair core.
+
+The reset_start test holds the three power domains stopped for 40, 55 and 47
+cycles after every reset. It resets the block in mid-traffic and then inside
+each of the next three start sequences: 20 cycles after the reset while the
+channels are held, two cycles after every channel reaches its run state with
+no core released, and one cycle after core 0 leaves reset while core 2 is
+still held. The run fails when a reset point is not met at the ports.
 
 Every block reset of these tests and of the reset_* tests is followed by a
 STATUS read whose setup phase is in the first cycle after reset. It must read
@@ -1351,6 +1364,10 @@ Block reset during a resynchronization, an     reset_resync, seq_reset_copy,   P
 entry, a rollback, an epoch close and a        reset_entry, reset_rollback,
 rejoin (Q-Channel and copy phase)              reset_close, reset_rejoin,
                                                mode_reset_copy
+Block reset during the start sequence after    reset_start                     Passes
+reset
+Block reset during the resynchronization       power_loss_reset_c1,            See section 11.7
+after a run-state loss (halt and copy step)    power_loss_reset_copy_c2
 PC-1, PC-1b, PC-3 and PC-6 (resynchronization) seq_pc1, seq_pc1b, seq_pc3,     Passes
                                                seq_pc6, each at S = 0 and 3
 PC-2 (fault during entry)                      pc2_s0, pc2_s3                  Passes
@@ -1376,14 +1393,21 @@ dual mode, with a second fault and during a
 resynchronization
 STATUS in the safe state, a deny there, no     mode_safe_status                See section 11.6
 rejoin started by a MODE write of TMR
+QDENY rising in the exit handshake of a        mode_qch_exit_deny              See section 11.6
+rejoin
 =============================================  ==============================  ==================
 
-Three cases have no directed test. No block reset is applied during the start
-sequence that follows a reset or during the resynchronization that follows a
-run-state loss. The power-controller model cannot raise QDENY in the exit
-handshake of a rejoin (QREQn high, QACCEPTn still low), which the Q-Channel
-protocol does not allow, so only a QDENY that rises in the run state or in the
-copy phase is tested.
+The Q-Channel protocol lets a device raise QDENY only in answer to a pending
+quiescence request, so a QDENY that rises in the exit handshake (QREQn high,
+QACCEPTn still low) is a protocol violation of the power controller. Section
+10.2 of the interface specification defines the block's reaction all the
+same. The channel reads as exit while QACCEPTn is low and as continue once
+QACCEPTn rises with QDENY high, neither of which is the run state, and a
+QDENY that rises while QREQn is high sets no deny bit and raises no QCH_DENY
+code. The rejoin's Q-Channel phase ends only in the run state. The
+power-controller model therefore has a command that raises QDENY in the exit
+handshake for a set number of cycles, and mode_qch_exit_deny tests that
+reaction.
 
 11.3 Port checks
 ----------------
@@ -1502,10 +1526,10 @@ The reference read stream expects them there (section 3), and these runs pass.
 
 Answers that change while QREQn is low, and a loss of the dropped core's run
 state in the copy phase of its rejoin, are tested against section 10.2 of the
-interface specification (section 11.6). A QDENY that rises during the exit
-handshake (QREQn high, QACCEPTn low), and a loss of the run state between the
-channel reaching run and the reset of the pair cores, where either outcome of
-that section may apply, are not tested. PC-3 places the late acknowledge with a random
+interface specification (section 11.6), and so is a QDENY that rises during
+the exit handshake (QREQn high, QACCEPTn low). A loss of the run state between
+the channel reaching run and the reset of the pair cores, where either outcome
+of that section may apply, is not tested. PC-3 places the late acknowledge with a random
 delay, and whether it arrives after the restore is printed but not required.
 Only pc8b on the large build had reads in flight at the mismatch, and the
 loaded rollback figures are those of section 7.
@@ -1513,9 +1537,9 @@ loaded rollback figures are those of section 7.
 11.6 Power rules and safe-state STATUS
 --------------------------------------
 
-The tests of answers that change while QREQn is low, of a loss of the run
-state in a rejoin and of STATUS in the safe state follow sections 10.2 and
-10.3 of the interface specification. They run with seed 1 on both builds in
+The tests of answers that change while QREQn is low, of a QDENY in the exit
+handshake, of a loss of the run state in a rejoin and of STATUS in the safe
+state follow sections 10.2 and 10.3 of the interface specification. They run with seed 1 on both builds in
 ``make test``. The table below gives the results.
 
 =======================  ======================================================
@@ -1527,7 +1551,16 @@ mode_qch_withdraw        Passes
 mode_qch_deny_copy       Passes
 mode_safe_status         Passes
 mode_rejoin_minstret     Passes
+mode_qch_exit_deny       Passes
 =======================  ======================================================
+
+In mode_qch_exit_deny the controller of core 2 raises QDENY 20 cycles into
+the exit handshake of the rejoin and lowers it 400 cycles later, 220 cycles
+after QACCEPTn rose. While the channel is in exit or continue, STATUS must
+show dual mode, the rejoin bit, core 2 out of the vote mask and the run field
+and no deny bit, and core 2 must stay in reset. The rejoin then completes
+into TMR mode with REJOIN_DONE alone, 171 cycles after QDENY fell on the
+small build and 150 on the large build.
 
 In mode_qch_deny_copy QDENY rises on core 2 in the copy phase and falls 300
 cycles later. The pair is released into TMR mode while core 2 stays in reset,
@@ -1581,6 +1614,16 @@ power_loss_in_resync_cN      A write-back value of core N + 2 (modulo 3) is flip
                              the flip. The loss of core N starts 6S + 24 cycles after
                              the flip, while the resynchronization waits for the
                              drain. A halt sent before then fails the run.
+power_loss_reset_c1          As power_loss_c1, with a block reset 3 cycles after the
+                             first halt of the resynchronization that follows the
+                             return of the domain
+power_loss_reset_copy_c2     As power_loss_c2, with a block reset 5 cycles into the
+                             state copy of that resynchronization, every core in reset
+power_loss_open_c2_s3        Eight losses of core 2 of 20 cycles each at S = 3 with
+                             backpressure on every channel, each starting in the cycle
+                             after a handshake of core 0 on AW, AR, the acknowledge or
+                             W (a cycle later in every second round), each followed by
+                             its resynchronization (section 11.8)
 ===========================  ===========================================================
 
 The reference model takes the lost core out of the vote mask and the
@@ -1593,7 +1636,12 @@ state with a COMMON_CAUSE code and cancels the expected RESYNC_DONE. A flip on
 one of two voting cores is a slot without a majority, so NO_MAJORITY is
 expected and both voting cores are charged once, each bucket by BUCKET_INC. In
 dual mode the loss leaves one good core, so the safe state and a COMMON_CAUSE
-code of the manager on lane 0 are expected.
+code of the manager on lane 0 are expected. The block reset of
+power_loss_reset_c1 and power_loss_reset_copy_c2 ends the resynchronization
+before its release, so no code at all is expected. The program then runs
+again from its start, and STATUS must read three voting cores in TMR mode 300
+records after the reset. power_loss_open_c2_s3 must end with one RESYNC_DONE
+code per loss.
 
 The following checks are made besides the streams, codes, counters and final
 memory of sections 3 and 4.
@@ -1649,13 +1697,84 @@ power_loss_in_resync_cN      As power_loss_dual_c0                   Main result
                                                                      The safe-state result failed with a
                                                                      400-cycle response hold, which the
                                                                      test has since shortened to 150.
+power_loss_reset_c1,         Passes                                  Passes
+power_loss_reset_copy_c2
+power_loss_open_c2_s3        Passes, not reached (section 11.8)      Passes, not reached (section 11.8)
 ===========================  ======================================  ======================================
+
+The rows above the last two give the results recorded when those tests were
+added. In the small-build runs of the ``top_dual_tests`` list made when the
+last two rows were added, every power_loss run passed, those listed as
+failing above included, and ``dv/tb/known_issues.txt`` is empty.
 
 The following points are not decided by the interface specification and are
 not tested: the STATUS resynchronization bit while a lost domain is out, a
 loss while all three cores are in reset for a resynchronization of another
 core (section 10.2 decides this case for a rejoin only), and what the block
 sends to a core outside its run state other than sequence commands.
+
+11.8 Bus slots across a vote-mask change
+----------------------------------------
+
+A bus slot decided before a core left the vote mask is reported by comparing
+each remaining copy with the majority of the stored copies of all three cores.
+That equals the voted value only while the stored copies of the slot stay
+unchanged until it closes, and a core that returned to the vote mask while
+such a slot was still open could change its own stored copy there (interface
+specification, section 5.1).
+
+A core leaves the vote mask by a run-state loss (in the cycle its channel
+leaves run), by a fault (when the resynchronization starts, after its
+charging slot has closed), by a dual-mode entry (after the halt, with every
+slot before the boundary decided) and at its reset in a rejoin, rollback or
+resynchronization. It returns only at a release, and every release that
+returns a core follows a reset of every core of the vote mask, whose cores
+then drop their places in every slot (sections 10.1, 10.2 and 16.2 of the
+interface specification). Decisions go in slot order, so every older slot of
+a decided slot is decided as well, and a decided slot closes no later than its
+window end, 9 cycles after its second copy. Memory backpressure and a full
+voted output hold the next slot undecided, not decided and open. The scenario
+that comes closest is therefore a short run-state loss timed at a decision,
+followed by the resynchronization with its stop, drain, halt, reset and copy
+steps, which is the shortest path from a leave back to the vote mask.
+power_loss_open_c2_s3 takes that path. Core 2, with the largest offset, loses
+its run state in the cycle after core 0 transfers a beat, so the slot is
+decided by cores 0 and 1 about when the block sees the loss and before core
+2's copy arrives.
+
+The run judges each loss from the ports. Slot n of a lane is the n-th beat
+that each core transferred since its last reset and the n-th voted beat since
+all cores were last in reset. A slot counts as open at the leave when its
+voted beat was on the voted master within 3 cycles after the loss showed at
+the ports, core 2 had not transferred its copy before that cycle, and the
+window had not ended (9 cycles after the later copy of cores 0 and 1, plus 3
+cycles). The situation counts as reached when core 0 leaves reset in the
+release that returns core 2 no later than 3 cycles after the window end or
+voted beat of such a slot, whichever is later. The margins make the cover
+report a slot as open rather than closed. The cover points
+``mask.open_slot_at_leave`` and ``mask.return_open_slot`` give the counts,
+and the log gives each open slot and the distance from the loss to the
+return.
+
+The table below gives the results of the run on each build. A lane with a
+W beat counts its AW and W slots.
+
+=====  ======  ============================  ========================  ===========
+Build  Losses  Slots open at the leave       Return after the loss     Reached
+                                             (cycles)
+=====  ======  ============================  ========================  ===========
+small  8       1 or 2 in every loss (AW      115 to 190, bounds 12 to  No
+               with W, AR, acknowledge)      13 cycles after the loss
+large  8       1 to 4 in every loss (AW      144 to 251, bounds 12 to  No
+               with W, AR, acknowledge)      13 cycles after the loss
+=====  ======  ============================  ========================  ===========
+
+Every loss left a decided slot open, but the resynchronization returned core 2
+more than 100 cycles after its slots had closed, so the situation was not
+reached. The streams, codes (one RESYNC_DONE per loss), counters, buckets and
+STATUS of the run passed. No other port stimulus returns a core sooner, so
+the point stays as reasoned in the README, now with this run as evidence that
+the path closest to it does not reach it.
 
 12. Code coverage
 =================

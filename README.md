@@ -175,4 +175,4 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Six were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier, error signaling, writeback voter); the mode and power manager and the classifier have changed since their layout. The input distributor, shadow state, retire aligner and the rollback and bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Gate-level top-level test | Missed | `make gate_test` runs `fault_free` on the gate-level netlist of each build. Its Verilator build did not finish on this machine in three attempts (with module inlining it stalls in the inlining decision, without inlining the Verilator step had not ended after about an hour, and a Yosys-flattened netlist of 147 MB needed over 5.8 GB without finishing), and Icarus Verilog cannot compile the top-level testbench (struct literals), so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
-| Bus-lane report after a vote-mask change | Reasoned, not tested | A bus-lane slot that was decided before a core left the vote mask compares each remaining copy with the majority of the stored copies of all three cores, which equals the voted value. This holds only while the stored copies of a decided slot stay unchanged until it closes. A core that left the vote mask and came back while one of its decided slots was still open would break it. The sequence engine returns a core only after a halt and drain, so this is not expected to happen, and no test or proof covers it. |
+| Bus-lane report after a vote-mask change | Tested, not reached | A bus-lane slot that was decided before a core left the vote mask compares each remaining copy with the majority of the stored copies of all three cores, which equals the voted value only while the stored copies of a decided slot stay unchanged until it closes. A core that came back while one of its decided slots was still open would break it. Every return to the vote mask follows a reset of every voting core, and a decided slot closes by its window end, so the closest port scenario is a short run-state loss timed at a bus decision. `power_loss_open_c2_s3` (`make test`) makes eight such losses of core 2 at S = 3 with backpressure. On both builds every loss left one to four decided AW, W, AR or acknowledge slots open, and core 2 came back 115 to 251 cycles after the loss, while the bound on the close of every such slot (its window end plus a margin) lay at most 13 cycles after the loss, so the checks pass and the situation was not reached. The cover point `mask.return_open_slot` stays at 0 (test plan section 11.8). No proof covers the case. |
