@@ -1703,8 +1703,8 @@ power_loss_open_c2_s3        Passes, not reached (section 11.8)      Passes, not
 ===========================  ======================================  ======================================
 
 The rows above the last two give the results recorded when those tests were
-added. In the small-build runs of the ``top_dual_tests`` list made when the
-last two rows were added, every power_loss run passed, those listed as
+added. In the runs of the ``top_dual_tests`` list on both builds made when
+the last two rows were added, every power_loss run passed, those listed as
 failing above included, and ``dv/tb/known_issues.txt`` is empty.
 
 The following points are not decided by the interface specification and are
