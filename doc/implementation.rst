@@ -1436,6 +1436,42 @@ value does not change.
    * - ``u_read_merge``
      - Device-read flag and skip count
      - Device read taken or its last beat
+   * - ``u_mode_pwr``
+     - Started, dual-mode, dropped-core, mask, command valid and running
+       flags, mode request and value, rollback and close requests, safe-state
+       request, pending sequence codes with their cores, fault valid,
+       readmission and rollback-done pulses
+     - A change of the value where the next value does not depend on the run
+       state. For the others, a wider term that does not read it: a take, a
+       presented rollback, a command able to issue, a mode write or pending
+       mode, a pending or incoming close, a possible safe-state cause, a
+       pending code or a Q-Channel deny
+   * - Q-Channel phases (``u_mode_qch``)
+     - Channel states, dropped-core phase, settle count, clock-gate,
+       quiescence and deny flags, rejoin phase
+     - A change of any of them, or a rejoin retry, done or start, or the
+       rejoin channel or wait phase
+   * - ``u_resync``
+     - Step state, shadow, hold, release and done pulses, copy flags, bus
+       stop, watchdog flag, acknowledge count
+     - A change of any of them
+   * - ``u_resync``
+     - Quiet count
+     - A line event or a count below its limit
+   * - Sequence cores, cycle and copy walk (``u_resync``)
+     - Run, halt-sent, halt, resume, safe-seen, out-of-vote and invalidate
+       registers, live offsets, lead and count flags, walk flag, item, stage
+       valids and done
+     - A change of any of them, one enable per part
+   * - ``u_fault_class``
+     - Exclusion, permanent, safe, rollback pending and request, fault-code
+       valid and pair-rule flags
+     - A stage entry, a readmission, a pending request or code, or a mode
+       change, one enable for the group
+   * - Shadow words (mcycle)
+     - Data bits 4 and up of both slots
+     - Any write other than a step of the live slot, or a carry out of bits
+       3 to 0
 
 Next values of a register group are written without a hold mux (an AND-OR or
 an increment by a flag), because ``opt_dff`` in Yosys would otherwise turn the
@@ -1492,6 +1528,58 @@ only. The following table lists the group gates of one instance.
    * - ``u_shadow_state``
      - Register RAM of one bank, 65 leaf gates on the small build
      - Write or read of that bank
+   * - Bus lane
+     - Pointers, counts, forward flags, hang timer, capture and report
+       stages, voted output and control flags, 13 leaf gates
+     - Slot-gate enable, a count off the oldest slot, a running hang timer, a
+       pending charge or run-ahead flag, a capture, report or voted beat in
+       flight, or a self-test request
+   * - ``u_bus_voter``
+     - Burst queue, W beat count and outstanding counts, 7 leaf gates
+     - Slot-gate enable of the AW lane, an open burst, a voted AW or AR beat
+       waiting, or a B or R completion
+   * - Response buffers
+     - Pointers, lateness counters and flags, ready and arrival strobe, 11
+       leaf gates each
+     - Beat written, arrival, or a pointer, count or flag about to change
+   * - ``u_input_dist``
+     - Core resets (3 flops)
+     - A core reset about to change
+   * - ``u_read_merge``
+     - Every register, 42 leaf gates and the fill flag
+     - Read taken, read beat or fill engine busy
+   * - ``u_shadow_state``
+     - Stage, read and pulse registers, 11 leaf gates on the small build
+     - A stage flag or strobe change, a record writing a register, CSR or
+       trap, a halt capture, a restore read or an ECC pulse change
+   * - Shadow CSR words
+     - Every word except mcycle, and the privilege word, 30 leaf gates
+     - Write, trap, capture, close, rollback or read
+   * - Shadow register flags
+     - Flags of every register, 32 leaf gates
+     - Register write, close, rollback or read
+   * - ``u_fault_class``
+     - Every register, 45 leaf gates
+     - A report, late pulse, ECC, PC mismatch, sequence or bus code, counter
+       clear, readmission or mode change arriving, or a stage, bucket, timer,
+       request or queue holding state
+   * - ``u_err_sig``
+     - Status registers, 6 leaf gates and the FIFO group gate
+     - Classifier event, internal code pending, code waiting, flag change,
+       self-test miss, classifier loss or a fault kind set
+   * - ``u_err_sig``
+     - Self-test walk (5 leaf gates and 15 flops) and self-test timers (5
+       leaf gates), one gate each
+     - Self test enabled, or a request held or a timer running
+   * - ``u_cfg_regs``
+     - Every register, 12 leaf gates
+     - APB select, access pending, MODE write or clear strobe, a parity
+       mismatch not yet flagged, or a fault kind set
+
+The reset of every register behind a group gate is asynchronous and needs no
+clock edge, so no group enable reads ``rst_ni``. A simulator applies an
+asynchronous reset that is low from time zero only at a clock edge, so every
+testbench lets ``rst_ni`` fall at 1 ps instead of starting low.
 
 Clock gates and flops per unit of the small build follow, as counted by
 ``make gate_count`` on the RTL before and after the changes of this section.

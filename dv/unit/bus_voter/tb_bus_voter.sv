@@ -769,8 +769,12 @@ module tb_bus_voter
   // Case runner
   // ==========================================================================
 
+  // Reset rises for 1 ps first, so that flops behind a closed clock gate see
+  // the edge of their asynchronous reset
   task automatic apply_reset();
     drive_idle();
+    rst_ni = 1'b1;
+    #1;
     rst_ni = 1'b0;
     repeat (3) @(posedge clk_i);
     #1;

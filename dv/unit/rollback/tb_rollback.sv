@@ -67,7 +67,11 @@ module tb_rollback
   // ==========================================================================
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  // Reset falls at 1 ps, so that flops behind a closed clock gate see the
+  // edge of their asynchronous reset
+  logic rst_ni = 1'b1;
+
+  initial #1 rst_ni = 1'b0;
 
   logic dual_mode_i;
   logic [EpochLenW-1:0] epoch_len_i;
