@@ -140,7 +140,9 @@ $(GATE_DIR)/%/xcheck.log: $(SYNTH_DIR)/%/netlist.v $(GATE_CELLS) dv/gate/xcheck_
 # every check of the testbench. Cycles in reset at their rising edge are
 # driven but not compared. In every other cycle each control output is
 # compared, and each payload output while its valid is high, so that the
-# unreset payload flops do not count. An unknown bit is a mismatch.
+# unreset payload flops do not count. An unknown bit is a mismatch. GATE_TEST
+# must reach the DUT through its ports only, because the upsets that the
+# register tests deposit on internal flops are not in the record.
 GATE_SEEDS    := +verilator+rand+reset+2 +verilator+seed+1
 
 gate_test: $(foreach build,$(GATE_BUILDS),$(GATE_DIR)/$(build)/test.log)
