@@ -513,14 +513,15 @@ module opk_err_sig
 
   // The safe state leaves the unit from a copy of safe_q, so that the loads
   // inside the unit do not slow the vote mask of the mode and power manager.
-  // keep stops synthesis from merging the two flops.
-  (* keep *) logic safe_out_q;
+  // The copy is written as a set, because synthesis merges two flops with
+  // the same inputs. A rising safe_d always opens the group gate.
+  logic safe_out_q;
 
   always_ff @(posedge err_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       safe_out_q <= 1'b0;
-    end else if (flag_load) begin
-      safe_out_q <= safe_d;
+    end else if (safe_d) begin
+      safe_out_q <= 1'b1;
     end
   end
 
@@ -638,6 +639,9 @@ module opk_err_sig
   else $error("opk_err_sig: signaled fault missed by the error pair");
 
   // Safe state
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_out_q == safe_q)
+  else $error("opk_err_sig: safe state copy differs from safe_q");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) safe_state_o |=> safe_state_o)
   else $error("opk_err_sig: safe state dropped");
 
