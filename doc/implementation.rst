@@ -167,12 +167,11 @@ No multicycle path is set.
 3. Results per build
 ====================
 
-The following table gives the results measured by ``make synth`` on the RTL
-with the top split into its vote path and control part, in which the vote
-mask takes the run state of each Q-Channel channel as its last term
-(section 6). A cell count
-includes flops, clock gates and macros. Area is the Liberty cell area reported by Yosys ``stat``, macros
-included. Recovery and removal are not checked before placement (section 2).
+The following table gives the results measured by ``make synth`` on the
+current RTL, with the load enables and group gates of section 10.2. A cell
+count includes flops, clock gates and macros. Area is the Liberty cell area
+reported by Yosys ``stat``, macros included. Recovery and removal are not
+checked before placement (section 2).
 
 .. list-table::
    :header-rows: 1
@@ -182,34 +181,34 @@ included. Recovery and removal are not checked before placement (section 2).
      - Large
      - Small
    * - Cells
-     - 304,776
-     - 180,420
+     - 306,771
+     - 180,739
    * - Flops
-     - 52,504
-     - 30,686
+     - 52,501
+     - 30,683
    * - Clock gates (``ICGx1``)
-     - 847
-     - 819
+     - 870
+     - 842
    * - Flops behind a clock gate
-     - 52,265 (99.5%)
-     - 30,442 (99.2%)
+     - 52,444 (99.9%)
+     - 30,627 (99.8%)
    * - ``fakeregfile_128x64`` macros
      - 4
      - 0
    * - Cell area
-     - 40,917 um2
-     - 23,527 um2
+     - 40,986 um2
+     - 23,650 um2
    * - Worst setup slack, register and port paths
-     - -71.1 ps
-     - +219.9 ps
+     - -134.3 ps
+     - +138.2 ps
    * - Total negative setup slack
-     - -1,689.7 ps
+     - -5,175.1 ps
      - 0
    * - Worst hold slack, register and port paths
      - +51.3 ps
      - +56.8 ps
    * - Failing setup endpoints
-     - 40
+     - 53
      - 0
    * - Failing hold endpoints
      - 0
@@ -223,10 +222,8 @@ a shadow-bank macro. In the small build it runs from the input
 cell between, so its slack rests on the minimum input delay of section 2. The
 small build meets setup and hold.
 
-Synthesis took about 100 minutes for the large build and 40 minutes for the
-small build, side by side, on a machine shared with other synthesis, layout and
-simulation jobs (load average 12 to 25 on 8 cores). Earlier runs on a less
-loaded machine took 41 and 21 minutes.
+Synthesis took about 25 minutes for each build, side by side, on a machine
+shared with simulation and layout jobs (load average about 12 on 8 cores).
 
 4. Flops per unit
 =================
@@ -273,19 +270,19 @@ gives the large build.
      - Macros
      - Area (um2)
    * - ``u_vote_path.u_input_dist``
-     - 13,504
+     - 13,526
      - 1,987
-     - 62
-     - 98.9%
+     - 65
+     - 100%
      - 0
-     - 1,666.7
+     - 1,667.7
    * - ``u_vote_path.u_retire_align``
-     - 90,673
+     - 90,510
      - 21,604
      - 140
      - 100%
      - 0
-     - 12,922.5
+     - 12,906.5
    * - ``u_vote_path.u_wb_voter``
      - 24,098
      - 476
@@ -294,89 +291,89 @@ gives the large build.
      - 0
      - 2,395.1
    * - ``u_vote_path.u_bus_voter``
-     - 93,836
+     - 96,289
      - 16,261
-     - 335
-     - 99.9%
+     - 340
+     - 100%
      - 0
-     - 12,005.6
+     - 12,117.7
    * - ``u_vote_path.u_rollback``
-     - 44,103
+     - 43,831
      - 6,948
-     - 80
-     - 100.0%
+     - 81
+     - 100%
      - 0
-     - 5,645.4
+     - 5,617.1
    * - ``u_vote_path.u_rollback.u_epoch``
-     - 358
+     - 335
      - 41
      - 4
      - 100%
      - 0
-     - 46.8
+     - 44.5
    * - ``u_vote_path.u_rollback.u_read_merge``
-     - 22,072
+     - 21,699
      - 2,621
-     - 27
-     - 100.0%
+     - 28
+     - 100%
      - 0
-     - 2,793.8
+     - 2,753.7
    * - ``u_vote_path.u_rollback.u_store_hold``
-     - 20,914
+     - 21,038
      - 4,243
      - 42
      - 100%
      - 0
-     - 2,724.3
+     - 2,738.4
    * - ``u_control.u_shadow_state``
-     - 21,688
+     - 21,599
      - 3,083
-     - 114
-     - 99.9%
+     - 119
+     - 100%
      - 4
-     - 4,083.8
+     - 4,082.4
    * - ``u_control.u_shadow_state.g_bank[0].u_ram``
      - 4
      - 0
      - 0
-     - n/a
+     - 0.0%
      - 2
      - 550.5
    * - ``u_control.u_shadow_state.g_bank[1].u_ram``
      - 4
      - 0
      - 0
-     - n/a
+     - 0.0%
      - 2
      - 550.5
    * - ``u_control.u_resync``
-     - 1,704
-     - 294
-     - 11
-     - 80.3%
+     - 1,869
+     - 288
+     - 13
+     - 99.0%
      - 0
-     - 234.5
+     - 248.9
    * - ``u_control.u_resync.u_copy``
-     - 308
-     - 118
+     - 322
+     - 112
      - 5
-     - 88.1%
+     - 100%
      - 0
-     - 50.1
+     - 50.2
    * - ``u_control.u_resync.u_cores``
-     - 172
+     - 243
      - 23
+     - 1
+     - 100%
      - 0
-     - 0.0%
-     - 0
-     - 21.6
+     - 29.0
    * - ``u_control.u_resync.u_cycle``
-     - 62
+     - 102
      - 11
      - 1
-     - 81.8%
+     - 100%
      - 0
-     - 9.5
+     - 13.5
    * - ``u_control.u_resync.u_pc_cmp``
      - 691
      - 66
@@ -385,26 +382,26 @@ gives the large build.
      - 0
      - 86.3
    * - ``u_control.u_mode_pwr``
-     - 1,038
-     - 168
-     - 5
-     - 44.6%
+     - 1,105
+     - 170
+     - 6
+     - 81.2%
      - 0
-     - 143.0
+     - 151.4
    * - ``u_control.u_mode_pwr.u_mode_cmd``
      - 97
      - 0
      - 0
-     - n/a
+     - 0.0%
      - 0
      - 9.1
    * - ``u_control.u_mode_pwr.u_mode_qch``
-     - 165
-     - 30
+     - 174
+     - 26
      - 1
-     - 13.3%
+     - 100%
      - 0
-     - 23.8
+     - 23.6
    * - ``u_control.u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
      - 26
      - 4
@@ -427,26 +424,26 @@ gives the large build.
      - 0
      - 3.8
    * - ``u_control.u_fault_class``
-     - 8,429
+     - 8,315
      - 901
-     - 49
-     - 98.8%
-     - 0
-     - 1,094.4
-   * - ``u_control.u_cfg_regs``
-     - 1,990
-     - 199
-     - 12
+     - 51
      - 100%
      - 0
-     - 242.5
-   * - ``u_control.u_err_sig``
-     - 3,656
-     - 565
-     - 35
-     - 96.5%
+     - 1,076.5
+   * - ``u_control.u_cfg_regs``
+     - 1,968
+     - 199
+     - 13
+     - 100%
      - 0
-     - 474.5
+     - 241.6
+   * - ``u_control.u_err_sig``
+     - 3,604
+     - 566
+     - 38
+     - 99.6%
+     - 0
+     - 471.6
    * - Top level
      - 57
      - 18
@@ -455,11 +452,11 @@ gives the large build.
      - 0
      - 9.4
 
-The mode and power manager keeps about half of its flops outside a clock gate.
-Each Q-Channel controller holds four flops, ``qreqn_q`` and the first answer
-(``answer_q``), which Yosys encodes one-hot in three flops. The command stage
-holds no flop. The core commands of the sequence engine hold 23 flops and no
-clock gate. The same counts for the small build follow. Its shadow bank (64 x 39, 2,496 bits) is below the macro
+The mode and power manager keeps 32 of its 170 flops outside a clock gate
+(section 10.2 gives each with its reason). Each Q-Channel controller holds
+four ungated flops, ``qreqn_q`` and the first answer (``answer_q``), which
+Yosys encodes one-hot in three flops. The command stage holds no flop. The
+same counts for the small build follow. Its shadow bank (64 x 39, 2,496 bits) is below the macro
 threshold and is built from flops.
 
 .. list-table::
@@ -474,19 +471,19 @@ threshold and is built from flops.
      - Macros
      - Area (um2)
    * - ``u_vote_path.u_input_dist``
-     - 8,544
+     - 8,619
      - 1,219
-     - 62
-     - 98.3%
+     - 65
+     - 100%
      - 0
-     - 1,071.9
+     - 1,077.2
    * - ``u_vote_path.u_retire_align``
-     - 29,733
+     - 29,896
      - 6,388
      - 92
      - 100%
      - 0
-     - 4,176.9
+     - 4,198.7
    * - ``u_vote_path.u_wb_voter``
      - 7,238
      - 142
@@ -495,19 +492,19 @@ threshold and is built from flops.
      - 0
      - 732.5
    * - ``u_vote_path.u_bus_voter``
-     - 69,119
+     - 69,458
      - 11,564
-     - 323
-     - 99.9%
+     - 328
+     - 100%
      - 0
-     - 8,721.7
+     - 8,819.6
    * - ``u_vote_path.u_rollback``
-     - 33,426
+     - 33,344
      - 5,505
-     - 96
-     - 100.0%
+     - 97
+     - 100%
      - 0
-     - 4,351.1
+     - 4,349.1
    * - ``u_vote_path.u_rollback.u_epoch``
      - 333
      - 41
@@ -516,61 +513,61 @@ threshold and is built from flops.
      - 0
      - 44.2
    * - ``u_vote_path.u_rollback.u_read_merge``
-     - 17,564
+     - 17,450
      - 2,586
-     - 43
-     - 100.0%
+     - 44
+     - 100%
      - 0
-     - 2,299.2
+     - 2,291.3
    * - ``u_vote_path.u_rollback.u_store_hold``
-     - 14,957
+     - 14,989
      - 2,835
      - 42
      - 100%
      - 0
-     - 1,943.6
+     - 1,949.4
    * - ``u_control.u_shadow_state``
-     - 16,868
+     - 16,683
      - 3,928
-     - 139
-     - 99.7%
+     - 144
+     - 100%
      - 0
-     - 2,477.7
+     - 2,474.4
    * - ``u_control.u_shadow_state.g_bank[0].u_ram``
-     - 7,910
+     - 7,903
      - 2,535
      - 65
      - 100%
      - 0
-     - 1,204.4
+     - 1,208.8
    * - ``u_control.u_resync``
-     - 1,345
-     - 230
-     - 11
-     - 74.8%
+     - 1,520
+     - 224
+     - 13
+     - 98.7%
      - 0
-     - 183.8
+     - 199.7
    * - ``u_control.u_resync.u_copy``
-     - 255
-     - 86
+     - 279
+     - 80
      - 5
-     - 83.7%
+     - 100%
      - 0
-     - 39.7
+     - 41.3
    * - ``u_control.u_resync.u_cores``
-     - 172
+     - 243
      - 23
+     - 1
+     - 100%
      - 0
-     - 0.0%
-     - 0
-     - 21.6
+     - 29.0
    * - ``u_control.u_resync.u_cycle``
-     - 62
+     - 102
      - 11
      - 1
-     - 81.8%
+     - 100%
      - 0
-     - 9.5
+     - 13.5
    * - ``u_control.u_resync.u_pc_cmp``
      - 385
      - 34
@@ -579,26 +576,26 @@ threshold and is built from flops.
      - 0
      - 46.1
    * - ``u_control.u_mode_pwr``
-     - 1,032
-     - 168
-     - 5
-     - 44.6%
+     - 1,105
+     - 170
+     - 6
+     - 81.2%
      - 0
-     - 142.3
+     - 151.4
    * - ``u_control.u_mode_pwr.u_mode_cmd``
-     - 91
+     - 97
      - 0
      - 0
-     - n/a
+     - 0.0%
      - 0
-     - 8.4
+     - 9.1
    * - ``u_control.u_mode_pwr.u_mode_qch``
-     - 165
-     - 30
+     - 174
+     - 26
      - 1
-     - 13.3%
+     - 100%
      - 0
-     - 23.8
+     - 23.6
    * - ``u_control.u_mode_pwr.u_mode_qch.g_qch[0].u_qch_ctrl``
      - 26
      - 4
@@ -621,26 +618,26 @@ threshold and is built from flops.
      - 0
      - 3.8
    * - ``u_control.u_fault_class``
-     - 7,799
+     - 7,520
      - 795
-     - 44
-     - 98.6%
-     - 0
-     - 986.1
-   * - ``u_control.u_cfg_regs``
-     - 1,970
-     - 199
-     - 12
+     - 46
      - 100%
      - 0
-     - 243.4
-   * - ``u_control.u_err_sig``
-     - 3,292
-     - 530
-     - 33
-     - 96.8%
+     - 960.4
+   * - ``u_control.u_cfg_regs``
+     - 1,943
+     - 199
+     - 13
+     - 100%
      - 0
-     - 430.8
+     - 240.4
+   * - ``u_control.u_err_sig``
+     - 3,359
+     - 531
+     - 36
+     - 99.6%
+     - 0
+     - 437.6
    * - Top level
      - 54
      - 18
@@ -714,15 +711,16 @@ so a packed entry array is not split over the ports that read it.
 ====================
 
 The worst register paths of the large build start at the ``qreqn_q`` flop of
-the Q-Channel controller of core 1 and end in the retire aligner. The
+the Q-Channel controller of core 2 and end in the retire aligner. The
 controller decodes ``run_o`` from that flop and the synchronized ``QACCEPTn``
 and ``QDENY``, and ``u_control.u_mode_pwr`` turns it into the vote mask of the
 aligner. The path then takes the aligner's slot decision through
-``u_vote_path.u_wb_voter`` and back into ``u_vote_path.u_retire_align``. The
-worst path of the small build starts at the head pointer of the store-hold
-buffer and ends in the quiet count of the sequence engine. The table below
-gives the worst paths measured by ``make synth``. Depth is the number of cells
-after the launching flop.
+``u_vote_path.u_wb_voter`` and back into ``u_vote_path.u_retire_align``, to
+the enable of a slot-flag clock gate and to the forward flags. The worst path
+of the small build starts at the head pointer of the store-hold buffer and
+ends in a clock-gate enable of the sequence engine's core registers. The
+table below gives the worst paths measured by ``make synth``. Depth is the
+number of cells after the launching flop.
 
 .. list-table::
    :header-rows: 1
@@ -734,24 +732,25 @@ after the launching flop.
      - Start
      - End
    * - Large
-     - -71.1 ps
-     - 52
-     - ``u_control/u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
-     - ``u_vote_path/u_retire_align/forward_q[7]`` (seven ``forward_q`` bits
-       down to -70.4 ps, 40 failing endpoints in all)
+     - -134.3 ps
+     - 54
+     - ``u_control/u_mode_pwr/u_mode_qch/g_qch[2].u_qch_ctrl/qreqn_q``
+     - Enable of a clock gate of ``u_vote_path.u_retire_align`` (53 failing
+       endpoints in all)
    * - Large
-     - -58.5 ps
-     - 50
-     - ``u_control/u_mode_pwr/u_mode_qch/g_qch[1].u_qch_ctrl/qreqn_q``
-     - Enable of a clock gate of ``u_vote_path.u_retire_align``
+     - -121.0 ps
+     - 54
+     - ``u_control/u_mode_pwr/u_mode_qch/g_qch[2].u_qch_ctrl/qreqn_q``
+     - ``u_vote_path/u_retire_align/forward_q[13]``
    * - Small
-     - +219.9 ps
-     - 52
+     - +138.2 ps
+     - 50
      - ``u_vote_path/u_rollback/u_store_hold/head_q[0]``
-     - ``u_control/u_resync/quiet_q[1]``
+     - Enable of the clock gate of ``u_control/u_resync/u_cores``
 
-The worst path of the large build arrives at 2,559.9 ps against a required
-time of 2,488.8 ps. Its time is spent as follows.
+The worst path of the large build arrives at 2,572.8 ps against a required
+time of 2,438.4 ps (the clock gate needs 61.6 ps of setup). Its time is spent
+as follows.
 
 .. list-table::
    :header-rows: 1
@@ -760,33 +759,38 @@ time of 2,488.8 ps. Its time is spent as follows.
    * - Segment
      - Time (ps)
      - Cells
-   * - ``u_qch_ctrl``, ``qreqn_q`` to ``run_o``
-     - 279.7
+   * - ``u_qch_ctrl``, ``qreqn_q`` to ``run_o``, and ``u_mode_pwr``, vote
+       mask
+     - 496.8
      - Flop (83.7), buffer and inverter on ``qreqn_q`` (70.4), ``AND3x1``
-       driving 22 loads (125.6)
-   * - ``u_mode_pwr``, vote mask
-     - 190.8
-     - Four cells
+       driving 20 loads (114.4), four cells of the mask, the last an
+       ``AO21x1`` driving 20 loads (99.8)
    * - ``u_retire_align``, slot decision
-     - 819.1
-     - 20 cells
-   * - ``u_wb_voter``
-     - 981.5
+     - 849.1
      - 21 cells
-   * - ``u_retire_align``, forward flags
-     - 288.8
+   * - ``u_wb_voter``
+     - 997.3
+     - 20 cells
+   * - ``u_retire_align``, gate enable
+     - 229.6
      - 6 cells
 
-Two changes were tried on this path. Decoding the run state from ``qreqn_q``,
-``QACCEPTn`` and ``QDENY`` alone, without the answer flops of the controller,
-moved the large build from -88.6 ps on 19 endpoints to -82.7 ps on 11.
-Taking the run state as the last term of the vote mask, behind the safe-state
-select, gave the small build 114 ps (from +93.8 ps to +207.7 ps on the same
-path) but the large build only -63.7 ps on 51 endpoints before the top was
-split and -71.1 ps on 40 after it, because abc maps each kept module on its
-own against the full period and still places four cells of the mask after the
-weak ``AND3x1`` of the run state. The setup target of the large build is
-therefore missed. Section 7 gives the change that remains.
+Three changes have touched this path. Decoding the run state from
+``qreqn_q``, ``QACCEPTn`` and ``QDENY`` alone, without the answer flops of
+the controller, moved the large build from -88.6 ps on 19 endpoints to
+-82.7 ps on 11. Taking the run state as the last term of the vote mask,
+behind the safe-state select, gave the small build 114 ps but the large build
+only -63.7 ps on 51 endpoints before the top was split and -71.1 ps on 40
+after it, because abc maps each kept module on its own against the full
+period and still places four cells of the mask after the weak ``AND3x1`` of
+the run state. The load enables of the mode and power manager (section 10.2)
+then made it worse: the last cell of the mask now drives 20 loads instead of
+13, and the path went from -71.1 ps to -134.3 ps on 53 endpoints. The error
+signaling drives the safe-state select of the mask from a flop of its own
+since the same change, because the group enable of its status registers had
+added loads to ``safe_q`` and made a path from that flop the worst at
+-178.4 ps. The setup target of the large build is missed. Section 7 gives the
+change that remains.
 
 The full paths are in ``setup_paths.rpt`` of each build.
 
@@ -802,8 +806,10 @@ The following items are open.
    * - Item
      - Finding
    * - Setup, large build
-     - Fails by -71.1 ps on 40 endpoints (section 6), so ``make synth`` exits
-       with an error. A run state that leaves the controller straight from a
+     - Fails by -134.3 ps on 53 endpoints (section 6), so ``make synth``
+       exits with an error. The load enables of the mode and power manager
+       cost about 60 ps of it, and taking them back out of the registers that
+       read the vote mask is the first step. A run state that leaves the controller straight from a
        flop would remove the decode and its weak driver, about 280 ps from the
        launch to the mask, which has not been measured. That flop must be
        loaded from the next QREQn and the next synchronized inputs, which are
@@ -821,8 +827,8 @@ The following items are open.
    * - Recovery on ``rst_ni``
      - Not checked before placement. ``rst_ni`` drives every asynchronous
        reset pin as one unbuffered net until layout builds its tree, so
-       recovery and removal are left to the timing after layout, which has
-       not been run.
+       recovery and removal are checked only in the units laid out by
+       ``make pnr`` (section 11).
    * - Hold at inputs
      - Met at the slow corner against a minimum input delay of 68 ps, the
        clock-to-QN of the launching flop (section 2). The worst hold path of
@@ -835,8 +841,8 @@ The following items are open.
    * - Corners
      - Only the slow corner was analysed. Hold at the fast corner was not run.
    * - Place and route
-     - Not run. No figure here includes wire delay, clock tree skew or
-       placement.
+     - Run for part of the units of the small build (section 11). No figure
+       of this section includes wire delay, clock tree skew or placement.
 
 8. Flops for upset tests
 ========================
@@ -1581,120 +1587,123 @@ clock edge, so no group enable reads ``rst_ni``. A simulator applies an
 asynchronous reset that is low from time zero only at a clock edge, so every
 testbench lets ``rst_ni`` fall at 1 ps instead of starting low.
 
-Clock gates and flops per unit of the small build follow, as counted by
-``make gate_count`` on the RTL before and after the changes of this section.
-The target runs the synthesis steps of ``make synth`` up to the ``clockgate``
-pass without flattening, so its flop counts are taken before ``abc`` and can
-differ slightly from those of ``make synth`` (section 4). An ungated flop is
-clocked in every cycle. A gate on the clock takes the free-running clock on
-its clock pin, which toggles in every cycle whether the gate is open or not.
+Clock gates and flops per unit follow, as counted by ``make gate_count`` on
+the current RTL. The target runs the synthesis steps of ``make synth`` up to
+the ``clockgate`` pass without flattening, so its flop counts are taken before
+``abc`` and can differ slightly from those of ``make synth`` (section 4). An
+ungated flop is clocked in every cycle. A gate on the clock takes the
+free-running clock on its clock pin, which toggles in every cycle whether the
+gate is open or not. The column "ungated before" gives the count of the
+previous revision, before the load enables of the mode and power manager,
+sequence engine and classifier and the group gates of the other units.
 
 .. list-table::
    :header-rows: 1
    :widths: 28 12 12 12 12 12 12
 
    * - Instance
-     - Flops
+     - Flops small
      - Ungated before
-     - Ungated after
-     - Gates before
-     - Gates after
-     - On the clock after
+     - Ungated small
+     - Gates small
+     - On the clock small
+     - Ungated / on the clock large
    * - ``u_bus_voter``
      - 11,568
      - 12
-     - 12
-     - 315
-     - 323
-     - 67
+     - 0
+     - 328
+     - 13
+     - 0 / 13
    * - ``u_retire_align``
      - 6,388
      - 0
      - 0
-     - 88
      - 92
      - 12
+     - 0 / 12
    * - ``u_rollback`` with hold buffer, read merge and epoch unit
      - 5,506
-     - 34
      - 1
-     - 90
-     - 96
-     - 64
+     - 0
+     - 97
+     - 22
+     - 0 / 22
    * - ``u_shadow_state`` with its RAM wrapper
      - 3,935
      - 0
      - 0
-     - 141
-     - 142
-     - 77
+     - 147
+     - 9
+     - 0 / 10
    * - ``u_input_dist``
      - 1,219
-     - 19
      - 21
-     - 58
-     - 62
-     - 26
+     - 0
+     - 65
+     - 7
+     - 0 / 7
    * - ``u_wb_voter``
      - 143
      - 1
      - 1
      - 2
      - 2
-     - 2
+     - 2 / 4
    * - ``u_err_sig``
      - 530
-     - 24
      - 17
-     - 31
-     - 33
-     - 17
+     - 2
+     - 36
+     - 3
+     - 2 / 3
    * - ``u_cfg_regs``
      - 199
-     - 13
      - 0
-     - 11
-     - 12
-     - 12
+     - 0
+     - 13
+     - 1
+     - 0 / 1
    * - ``u_fault_class``
-     - 644
+     - 795
      - 21
-     - 21
-     - 35
-     - 35
-     - 35
+     - 0
+     - 46
+     - 1
+     - 0 / 1
    * - ``u_mode_pwr`` with its parts
-     - 153
-     - 81
-     - 81
-     - 5
-     - 5
-     - 5
+     - 170
+     - 93
+     - 32
+     - 6
+     - 6
+     - 32 / 6
    * - ``u_resync`` with its parts
-     - 230
+     - 224
      - 58
-     - 58
-     - 11
-     - 11
-     - 11
+     - 3
+     - 13
+     - 13
+     - 3 / 13
    * - Q-Channel synchronizer (``u_qch_sync``)
      - 18
      - 18
      - 18
      - 0
      - 0
-     - 0
+     - 18 / 0
    * - Total
-     - 30,533
-     - 281
-     - 230
-     - 787
-     - 813
-     - 328
+     - 30,695
+     - 242
+     - 56
+     - 845
+     - 89
+     - 57 / 92
 
-Before the changes every clock gate took the free-running clock. The ungated
-flops and the gates on the clock that are left, with their reasons, are given
-in the following table.
+The error signaling gains one flop over these counts (the copy of the safe
+state that drives the vote mask), which sits behind its status gate. Every
+flop still clocked in an idle cycle, and every gate on the free-running clock,
+is listed with its reason in the following table (small build).
 
 .. list-table::
    :header-rows: 1
@@ -1703,39 +1712,50 @@ in the following table.
    * - Unit
      - Still clocked while idle
      - Reason
+   * - ``u_qch_sync``
+     - 18 synchronizer flops
+     - A synchronizer flop must sample in every cycle
+   * - ``u_mode_pwr``
+     - QREQn (3 flops) and the answer registers (9) of the Q-Channel
+       controllers
+     - The QREQn flop starts the longest path of the large build (section 6),
+       and an enable would add a gate between it and the run decode. The
+       answer register has no other partner for a group of four.
+   * - ``u_mode_pwr``
+     - Held and stale masks (6), vote base (3), safe mask (3), job, job core,
+       job-issued, fault and fault core (8)
+     - Their next value follows a run-state loss in the same cycle, so an
+       enable would need the run decode on the path of section 6
+   * - ``u_resync``
+     - Quiet count (3 flops)
+     - Its line event comes late from the bus. As part of the step group its
+       enable failed the setup time of the clock gate (small build, -68.0 ps),
+       so it keeps a hold mux on three flops.
    * - ``u_err_sig``
      - Error pair (2 flops)
      - Toggles in every healthy cycle (interface specification, section 2)
-   * - ``u_err_sig``
-     - Self-test request and core position per lane (15 flops)
-     - Groups of fewer than four flops, left as they are because mutant rows
-       name their lines
+   * - ``u_wb_voter``
+     - Voted valid (1 flop, 2 on the large build)
+     - Loaded from the decision in every cycle, on the path of section 6
    * - ``u_shadow_state``
-     - mcycle word (39 data flops, gated but open)
-     - Steps in every cycle while the cores run
-   * - Bus lanes
-     - Capture source and self-test result (3 flops per lane), 13 lane-level
-       gates per lane
-     - Fewer than four flops per enable. The lane-level gates have enables
-       from the decision path, so no group gate is placed ahead of them.
-   * - Response buffers
-     - Late flags, ready, arrival strobe and the lap bit of the write pointer
-       (9 flops per buffer)
-     - Fewer than four flops per enable. Synthesis splits the lap bit from
-       its pointer since the group gate was added.
-   * - ``u_input_dist``, ``u_read_merge``, ``u_wb_voter``
-     - Core resets (3), fill flag (1), one voted bit (1)
-     - Fewer than four flops per enable
-   * - ``u_read_merge``, shadow words, register flags, ``u_fault_class``
-     - 42, 33, 32 and 35 gates on the clock
-     - No group gate placed yet
-   * - ``u_mode_pwr``, ``u_resync``, ``u_fault_class``, ``u_qch_sync``
-     - 81, 58, 21 and 18 flops
-     - Not changed here. The synchronizer flops must sample in every cycle.
-
-The worst setup and hold slacks of ``make synth`` given in section 4 are those
-of the RTL before the group gates. ``make synth`` has not been run on the RTL
-of this section.
+     - mcycle word: bits 3 to 0 and the check bits (11 of 39 flops small, 12
+       of 72 large), with bits 4 and up loaded once every 16 steps
+     - mcycle steps in every cycle while the cores run, and the word must
+       stay SEC-DED coded (interface specification, section 7). Its decode,
+       step and encode also run in every cycle.
+   * - Every unit
+     - 89 gates on the clock (92 large): the group gates themselves (3 per
+       bus lane, the burst queue, the delay lines and response buffers, the
+       read merge, the shadow pipeline, words and flags, the classifier, the
+       status, walk and timer gates of the error signaling and the
+       configuration registers), the mcycle gates (5), the 6 gates of
+       ``u_mode_pwr`` and the 13 of ``u_resync``, and the gates of the
+       retire aligner (12), rollback unit (22) and writeback voter (2) that
+       were left as they were
+     - A group gate must see the clock to open. No group gate is placed ahead
+       of the leaf gates of the mode and power manager and the sequence
+       engine, and those of the aligner, rollback unit and writeback voter
+       have enables from the decision path or were not broken down further.
 
 10.3 Results
 ------------
@@ -1744,7 +1764,8 @@ The figures were measured by ``make power`` on the netlists of ``make synth``
 of the current RTL (section 3), with section 10.2 in place. The netlists were
 synthesized once and copied into the build folder of the target, so ``make
 power`` did not run synthesis itself. The idle figure meets the limit of 10%
-on both builds, and ``make power`` passes.
+on both builds, and ``make power`` passes. The following table gives the
+dynamic power by the groups of ``report_power``.
 
 .. list-table::
    :header-rows: 1
@@ -1756,35 +1777,35 @@ on both builds, and ``make power`` passes.
      - Large, traffic
      - Large, idle
    * - Sequential
-     - 1.240 mW
-     - 0.082 mW
-     - 2.741 mW
-     - 0.091 mW
+     - 1.181 mW
+     - 0.035 mW
+     - 2.731 mW
+     - 0.048 mW
    * - Combinational
-     - 4.054 mW
-     - 0.128 mW
-     - 10.653 mW
-     - 0.164 mW
+     - 4.096 mW
+     - 0.139 mW
+     - 10.557 mW
+     - 0.169 mW
    * - Clock
-     - 0.353 mW
-     - 0.076 mW
-     - 0.631 mW
-     - 0.090 mW
+     - 0.404 mW
+     - 0.029 mW
+     - 0.711 mW
+     - 0.034 mW
    * - Macro
      - 0
      - 0
      - 8.073 mW
      - 0
    * - Dynamic power
-     - 5.647 mW
-     - 0.286 mW
-     - 22.091 mW
-     - 0.345 mW
+     - 5.681 mW
+     - 0.203 mW
+     - 22.067 mW
+     - 0.251 mW
    * - Leakage
-     - 0.305 mW
-     - 0.358 mW
-     - 1.022 mW
-     - 1.122 mW
+     - 0.308 mW
+     - 0.360 mW
+     - 1.024 mW
+     - 1.128 mW
 
 The results of each build follow.
 
@@ -1796,11 +1817,11 @@ The results of each build follow.
      - Small
      - Large
    * - Idle against traffic (``power_idle``)
-     - 5.06%, pass
-     - 1.56%, pass
+     - 3.57%, pass
+     - 1.14%, pass
    * - Dual idle window
-     - 0.277 mW (4.90%)
-     - 0.329 mW (1.49%)
+     - 0.212 mW (3.74%)
+     - 0.263 mW (1.19%)
    * - Traffic window
      - 1.00 records per cycle, every lane valid in 1,000 of 1,000 cycles,
        125 AW, 125 W, 62 AR and 498 R transfers
@@ -1813,72 +1834,286 @@ The results of each build follow.
      - 10 results, all pass
      - 10 results, all pass
    * - Flop outputs annotated from the dump
-     - 30,646 of 30,686 (99.87%)
-     - 52,617 of 52,760 (99.73%)
-   * - Other pins annotated from the dump
-     - 8,998 net drivers, 19 gate enables, 1,244 ports
-     - 15,078 net drivers, 20 gate enables, 2,616 ports
+     - 30,657 of 30,683 (99.92%)
+     - 52,628 of 52,757 (99.76%)
    * - Cell output pins by origin
-     - 39,644 from the dump, 140,741 propagated, 35 input default
-     - 67,551 from the dump, 237,111 propagated, 38 input default, 328
+     - 39,785 from the dump, 140,918 propagated, 36 input default
+     - 67,692 from the dump, 238,964 propagated, 39 input default, 328
        unknown
-   * - Clock gates, enables propagated
-     - 800 of 819
-     - 827 of 847
-   * - Gated flops above their gate, traffic and idle
-     - 3,632 and 0
-     - 6,155 and 0
+   * - Clock gates open per cycle, traffic and idle
+     - 83.0 and 2.09 of 842
+     - 101.5 and 2.05 of 870
+   * - Flops clocked per idle cycle, ungated and gated
+     - 56 and 39
+     - 57 and 72
 
-The flops left without annotation are the recoded FSM registers of the
-Q-Channel controllers, the shadow CSR slot and the bus-lane capture source,
-and six flops of ``u_resync.u_copy`` without a register name. On the large
-build the 112 spare read data pins of the register file macros, which hold no
-word bit, have no RTL signal and are counted as well. The 328 output pins of
-unknown origin are macro read data pins, which have no Liberty function.
+The gated flops clocked in every idle cycle are those of the mcycle slot of
+the shadow state (39 on the small build, 72 on the large). The RTL loads its
+bits 4 and up only once in 16 steps (section 10.2), but the enable of that
+group gate is propagated by OpenSTA rather than taken from the dump, so the
+split is not seen in this figure. The 328 output pins of unknown origin are
+macro read data pins, which have no Liberty function.
 
 In the traffic window the propagated enables of many leaf gates are lower
 than the load rate of their flops, so the clock power of the gated flops in
 traffic is underestimated, which raises the idle ratio. The combinational
 group takes most of the traffic figure, and nearly all of its activity is
-propagated under the independence assumption of section 10.1. The earlier
-gate-level figure of section 10.6 had a combinational share of 0.80 mW
-against the 4.05 mW here, so part of the margin to the limit rests on the
-propagated traffic activity. Without the combinational group the idle ratio
-of the small build is 9.9% (0.158 mW against 1.593 mW), which is still
-below the limit. The macro group of the large build is the clock-pin energy
-of ``fakeregfile_128x64`` in every cycle with a read or write. Without it the
-large ratio is 2.5%.
+propagated under the independence assumption of section 10.1, so part of
+the margin to the limit rests on the propagated traffic activity. The macro
+group of the large build is the clock-pin energy of ``fakeregfile_128x64`` in
+every cycle with a read or write.
 
-The run times below were measured on the shared machine, with a load average
-above 20, on the netlists before the split of the top. The RTL testbench
-builds of the final run took 679 s (small) and 874 s (large).
+The flops of each unit and how many of them are clocked in each window
+follow, as written by ``make power_table``. A clocked flop is one whose clock
+pin toggles in the window, and flop cycles per cycle is the sum of the clock
+activity of the unit's flops over that of a free-running clock pin.
+
+Flops clocked per unit, large build (written by syn/power_table.py)
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 10 10 12 10 12
 
-   * - Step
-     - Small
-     - Large
-   * - RTL testbench build, wall time and peak memory
-     - 602 s, 4.0 GB
-     - 571 s, 4.0 GB
-   * - Traffic, idle and dual runs
-     - 6 s, 9 s and 20 s
-     - 4 s, 6 s and 12 s
-   * - ``syn/power_activity.py`` per window
-     - 13 s, 0.25 GB
-     - 14 s, 0.43 GB
-   * - OpenSTA per window
-     - 196 s to 252 s, 1.35 GB
-     - 418 s, 2.2 GB (two windows at once)
+   * - Unit
+     - Flops
+     - Clocked, traffic
+     - Flop cycles per cycle, traffic
+     - Clocked, idle
+     - Flop cycles per cycle, idle
+   * - ``u_input_dist``
+     - 1,855
+     - 1,852
+     - 142.4
+     - 0
+     - 0.0
+   * - ``u_input_dist`` delay line ``u_deliver_line``
+     - 96
+     - 96
+     - 48.0
+     - 0
+     - 0.0
+   * - ``u_input_dist`` delay line ``u_align_line``
+     - 36
+     - 36
+     - 33.8
+     - 0
+     - 0.0
+   * - ``u_retire_align``
+     - 21,604
+     - 21,595
+     - 3,808.0
+     - 0
+     - 0.0
+   * - ``u_wb_voter``
+     - 476
+     - 476
+     - 476.0
+     - 2
+     - 2.0
+   * - ``u_bus_voter``
+     - 16,261
+     - 15,679
+     - 340.2
+     - 0
+     - 0.0
+   * - ``u_rollback``
+     - 84
+     - 0
+     - 0.0
+     - 0
+     - 0.0
+   * - ``u_rollback`` store-hold buffer ``u_store_hold``
+     - 4,243
+     - 0
+     - 0.0
+     - 0
+     - 0.0
+   * - ``u_rollback`` read merge ``u_read_merge``
+     - 2,621
+     - 113
+     - 22.1
+     - 0
+     - 0.0
+   * - ``u_shadow_state``
+     - 1,401
+     - 587
+     - 203.7
+     - 0
+     - 0.0
+   * - ``u_shadow_state`` shadow CSR words ``u_csr``
+     - 1,682
+     - 218
+     - 162.5
+     - 72
+     - 74.8
+   * - ``u_resync``
+     - 288
+     - 3
+     - 3.0
+     - 3
+     - 3.0
+   * - ``u_mode_pwr``
+     - 170
+     - 32
+     - 32.0
+     - 32
+     - 32.0
+   * - ``u_fault_class``
+     - 901
+     - 38
+     - 38.0
+     - 0
+     - 0.0
+   * - ``u_cfg_regs``
+     - 199
+     - 0
+     - 0.0
+     - 0
+     - 0.0
+   * - ``u_err_sig``
+     - 566
+     - 2
+     - 2.0
+     - 2
+     - 2.0
+   * - Top level
+     - 18
+     - 18
+     - 18.0
+     - 18
+     - 18.0
+   * - Total
+     - 52,501
+     - 40,745
+     - 5,329.6
+     - 129
+     - 131.8
+Flops clocked per unit, small build (written by syn/power_table.py)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 12 10 12
+
+   * - Unit
+     - Flops
+     - Clocked, traffic
+     - Flop cycles per cycle, traffic
+     - Clocked, idle
+     - Flop cycles per cycle, idle
+   * - ``u_input_dist``
+     - 1,087
+     - 1,084
+     - 117.3
+     - 0
+     - 0.0
+   * - ``u_input_dist`` delay line ``u_deliver_line``
+     - 96
+     - 96
+     - 48.0
+     - 0
+     - 0.0
+   * - ``u_input_dist`` delay line ``u_align_line``
+     - 36
+     - 36
+     - 33.8
+     - 0
+     - 0.0
+   * - ``u_retire_align``
+     - 6,388
+     - 6,379
+     - 1,121.2
+     - 0
+     - 0.0
+   * - ``u_wb_voter``
+     - 142
+     - 142
+     - 142.0
+     - 1
+     - 1.0
+   * - ``u_bus_voter``
+     - 11,564
+     - 10,982
+     - 206.8
+     - 0
+     - 0.0
+   * - ``u_rollback``
+     - 84
+     - 0
+     - 0.0
+     - 0
+     - 0.0
+   * - ``u_rollback`` store-hold buffer ``u_store_hold``
+     - 2,835
+     - 0
+     - 0.0
+     - 0
+     - 0.0
+   * - ``u_rollback`` read merge ``u_read_merge``
+     - 2,586
+     - 77
+     - 13.2
+     - 0
+     - 0.0
+   * - ``u_shadow_state``
+     - 3,058
+     - 1,598
+     - 137.7
+     - 0
+     - 0.0
+   * - ``u_shadow_state`` shadow CSR words ``u_csr``
+     - 870
+     - 236
+     - 90.0
+     - 39
+     - 41.4
+   * - ``u_resync``
+     - 224
+     - 3
+     - 3.0
+     - 3
+     - 3.0
+   * - ``u_mode_pwr``
+     - 170
+     - 32
+     - 32.0
+     - 32
+     - 32.0
+   * - ``u_fault_class``
+     - 795
+     - 19
+     - 19.0
+     - 0
+     - 0.0
+   * - ``u_cfg_regs``
+     - 199
+     - 0
+     - 0.0
+     - 0
+     - 0.0
+   * - ``u_err_sig``
+     - 531
+     - 2
+     - 2.0
+     - 2
+     - 2.0
+   * - Top level
+     - 18
+     - 18
+     - 18.0
+     - 18
+     - 18.0
+   * - Total
+     - 30,683
+     - 20,704
+     - 1,984.1
+     - 95
+     - 97.4
 
 10.4 Idle power by unit
 -----------------------
 
 The following table gives the idle dynamic power of each unit, from the
-``unit`` lines of ``make power``. The flops clocked per unit are given by
-``make power_table``, and the clocked registers by power in
+``unit`` lines of ``make power``, and the clocked registers by power are in
 ``build/power/<build>/idle_clocked.rpt``.
 
 .. list-table::
@@ -1889,54 +2124,44 @@ The following table gives the idle dynamic power of each unit, from the
      - Small
      - Large
    * - ``u_shadow_state``
-     - 147.8 uW
-     - 224.3 uW
+     - 138.4 uW
+     - 181.8 uW
    * - ``u_bus_voter``
-     - 29.8 uW
-     - 33.4 uW
+     - 12.0 uW
+     - 12.1 uW
    * - ``u_mode_pwr``
-     - 25.2 uW
-     - 25.2 uW
-   * - ``u_resync``
-     - 18.1 uW
-     - 18.1 uW
-   * - ``u_input_dist``
-     - 14.5 uW
-     - 14.5 uW
-   * - ``u_rollback``
-     - 14.4 uW
-     - 11.2 uW
-   * - ``u_fault_class``
-     - 11.8 uW
-     - 13.2 uW
-   * - ``u_err_sig``
      - 9.9 uW
-     - 13.2 uW
+     - 9.9 uW
    * - ``u_retire_align``
      - 8.8 uW
      - 10.5 uW
+   * - ``u_rollback``
+     - 6.3 uW
+     - 6.1 uW
+   * - ``u_input_dist``
+     - 5.7 uW
+     - 5.7 uW
+   * - ``u_err_sig``
+     - 5.1 uW
+     - 6.7 uW
+   * - ``u_resync``
+     - 4.6 uW
+     - 4.6 uW
+   * - ``u_fault_class``
+     - 4.2 uW
+     - 4.9 uW
    * - ``u_cfg_regs``
-     - 4.2 uW
-     - 4.2 uW
+     - 2.1 uW
+     - 2.1 uW
    * - ``u_wb_voter``
      - 0.6 uW
      - 1.2 uW
 
-The shadow state takes half of the idle figure of the small build and 60% of
-the large one. Its mcycle word (``u_csr.g_word[8].g_on.u_word.slot_q``, 39
-flops on the small build and 72 on the large) is loaded in every cycle while
-the cores run, and the SECDED code of the word is computed again from the
-new count in every cycle. The flops take 17 uW and 30 uW. The rest of the
-unit figure is in its combinational cells and has not been broken down by
-cell. The encoder of the word is the likely part, because the count is the
-only register of the unit that changes in every cycle of the window. Keeping the
-running count in a plain counter and writing the coded word only when it is
-read, copied or checkpointed would remove most of it. The next contributors
-are the 244 ungated flops of the small build (239 on the large, 0.06 mW
-together), mostly in ``u_mode_pwr``, ``u_resync``, ``u_err_sig`` and the
-Q-Channel synchronizer, and the clock pins of the gates that take the
-free-running clock (clock group, 0.08 mW and 0.09 mW). The changes listed in
-section 10.5 address both.
+The shadow state takes 68% of the idle figure of the small build and 72% of
+the large one. Its mcycle word steps in every cycle while the cores run, and
+its SEC-DED decode, step and encode run in every cycle with it. The next
+contributors are the 56 ungated flops of the small build (57 on the large,
+0.016 mW) and the clock pins of the gates that take the free-running clock.
 
 10.5 Remaining idle power
 -------------------------
@@ -1944,15 +2169,14 @@ section 10.5 address both.
 The RTL changes below would reduce the idle figure further. None is needed to
 meet the limit.
 
-- The mcycle word of the shadow state, as given in section 10.4.
-- The ungated flops in units not changed in section 10.2: the mode and power
-  manager with its Q-Channel parts (81), the sequence engine (58), the fault
-  classifier (21) and the Q-Channel synchronizer (18). The registers of the
-  first three can take the same shared change enables as in section 10.2.
-- The gates on the free-running clock. The read merge (42), the shadow CSR
-  words (33), the shadow register flags (32), the fault classifier (35) and
-  the lane-level gates of the bus lanes (13 per lane) can each be placed
-  behind a group gate in the same way as the arrays of section 10.2.
+- The mcycle word of the shadow state. Keeping the running count outside the
+  coded word would remove its decode and encode from every cycle, but would
+  leave the count without SEC-DED protection between reads, which section 7
+  of the specification does not allow.
+- The gates on the free-running clock that have no group gate ahead of them:
+  the 6 gates of the mode and power manager and the 13 of the sequence
+  engine, and the leaf gates of the retire aligner, rollback unit and
+  writeback voter listed in section 10.2.
 
 10.6 Limits
 -----------
@@ -1969,55 +2193,12 @@ registers, which it recodes, are left out for this reason. The order of the
 flattened unpacked arrays has not been checked on the netlists beyond the
 bit within an element.
 
-The earlier gate-level figures, measured by ``make power`` with a gate-level
-run on the netlist before the group gates of section 10.2, are kept for
-comparison. The following table gives their dynamic power by the groups of
-``report_power``. The clock group held the 673 clock gates of that netlist.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Group
-     - Traffic
-     - Idle
-   * - Sequential
-     - 0.911 mW
-     - 0.604 mW
-   * - Combinational
-     - 0.803 mW
-     - 0.016 mW
-   * - Clock
-     - 0.117 mW
-     - 0.088 mW
-   * - Dynamic power
-     - 1.831 mW
-     - 0.708 mW
-   * - Leakage
-     - 0.314 mW
-     - 0.355 mW
-
-Idle dynamic power was 38.7% of the traffic figure at that time. The
-gate-level testbench, which ``make gate_test`` still uses, was not built on
-the current netlists. Its earlier attempts on the small build are listed
-below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Gate-level build
-     - Outcome
-   * - Verilator, module inlining on
-     - Stopped after 20 minutes of CPU time in the inlining decision, which
-       counts the instances of a cell once per instance
-   * - Verilator, ``-fno-inline``
-     - Passed the inlining step, but had not written its C++ after about an
-       hour of wall-clock time (20 minutes of CPU time) on a machine with a
-       load average above 22, and was stopped
-   * - Yosys flattening of the cell models into the units, then Verilator
-     - The flattened netlist took 4 minutes and 147 MB. Verilator grew past
-       5.8 GB while reading it and was stopped to protect the other jobs.
+An earlier figure of 38.7% for the small build came from a gate-level run on
+the netlist before the group gates of section 10.2. The Verilator build of
+the netlist under the top-level testbench that it used did not finish on the
+later netlists in three attempts, so the activity is now taken from the RTL.
+The netlist itself is checked against the RTL by ``make gate_test`` (section
+11.5).
 
 11. Layout
 ==========
@@ -2478,15 +2659,16 @@ fill, tap and decap cells, and utilization is that area over the core area.
 The slack is the worst over every path group, recovery and removal on
 ``rst_ni`` included, with the parasitics that the flow extracts from the
 routed unit. Run time is the wall-clock time from synthesis to the final
-report. The units were run with one or two flow threads, as given, on a
-machine shared with other jobs, whose load average stayed above 20 on 8
-cores, so the times are well above those of an idle machine.
+report, with the flow threads given, on a machine shared with simulation,
+synthesis and formal jobs (load average 8 to 14 on 8 cores). The column
+"RTL" tells whether the unit was laid out from the current RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 9 10 9 15 15 6 8 7 5
+   :widths: 16 8 9 9 8 14 14 5 7 6 4
 
    * - Unit
+     - RTL
      - Cells
      - Area (um2)
      - Utilization
@@ -2497,56 +2679,51 @@ cores, so the times are well above those of an idle machine.
      - Run time
      - Threads
    * - ``u_mode_pwr``
-     - 1,166
-     - 140.4
-     - 58.7%
-     - +670.6 / +4.6
-     - +848.8 / +17.1
+     - current
+     - 1,352
+     - 163.9
+     - 58.1%
+     - +596.8 / +2.5
+     - +817.4 / +16.0
      - 0
      - all
-     - 24 min
-     - 2
+     - 7 min
+     - 3
    * - ``u_resync``
-     - 2,320
-     - 269.6
-     - 63.5%
-     - +601.1 / +9.6
-     - +826.7 / +15.3
+     - current
+     - 2,266
+     - 260.5
+     - 64.4%
+     - +684.9 / +5.6
+     - +857.7 / +14.8
      - 0
      - all
-     - 41 min
-     - 1
+     - 10 min
+     - 3
    * - ``u_cfg_regs``
-     - 3,101
-     - 329.6
-     - 63.6%
-     - +1,137.5 / +4.2
-     - +1,474.2 / +16.8
+     - current
+     - 3,264
+     - 337.4
+     - 64.7%
+     - +927.6 / +4.8
+     - +1,398.6 / +17.2
      - 0
      - all
-     - 44 min
-     - 1
-   * - ``u_fault_class``
-     - 7,836
-     - 908.3
-     - 56.4%
-     - +342.0 / +7.0
-     - +835.4 / +13.3
-     - 0
-     - all
-     - 83 min
-     - 1
+     - 13 min
+     - 3
    * - ``u_err_sig``
-     - 4,072
-     - 518.6
-     - 55.2%
-     - +812.0 / +0.3
-     - +1,280.7 / +5.2
+     - current
+     - 4,684
+     - 574.4
+     - 60.4%
+     - +613.9 / **-2.5**
+     - +1,221.7 / +4.4
      - 0
      - all
-     - 125 min
-     - 2
+     - 18 min
+     - 3
    * - ``u_wb_voter``
+     - current
      - 8,374
      - 835.1
      - 55.0%
@@ -2556,13 +2733,25 @@ cores, so the times are well above those of an idle machine.
      - all
      - 98 min
      - 2
+   * - ``u_bus_voter.u_w_lane``
+     - before the lane group gate
+     - 34,670
+     - 4,366.5
+     - 48.8%
+     - +7.0 / +39.7
+     - +544.1 / +6.4
+     - 0
+     - all
+     - 122 min
+     - 4
 
-Every unit in the table has every net routed, no violation in the router's
-DRC report and no negative slack at either corner. The worst setup paths
-are listed below. In the first four units the worst hold paths run from an
-input straight into a flop, where the minimum input delay of 32 ps and the
-hold buffers of the flow meet the hold time with 4 ps to 10 ps to spare at the
-slow corner.
+Every unit in the table has every net routed and no violation in the
+router's DRC report. Every unit except ``u_err_sig`` has no negative slack at
+either corner. ``u_err_sig`` fails hold at the slow corner by 2.5 ps on a
+path from the input ``st_rpt_i[7]`` straight into a ``passed_q`` flop of the
+self test, where the minimum input delay of 32 ps and the hold buffers of the
+flow fall short. The earlier layout of this unit, before its group gates,
+met hold there with +0.3 ps. The worst setup paths are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2573,52 +2762,49 @@ slow corner.
      - Start
      - End
    * - ``u_mode_pwr``
-     - +670.6 ps
-     - ``qacceptn_i[2]``
-     - ``vote_mask_o[2]`` (no flop between)
+     - +596.8 ps
+     - ``qacceptn_i[0]``
+     - ``seq_hold_o[0]`` (no flop between)
    * - ``u_resync``
-     - +601.1 ps
-     - ``safe_i``
+     - +684.9 ps
+     - ``seq_cmd_i[33]``
      - ``seq_ready_o`` (no flop between)
    * - ``u_cfg_regs``
-     - +1,137.5 ps
+     - +927.6 ps
      - ``apb_paddr_i[3]``
-     - ``apb_prdata_o[6]`` flop
-   * - ``u_fault_class``
-     - +342.0 ps
-     - ``leak_period_i[1]``
-     - ``permanent_o[1]`` flop
+     - ``apb_prdata_o[14]`` flop
    * - ``u_err_sig``
-     - +812.0 ps
+     - +613.9 ps
      - ``read_ptr_q[1]`` flop
-     - ``fcu_code_o[2]`` (output)
+     - ``fcu_code_o[8]`` (output)
    * - ``u_wb_voter``
      - +4.9 ps
      - ``charge_lone_i[0]``
      - ``dec_forward_o`` (no flop between)
+   * - ``u_bus_voter.u_w_lane``
+     - +7.0 ps
+     - ``st_req_i[8]``
+     - ``dec_valid_o`` (no flop between)
 
-``u_err_sig`` and ``u_wb_voter`` were laid out from the RTL before the top
-was split into its two halves, which changed neither module. The first four
-units were laid out on earlier revisions, and the mode and power manager and
-the classifier have changed since without a new layout. ``u_err_sig`` has the
-smallest hold margin of the table, +0.3 ps at the slow corner, from ``rst_ni``
-to the reset pin of a ``passed_q`` flop of the self test. The writeback voter meets setup
-with +4.9 ps on a path from an input to an output with no flop between, whose
-budget is set by the port delays of section 11.3; the path across the aligner
-and the voter is timed by ``make synth`` (section 6). The other units have no
-result. ``u_input_dist``, ``u_shadow_state``, ``u_retire_align``, the three units of
-the rollback unit and the five units of the bus voter were not started. Only
-the synthesis step of section 11.2 was run for the bus voter, the rollback
-unit and the retire aligner. Detailed routing took most of each run, 57
-of the 83 minutes of ``u_fault_class``, whose first pass left 2,026
-violations for the later passes to repair.
+``u_wb_voter`` was laid out from RTL that has not changed since. The W lane
+of the bus voter was laid out from the RTL before the group gate of the lane
+registers (section 10.2), so its figures are those of the previous revision
+of ``opk_bus_lane``. The writeback voter and the W lane meet setup with 4.9 ps
+and 7.0 ps on paths from an input to an output with no flop between, whose
+budget is set by the port delays of section 11.3. The classifier was started
+again on the current RTL and had not finished, and its earlier layout is of
+an older revision. ``u_input_dist``, ``u_shadow_state``, ``u_retire_align``,
+the three units of the rollback unit and the AW, AR, interrupt-acknowledge
+lanes and the logic between the lanes of the bus voter have no layout result.
 
 11.5 Netlist checks
 -------------------
 
 Two checks run on the netlists of ``make synth``, for the builds named by
-``GATE_BUILDS`` (both by default). Both are outside ``make ci``. Their results
-are listed below.
+``GATE_BUILDS`` (both by default), with the cell functions of the Liberty
+views and ``syn/power_cells.v`` for the clock gate and ``fakeregfile_128x64``.
+Both are outside ``make ci``. Their results on the netlists of the current
+RTL are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2628,19 +2814,20 @@ are listed below.
      - Check
      - Result
    * - ``make gate_xcheck``
-     - Icarus run of the synthesized ``opk_tmr_top`` with the cell models of
-       ``make power``. ``rst_ni`` starts unknown, is asserted for 8 cycles
-       and released, with every other input idle. Every handshake and status
-       output must be known in the last reset cycle and in each of the 64
-       cycles after release.
-     - Small build passed on the netlists of the RTL before and after the
-       group gates of section 10.2, 27 outputs checked, none unknown (2 min
-       45 s each). Large build not run.
+     - Icarus run of the synthesized ``opk_tmr_top``. ``rst_ni`` starts
+       unknown, is asserted for 8 cycles and released, with every other input
+       idle. Every handshake and status output must be known in the last
+       reset cycle and in each of the 64 cycles after release.
+     - Both builds pass, 27 outputs checked, none unknown
    * - ``make gate_test``
-     - The top-level test ``fault_free`` (seed 1) on the gate-level
-       testbench of ``make power``. The run must report a result, pass every
-       check and exit with status 0.
-     - Not run, the gate-level build has not finished (section 10.6)
+     - Replay on the netlist of the port record of an RTL run of the
+       top-level test ``fault_free`` (seed 1), compared in every cycle after
+       reset
+     - Small build fails on the current netlist, 95,483 mismatches from cycle
+       28 on, first ``core_aw_ready_o`` (below). Large build not run on the
+       current netlist. Both builds passed on the netlists of the previous
+       revision, 3,461 and 3,247 cycles compared with no mismatch, and the
+       large build also under ``resync_flip_wb_c0`` (16,563 cycles)
 
 The testbench of ``make gate_xcheck`` is written by ``dv/gate/xcheck_tb.py``
 from the port list of the netlist. The checked outputs are the valid and
@@ -2649,12 +2836,39 @@ ready signals of every channel, ``core_rst_no``, ``core_clk_en_o``,
 ``core_irq_o``, ``apb_pready_o``, ``apb_pslverr_o``, the error pair,
 ``safe_state_o`` and ``mode_o``. The other 44 outputs are payloads that count
 only while their valid is asserted, and the run lists those that are unknown.
-After reset, every AXI payload of the voted master and of the core responses,
-the state-port payloads and every field of the monitor record are unknown,
-including ``core_r_last_o``, ``m_w_last_o`` and the ``rd_valid``,
-``csr_valid`` and ``trap_valid`` flags of the record. The check was first run
-with these five flags in the checked list, and it failed on them in every
-cycle, so it does detect an unknown output.
+An earlier run with five payload flags in the checked list failed on them in
+every cycle, so the check does detect an unknown output.
+
+For ``make gate_test`` the top-level testbench records, with
+``+port_dump=FILE``, every input and output of the block in every cycle of an
+RTL run, 1 ps before the rising edge. The RTL run must pass every check of
+the testbench and the reference model and exit with status 0.
+``dv/gate/replay_tb.py`` then writes an Icarus testbench that drives the
+recorded inputs, ``rst_ni`` included, 1 ps after each edge onto the netlist
+and compares its outputs 1 ps before the next edge. Cycles in reset are
+driven and not compared. After reset every control output is compared bit
+for bit in every cycle, and every payload output while its recorded valid is
+asserted, because payload flops have no reset and hold unknown values
+outside their valid cycles. An unknown bit is a mismatch. The generator fails
+on a missing, extra or malformed line of the record and on a port list that
+differs from the netlist. The compare was shown to fail on a flipped control
+bit, a flipped payload bit while valid, and, on the large build under
+``resync_flip_wb_c0``, inverted read data of the register-file model. The
+cell models have no delay, so the test checks no timing, and the checks of
+the testbench do not run on the netlist itself. ``fault_free`` does not read
+the shadow-bank macros of the large build, which are read only by a
+resynchronization.
+
+On the small netlist of the current RTL the replay fails. Unknown values
+enter the fault classifier at cycle 16, when the vote mask opens after the
+start sequence, through a field of its report input that is still unknown,
+and reach ``safe_state_o``, the error pair and the core readies from cycle
+28 on. Setting the classifier's own registers without reset to known values
+at time zero did not change the result, so the unknown value comes from the
+report registers of the voters, several of which sit behind the group gates
+of section 10.2 and have no reset. Whether this is only the pessimism of
+unknown values in the cell models or a read of a report field never written
+has not been traced. The RTL runs of both builds pass.
 
 11.6 Limits
 -----------
@@ -2678,9 +2892,11 @@ The following items are open.
        multiplexers that the flow keeps (section 11.1) are the likely cause,
        which was not measured per unit.
    * - Units not laid out
-     - Seven of the eleven units have no layout result (section 11.4), among
-       them the four largest (``u_shadow_state``, ``u_retire_align``,
-       ``u_rollback`` and ``u_bus_voter``). ``make pnr`` with its default
+     - Five of the eleven units have no layout result of the current RTL
+       (section 11.4), among them the four largest (``u_shadow_state``,
+       ``u_retire_align``, ``u_rollback`` and ``u_bus_voter``, of which only
+       the W lane was routed, on the previous revision of the lane), and
+       the classifier has only a layout of an older revision. ``make pnr`` with its default
        unit list runs all seventeen layout units in turn, which takes many
        hours on a shared machine.
    * - Paths between units
@@ -2704,6 +2920,5 @@ The following items are open.
      - The flow's synthesis keeps the hold multiplexer of every enabled flop
        instead of the ``ICGx1`` cells of ``make synth``.
    * - Gate-level top-level test
-     - ``make gate_test`` has not passed on either build. The gate-level
-       Verilator build of the small netlist did not finish in the time
-       available (section 10.6).
+     - ``make gate_test`` fails on the small netlist of the current RTL and
+       was not run on the large one (section 11.5).

@@ -75,7 +75,7 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 | `make pnr` | OpenROAD flow layout of the small build's units one at a time, from one configuration and one SDC, timed at the slow and fast corners, needs `FLOW_HOME` (outside CI). The bus voter is laid out as its four lanes plus the logic between them, the rollback unit as its read merge, its store-hold buffer and the rest, and the retire aligner at 8 slots instead of 16; every other unit runs at the size of the build |
 | `make pnr_synth` | The flow's synthesis step alone for the same units, with the cell count and longest path of each, failing on a unit above 40,000 cells (outside CI) |
 | `make gate_xcheck` | Icarus run of the synthesized small build from an unknown reset, checking that every control output is known (outside CI) |
-| `make gate_test` | One top-level test on the gate-level netlist of each build (outside CI) |
+| `make gate_test` | The port record of an RTL run of the top-level test `fault_free`, replayed on the netlist of each build under Icarus and compared cycle by cycle (outside CI) |
 | `make power` | OpenSTA `report_power` on the netlists of `make synth`, with the switching activity of RTL runs of `full_rate` (traffic and idle windows) and `dual_entry` (dual idle window) mapped onto their flops, clock-gate enables, named nets and ports, both builds (outside CI) |
 
 `make ci` runs `make test` with lint and elab beside it, then `make coverage`,
@@ -125,21 +125,22 @@ buckets.
 | Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small: retires per cycle in TMR and dual mode, epochs per 1,000 retires, share of closes by trigger | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | large 0.326 / 0.242 (dual 74 % of TMR), 41.7 epochs, closes 0 % high-water, 44 % device read, 6 % interrupt acknowledge, 51 % device write; small 0.291 / 0.217 (75 %), 44.8 epochs, 0 % / 44 % / 5 % / 51 % | |
 | The same on the store-heavy trace `stress_mem`, 20-cycle memory | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | large 0.121 / 0.113 (93 %), 47.8 epochs, closes 50 % high-water, 30 % device read, 20 % device write; small 0.107 / 0.105 (98 %), 37.8 epochs, 48 % / 31 % / 21 % | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 112 to 163 / 79 to 82 cycles; the rejoin completes 2,593 to 2,688 cycles after its request | at most 400 |
-| Test results, unit testbenches and 794 top-level runs, both builds | `make test` | 8,164 results passed (3,956 of them top-level), 0 unexpected failures, no failing result listed as known | |
+| Test results, unit testbenches and 804 top-level runs, both builds | `make test` | 8,226 results passed (4,018 of them top-level), 0 unexpected failures, no failing result listed as known | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.6 % of lines, 99.1 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22 and M23 proved equivalent by eqy on both builds; M31 and M39 proved equivalent by eqy before the split of the top and the vote-mask change, and not proved again on the current RTL (M31 ended undecided, M39 was not reached); M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run and the mutant proofs beside it | `.ci/run` | 3,719 s (62 minutes), passed | 30 minutes |
-| Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small / large build | `make power` | 5.06 % (0.286 mW against 5.647 mW) / 1.56 % (0.345 mW against 22.091 mW, of which 8.073 mW in the register-file macros); dual mode with core 2 powered off 0.277 / 0.329 mW | below 10 % |
-| Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +219.9 ps (from the head pointer of the store-hold buffer into the quiet count of the sequence engine) | no negative slack |
+| Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small / large build | `make power` | 3.57 % (0.203 mW against 5.681 mW) / 1.14 % (0.251 mW against 22.067 mW, of which 8.073 mW in the register-file macros); dual mode with core 2 powered off 0.212 / 0.263 mW. Flops clocked in an idle cycle 95 / 129 of 30,683 / 52,501 | below 10 % |
+| Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +138.2 ps (from the head pointer of the store-hold buffer into a clock-gate enable of the sequence engine) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
-| Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | -71.1 ps, 40 failing endpoints (TNS -1,689.7 ps), from the QREQn flop of a Q-Channel controller through the run decode, the vote mask, the aligner and the writeback voter into the aligner's forward flags | no negative slack |
+| Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | -134.3 ps, 53 failing endpoints (TNS -5,175.1 ps), from the QREQn flop of a Q-Channel controller through the run decode, the vote mask, the aligner and the writeback voter into a clock-gate enable and the forward flags of the aligner | no negative slack |
 | Hold slack, slow corner, before layout, large build | `make synth` | +51.3 ps | no negative slack |
-| Cells, flops, clock gates, large build | `make synth` | 304,776, 52,504, 847 (99.5 % of flops behind a clock gate) | |
-| Cell area, large build | `make synth` | 40,917 um2 | |
-| Cells, flops, clock gates, small build | `make synth` | 180,420, 30,686, 819 | |
-| Cell area, small build | `make synth` | 23,527 um2 | |
-| Flops behind a clock gate, small build | `make synth` | 99.2 % (95.3 % before the clock-enable changes) | |
+| Cells, flops, clock gates, large build | `make synth` | 306,771, 52,501, 870 (99.9 % of flops behind a clock gate) | |
+| Cell area, large build | `make synth` | 40,986 um2 | |
+| Cells, flops, clock gates, small build | `make synth` | 180,739, 30,683, 842 | |
+| Cell area, small build | `make synth` | 23,650 um2 | |
+| Flops behind a clock gate, small build | `make synth` | 99.8 % (56 flops ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
 | Layout units after the flow's synthesis, small build. The bus voter runs as its AW, W, AR and IACK lanes plus the logic between them, each at the size of the build, because no reduced slot or outstanding count brings the whole voter below 40,000 cells. The rollback unit runs as its read merge, store-hold buffer and the rest. The retire aligner runs at 8 slots | `make pnr_synth` | bus lanes 26,962 / 32,365 / 26,962 / 5,110 cells, logic between them 651, longest paths 21 / 21 / 21 / 17 / 11 cells. Read merge 24,588, store-hold buffer 21,898, rest of the rollback unit 3,248 cells, longest paths 31 / 24 / 10. Retire aligner at 8 slots 21,928 cells, longest path 25 cells against 28 at 16 slots (43,861 cells) | at most 40,000 cells per unit, logic depth of the shipped build |
+| Routed units of the small build, worst slack at the slow / fast corner, setup and hold, every net routed, 0 DRC violations | `make pnr` | mode and power manager +596.8 / +2.5, +817.4 / +16.0 ps; sequence engine +684.9 / +5.6, +857.7 / +14.8 ps; configuration registers +927.6 / +4.8, +1,398.6 / +17.2 ps; error signaling +613.9 / **-2.5**, +1,221.7 / +4.4 ps; writeback voter +4.9 / +7.0, +520.9 / +7.5 ps; W lane of the bus voter (RTL before its lane group gate) +7.0 / +39.7, +544.1 / +6.4 ps | no negative slack |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` | full proofs on 4 entries (progress on 2) | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
@@ -159,20 +160,20 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
-| Power from RTL activity | Reduced | `make power` maps the activity of an RTL run onto the flops, clock-gate enables, named nets and ports of the netlist and lets OpenSTA propagate the rest, so glitches are not counted and nets without an RTL name take an activity computed as if their inputs were independent (`doc/implementation.rst` section 10.1). Leaving the combinational power out of both windows gives 9.9 % on the small build. |
-| Flops clocked in idle cycles | Open | In the idle window of the small build 287 flops are clocked in every cycle: 97 of the 168 flops of the mode and power manager, 58 of the 230 of the sequence engine, 17 of the error signaling, 11 of the classifier, 41 of the shadow CSR words (among them the mcycle count, which steps every cycle), 45 in the bus voter, input distributor, shadow state, read merge and writeback voter, and the 18 flops of the Q-Channel synchronizer, which must sample every cycle (`make power`, per-unit `flops` lines). The mode and power manager, sequence engine and classifier registers have no load enables yet, and the exceptions are not each given a reason (`doc/implementation.rst` section 10.5). |
+| Power from RTL activity | Reduced | `make power` maps the activity of an RTL run onto the flops, clock-gate enables, named nets and ports of the netlist and lets OpenSTA propagate the rest, so glitches are not counted and nets without an RTL name take an activity computed as if their inputs were independent (`doc/implementation.rst` section 10.1). Leaving the combinational power out of both windows gives 4.0 % on the small build (0.064 mW against 1.585 mW). |
+| Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate (`make gate_count`): the 18 flops of the Q-Channel synchronizer, which must sample every cycle; 32 of the mode and power manager (the QREQn and answer flops of the controllers, and masks, job and fault registers whose next value follows a run-state loss in the same cycle, so that an enable would need the run decode on the large build's failing path); the 3-flop quiet count of the sequence engine, whose enable failed the setup of a clock gate; the error pair, which toggles in every healthy cycle; and the voted valid of the writeback voter. The mcycle word of the shadow state steps in every cycle while the cores run and stays SEC-DED coded, so its low 4 bits and check bits load in every cycle and its upper bits once in 16. 89 clock gates take the free-running clock, most of them group gates, which must see the clock to open (`doc/implementation.rst` section 10.2). |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
-| Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the six units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
+| Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
 | Formal proofs of the rollback unit and bus voter | Reduced | The read-merge data check is bounded (depth 6) and checks that bytes come from the read's own snapshot, not that each is the newest entry's. The drain step bound is proved on 2 entries. The bus-voter proof is bounded (depth 10 to 13) at stagger 1 in TMR mode, without vote-mask changes, dual mode or self test, and has no bound on when a beat is voted; a full proof with `abc pdr` did not close within 12 minutes. |
 | Clock gates in the formal proofs | Reduced | The proofs of `make formal` read `opk_clock_gate` with `FORMAL` defined, where it passes the clock on, because the solvers take one global clock. The group and leaf gate enables of the voters and the store-hold buffer are therefore checked by the simulation assertions of each unit (a write only with its group gate open), not by the proofs. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (48 % to 50 % of closes, below half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
-| Setup timing of the large build | Missed | `make synth` of the large build fails setup by 71.1 ps at 400 MHz on 40 endpoints (TNS -1,689.7 ps). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode (an `AND3x1` driving 22 loads) and the vote mask of the mode and power manager, and ends in the forward flags of the retire aligner after the writeback voter (52 cells). Two RTL changes were made on this path (the run state decoded without the answer flops, -88.6 to -82.7 ps; the run state as the last term of the vote mask, which gained 114 ps on the small build but left the large build at -63.7 ps and, after the split of the top, -71.1 ps). The remaining fix, a registered run state, needs either logic between the synchronizer flops or one more cycle of Q-Channel input latency, which changes section 10.2 of the specification, and is not done (`doc/implementation.rst` sections 6 and 7). The small build meets setup with +219.9 ps. |
-| CI run time | Missed aim | The last clean-clone `.ci/run` took 62 minutes with a layout run and the mutant proofs beside it (about 40 minutes of it in the test stage, the rest in the formal proofs, coverage and mutants), and 69 minutes on a more loaded machine before that. The landing run of the previous revision took 1,891 s (32 minutes) on the CI machine. The test stage holds 794 top-level runs. |
+| Setup timing of the large build | Missed | `make synth` of the large build fails setup by 134.3 ps at 400 MHz on 53 endpoints (TNS -5,175.1 ps). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode (an `AND3x1` driving 20 loads) and the vote mask of the mode and power manager, and ends in a clock-gate enable and the forward flags of the retire aligner after the writeback voter (54 cells). Two RTL changes were made on this path earlier (the run state decoded without the answer flops, -88.6 to -82.7 ps; the run state as the last term of the vote mask, -71.1 ps after the split of the top). The load enables of the mode and power manager added seven loads to the last cell of the vote mask and took the path from -71.1 ps to -134.3 ps; taking those enables back out of the registers that read the vote mask is the first step to recover it. The remaining fix, a registered run state, needs either logic between the synchronizer flops or one more cycle of Q-Channel input latency, which changes section 10.2 of the specification, and is not done (`doc/implementation.rst` sections 6 and 7). The small build meets setup with +138.2 ps. |
+| CI run time | Missed aim | The last clean-clone `.ci/run` took 62 minutes with a layout run and the mutant proofs beside it (about 40 minutes of it in the test stage, the rest in the formal proofs, coverage and mutants), and 69 minutes on a more loaded machine before that. The landing run of the previous revision took 2,527 s (42 minutes) on the CI machine. The test stage holds 794 top-level runs. |
 | Equivalence proofs of M31 and M39 | Not rerun | The eqy proofs of the mutant rows M31 (control part, formerly the top) and M39 (mode and power manager) were last completed before the split of the top and the vote-mask change. `make mutant_proofs` was run again on this revision and proved M21, M22 and M23 on both builds. Its M31 proof of the large build ended undecided after 50 minutes, because the `abc pdr` strategy failed with an engine error on a partition of the copy walk of the sequence engine (`u_control.u_resync.u_copy.write_d`), and M39 was not reached, so these two rows stand on the earlier proofs. |
-| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Six were routed with every net routed, no DRC violation and positive setup and hold slack at both corners (mode and power manager, sequence engine, configuration registers, classifier, error signaling, writeback voter); the mode and power manager and the classifier have changed since their layout. The input distributor, shadow state, retire aligner and the rollback and bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
-| Gate-level top-level test | Missed | `make gate_test` runs `fault_free` on the gate-level netlist of each build. Its Verilator build did not finish on this machine in three attempts (with module inlining it stalls in the inlining decision, without inlining the Verilator step had not ended after about an hour, and a Yosys-flattened netlist of 147 MB needed over 5.8 GB without finishing), and Icarus Verilog cannot compile the top-level testbench (struct literals), so no netlist has passed a top-level test. `make gate_xcheck` passes on the small build (every control output known from the last reset cycle on). |
+| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the current RTL the mode and power manager, sequence engine, configuration registers and error signaling were routed with every net routed and no DRC violation; the first three meet setup and hold at both corners, and the error signaling fails hold at the slow corner by 2.5 ps on an input straight into a self-test flop (its layout before the group gates met it with +0.3 ps). The writeback voter, whose RTL has not changed, meets both corners. The W lane of the bus voter was routed from the RTL before its lane group gate (+7.0 / +39.7 ps WC, 34,670 cells, 122 minutes). The classifier layout of the current RTL did not finish. The input distributor, shadow state, retire aligner, the rollback units and the other bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth` (`doc/implementation.rst` section 11.4). |
+| Gate-level top-level test | Fails | `make gate_test` replays the port record of an RTL run of `fault_free` on the netlist under Icarus and compares every output in every cycle after reset (`doc/implementation.rst` section 11.5). On the netlists of the previous revision it passed on both builds (3,461 and 3,247 cycles, 71 outputs, no mismatch; also `resync_flip_wb_c0` on the large build, 16,563 cycles). On the small netlist of this revision it fails from cycle 28 on. Unknown values enter the fault classifier at cycle 16, when the vote mask opens after the start sequence, through a field of its report input (`rpt_i`) that is still unknown, and reach `safe_state_o`, the error pair and the core readies. Setting the classifier's own registers without reset to known values at time zero did not change the result, so the unknown value comes from the report registers of the voters, several of which sit behind the new group gates and have no reset. Whether this is only the pessimism of unknown values in the cell models or a read of a report field never written has not been traced. The RTL runs pass. The large build was not replayed on this revision. `make gate_xcheck` passes on both builds. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
 | Bus-lane report after a vote-mask change | Tested, not reached | A bus-lane slot that was decided before a core left the vote mask compares each remaining copy with the majority of the stored copies of all three cores, which equals the voted value only while the stored copies of a decided slot stay unchanged until it closes. A core that came back while one of its decided slots was still open would break it. Every return to the vote mask follows a reset of every voting core, and a decided slot closes by its window end, so the closest port scenario is a short run-state loss timed at a bus decision. `power_loss_open_c2_s3` (`make test`) makes eight such losses of core 2 at S = 3 with backpressure. On both builds every loss left one to four decided AW, W, AR or acknowledge slots open, and core 2 came back 115 to 251 cycles after the loss, while the bound on the close of every such slot (its window end plus a margin) lay at most 13 cycles after the loss, so the checks pass and the situation was not reached. The cover point `mask.return_open_slot` stays at 0 (test plan section 11.8). No proof covers the case. |
