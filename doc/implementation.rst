@@ -1988,6 +1988,7 @@ Flops clocked per unit, large build (written by syn/power_table.py)
      - 5,329.6
      - 129
      - 131.8
+
 Flops clocked per unit, small build (written by syn/power_table.py)
 
 .. list-table::

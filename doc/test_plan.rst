@@ -1368,8 +1368,8 @@ Block reset during the start sequence after    reset_start                     P
 reset
 Block reset during the resynchronization       power_loss_reset_c1,            See section 11.7
 after a run-state loss (halt and copy step)    power_loss_reset_copy_c2
-PC-1, PC-1b, PC-3 and PC-6 (resynchronization) seq_pc1, seq_pc1b, seq_pc3,     Passes
-                                               seq_pc6, each at S = 0 and 3
+PC-1, PC-1b, PC-3 and PC-6                     seq_pc1, seq_pc1b, seq_pc3,     Passes
+(resynchronization)                            seq_pc6, each at S = 0 and 3
 PC-2 (fault during entry)                      pc2_s0, pc2_s3                  Passes
 PC-7, PC-7b, PC-8 and PC-8b (rejoin)           pc7, pc7b, pc8, pc8b, each at   Passes
                                                S = 0 and 3
@@ -1377,8 +1377,9 @@ A core out of its run state is never in the    Port checks of section 9.3      P
 vote mask                                                                      mode_* runs
 Mask and offsets change only at a release      Port checks of section 9.3,     Passes in the
                                                release offsets of section 4    mode_* runs
-Every Q-Channel output change follows the      Power-controller model in every Passes
-protocol                                       dual-mode run, port checks
+Every Q-Channel output change follows the      Power-controller model in       Passes
+protocol                                       every dual-mode run, port
+                                               checks
 minstret of the rejoined core, and minstret    mode_rejoin_minstret, state     Passes
 written at every restore                       writes of every dual-mode run
 STATUS rejoin, rollback and                    ``NAME_status`` of every        See section 11.6
