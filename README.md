@@ -173,7 +173,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Setup timing of the large build | Missed | `make synth` of the large build fails setup by 134.3 ps at 400 MHz on 53 endpoints (TNS -5,175.1 ps). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode (an `AND3x1` driving 20 loads) and the vote mask of the mode and power manager, and ends in a clock-gate enable and the forward flags of the retire aligner after the writeback voter (54 cells). Two RTL changes were made on this path earlier (the run state decoded without the answer flops, -88.6 to -82.7 ps; the run state as the last term of the vote mask, -71.1 ps after the split of the top). The load enables of the mode and power manager added seven loads to the last cell of the vote mask and took the path from -71.1 ps to -134.3 ps; taking those enables back out of the registers that read the vote mask is the first step to recover it. The remaining fix, a registered run state, needs either logic between the synchronizer flops or one more cycle of Q-Channel input latency, which changes section 10.2 of the specification, and is not done (`doc/implementation.rst` sections 6 and 7). The small build meets setup with +138.2 ps. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` took 82 minutes on this machine with synthesis of both builds, `make power`, `make gate_test` and layout runs beside it (load average 8 to 14), and 62 minutes before that with one layout run beside it. The landing run of the previous revision took 2,527 s (42 minutes) on the CI machine. The test stage holds 804 top-level runs, and the longest formal proof (`formal_store_hold_safety`) took 22 minutes. |
 | Equivalence proofs of M31 and M39 | Not rerun | The eqy proofs of the mutant rows M31 (control part, formerly the top) and M39 (mode and power manager) were last completed before the split of the top and the vote-mask change, and the sequence engine and the mode and power manager have changed again since (load enables). The last `make mutant_proofs` run ended undecided on M31 of the large build after 50 minutes, because the `abc pdr` strategy failed with an engine error on a partition of the copy walk of the sequence engine (`u_control.u_resync.u_copy.write_d`), and did not reach M39, so these two rows stand on the earlier proofs. |
-| Rollback and rejoin figures of this revision | Not traced | Between the previous revision and this one, with the load enables and group gates and the new tests in between, the worst rollback with backpressure moved from 232 to 235 cycles (large) and from 194 to 190 cycles (small) (`rollback_latency`), the rollback in a rejoin's Q-Channel phase by one cycle and the rejoin time from 2,593 to 2,688 to 2,597 to 2,765 cycles (`mode_rollback_exit`, `pc8b`), all in `make test`. The clock-enable changes are meant to load the same values in the same cycles, and the equivalence of the mode and power manager and the sequence engine with the previous RTL was checked by Yosys during the change, but whether these shifts come from the stimulus of the testbench or from the design was not traced. The latency, resynchronization and throughput figures of the table are unchanged. |
+| Rollback and rejoin figures of this revision | Not traced | Between the previous revision and this one, with the load enables and group gates and the new tests in between, the worst rollback with backpressure moved from 232 to 235 cycles (large) and from 194 to 190 cycles (small) (`rollback_latency`), the rollback in a rejoin's Q-Channel phase by one cycle and the rejoin time from 2,593 to 2,688 to 2,597 to 2,765 cycles (`mode_rollback_exit`, `pc8b`), all in `make test`. The clock-enable changes are meant to load the same values in the same cycles, and the equivalence of the mode and power manager and the sequence engine with the previous RTL was checked by Yosys during the change, but whether these shifts come from the stimulus of the testbench or from the design was not traced. The resynchronization and throughput figures of the table are unchanged, and the latency figures of the table were not compared again. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the current RTL the mode and power manager, sequence engine, configuration registers and error signaling were routed with every net routed and no DRC violation; the first three meet setup and hold at both corners, and the error signaling fails hold at the slow corner by 2.5 ps on an input straight into a self-test flop (its layout before the group gates met it with +0.3 ps). The writeback voter, whose RTL has not changed, meets both corners. The W lane of the bus voter was routed from the RTL before its lane group gate (+7.0 / +39.7 ps WC, 34,670 cells, 122 minutes). The classifier layout of the current RTL did not finish. The input distributor, shadow state, retire aligner, the rollback units and the other bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth` (`doc/implementation.rst` section 11.4). |
 | Gate-level top-level test | Fails | `make gate_test` replays the port record of an RTL run of `fault_free` on the netlist under Icarus and compares every output in every cycle after reset (`doc/implementation.rst` section 11.5). On the netlists of the previous revision it passed on both builds (3,461 and 3,247 cycles, 71 outputs, no mismatch; also `resync_flip_wb_c0` on the large build, 16,563 cycles). On the small netlist of this revision it fails from cycle 28 on. Unknown values enter the fault classifier at cycle 16, when the vote mask opens after the start sequence, through a field of its report input (`rpt_i`) that is still unknown, and reach `safe_state_o`, the error pair and the core readies. Setting the classifier's own registers without reset to known values at time zero did not change the result, so the unknown value comes from the report registers of the voters, several of which sit behind the new group gates and have no reset. Whether this is only the pessimism of unknown values in the cell models or a read of a report field never written has not been traced. The RTL runs pass. The large build was not replayed on this revision. `make gate_xcheck` passes on both builds. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
