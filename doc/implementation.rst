@@ -2723,6 +2723,17 @@ synthesis and formal jobs (load average 8 to 14 on 8 cores). The column
      - all
      - 18 min
      - 3
+   * - ``u_fault_class``
+     - current
+     - 9,269
+     - 1,118.5
+     - 55.9%
+     - +106.4 / +10.6
+     - +837.6 / +10.8
+     - 0
+     - all
+     - 26 min
+     - 3
    * - ``u_wb_voter``
      - current
      - 8,374
@@ -2778,6 +2789,10 @@ met hold there with +0.3 ps. The worst setup paths are listed below.
      - +613.9 ps
      - ``read_ptr_q[1]`` flop
      - ``fcu_code_o[8]`` (output)
+   * - ``u_fault_class``
+     - +106.4 ps
+     - ``leak_period_i[2]``
+     - ``stage_q[155]`` flop
    * - ``u_wb_voter``
      - +4.9 ps
      - ``charge_lone_i[0]``
@@ -2792,9 +2807,7 @@ of the bus voter was laid out from the RTL before the group gate of the lane
 registers (section 10.2), so its figures are those of the previous revision
 of ``opk_bus_lane``. The writeback voter and the W lane meet setup with 4.9 ps
 and 7.0 ps on paths from an input to an output with no flop between, whose
-budget is set by the port delays of section 11.3. The classifier was started
-again on the current RTL and had not finished, and its earlier layout is of
-an older revision. ``u_input_dist``, ``u_shadow_state``, ``u_retire_align``,
+budget is set by the port delays of section 11.3. ``u_input_dist``, ``u_shadow_state``, ``u_retire_align``,
 the three units of the rollback unit and the AW, AR, interrupt-acknowledge
 lanes and the logic between the lanes of the bus voter have no layout result.
 
@@ -2896,8 +2909,7 @@ The following items are open.
      - Five of the eleven units have no layout result of the current RTL
        (section 11.4), among them the four largest (``u_shadow_state``,
        ``u_retire_align``, ``u_rollback`` and ``u_bus_voter``, of which only
-       the W lane was routed, on the previous revision of the lane), and
-       the classifier has only a layout of an older revision. ``make pnr`` with its default
+       the W lane was routed, on the previous revision of the lane). ``make pnr`` with its default
        unit list runs all seventeen layout units in turn, which takes many
        hours on a shared machine.
    * - Paths between units
