@@ -83,3 +83,12 @@ export CORE_UTILIZATION       = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),$(PNR_UTILIZ
 export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = $(or $(PNR_DENSITY_ADDON_$(PNR_UNIT)),$(PNR_DENSITY_ADDON))
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+
+# The flow repairs hold only on estimated parasitics, before detailed routing,
+# and extraction took up to 11 ps off a hold slack in the routed units. Hold
+# is therefore repaired to 15 ps.
+export HOLD_SLACK_MARGIN = 15
