@@ -2302,7 +2302,7 @@ units run on the small build.
      - Reason
    * - ``u_retire_align``
      - 8 slots (``slot_depth``), against 16 in the build
-     - No sub-instances, 43,861 cells at 16 slots (section 11.2.3)
+     - No sub-instances, 44,339 cells at 16 slots (section 11.2.3)
    * - ``u_rollback``
      - Build size, read merge and store-hold buffer cut out
      - 46,760 cells whole (section 11.2.2)
@@ -2360,7 +2360,7 @@ unit has slightly more cells than the same lane inside the whole voter (W lane
 
 The rollback unit and the retire aligner are above the limit after the
 flow's synthesis, although they are below it in ``make synth`` (34,313 and
-30,100 cells in section 4). The other units run whole at the size of the
+29,896 cells in section 4). The other units run whole at the size of the
 build.
 
 11.2.1 Bus voter
@@ -2533,16 +2533,18 @@ unit is above the limit of ``make pnr_synth``.
 
 The retire aligner has no sub-instances, so it is laid out at a reduced slot
 depth. The slot depth (``slot_depth``, 16 in the small build) is its only size
-parameter. The lane count and the record width set the compare and stay those
-of the build. The depth must be a power of two, because the slot index is the
-low part of each pointer, and above 2 x ``MaxStagger`` + 1 = 7. The only legal
-depth below 16 is therefore 8. The harness ``syn/pnr/opk_pnr_retire_align.sv``
-elaborates the aligner with ``PnrAlignCfg``, which is the configuration of the
-build with ``slot_depth`` set to 8, and fails elaboration on an illegal
-depth. Both sizes measured by ``make pnr_synth`` on the small build are
-listed below. The 16-slot run was made with the harness turned off
-(``PNR_HARNESS_u_retire_align=`` on the command line) and a separate build
-folder.
+parameter. The lane count (one in the small build) and the record width set
+the compare and stay those of the build. The depth must be a power of two,
+because the slot index is the low part of each pointer, and above 2 x
+``MaxStagger`` + 1 = 7. The only legal depth below 16 is therefore 8. The
+harness ``syn/pnr/opk_pnr_retire_align.sv`` elaborates the aligner with
+``PnrAlignCfg``, which is the configuration of the build with ``slot_depth``
+set to 8, and fails elaboration on an illegal depth. Both sizes were measured
+on the small build by ``make build/pnr/small/u_retire_align/cells.txt``, the
+step of ``make pnr_synth`` for this unit, and are listed below. The 16-slot
+run was made with the harness turned off (``PNR_HARNESS_u_retire_align=`` on
+the command line). The target does not track the harness mapping, so the
+``cells.txt`` of one size must be removed before the other size is run.
 
 .. list-table::
    :header-rows: 1
@@ -2553,22 +2555,23 @@ folder.
      - Longest path (cells)
      - Path
    * - 16 slots, shipped build
-     - 43,861
-     - 28
-     - Time base ``now_q`` to a core position ``rel_q``
+     - 44,339
+     - 27
+     - Time base ``now_q`` to a slot stamp ``stamp_q``
    * - 8 slots, layout unit
-     - 21,928
+     - 21,692
      - 25
-     - Mask copy ``mask_q`` to a slot stamp ``stamp_q``
+     - Time base ``now_q`` to a slot stamp ``stamp_q``
 
-The layout unit does not keep the logic depth of the shipped build. Its
-longest path is 3 cells shorter. The longest path of the 16-slot aligner runs
-through the age of the closing slot, which ``close_ptr_q`` selects among all
-slots, into the close decision and the position update. At 8 slots that
-selection has one multiplexer level less. The following table gives the
-longest path into each register group of the aligner, measured by hand with
-the ``ltp`` call of ``syn/pnr/depth.tcl`` on the input cone of the group in
-the two netlists of ``make pnr_synth``. These figures are not a make target.
+The 16-slot aligner is above the limit, so the unit stays in its harness at
+8 slots and does not keep the logic depth of the shipped build. Its longest
+path is 2 cells shorter. At 8 slots every selection among the slots (the
+closing slot of ``close_ptr_q``, the decision slot and the write slot of each
+core) has one multiplexer level less. The following table gives the longest
+path into each register group of the aligner, measured by hand with the
+``ltp`` call of ``syn/pnr/depth.tcl`` on the input cone of the group in the
+two netlists above. The cone stops at flop outputs and leaves out clock and
+reset pins. These figures are not a make target.
 
 .. list-table::
    :header-rows: 1
@@ -2578,34 +2581,43 @@ the two netlists of ``make pnr_synth``. These figures are not a make target.
      - 16 slots
      - 8 slots
      - Difference
-   * - Core positions ``rel_q``
-     - 28
-     - 24
-     - 4
-   * - Slot flags ``present_q``, ``excl_q``, ``decided_q``, ``forward_q``
-     - 27
-     - 23 to 24
-     - 3 to 4
    * - Slot stamps ``stamp_q``
      - 27
      - 25
      - 2
-   * - Decision offset ``dec_offset_q``, time base ``now_q``, lane valids
-       ``lane_valid_q``
-     - 26
-     - 22
-     - 4
-   * - Close pointer ``close_ptr_q``
+   * - Core positions ``rel_q``
      - 25
-     - 22
-     - 3
+     - 24
+     - 1
+   * - Slot flags ``present_q``, ``excl_q``, ``decided_q``, ``forward_q``
+     - 23 to 25
+     - 22 to 24
+     - 1
+   * - Copies ``entry_q``
+     - 25
+     - 23
+     - 2
+   * - Decision offset ``dec_offset_q``, lane valids ``lane_valid_q``
+     - 24
+     - 23
+     - 1
+   * - Time base ``now_q``
+     - 23
+     - 23
+     - 0
+   * - Close pointer ``close_ptr_q``
+     - 23
+     - 21
+     - 2
+   * - Charges ``charge_ahead_o``, ``charge_lone_o``, mask copy ``mask_q``
+     - 6 to 19
+     - 4 to 19
+     - 0 to 2
 
-Every group loses 2 to 4 cells at 8 slots. The path from the mask copy
-``mask_q`` to a slot stamp, which does not pass a slot selection, is 25 cells
-at both depths and is the longest path of the 8-slot unit. The path from the
-time base ``now_q`` to ``rel_q`` is 28 cells at 16 slots and 24 at 8. No
-configuration by parameters keeps both the limit and the depth, so the timing
-of the 16-slot paths is covered only by ``make synth`` (section 11.6).
+Every group loses at most 2 cells at 8 slots. The longest path runs from the
+time base to a slot stamp at both depths. No configuration by parameters
+keeps both the limit and the depth, so the timing of the 16-slot paths is
+covered only by ``make synth`` (section 11.6).
 
 11.3 Constraints
 ----------------
@@ -2897,12 +2909,12 @@ The following items are open.
      - Finding
    * - Retire aligner at 8 slots
      - ``u_retire_align`` is laid out at 8 slots instead of 16 (section
-       11.2.3). Its longest path is 25 cells against 28 at 16 slots, so the
+       11.2.3). Its longest path is 25 cells against 27 at 16 slots, so the
        layout does not show the logic depth, area or timing of the shipped
        aligner. The 16-slot aligner is timed only by ``make synth``.
    * - Cell count of the flow
-     - ``u_rollback`` (46,760 cells) and ``u_retire_align`` (43,861 cells at
-       16 slots) have 34,313 and 30,100 cells in ``make synth``. The hold
+     - ``u_rollback`` (46,760 cells) and ``u_retire_align`` (44,339 cells at
+       16 slots) have 34,313 and 29,896 cells in ``make synth``. The hold
        multiplexers that the flow keeps (section 11.1) are the likely cause,
        which was not measured per unit.
    * - Units not laid out
