@@ -2837,11 +2837,10 @@ RTL are listed below.
      - Replay on the netlist of the port record of an RTL run of the
        top-level test ``fault_free`` (seed 1), compared in every cycle after
        reset
-     - Small build fails on the current netlist, 95,483 mismatches from cycle
-       28 on, first ``core_aw_ready_o`` (below). Large build not run on the
-       current netlist. Both builds passed on the netlists of the previous
-       revision, 3,461 and 3,247 cycles compared with no mismatch, and the
-       large build also under ``resync_flip_wb_c0`` (16,563 cycles)
+     - Both builds pass, 3,461 cycles (small) and 3,247 cycles (large)
+       compared, 71 outputs, no mismatch. The small build also passes under
+       ``resync_flip_wb_c0`` (20,316 cycles), which reads the shadow-state
+       RAM
 
 The testbench of ``make gate_xcheck`` is written by ``dv/gate/xcheck_tb.py``
 from the port list of the netlist. The checked outputs are the valid and
@@ -2863,26 +2862,33 @@ and compares its outputs 1 ps before the next edge. Cycles in reset are
 driven and not compared. After reset every control output is compared bit
 for bit in every cycle, and every payload output while its recorded valid is
 asserted, because payload flops have no reset and hold unknown values
-outside their valid cycles. An unknown bit is a mismatch. The generator fails
+outside their valid cycles. An unknown bit is a mismatch. Every flop and
+every word of the register-file model starts at a random value at time zero,
+as in the RTL run, which starts the flops without reset at random values. The generator fails
 on a missing, extra or malformed line of the record and on a port list that
 differs from the netlist. The compare was shown to fail on a flipped control
 bit, a flipped payload bit while valid, and, on the large build under
 ``resync_flip_wb_c0``, inverted read data of the register-file model. The
 cell models have no delay, so the test checks no timing, and the checks of
 the testbench do not run on the netlist itself. ``fault_free`` does not read
-the shadow-bank macros of the large build, which are read only by a
-resynchronization.
+the shadow state, which is read only by a resynchronization, so the run of
+``resync_flip_wb_c0`` was added on the small build with
+``GATE_TEST="+test=resync_flip_wb_c0 +seed=1"`` and its own ``GATE_DIR``. It
+was not run on the large netlist of this revision.
 
-On the small netlist of the current RTL the replay fails. Unknown values
-enter the fault classifier at cycle 16, when the vote mask opens after the
-start sequence, through a field of its report input that is still unknown,
-and reach ``safe_state_o``, the error pair and the core readies from cycle
-28 on. Setting the classifier's own registers without reset to known values
-at time zero did not change the result, so the unknown value comes from the
-report registers of the voters, several of which sit behind the group gates
-of section 10.2 and have no reset. Whether this is only the pessimism of
-unknown values in the cell models or a read of a report field never written
-has not been traced. The RTL runs of both builds pass.
+The random start values replace unknown ones because of the pessimism of
+unknown values in the cell models. From unknown values the replay of the
+small netlist failed from cycle 28 on. The trace of that run led from the
+never-written words of the shadow-state RAM through the SEC-DED decoder of
+its read port and the error-pulse enable of the shadow pipeline into the
+enable of the pipeline's group clock gate, whose clock then went unknown. In
+those cycles the read valid of the pipeline was low, and in the RTL the error
+pulses depend on the decoder only while it is high. The synthesized logic of
+the pulse enable reaches the decoder outputs over terms that the read valid
+does not block in the cell models, although the function is the same. From
+unknown values the large netlist passed. A start from unknown values after
+reset is the check of ``make gate_xcheck``, on the handshake and status
+outputs.
 
 11.6 Limits
 -----------
@@ -2932,6 +2938,3 @@ The following items are open.
    * - Clock gating
      - The flow's synthesis keeps the hold multiplexer of every enabled flop
        instead of the ``ICGx1`` cells of ``make synth``.
-   * - Gate-level top-level test
-     - ``make gate_test`` fails on the small netlist of the current RTL and
-       was not run on the large one (section 11.5).

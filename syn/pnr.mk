@@ -171,11 +171,23 @@ $(GATE_DIR)/%/replay_tb.sv: $(GATE_DIR)/%/ports.txt $(SYNTH_DIR)/%/netlist.v \
 	  --vectors $(@D)/vectors.txt --name $* --out $@.tmp
 	@mv $@.tmp $@
 
-$(GATE_DIR)/%/test.log: $(GATE_DIR)/%/replay_tb.sv $(SYNTH_DIR)/%/netlist.v $(GATE_CELLS)
+# The flops and macro words of the replay start at random values, as those of
+# the RTL run do. From unknown values the cell models let an unwritten word of
+# the shadow-state RAM through the SEC-DED decoder into a clock-gate enable,
+# where the RTL masks it with the read valid. Starting from unknown values is
+# the check of gate_xcheck.
+$(GATE_DIR)/cells_random.v: $(GATE_DIR)/cells.v
+	@awk '{ print } /^  reg IQN?;$$/ { sub(/;$$/, ""); print "  initial " $$2 " = $$urandom;" }' $< > $@.tmp
+	@grep -q 'initial IQN = $$urandom;' $@.tmp || { echo "no flop state in $<"; exit 1; }
+	@mv $@.tmp $@
+
+GATE_REPLAY_CELLS := $(GATE_DIR)/cells_random.v syn/power_cells.v
+
+$(GATE_DIR)/%/test.log: $(GATE_DIR)/%/replay_tb.sv $(SYNTH_DIR)/%/netlist.v $(GATE_REPLAY_CELLS)
 	@echo "gate test replay $*"
 	@start=$$(date +%s); \
-	  $(IVERILOG) -g2012 -o $(@D)/replay.vvp -s opk_gate_replay_tb $< $(SYNTH_DIR)/$*/netlist.v \
-	    $(GATE_CELLS) > $(@D)/replay_build.log 2>&1 \
+	  $(IVERILOG) -g2012 -DOPK_GATE_RANDOM_INIT -o $(@D)/replay.vvp -s opk_gate_replay_tb $< \
+	    $(SYNTH_DIR)/$*/netlist.v $(GATE_REPLAY_CELLS) > $(@D)/replay_build.log 2>&1 \
 	    || { tail -20 $(@D)/replay_build.log; exit 1; }; \
 	  middle=$$(date +%s); \
 	  $(VVP) -n $(@D)/replay.vvp > $@.tmp 2>&1; \

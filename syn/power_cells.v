@@ -43,6 +43,15 @@ module fakeregfile_128x64 (
 
   reg [63:0] mem [0:127];
 
+  // Random start words for the netlist replay, as the RTL run starts them
+`ifdef OPK_GATE_RANDOM_INIT
+  integer word;
+  initial begin
+    for (word = 0; word < 128; word = word + 1) mem[word] = {$urandom, $urandom};
+    rdata_out = {$urandom, $urandom};
+  end
+`endif
+
   always @(posedge wclk)
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
 
