@@ -36,20 +36,31 @@ FORMAL_TARGETS :=
 -include syn/power.mk
 -include syn/pnr.mk
 
-.PHONY: all ci lint lint_verilator lint_slang test coverage elab $(BUILDS:%=elab_%) formal mutants synth \
+.PHONY: all ci ci_formal ci_checks lint lint_verilator lint_slang test coverage elab $(BUILDS:%=elab_%) formal mutants synth \
         clean $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL_TARGETS)
 
 all: ci
 
-# Lint and elab run beside make test, whose top-level testbench build leaves
-# cores idle while its largest files compile. Mutants run after the tests,
-# because the copies start from the objects that make test built, and the
-# coverage check and the formal proofs run beside them. The proofs share the
-# three job slots with the coverage check and the mutant runner, which starts
-# processes of its own. A failing stage fails the run.
+# The formal proofs need nothing from make test, so they start at once on two
+# job slots of their own, the safety proof of the store-hold buffer first. All
+# other stages run beside them at a lower priority, so that each proof keeps a
+# whole core. The safety proof is the longest single job of the run and fails
+# at its sby time limit. Lint and elab run beside make test, whose top-level
+# testbench build leaves cores idle while its largest files compile. Mutants
+# run after the tests, because the copies start from the objects that make
+# test built, and the coverage check runs beside them. A failing stage fails
+# the run, and the proofs run to their end whatever the other stages do.
+CI_NICE := nice -n 10
+
 ci:
-	@$(MAKE) --no-print-directory -j 3 lint elab test
-	@$(MAKE) --no-print-directory -k -j 3 coverage mutants formal
+	@$(MAKE) --no-print-directory -k -j 2 ci_formal ci_checks
+
+ci_formal:
+	@$(MAKE) --no-print-directory -k -j 2 formal
+
+ci_checks:
+	@$(CI_NICE) $(MAKE) --no-print-directory -j 3 lint elab test
+	@$(CI_NICE) $(MAKE) --no-print-directory -k -j 2 coverage mutants
 
 # ----------------------------------------------------------------------------
 # Lint
