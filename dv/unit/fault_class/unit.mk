@@ -21,9 +21,13 @@ FAULT_CLASS_VFLAGS := --binary $(UNIT_COVERAGE) --timing --assert -j 2 -I$(RTL_D
 
 # Each build runs once per seed from one binary, into a log and a coverage
 # file of its own. A run that exits non-zero without a FAIL line still fails
-# the target.
+# the target. The two binaries compile side by side, because each takes
+# several minutes of Verilator time and this target, run again for each of its
+# mutant rows, is the longest chain of make test and of the mutant run.
 .PHONY: unit_fault_class
-unit_fault_class: $(FAULT_CLASS_OUT)/large/Vtb_fault_class $(FAULT_CLASS_OUT)/small/Vtb_fault_class
+unit_fault_class:
+	@$(MAKE) --no-print-directory -j 2 $(FAULT_CLASS_OUT)/large/Vtb_fault_class \
+	  $(FAULT_CLASS_OUT)/small/Vtb_fault_class
 	@status=0; \
 	for seed in $(FAULT_CLASS_SEEDS); do \
 	  for build in large small; do \
