@@ -232,13 +232,24 @@ def run_one(row, build, known_tests, proof_jobs, proofs, objects):
     return row["id"], verdict, detail, time.monotonic() - start
 
 
+# Unit test targets by the time of their mutant rows, longest first. A row of
+# the classifier builds two large testbenches and takes about as long as the
+# rest of the mutant run, so it must start first.
+UNIT_ORDER = ("unit_fault_class", "unit_bus_voter", "unit_shadow_state", "unit_rollback",
+              "unit_resync", "unit_align_voter", "unit_mode_pwr")
+
+
 def cost_rank(row):
-    # Unit testbenches run both builds in turn and take longest, while a
-    # top-level copy compiles one module and stops at its first failure
-    test = row["test"]
+    # Unit testbenches run both builds and take longest, while a top-level
+    # copy compiles one module and stops at its first failure
+    test = row["test"].partition(":")[0]
     if test == "eqy":
         return 0
-    return 1 if test.startswith("unit_") else 2
+    if test in UNIT_ORDER:
+        return 1 + UNIT_ORDER.index(test)
+    if test.startswith("unit_"):
+        return 1 + len(UNIT_ORDER)
+    return 2 + len(UNIT_ORDER)
 
 
 def main():
