@@ -15,15 +15,22 @@ FAULT_CLASS_SEEDS ?= 1 2 3 4 5 6 7 8
 # FAULT_CLASS_SEEDS=3 runs one seed.
 
 # Testbench only: the model adds int charges to 16-bit counters
+#
+# The gate optimization is off, as in the top-level testbench. In make
+# unit_fault_class it took 342 of the 533 s of the large build (259 of 439 s
+# small), and without it the conversion needs 23 s (16 s). Both builds gave
+# the same log, apart from Verilator's run-time report, and the same coverage
+# data for every seed of FAULT_CLASS_SEEDS with and without it, and mutant M19
+# still fails the large build.
 FAULT_CLASS_VFLAGS := --binary $(UNIT_COVERAGE) --timing --assert -j 2 -I$(RTL_DIR) --top-module tb_fault_class \
                       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
-                      -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
+                      -fno-gate -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
 
 # Each build runs once per seed from one binary, into a log and a coverage
 # file of its own. A run that exits non-zero without a FAIL line still fails
 # the target. The two binaries compile side by side, because each takes
-# several minutes of Verilator time and this target, run again for each of its
-# mutant rows, is the longest chain of make test and of the mutant run.
+# minutes and this target, run again for each of its mutant rows, is the
+# longest chain of make test and of the mutant run.
 .PHONY: unit_fault_class
 unit_fault_class:
 	@$(MAKE) --no-print-directory -j 2 $(FAULT_CLASS_OUT)/large/Vtb_fault_class \
