@@ -232,9 +232,8 @@ def run_one(row, build, known_tests, proof_jobs, proofs, objects):
     return row["id"], verdict, detail, time.monotonic() - start
 
 
-# Unit test targets by the time of their mutant rows, longest first. A row of
-# the classifier builds two large testbenches and takes about as long as the
-# rest of the mutant run, so it must start first.
+# Unit test targets by the time of their mutant rows in the last full run,
+# longest first, so that the longest rows do not start last
 UNIT_ORDER = ("unit_fault_class", "unit_bus_voter", "unit_shadow_state", "unit_rollback",
               "unit_resync", "unit_align_voter", "unit_mode_pwr")
 
