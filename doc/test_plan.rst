@@ -312,6 +312,16 @@ safe_state             Cores 0 and 1 flip different bits of one record while the
                        fills of the latency program are outstanding
 safe_reset             As safe_state, then a block reset; the safe state clears and the
                        pair toggles again
+latency_full_rate      The full_rate program with the bounds of the latency test on the
+                       retire, AW, W and AR paths and on R and B delivery, no voted R
+                       stall, and core 0 retiring on every lane in at least 90 % of the
+                       cycles from its first to its last retire
+bucket_leak            BUCKET_INC 4, LEAK_PERIOD 64, BUCKET_THRESHOLD 8 and two flip_wb
+                       faults on core 1, 1,000 operations apart. BUCKET1 is read back to
+                       back through both drains: each charge must take it from 0 to 4
+                       and each drain step must follow the previous change by 64
+                       cycles, within the largest read spacing. Both faults must be
+                       TRANSIENT and repaired, with no PERMANENT code
 trace_NAME             Replay of each commit-log trace of the build; seed 2 runs with
                        the backpressure of that test and a 12-cycle memory latency
 resync_KIND_cN         One fault of each kind on each core with warm caches, followed
@@ -821,9 +831,10 @@ Shadow-state ECC errors and a self-test miss cannot be caused from the ports.
 raise ECC_CORR, ECC_UNCORR and SELF_TEST through the upset points that the
 implementation description (section 8) names. A stuck compare is forced only
 while the walk is held at SELF_TEST_RATE 0, so a miss of a test already in
-flight is not exercised. The bucket leak is not exercised at the top level, because LEAK_PERIOD is
-raised in every faulty run. The error pair is checked against the first signaled code offered
-to the collection unit, not against the cycle of the fault inside the block,
+flight is not exercised. The bucket leak is exercised at the top level by
+bucket_leak only, because LEAK_PERIOD is raised in every other faulty run. The
+error pair is checked against the first signaled code offered to the
+collection unit, not against the cycle of the fault inside the block,
 and a voted AW or AR is accepted up to the cycle after ``safe_state_o`` rises.
 In reset_mid the plant is reset together with the block, and only reset_stale
 keeps a response of the plant across a block reset.
@@ -836,7 +847,7 @@ a first disagreement depends on timing (a load or store that differs first
 after a register corruption, or a hung core with a request waiting), the
 number of lanes charged comes from the port timing of the copies (section 3),
 which does not model a bus decision held back by the outstanding limit or by a
-full voted output. The bucket leak is checked in unit_fault_class only.
+full voted output. Counter saturation is checked in unit_fault_class only.
 
 9. Formal proofs
 ================

@@ -318,6 +318,7 @@
       model.status_may[OPK_FAULT_RESYNC_DONE] = 1'b1;
     end
     if (seq_overflow > 0) seq_predict_overflow();
+    if (leak_test) leak_predict();
     if (seq_pc1b) seq_predict_pc1b();
     if (seq_pc_diff || seq_no_ack_core >= 0) begin
       model.safe_expected = 1;
@@ -465,6 +466,7 @@
   // STATUS once the cores are back: TMR, three voting, none excluded
   task automatic seq_status_check(string when);
     logic [31:0] rdata;
+    wait (!leak_busy);
     seq_apb_busy = 1;
     reg_read(RegStatus, rdata);
     seq_apb_busy = 0;
@@ -557,7 +559,7 @@
   function automatic int seq_charge_cycle();
     int record;
     int latest;
-    if (faults.size() == 0 || seq_overflow > 0) return -1;
+    if (faults.size() == 0 || seq_overflow > 0 || leak_test) return -1;
 
     // PC-1b: the first AR that core 1 transferred alone, plus the hang time
     if (seq_pc1b) begin
@@ -801,7 +803,7 @@
     int lowest;
     bit common;
     bit watchdog;
-    if (seq_overflow > 0) return;
+    if (seq_overflow > 0 || leak_test) return;
     transient = 0;
     done = 0;
     first = -1;

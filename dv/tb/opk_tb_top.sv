@@ -528,6 +528,8 @@ module opk_tb_top;
 
 `include "opk_tb_seq.svh"
 `include "opk_tb_master_hold.svh"
+`include "opk_tb_full_rate.svh"
+`include "opk_tb_bucket_leak.svh"
 
   // ==========================================================================
   // Test selection
@@ -706,6 +708,8 @@ module opk_tb_top;
     window_lag = 0;
     seq_clear();
     master_hold_clear();
+    full_rate_clear();
+    leak_clear();
     check_first_cycle = (test == "reset_ready");
     present_stale = (test == "reset_stale");
     reset_at = -1;
@@ -823,11 +827,12 @@ module opk_tb_top;
       end
     end else if (test == "fault_free") begin
       prog = make_random(length, "", 0);
-    end else if (test == "full_rate") begin
+    end else if (test == "full_rate" || test == "latency_full_rate") begin
       // Every retire lane busy, stores and fills spaced for this plant latency
       cfg.latency = 16;
       cfg.fill_beside_retire = 1;
       prog = make_full_rate(FullRateBlocks);
+      full_rate_check = (test == "latency_full_rate");
     end else if (test == "backpressure") begin
       prog   = make_random(length, "", 0);
       bursty = 1;
@@ -891,6 +896,8 @@ module opk_tb_top;
       // Resynchronization with the voted master held off
     end else if (seq_setup(test, words)) begin
       // Resynchronization tests
+    end else if (leak_setup(test, words)) begin
+      // Bucket drain between two transient faults
     end else if (dual_setup(test, words)) begin
       // Dual-mode, rollback and rejoin tests
     end else if (regs_setup(test, words)) begin
@@ -907,7 +914,7 @@ module opk_tb_top;
     // Counters and buckets are read at the end of every run but the dual-mode
     // ones. A run with a fault raises the leak period so that no drain falls
     // inside the run and the buckets can be predicted exactly.
-    check_counters = !dual_active();
+    check_counters = !dual_active() && !leak_test;
     if (check_counters && faults.size() > 0) prologue(RegLeakPeriod, 32'hFFFF);
 
     // Backpressure on every channel, for this test or any test on request
@@ -2299,6 +2306,7 @@ module opk_tb_top;
 
   task automatic end_checks();
     apb_result = "";
+    if (leak_test) wait (!leak_busy);
     seq_settle();
     if (seq_test) seq_end_checks();
     master_hold_end_checks();
@@ -2313,6 +2321,7 @@ module opk_tb_top;
     if (model.safe_expected) check_safe_registers();
     if (cfg.test == "safe_reset") check_safe_reset();
     if (cfg.test == "fcu_overflow") check_overflow();
+    if (leak_test) leak_end_checks();
     if (dual_active()) dual_end_checks();
     regs_end_checks();
     apb_result = "";
@@ -2495,6 +2504,10 @@ module opk_tb_top;
       fork
         seq_monitor();
       join_none
+    if (leak_test)
+      fork
+        leak_poll();
+      join_none
     if (dual_active()) begin
       fork
         dual_sequence();
@@ -2537,7 +2550,7 @@ module opk_tb_top;
       end
 
       if (regs_finished()) break;
-      if (register_busy || prologue_busy || seq_apb_busy || dual_busy()) begin
+      if (register_busy || prologue_busy || seq_apb_busy || leak_busy || dual_busy()) begin
         end_cycle = 0;
       end else if (model.safe_expected) begin
         if (safe_seen && int'(mon_count) >= model.min_records && cycle > safe_cycle + 300) break;
@@ -2658,6 +2671,7 @@ module opk_tb_top;
              release_cycle[1], release_cycle[2]);
     report_measures();
     if (measure_assert && fail_count == 0) check_measures();
+    if (full_rate_check && fail_count == 0) check_full_rate();
     if (!seq_own_codes) check_codes();
     if (seq_test) check_seq_codes();
     check_decision_codes();

@@ -12,7 +12,8 @@ TOP_TB_FILES := dv/tb/opk_tb_pkg.sv dv/tb/opk_tb_dual.sv dv/tb/opk_tb_qch.sv dv/
 TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_master_hold.svh \
   dv/tb/opk_tb_dual_top.svh dv/tb/opk_tb_rollback.svh dv/tb/opk_tb_mode_power.svh \
   dv/tb/opk_tb_dual_faults.svh dv/tb/opk_tb_self_test.svh dv/tb/opk_tb_throughput.svh \
-  dv/tb/opk_tb_power_loss.svh dv/tb/opk_tb_reset_cases.svh
+  dv/tb/opk_tb_power_loss.svh dv/tb/opk_tb_reset_cases.svh dv/tb/opk_tb_full_rate.svh \
+  dv/tb/opk_tb_bucket_leak.svh
 TOP_TB_INCLUDES += dv/tb/opk_tb_port_dump.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_reg_sweep.svh dv/tb/opk_tb_lane_charges.svh \
   dv/tb/opk_tb_waivers.vlt
@@ -64,7 +65,7 @@ TOP_TESTS_FIXED := fault_free latency backpressure rready_hold reset_mid reset_r
   $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,single_$(kind)_c$(core)))
 TOP_TESTS_ONE_SEED := full_rate stagger_s0 stagger_s1 stagger_s2 stagger_s3 regs counter_clear signal_mask \
   fcu_overflow self_test_r1 self_test_r4 self_test_r1_flip_wb_c1 self_test_r4_wrong_aw_c2 \
-  safe_state safe_reset
+  safe_state safe_reset latency_full_rate bucket_leak
 TOP_TESTS_RESYNC := $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,resync_$(kind)_c$(core))) \
   seq_counter_read seq_second_fault seq_further_fault seq_pc_diff seq_no_ack seq_measure \
   seq_measure_bp seq_pc1_s0 seq_pc1_s3 seq_pc1b_s0 seq_pc1b_s3 seq_pc3_s0 seq_pc3_s3 seq_pc6_s0 \

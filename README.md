@@ -176,5 +176,5 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Rollback and rejoin figures of this revision | Not traced | Between the previous revision and this one, with the load enables and group gates and the new tests in between, the worst rollback with backpressure moved from 232 to 235 cycles (large) and from 194 to 190 cycles (small) (`rollback_latency`), the rollback in a rejoin's Q-Channel phase by one cycle and the rejoin time from 2,593 to 2,688 to 2,597 to 2,765 cycles (`mode_rollback_exit`, `pc8b`), all in `make test`. The clock-enable changes are meant to load the same values in the same cycles, and the equivalence of the mode and power manager and the sequence engine with the previous RTL was checked by Yosys during the change, but whether these shifts come from the stimulus of the testbench or from the design was not traced. The resynchronization and throughput figures of the table are unchanged, and the latency figures of the table were not compared again. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the current RTL the mode and power manager, sequence engine, configuration registers, classifier and error signaling were routed with every net routed and no DRC violation; the first three and the classifier meet setup and hold at both corners, and the error signaling fails hold at the slow corner by 2.5 ps on an input straight into a self-test flop (its layout before the group gates met it with +0.3 ps). The writeback voter, whose RTL has not changed, meets both corners. The W lane of the bus voter was routed from the RTL before its lane group gate (+7.0 / +39.7 ps WC, 34,670 cells, 122 minutes). The input distributor, shadow state, retire aligner, the rollback units and the other bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth` (`doc/implementation.rst` section 11.4). |
 | Gate-level top-level test | Fails | `make gate_test` replays the port record of an RTL run of `fault_free` on the netlist under Icarus and compares every output in every cycle after reset (`doc/implementation.rst` section 11.5). On the netlists of the previous revision it passed on both builds (3,461 and 3,247 cycles, 71 outputs, no mismatch; also `resync_flip_wb_c0` on the large build, 16,563 cycles). On the small netlist of this revision it fails from cycle 28 on. Unknown values enter the fault classifier at cycle 16, when the vote mask opens after the start sequence, through a field of its report input (`rpt_i`) that is still unknown, and reach `safe_state_o`, the error pair and the core readies. Setting the classifier's own registers without reset to known values at time zero did not change the result, so the unknown value comes from the report registers of the voters, several of which sit behind the new group gates and have no reset. Whether this is only the pessimism of unknown values in the cell models or a read of a report field never written has not been traced. The RTL runs pass. The large build was not replayed on this revision. `make gate_xcheck` passes on both builds. |
-| Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. The bucket leak is checked in the classifier unit test only, because every faulty top-level run sets LEAK_PERIOD to 65535. |
+| Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient; it has been run on the small build only. |
 | Bus-lane report after a vote-mask change | Tested, not reached | A bus-lane slot that was decided before a core left the vote mask compares each remaining copy with the majority of the stored copies of all three cores, which equals the voted value only while the stored copies of a decided slot stay unchanged until it closes. A core that came back while one of its decided slots was still open would break it. Every return to the vote mask follows a reset of every voting core, and a decided slot closes by its window end, so the closest port scenario is a short run-state loss timed at a bus decision. `power_loss_open_c2_s3` (`make test`) makes eight such losses of core 2 at S = 3 with backpressure. On both builds every loss left one to four decided AW, W, AR or acknowledge slots open, and core 2 came back 115 to 251 cycles after the loss, while the bound on the close of every such slot (its window end plus a margin) lay at most 13 cycles after the loss, so the checks pass and the situation was not reached. The cover point `mask.return_open_slot` stays at 0 (test plan section 11.8). No proof covers the case. |
