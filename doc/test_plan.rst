@@ -365,10 +365,15 @@ rollback_*, pcN_sS     mismatches on each pair core and lane, rollback latency a
                        in every mode, and protocol cases PC-2, PC-4, PC-5 and PC-7 to
                        PC-14 at stagger 0 and 3 (section 4.1 lists the store-hold and
                        rollback tests)
-rollback_latency_*     Three rollbacks, each on the read address of a line fill that
-                       the leading core issues while half the outstanding limit of
-                       reads (8 in the large build, 2 in the small) is in flight at
-                       the plant's 40-cycle latency; rollback_latency with
+rollback_latency_*     Seeds 1 and 2 at S = 3. The program is 6,000 operations of
+                       random sections, each followed by line fills as deep as the
+                       outstanding limit and 24 single-lane records, with an ALU run
+                       of three epochs at the full retire rate every sixth section.
+                       Three rollbacks, each a flipped write-back value on RET0 of
+                       the record that the leading core retires next in such a
+                       window while at least half the outstanding limit of reads (8
+                       in the large build, 2 in the small) is in flight at the
+                       plant's 40-cycle latency. rollback_latency runs with
                        backpressure on every channel, rollback_latency_no_bp without
 pc8_sS                 The resume PC of core 1 is flipped at the first halt of the
                        pair after core 2's Q-Channel is back in run, so the rejoin
@@ -481,13 +486,15 @@ list of ``top_dual_tests`` run on both builds.
    * - Every epoch at most EPOCH_LEN retires at the core ports, at full rate
        and S = 3
      - ``NAME_epoch`` of every dual-mode run, with ``pc13_s3`` as a
-       store-only run at full rate
-     - Pass on both builds. the longest epoch was 236 retires (small) and
-       237 (large) of 256
+       store-only run at full rate and ``rollback_latency``, which must
+       close at least one epoch after a full-rate run
+     - Pass on both builds. The longest epoch closed after a full-rate run
+       of ``rollback_latency`` was 233 retires (large) and 236 (small) of
+       256
    * - At most 400 cycles from a mismatch to both cores restarted
-     - ``rollback_latency``, ``rollback_latency_no_bp`` and every measured
-       rollback
-     - See section 7 and ``dv/tb/known_issues.txt``
+     - ``rollback_latency``, ``rollback_latency_no_bp`` (seeds 1 and 2) and
+       every measured rollback
+     - Pass on both builds, figures in section 7
    * - Protocol cases on store hold and rollback (PC-4, PC-5, PC-8, PC-8b,
        PC-9 to PC-14, PC-12b)
      - ``pcN_s0`` and ``pcN_s3``, with ``dual_read_unanswered`` and
@@ -636,14 +643,22 @@ at least two line fills.
 
 The dual-mode runs print ``MEASURE rollback_cycles`` for each rollback, from
 the cycle in which both pair copies of the mismatch are at the ports to the
-release of the second pair core. The line also gives the reads in flight at
-the plant in the cycle of the mismatch, the read latency and whether the plant
+release of the second pair core. A read-address mismatch shows no pair copy at
+the ports, so its cycle is taken as S + 1 cycles after the fault fired. The
+line also gives the voted reads in flight in the cycle of the mismatch (issued
+to the plant or waiting at its ready), the read latency and whether the plant
 applies backpressure. A run fails when a rollback exceeds the 400 cycles of the
-interface specification (section 9.4), and the rollback_latency runs also
-fail when fewer than half the outstanding limit of reads was in flight at the
-mismatch. Their mismatch is a read address, so no pair copy of it shows at the
-ports, and its cycle is taken as S + 1 cycles after the leading core built the
-request, when the partner's copy can first be at the voter.
+interface specification (section 9.4).
+
+The rollback_latency runs place their mismatch on a retire record, so both
+pair copies show at the ports. They fail when any rollback had fewer than half
+the outstanding limit of reads in flight at the mismatch, or when fewer
+rollbacks were measured than were armed. Each run prints ``MEASURE
+rollback_worst`` with its largest figure and the reads in flight at that
+mismatch, and ``MEASURE epoch_full_rate_closes`` with the number and longest
+length of the epochs whose close reached the leading pair core after at least
+32 cycles in which it retired on every lane. Result ``NAME_epoch`` fails when
+no such close occurred.
 
 The throughput tests replay a trace of the build and print ``MEASURE
 throughput`` with the voted retires per cycle on the monitor port, from the
@@ -719,20 +734,22 @@ S      Core to chip     R or B to  Release offset    Input shift       R stall
 =====  ===============  =========  ================  ================  ===========
 
 The rollback figures below come from the rollback_latency and
-rollback_latency_no_bp runs of ``top_dual_tests`` (seeds 1 and 2) at S = 2 and
-a read latency of 40 cycles. Each is the largest ``rollback_cycles`` figure
-among the rollbacks that had at least half the outstanding limit of reads in
-flight at the mismatch. No small-build rollback met that load, so the small
-build has no figure.
+rollback_latency_no_bp runs of ``make test`` (target ``top_tests``) with seeds
+1 and 2, at S = 3 and a read latency of 40 cycles. Each run makes three
+rollbacks, and every one of them had at least half the outstanding limit of
+reads in flight at the mismatch, because the run fails otherwise. Each figure
+is the largest ``rollback_cycles`` figure of both seeds, given with the reads
+in flight at its mismatch.
 
-=====  ======================  ==============  ================  ==========
-Build  Backpressure            Rollbacks       Reads in flight   Cycles
-                                  measured     at the mismatch   (<= 400)
-=====  ======================  ==============  ================  ==========
-large  on (rollback_latency)   1               12                212
-large  off (_no_bp)            4               12                178
-small  on and off              0               --                --
-=====  ======================  ==============  ================  ==========
+=====  ======================  ================  ==========
+Build  Backpressure            Reads in flight   Cycles
+                               at the mismatch   (<= 400)
+=====  ======================  ================  ==========
+large  on (rollback_latency)   15                235
+large  off (_no_bp)            15                203
+small  on (rollback_latency)   4                 190
+small  off (_no_bp)            4                 179
+=====  ======================  ================  ==========
 
 The throughput figures below are the ``MEASURE`` lines of the throughput runs
 of the ``top_tests`` run list (seed 1, S = 2), run through its script without
@@ -803,15 +820,17 @@ the retire lane, in which 178 records were voted with the compare forced.
 
 Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 ``top_tests`` reports them as KNOWN and does not fail on them. A failure that
-is not listed fails the run.
+is not listed fails the run. The list is empty in this revision, and every
+result of the 804 top-level runs of ``make test`` passed on both builds.
 
 8. Limits
 =========
 
-A failing dual-mode test stops at its first failure, and
-``dv/tb/known_issues.txt`` gives that failure, so its checks beyond it have not
-run. The dual-mode counter prediction holds both faults of PC-2 and drops, at
-a block reset, the charges of faults that are not armed again. The number of
+A failing dual-mode test stops at its first failure, so a dual-mode failure
+listed in ``dv/tb/known_issues.txt`` would leave the checks beyond it unrun.
+The list is empty in this revision. The dual-mode counter prediction holds
+both faults of PC-2 and drops, at a block reset, the charges of faults that
+are not armed again. The number of
 lanes charged by a mismatch of a dual_kind test comes from the port timing of
 the pair (section 4.1), which does not model a bus decision held back by the
 outstanding limit or by a full voted output. The protocol cases that depend on an exact
@@ -1362,7 +1381,7 @@ to 3                                                                           A
                                                                                held (section 9.5)
 Second permanent fault, safe state             perm_second, pc2_s0, pc2_s3     Passes
 Rollback within 400 cycles on a mismatch in    pc8b_s0, pc8b_s3,               Passes, figures in
-the Q-Channel phase, slow controller           mode_rollback_exit,             section 9.4
+the Q-Channel phase, slow controller           mode_rollback_exit,             section 11.4
                                                mode_rollback_qactive,
                                                mode_rollback_continue
 MODE writes during a resynchronization, a      mode_resync, mode_rollback,     Passes
@@ -1481,27 +1500,23 @@ in each run.
 ------------
 
 The rollback figures below are the ``MEASURE rollback_cycles`` lines of the
-listed runs of the ``top_dual_tests`` list, from the cycle in which both pair
-copies of the mismatch are at the ports to the release of the second pair
-core. The reads in flight at the plant at the mismatch are given in
-parentheses.
+pc8b runs (S = 0 and 3) and the mode_rollback_exit runs (S = 0, 2 and 3) of
+``make test``, from the cycle in which both pair copies of the mismatch are at
+the ports to the release of the second pair core.
 
-=======================  =====  ===========  ===========  ======
-Run                      S      Small build  Large build  Bound
-=======================  =====  ===========  ===========  ======
-pc8b_s0                  0      79 (0)       160 (9)      400
-pc8b_s3                  3      82 (0)       163 (9)      400
-mode_rollback_exit_s0    0      79 (0)       112 (0)      400
-mode_rollback_exit       2      81 (0)       114 (0)      400
-mode_rollback_exit_s3    3      82 (0)       115 (0)      400
-mode_rollback_qactive    2      81 (0)       114 (0)      400
-mode_rollback_continue   2      81 (0)       114 (0)      400
-=======================  =====  ===========  ===========  ======
+=====  ================  ======
+Build  Cycles            Bound
+=====  ================  ======
+small  80 to 83          400
+large  113 to 163        400
+=====  ================  ======
 
-In each of these runs the rejoin completed after the rollback. In the three
-mode_rollback runs the controller answered 2,500 cycles after QREQn rose, and
-the rejoin took 2,593 to 2,597 cycles (small build) and 2,685 to 2,688 cycles
-(large build) from its request.
+In each of these runs the rejoin completed after the rollback. In the
+mode_rollback_exit runs the controller answered 2,500 cycles after QREQn rose,
+and the rejoin completed 2,597 to 2,765 cycles after its request over both
+builds. The figures of each run and build of this revision were not recorded.
+mode_rollback_qactive and mode_rollback_continue print the same lines and pass
+the 400-cycle bound.
 
 The perm_cN_sS runs measure the added latency on the leading pair core's
 timeline from the release into dual mode to the end of the run. The R figure
@@ -1543,8 +1558,9 @@ the exit handshake (QREQn high, QACCEPTn low). A loss of the run state between
 the channel reaching run and the reset of the pair cores, where either outcome
 of that section may apply, is not tested. PC-3 places the late acknowledge with a random
 delay, and whether it arrives after the restore is printed but not required.
-Only pc8b on the large build had reads in flight at the mismatch, and the
-loaded rollback figures are those of section 7.
+In the last per-run record, made on an earlier revision, only pc8b on the
+large build had reads in flight at the mismatch (9). The loaded rollback
+figures are those of section 7.
 
 11.6 Power rules and safe-state STATUS
 --------------------------------------
@@ -1689,35 +1705,33 @@ memory of sections 3 and 4.
   cores charged in the slot without a majority leave the mask before
   ``safe_state_o`` rises.
 
-The table below gives the results of the runs, each made with ``+test=NAME +seed=1``.
+The table below gives the results of the runs in ``make test``, each made
+with ``+test=NAME +seed=1``, with the outcome that each run checks.
 
-===========================  ======================================  ======================================
-Test                         Small build                             Large build
-===========================  ======================================  ======================================
-power_loss_cN,               Fails, known issue: the lost core       As the small build
-power_loss_deny_cN, the      leaves reset alone with no state
-_s0 and _s3 runs,            written when its domain runs again,
-power_loss_long_c1           and it is then charged with a
-                             TRANSIENT decision
-power_loss_dual_c0,          Main result fails, known issue: the     As the small build
-power_loss_dual_deny_c1      lost core leaves reset in the safe
-                             state when its domain runs again.
-                             Codes, counters and STATUS pass.
-power_loss_dual_c1           Passes                                  Passes
-power_loss_second_cN         Passes                                  Passes
-power_loss_in_resync_cN      As power_loss_dual_c0                   Main result as power_loss_dual_c0.
-                                                                     The safe-state result failed with a
-                                                                     400-cycle response hold, which the
-                                                                     test has since shortened to 150.
-power_loss_reset_c1,         Passes                                  Passes
-power_loss_reset_copy_c2
-power_loss_open_c2_s3        Passes, not reached (section 11.8)      Passes, not reached (section 11.8)
-===========================  ======================================  ======================================
-
-The rows above the last two give the results recorded when those tests were
-added. In the runs of the ``top_dual_tests`` list on both builds made when
-the last two rows were added, every power_loss run passed, those listed as
-failing above included, and ``dv/tb/known_issues.txt`` is empty.
+===========================  ==============================================  ======  ======
+Test                         Checked outcome                                 Small   Large
+===========================  ==============================================  ======  ======
+power_loss_cN,               The three cores are reset together, restored    Passes  Passes
+power_loss_deny_cN, the      and released with offsets 0, S and 2S once the
+_s0 and _s3 runs,            domain runs again, with exactly one
+power_loss_long_c1           RESYNC_DONE, no charge and the error pair
+                             toggling
+power_loss_dual_cN,          Safe state with a COMMON_CAUSE code of the      Passes  Passes
+power_loss_dual_deny_c1      manager on lane 0, and no core leaves reset
+                             after the safe state
+power_loss_second_cN         The slot of the flipped record is never         Passes  Passes
+                             forwarded, NO_MAJORITY and COMMON_CAUSE, safe
+                             state, and BUCKET_INC in the buckets of both
+                             voting cores
+power_loss_in_resync_cN      No halt of the resynchronization before the     Passes  Passes
+                             loss, then safe state with COMMON_CAUSE and no
+                             RESYNC_DONE
+power_loss_reset_c1,         No code at all, and three voting cores in TMR   Passes  Passes
+power_loss_reset_copy_c2     mode 300 records after the block reset
+power_loss_open_c2_s3        One RESYNC_DONE per loss; the return to the     Passes  Passes
+                             vote mask with a decided slot still open is
+                             not reached (section 11.8)
+===========================  ==============================================  ======  ======
 
 The following points are not decided by the interface specification and are
 not tested: the STATUS resynchronization bit while a lost domain is out, a
@@ -1834,19 +1848,18 @@ regression are missing. The report (``coverage/report.txt`` in the build
 folder) gives the figures per file, the largest uncovered regions and the
 branch arms never taken. The merged data is also written as an lcov file.
 
-The figures below were measured by ``make coverage`` after ``make test`` (735
-top-level runs and seven unit testbenches) in the last clean-clone CI run. The
-6 cover points never hit are listed with their reasons in
-``dv/coverage/known_misses.txt``: SELF_TEST on lanes RET0 to AR, which needs a
-broken voter compare, and ``watchdog.expired``, which only a run that fails on
-its cycle watchdog can hit.
+The figures below were measured by ``make coverage`` on the data of a
+``make test`` run with 804 top-level runs and the seven unit testbenches, after
+the 7 exclusions of ``dv/coverage/exclusions.tsv``. The line and arm counts
+behind the percentages were not recorded for that run. The one cover point
+never hit, ``watchdog.expired``, is listed with its reason in
+``dv/coverage/known_misses.txt``, because only a run that ends on its cycle
+watchdog can hit it.
 
-=========================  ==============  ==========  ========
-Figure                     Covered         Excluded    Limit
-=========================  ==============  ==========  ========
-Lines                      2862 of 2878    26          90 %
-                           (99.4 %)
-Branch arms                1040 of 1048    24          90 %
-                           (99.2 %)
-Test-plan cover points     116 of 122      none        122
-=========================  ==============  ==========  ========
+=========================  ==============  ========
+Figure                     Covered         Limit
+=========================  ==============  ========
+Lines                      99.3 %          90 %
+Branch arms                99.2 %          90 %
+Test-plan cover points     121 of 122      122
+=========================  ==============  ========

@@ -110,7 +110,7 @@ buckets.
 | Figure | Target | Measured | Requirement |
 |---|---|---|---|
 | Added latency, retire, AW, W, AR and interrupt acknowledge, TMR, S = 0, 1, 2, 3 | `make test` | 2, 3, 4, 5 cycles | at most S + 2 |
-| Voted R and B beat to the core with offset 2S, S = 0, 1, 2, 3 | `make test` | 2, 4, 6, 8 cycles | at most 2 + 2S |
+| Voted R and B beat to the core with offset 2S, S = 0, 1, 2, 3 | `make test` | 2, 4, 6, 8 cycles | at most S + 2; the specification (section 3.2) bounds it by 2 on the leading core's timeline and by 2 + 2S at this core, which adds the core's offset |
 | R throughput at S = 3, back-to-back line fills | `make test` | no stall cycle | one beat per cycle |
 | Voted streams with one faulty core, every injection kind on every core, TMR with resynchronization | `make test` | equal to the fault-free trace | equal |
 | Resynchronization, transient fault to three cores voting, large build, 16 transactions outstanding at 40 cycles, without / with memory backpressure | `make test` (`seq_measure`, `seq_measure_bp`) | 192 / 215 cycles | at most 3,000 |
