@@ -25,6 +25,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -34,7 +35,7 @@ BUILDS = ("large", "small")
 BUILD_CFG = {"large": "OpkCfgLarge", "small": "OpkCfgSmall"}
 MAX_WAIVERS = 2
 TEST_LIMIT = 1800
-PROOF_LIMIT = 5400
+PROOF_LIMIT = 3600
 
 
 def load_rows(path):
@@ -169,6 +170,60 @@ def simulate(row, work, known_tests, objects):
 # Equivalence proof
 # ----------------------------------------------------------------------------
 
+def run_group(command, cwd, log, seconds):
+    """Runs a command in its own process group; returns its exit code or None."""
+    with open(log, "a") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
+        try:
+            return process.wait(timeout=max(seconds, 1))
+        except subprocess.TimeoutExpired:
+            # eqy leaves make, yosys and sby behind when only it is stopped
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def read_status(folder):
+    path = folder / "status"
+    words = path.read_text().split() if path.is_file() else []
+    return words[0] if words else ""
+
+
+def partition_results(out, strategies, log, deadline):
+    """Returns the verdict of every partition of an eqy run, by name.
+
+    eqy ends the chain of a partition at an engine error, so the strategies
+    behind the error are run here in their order. A partition is proved when
+    one strategy passes and differs when one finds a counterexample. Anything
+    else leaves it undecided.
+    """
+    listing = out / "partition.list"
+    if not listing.is_file():
+        return None
+    results = {}
+    for line in listing.read_text().splitlines():
+        if not line.split():
+            continue
+        name = line.split()[1]
+        verdict = "undecided"
+        for strategy in strategies:
+            folder = out / "strategies" / name / strategy
+            if not (folder / "run.sh").is_file():
+                continue
+            status = read_status(folder)
+            if not status and time.monotonic() < deadline:
+                with open(log, "a") as handle:
+                    handle.write(f"runner: strategy {strategy} on {name}, left by eqy\n")
+                run_group(["bash", "run.sh"], folder, log, deadline - time.monotonic())
+                status = read_status(folder)
+            if status in ("PASS", "FAIL"):
+                verdict = "proved" if status == "PASS" else "differs"
+                break
+        results[name] = verdict
+    return results
+
+
 def prove(row, work, jobs):
     # eqy runs in the copy, so every path it is given must be absolute
     work = work.resolve()
@@ -190,23 +245,36 @@ def prove(row, work, jobs):
                            ("@CFG@", BUILD_CFG[build]), ("@BUILD@", build)):
             text = text.replace(key, str(value))
         config.write_text(text)
+        strategies = re.findall(r"^\[strategy\s+(\S+)\]", text, re.M)
         out = work / f"eqy_{build}"
         log = work / f"eqy_{build}.log"
-        try:
-            with log.open("w") as handle:
-                result = subprocess.run(
-                    ["eqy", "-f", "-j", str(jobs), "-d", str(out), str(config)],
-                    cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                    timeout=PROOF_LIMIT, env=dict(os.environ, TMPDIR="/tmp"))
-        except subprocess.TimeoutExpired:
+        log.write_text("")
+
+        # -k lets the other partitions finish after an engine error in one
+        start = time.monotonic()
+        deadline = start + PROOF_LIMIT
+        code = run_group(["eqy", "-f", "-k", "-j", str(jobs), "-d", str(out), str(config)],
+                         work, log, PROOF_LIMIT)
+        if code is None:
             return "error", f"eqy on the {build} build over the {PROOF_LIMIT} s limit"
-        text = log.read_text(errors="replace")
-        if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
-            notes.append(build)
-        elif re.search(r"DONE \(FAIL", text):
-            return "not-equivalent", f"eqy finds a difference on the {build} build"
-        else:
-            return "error", f"eqy undecided on the {build} build (exit {result.returncode})"
+        results = partition_results(out, strategies, log, deadline)
+        if results is None:
+            return "error", f"eqy made no partitions on the {build} build (exit {code})"
+        if time.monotonic() > deadline:
+            return "error", f"eqy on the {build} build over the {PROOF_LIMIT} s limit"
+        differs = sorted(name for name, verdict in results.items() if verdict == "differs")
+        undecided = sorted(name for name, verdict in results.items() if verdict == "undecided")
+        with open(work / f"eqy_{build}.partitions", "w") as handle:
+            for name in sorted(results):
+                handle.write(f"{name}\t{results[name]}\n")
+        if differs:
+            return "not-equivalent", (f"eqy finds a difference on the {build} build in "
+                                      + ", ".join(differs[:3]))
+        if undecided or not results:
+            return "error", (f"eqy undecided on the {build} build, {len(undecided)} of "
+                             f"{len(results)} partitions open: " + ", ".join(undecided[:3]))
+        notes.append(f"{build} ({len(results)} partitions, "
+                     f"{time.monotonic() - start:.0f} s)")
     return "equivalent", "proved by eqy on the " + " and ".join(notes) + " builds"
 
 

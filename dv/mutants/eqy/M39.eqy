@@ -21,3 +21,10 @@ depth 10
 use sby
 engine abc pdr
 depth 10
+
+# k-induction for partitions that PDR leaves open. eqy stops the chain of a
+# partition at an engine error, so the runner then starts it itself.
+[strategy kind]
+use sby
+engine smtbmc
+depth 20
