@@ -699,8 +699,7 @@ module opk_mode_pwr
 
   // The safe state keeps the vote of its last cycle before, so the W beats
   // still forwarded are voted by the same cores whatever the engine and the
-  // classifier do after it. The run state is the last term of the mask,
-  // because it comes from the Q-Channel inputs late in the cycle.
+  // classifier do after it.
   assign vote_base = vote_base_q & ~seq_out_mask_i & (dual_q ? all_cores : ~excluded_i);
   assign vote_live = vote_base & run;
 
@@ -723,7 +722,6 @@ module opk_mode_pwr
   assign mode_o            = safe_i ? OPK_MODE_SAFE : (dual_q ? OPK_MODE_DUAL : OPK_MODE_TMR);
   assign dual_mode_o       = dual_q;
   assign run_mask_o        = run;
-  assign vote_mask_o       = run & (safe_i ? safe_mask_q : vote_base);
   assign offset_o          = offset_q;
   assign resync_active_o   = (job_q == JOB_RESYNC) && !safe_i;
   assign rollback_active_o = (rollback_pend_q || rb_held || rb_running) && !safe_i;
@@ -732,6 +730,21 @@ module opk_mode_pwr
   // The rejoin status ends with dual mode at the release, a few cycles
   // before the engine reports the rejoin done
   assign rejoin_active_o   = !rejoin_idle && dual_q && !safe_i;
+
+  // The run state and the safe state arrive late, so the vote mask decodes
+  // the run state again and takes the safe-state select in a module of its
+  // own that synthesis keeps. The decode is then the last gate of the mask,
+  // and the run decode of the controllers does not drive the voters. Both
+  // decodes must stay the same.
+  opk_vote_run u_vote_run (
+      .qreqn_i    (core_qreqn_o),
+      .qacceptn_i (qacceptn_i),
+      .qdeny_i    (qdeny_i),
+      .safe_i     (safe_i),
+      .safe_mask_i(safe_mask_q),
+      .live_mask_i(vote_base),
+      .vote_o     (vote_mask_o)
+  );
 
   // ==========================================================================
   // Flag group

@@ -33,6 +33,7 @@ rtl/opk_resync_cores.sv
 rtl/opk_resync_cycle.sv
 rtl/opk_resync.sv
 rtl/opk_qch_ctrl.sv
+rtl/opk_vote_run.sv
 rtl/opk_mode_pwr.sv
 rtl/opk_mode_cmd.sv
 rtl/opk_mode_qch.sv

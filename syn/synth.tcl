@@ -20,7 +20,7 @@ set units {
 set parts {
   opk_ram_1r1w opk_store_hold opk_read_merge opk_epoch opk_resync_copy
   opk_resync_pc_cmp opk_resync_cores opk_resync_cycle
-  opk_mode_cmd opk_mode_qch opk_qch_ctrl
+  opk_mode_cmd opk_mode_qch opk_qch_ctrl opk_vote_run
 }
 
 # ----------------------------------------------------------------------------
@@ -45,6 +45,9 @@ hierarchy -check -top $top
 # The vote path and the control part, their units, the RAM wrappers and the
 # named parts of the sequence units keep their own module so that flops can
 # be counted per unit. Everything else below a unit is flattened into it.
+# The vote-mask gate of the mode and power manager is kept as well, because
+# abc maps against the full period and would otherwise place the late run
+# and safe states several cells deep in the mask.
 foreach {half names} $units {
   set module [lindex [tee -q -s result.string select -list-mod $top/$half %M] 0]
   if { $module eq "" } {
