@@ -1926,6 +1926,8 @@ excluded_i,             in    Classifier state
 permanent_i
 close_req_i             in    Epoch close request (``opk_rollback``)
 safe_i                  in    Safe state (sticky)
+safe_vote_i             in    Safe state for the vote mask, a second flop equal
+                              to ``safe_i``
 seq_valid_o,            out   Command to the engine (16.3)
 seq_cmd_o
 seq_ready_i,            in    Engine answers: command taken, end pulse and result,

@@ -171,6 +171,7 @@ module opk_control
   logic      [NumFaultKinds-1:0]                 fault_set;
   logic      [CounterW-1:0]                      fault_lost;
   logic                                          safe_state;
+  logic                                          safe_vote;
   opk_mode_e                                     mode;
 
   opk_cfg_regs #(
@@ -254,6 +255,7 @@ module opk_control
       .permanent_i        (permanent),
       .close_req_i        (close_req_i),
       .safe_i             (safe_state),
+      .safe_vote_i        (safe_vote),
       .seq_valid_o        (seq_valid),
       .seq_cmd_o          (seq_cmd),
       .seq_ready_i        (seq_ready),
@@ -468,6 +470,7 @@ module opk_control
       .fcu_ready_i     (fcu_ready_i),
       .fcu_code_o      (fcu_code),
       .safe_state_o    (safe_state),
+      .safe_vote_o     (safe_vote),
       .fault_set_o     (fault_set),
       .fault_lost_o    (fault_lost),
       .st_req_o        (st_req),

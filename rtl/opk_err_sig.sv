@@ -30,6 +30,7 @@ module opk_err_sig
     input  logic            fcu_ready_i,
     output opk_fault_code_t fcu_code_o,
     output logic            safe_state_o,
+    output logic            safe_vote_o,
 
     // Fault status and loss count toward the registers
     output logic [NumFaultKinds-1:0] fault_set_o,
@@ -525,6 +526,20 @@ module opk_err_sig
     end
   end
 
+  // A second copy serves only the vote mask, whose path through the aligner
+  // and the writeback voter is the longest of the large build. It is set by
+  // the request terms rather than by safe_d, so that synthesis keeps it apart
+  // from safe_out_q.
+  logic safe_vote_q;
+
+  always_ff @(posedge err_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_vote_q <= 1'b0;
+    end else if (safe_req_i || parity_error_i || test_fail) begin
+      safe_vote_q <= 1'b1;
+    end
+  end
+
   // The single-bit flags share one enable, high only when one of them
   // changes, so that they sit behind one clock gate
   assign flag_load = (test_fail != st_fail_q) || (overflow_pending_d != overflow_pending_q)
@@ -561,6 +576,7 @@ module opk_err_sig
   assign err_p_o      = err_p_q;
   assign err_n_o      = err_n_q;
   assign safe_state_o = safe_out_q;
+  assign safe_vote_o  = safe_vote_q;
 
   // ==========================================================================
   // Assertions
@@ -641,6 +657,9 @@ module opk_err_sig
   // Safe state
   assert property (@(posedge clk_i) disable iff (!rst_ni) safe_out_q == safe_q)
   else $error("opk_err_sig: safe state copy differs from safe_q");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_vote_q == safe_q)
+  else $error("opk_err_sig: vote-mask safe copy differs from safe_q");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) safe_state_o |=> safe_state_o)
   else $error("opk_err_sig: safe state dropped");

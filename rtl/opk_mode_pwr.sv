@@ -37,6 +37,7 @@ module opk_mode_pwr
     input logic [NumCores-1:0] permanent_i,
     input logic                close_req_i,
     input logic                safe_i,
+    input logic                safe_vote_i,
 
     // ------------------------------------------------------------------------
     // Sequence engine
@@ -735,12 +736,13 @@ module opk_mode_pwr
   // the run state again and takes the safe-state select in a module of its
   // own that synthesis keeps. The decode is then the last gate of the mask,
   // and the run decode of the controllers does not drive the voters. Both
-  // decodes must stay the same.
+  // decodes must stay the same. The safe state of the mask comes from its own
+  // flop in the error signaling, which drives nothing else.
   opk_vote_run u_vote_run (
       .qreqn_i    (core_qreqn_o),
       .qacceptn_i (qacceptn_i),
       .qdeny_i    (qdeny_i),
-      .safe_i     (safe_i),
+      .safe_i     (safe_vote_i),
       .safe_mask_i(safe_mask_q),
       .live_mask_i(vote_base),
       .vote_o     (vote_mask_o)
@@ -850,6 +852,9 @@ module opk_mode_pwr
   // The assertions sample the asynchronous reset as their disable condition
 
   // A core outside its run state never votes
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_vote_i == safe_i)
+  else $error("opk_mode_pwr: safe state of the vote mask differs from safe_i");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) (vote_mask_o & ~run_mask_o) == '0)
   else $error("opk_mode_pwr: core in the vote mask without its Q-Channel in run");
 

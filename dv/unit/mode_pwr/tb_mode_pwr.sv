@@ -94,6 +94,7 @@ module tb_mode_pwr
       .permanent_i        (permanent),
       .close_req_i        (close_req),
       .safe_i             (safe),
+      .safe_vote_i        (safe),
       .seq_valid_o        (seq_valid),
       .seq_cmd_o          (seq_cmd),
       .seq_ready_i        (seq_ready),
