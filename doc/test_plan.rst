@@ -324,6 +324,16 @@ bucket_leak            BUCKET_INC 4, LEAK_PERIOD 64, BUCKET_THRESHOLD 8 and two 
                        TRANSIENT and repaired, with no PERMANENT code
 trace_NAME             Replay of each commit-log trace of the build; seed 2 runs with
                        the backpressure of that test and a 12-cycle memory latency
+trace_NAME_KIND_cN     Replay of trace NAME of the build with one fault of KIND on
+                       core N, placed a third of the way into the trace: flip_wb on
+                       core 1 and wrong_aw on core 2 in steering, flip_w on core 0
+                       and wrong_ar on core 1 in stress_mem. The codes, counters and
+                       resynchronization are checked as in resync_KIND_cN, except
+                       that the release must only come before the last record of
+                       the trace. The voted retire, AW, W and acknowledge streams
+                       must also equal those of a model of the trace without the
+                       fault, whereas the reads follow the model with the refills
+                       after the invalidate
 resync_KIND_cN         One fault of each kind on each core with warm caches, followed
                        by a resynchronization; three cores vote and agree for at
                        least 10,000 cycles after the release, and every core model

@@ -40,6 +40,16 @@
   int              seq_ack_cycle     [NumCores];
   bit              seq_halted_prev   [NumCores];
 
+  // Trace replay with one fault: records voted before the release, and the
+  // voted streams kept for the comparison with the fault-free trace
+  bit              seq_trace;
+  int              seq_release_record;
+  tb_ret_t         seq_voted_ret     [$];
+  int              seq_voted_lane    [$];
+  tb_ax_t          seq_voted_aw      [$];
+  tb_w_t           seq_voted_w       [$];
+  logic      [4:0] seq_voted_iack    [$];
+
   // Voted transactions accepted and completed at the chip-side port
   int unsigned     seq_ar_accepted   [$];
   int unsigned     seq_r_completed   [$];
@@ -74,6 +84,13 @@
     seq_r_completed.delete();
     seq_aw_accepted.delete();
     seq_b_completed.delete();
+    seq_trace = 0;
+    seq_release_record = -1;
+    seq_voted_ret.delete();
+    seq_voted_lane.delete();
+    seq_voted_aw.delete();
+    seq_voted_w.delete();
+    seq_voted_iack.delete();
     foreach (seq_restore_cycle[c]) begin
       seq_restore_cycle[c] = -1;
       seq_ack_cycle[c] = -1;
@@ -159,7 +176,8 @@
   // Setup
   // ==========================================================================
 
-  // resync_KIND_cN, and the seq_ tests of the resynchronization rules
+  // resync_KIND_cN, trace_KIND_cN, and the seq_ tests of the
+  // resynchronization rules
   function automatic bit seq_setup(string test, string words[$]);
     int from;
     int at;
@@ -178,6 +196,22 @@
       else if (seq_kind == "slow_bready") special = "slow_b";
       prog = make_seq_program(length, special, 1, from);
       single_fault(seq_kind, seq_core, from);
+      seq_expected = 1;
+    end else if (words[0] == "trace" && words.size() >= 3) begin
+      // The trace given with +trace, one fault a third of the way in
+      tb_trace_loader loader;
+      seq_kind = words[1];
+      for (int i = 2; i < words.size() - 1; i++) seq_kind = {seq_kind, "_", words[i]};
+      seq_core = words[words.size()-1].substr(1, 1).atoi();
+      seq_trace = 1;
+      loader = new(cfg);
+      prog = loader.load(cfg.trace);
+      if (prog == null) begin
+        fail("trace", "parsed trace", loader.error);
+        prog = new();
+      end else begin
+        single_fault(seq_kind, seq_core, prog.ops.size() / 3);
+      end
       seq_expected = 1;
     end else if (test == "seq_counter_read") begin
       prog = make_seq_program(length, "", 1, from);
@@ -282,7 +316,9 @@
       return 0;
     end
     seq_test = 1;
-    cfg.max_cycles = 60000;
+
+    // A trace keeps the cycle budget of the fault-free replay
+    if (!seq_trace) cfg.max_cycles = 60000;
     $display("INFO seq test=%s core=%0d kind=%s resyncs=%0d", test, seq_core,
              (faults.size() > 0) ? fault_name(faults[0].kind) : "none", seq_expected);
     return 1;
@@ -424,6 +460,7 @@
     for (int c = 0; c < int'(NumCores); c++) if (seq_seen[c] < seq_rounds) done = 0;
     if (done && seq_rounds_logged < seq_rounds) begin
       seq_release_cycle = cycle;
+      seq_release_record = int'(mon_count);
       seq_rounds_logged = seq_rounds;
       $display("INFO cycle=%0d three cores released after resynchronization %0d", cycle,
                seq_rounds);
@@ -518,6 +555,19 @@
     end
   end
 
+  always @(posedge clk) begin
+    if (running && rst_n && seq_trace) begin
+      for (int l = 0; l < int'(Lanes); l++)
+        if (mon_valid[l]) begin
+          seq_voted_ret.push_back(mon_record(l));
+          seq_voted_lane.push_back(l);
+        end
+      if (m_aw_valid && m_aw_ready) seq_voted_aw.push_back(voted_aw());
+      if (m_w_valid && m_w_ready) seq_voted_w.push_back(voted_w());
+      if (irq_ack_valid) seq_voted_iack.push_back(irq_ack_cause);
+    end
+  end
+
   // Transactions accepted up to and including cycle at, less those completed
   function automatic int seq_open_at(int unsigned accepted[$], int unsigned completed[$], int at);
     int open;
@@ -545,6 +595,68 @@
   // ==========================================================================
   // End checks
   // ==========================================================================
+
+  // Voted retire, AW, W and acknowledge streams of a trace run against a
+  // model of the same trace without the fault. Reads are left to the
+  // scoreboard, because the invalidate of the resynchronization fetches lines
+  // again after the restore.
+  function automatic void seq_trace_streams();
+    tb_model clean;
+    clean = new(cfg, prog);
+    clean.predict();
+    if (model.drop_record >= 0 || model.drop_aw >= 0 || model.w_check_limit || model.safe_expected)
+      fail("prediction of one faulty core", "every slot forwarded", "slots dropped");
+
+    // Retire records
+    if (seq_voted_ret.size() != clean.exp_ret.size())
+      fail("voted records", $sformatf("%0d of the fault-free trace", clean.exp_ret.size()),
+           $sformatf("%0d", seq_voted_ret.size()));
+    foreach (seq_voted_ret[i]) begin
+      tb_ret_t expected;
+      logic [63:0] counted;
+      if (i >= clean.exp_ret.size()) break;
+      expected = clean.exp_ret[i];
+      if (seq_record_value(i, counted)) expected.rd_value = counted;
+      expected.pc = expected.pc & cfg.xmask();
+      expected.rd_value = expected.rd_value & cfg.xmask();
+      expected.csr_value = expected.csr_value & cfg.xmask();
+      if (seq_voted_ret[i] != expected || seq_voted_lane[i] != clean.exp_lane[i]) begin
+        fail($sformatf("voted record %0d", i), $sformatf("%s lane %0d of the fault-free trace",
+             hex_ret(expected), clean.exp_lane[i]), $sformatf("%s lane %0d", hex_ret(seq_voted_ret[i]),
+             seq_voted_lane[i]));
+        break;
+      end
+    end
+
+    // Writes and acknowledges
+    if (seq_voted_aw.size() != clean.exp_aw.size())
+      fail("voted AW", $sformatf("%0d of the fault-free trace", clean.exp_aw.size()), $sformatf(
+           "%0d", seq_voted_aw.size()));
+    foreach (seq_voted_aw[i])
+      if (i < clean.exp_aw.size() && seq_voted_aw[i] != clean.exp_aw[i]) begin
+        fail($sformatf("voted AW %0d", i), hex_ax(clean.exp_aw[i]), hex_ax(seq_voted_aw[i]));
+        break;
+      end
+    if (seq_voted_w.size() != clean.exp_w.size())
+      fail("voted W", $sformatf("%0d of the fault-free trace", clean.exp_w.size()), $sformatf(
+           "%0d", seq_voted_w.size()));
+    foreach (seq_voted_w[i])
+      if (i < clean.exp_w.size() && seq_voted_w[i] != clean.exp_w[i]) begin
+        fail($sformatf("voted W %0d", i), hex_w(clean.exp_w[i]), hex_w(seq_voted_w[i]));
+        break;
+      end
+    if (seq_voted_iack.size() != clean.exp_iack.size())
+      fail("voted acknowledges", $sformatf("%0d of the fault-free trace", clean.exp_iack.size()),
+           $sformatf("%0d", seq_voted_iack.size()));
+    foreach (seq_voted_iack[i])
+      if (i < clean.exp_iack.size() && seq_voted_iack[i] != clean.exp_iack[i]) begin
+        fail($sformatf("voted acknowledge %0d", i), $sformatf("cause %0d", clean.exp_iack[i]),
+             $sformatf("cause %0d", seq_voted_iack[i]));
+        break;
+      end
+    $display("INFO voted streams against the fault-free trace: records=%0d aw=%0d w=%0d iack=%0d",
+             seq_voted_ret.size(), seq_voted_aw.size(), seq_voted_w.size(), seq_voted_iack.size());
+  endfunction
 
   // Lanes of a hang, once the hung core's state at the hang is known
   function automatic void seq_settle();
@@ -581,13 +693,24 @@
   task automatic seq_end_checks();
     int charge;
     charge = seq_charge_cycle();
+    if (seq_trace) seq_trace_streams();
     if (seq_expected > 0) begin
       if (seq_rounds != seq_expected)
         fail("resynchronizations", $sformatf("%0d", seq_expected), $sformatf("%0d", seq_rounds));
       else if (seq_release_cycle < 0)
         fail("release after the resynchronization", "three cores released", "not all released");
       else begin
-        if (int'(end_cycle) - seq_release_cycle < int'(VotingAfter))
+        // A trace is too short for the 10,000 cycles of the generated programs,
+        // so its release must only come before its last record
+        if (seq_trace) begin
+          $display("INFO three cores voted %0d of %0d records in %0d cycles after the release",
+                   int'(model.exp_ret.size()) - seq_release_record, model.exp_ret.size(),
+                   int'(end_cycle) - seq_release_cycle);
+          if (seq_release_record >= int'(model.exp_ret.size()))
+            fail("three voting cores after the resynchronization", "release before the last record",
+                 $sformatf("release after record %0d of %0d", seq_release_record,
+                           model.exp_ret.size()));
+        end else if (int'(end_cycle) - seq_release_cycle < int'(VotingAfter))
           fail("three voting cores after the resynchronization", $sformatf(
                "at least %0d cycles", VotingAfter), $sformatf("%0d", int'(end_cycle) - seq_release_cycle));
         if (!seq_status_done) fail("STATUS after the resynchronization", "read", "not read");

@@ -2462,7 +2462,8 @@ module opk_tb_top;
     setup_test();
     cover_run.sample(int'(cfg.stagger), int'(Build));
     hit($sformatf("stagger.%0d", cfg.stagger));
-    if (name == "trace") begin
+    // trace_NAME, and trace_NAME_KIND_cN for a replay with one fault
+    if (name == "trace" || seq_trace) begin
       string base;
       base = "";
       for (int i = cfg.trace.len() - 1; i >= 0; i--) begin
@@ -2470,7 +2471,7 @@ module opk_tb_top;
         base = {string'(cfg.trace[i]), base};
       end
       if (base.len() > 4) base = base.substr(0, base.len() - 5);
-      name = {"trace_", base};
+      name = {"trace_", base, name.substr(5, name.len() - 1)};
     end
     start_run();
     add_result("signal");

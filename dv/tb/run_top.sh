@@ -43,7 +43,13 @@ run_one() {
     echo "$(( ($(date +%s%N) - start) / 1000000 )) $flavour $*" > "$logs/${flavour}_$name.time"
     test=$(echo "$*" | sed -n 's/.*+test=\([^ ]*\).*/\1/p')
     trace=$(echo "$*" | sed -n 's/.*+trace=\([^ ]*\).*/\1/p')
-    [ -n "$trace" ] && test=trace_$(basename "$trace" .log)
+    # A trace run with a fault keeps it in the name (trace_FILE_KIND_cN)
+    if [ -n "$trace" ]; then
+        case $test in
+            trace_*) test=trace_$(basename "$trace" .log)${test#trace} ;;
+            *) test=trace_$(basename "$trace" .log) ;;
+        esac
+    fi
     result=${test}_${flavour}_s${seed:-1}
     error=$(grep -m1 'Error' "$log" | tr -s ' ')
     if [ $status -eq 124 ]; then

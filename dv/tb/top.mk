@@ -99,6 +99,13 @@ TOP_STUCK_LANES_large := ret0 ret1 aw w ar iack
 TOP_STUCK_LANES_small := ret0 aw w ar iack
 TOP_THROUGHPUT_RUNS   := steering stress_mem:+latency=20
 
+# Trace replays with one transient fault on one core, seed 1. The store trace
+# runs at a memory latency of 20 cycles, because at 40 a run takes about
+# 67,000 cycles and the counter readout has no exact bucket prediction past one
+# leak period of 65,535 cycles.
+TOP_TRACE_FAULTS := steering:flip_wb_c1 steering:wrong_aw_c2 stress_mem:flip_w_c0:+latency=20 \
+  stress_mem:wrong_ar_c1:+latency=20
+
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
@@ -245,6 +252,15 @@ $(BUILD)/top_runs.txt: FORCE
 	for trace in $(TOP_TRACES_small); do \
 	  echo "small +test=trace +trace=$$trace +seed=1" >> $@; \
 	  echo "small +test=trace +trace=$$trace +seed=2 +backpressure +latency=12" >> $@; \
+	done
+	for build in $(TOP_BUILDS); do \
+	  xlen=rv64; \
+	  [ $$build = small ] && xlen=rv32; \
+	  for run in $(TOP_TRACE_FAULTS); do \
+	    trace=$${run%%:*}; fault=$${run#*:}; extra=$$(echo "$$fault" | sed -n 's/^[^:]*://p'); \
+	    echo "$$build +test=trace_$${fault%%:*} +trace=dv/tests/cases/traces/$${trace}_$$xlen.log +seed=1 $$extra" \
+	      | sed 's/ *$$//' >> $@; \
+	  done; \
 	done
 	$(call top_order_runs,$@)
 
