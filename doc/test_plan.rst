@@ -327,13 +327,14 @@ trace_NAME             Replay of each commit-log trace of the build; seed 2 runs
 trace_NAME_KIND_cN     Replay of trace NAME of the build with one fault of KIND on
                        core N, placed a third of the way into the trace: flip_wb on
                        core 1 and wrong_aw on core 2 in steering, flip_w on core 0
-                       and wrong_ar on core 1 in stress_mem. The codes, counters and
-                       resynchronization are checked as in resync_KIND_cN, except
-                       that the release must only come before the last record of
-                       the trace. The voted retire, AW, W and acknowledge streams
-                       must also equal those of a model of the trace without the
-                       fault, whereas the reads follow the model with the refills
-                       after the invalidate
+                       and wrong_ar on core 1 in stress_mem. stress_mem runs at a
+                       memory latency of 20 cycles, so that the run stays within
+                       one leak period. The codes, counters and resynchronization
+                       are checked as in resync_KIND_cN, except that the release
+                       must only come before the last record of the trace. The
+                       voted retire, AW, W and acknowledge streams must also equal
+                       those of a model of the trace without the fault, whereas the
+                       reads follow the model with the refills after the invalidate
 resync_KIND_cN         One fault of each kind on each core with warm caches, followed
                        by a resynchronization; three cores vote and agree for at
                        least 10,000 cycles after the release, and every core model
@@ -832,6 +833,9 @@ Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 ``top_tests`` reports them as KNOWN and does not fail on them. A failure that
 is not listed fails the run. The list is empty in this revision, and every
 result of the 804 top-level runs of ``make test`` passed on both builds.
+The eight trace runs with a fault (trace_NAME_KIND_cN) were added after that
+run. They were run on their own through ``dv/tb/run_top.sh`` with the binaries
+of ``top_tests``, and every one of their results passed on both builds.
 
 8. Limits
 =========
