@@ -100,8 +100,8 @@ TOP_STUCK_LANES_small := ret0 aw w ar iack
 TOP_THROUGHPUT_RUNS   := steering stress_mem:+latency=20
 
 # Trace replays with one transient fault on one core, seed 1. The store trace
-# runs at a memory latency of 20 cycles, because at 40 a run takes about
-# 67,000 cycles and the counter readout has no exact bucket prediction past one
+# runs at a memory latency of 20 cycles, because at 40 its small-build runs took
+# 67,214 cycles and the counter readout has no exact bucket prediction past one
 # leak period of 65,535 cycles.
 TOP_TRACE_FAULTS := steering:flip_wb_c1 steering:wrong_aw_c2 stress_mem:flip_w_c0:+latency=20 \
   stress_mem:wrong_ar_c1:+latency=20
