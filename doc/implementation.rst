@@ -181,49 +181,49 @@ checked before placement (section 2).
      - Large
      - Small
    * - Cells
-     - 306,771
-     - 180,739
+     - 306,095
+     - 181,091
    * - Flops
-     - 52,501
-     - 30,683
+     - 52,502
+     - 30,684
    * - Clock gates (``ICGx1``)
      - 870
      - 842
    * - Flops behind a clock gate
-     - 52,444 (99.9%)
-     - 30,627 (99.8%)
+     - 52,445 (99.9%)
+     - 30,628 (99.8%)
    * - ``fakeregfile_128x64`` macros
      - 4
      - 0
    * - Cell area
-     - 40,986 um2
-     - 23,650 um2
+     - 40,969 um2
+     - 23,695 um2
    * - Worst setup slack, register and port paths
-     - -134.3 ps
-     - +138.2 ps
+     - +55.4 ps
+     - +133.3 ps
    * - Total negative setup slack
-     - -5,175.1 ps
+     - 0
      - 0
    * - Worst hold slack, register and port paths
      - +51.3 ps
      - +56.8 ps
    * - Failing setup endpoints
-     - 53
+     - 0
      - 0
    * - Failing hold endpoints
      - 0
      - 0
 
-The large build fails setup, so ``make synth`` exits with an error. The array
-check passes with the exceptions of section 5. The worst hold path of the
+Both builds meet setup and hold, and the array check passes with the
+exceptions of section 5. The worst hold path of the
 large build runs from ``rd_code_q`` of ``u_shadow_state`` to the write data of
 a shadow-bank macro. In the small build it runs from the input
 ``m_b_resp_i[1]`` straight into ``b_err_q`` of the store-hold buffer, with no
-cell between, so its slack rests on the minimum input delay of section 2. The
-small build meets setup and hold.
+cell between, so its slack rests on the minimum input delay of section 2.
 
-Synthesis took about 25 minutes for each build, side by side, on a machine
-shared with simulation and layout jobs (load average about 12 on 8 cores).
+Synthesis took about 10 minutes for the small build and 16 minutes for the
+large build, side by side, on a machine shared with simulation and layout
+jobs (load average about 9 on 8 cores).
 
 4. Flops per unit
 =================
@@ -291,19 +291,19 @@ gives the large build.
      - 0
      - 2,395.1
    * - ``u_vote_path.u_bus_voter``
-     - 96,289
+     - 95,491
      - 16,261
      - 340
      - 100%
      - 0
-     - 12,117.7
+     - 12,089.7
    * - ``u_vote_path.u_rollback``
-     - 43,831
+     - 43,938
      - 6,948
      - 81
      - 100%
      - 0
-     - 5,617.1
+     - 5,627.6
    * - ``u_vote_path.u_rollback.u_epoch``
      - 335
      - 41
@@ -319,12 +319,12 @@ gives the large build.
      - 0
      - 2,753.7
    * - ``u_vote_path.u_rollback.u_store_hold``
-     - 21,038
+     - 21,145
      - 4,243
      - 42
      - 100%
      - 0
-     - 2,738.4
+     - 2,748.9
    * - ``u_control.u_shadow_state``
      - 21,599
      - 3,083
@@ -382,12 +382,12 @@ gives the large build.
      - 0
      - 86.3
    * - ``u_control.u_mode_pwr``
-     - 1,105
+     - 1,117
      - 170
      - 6
      - 81.2%
      - 0
-     - 151.4
+     - 152.9
    * - ``u_control.u_mode_pwr.u_mode_cmd``
      - 97
      - 0
@@ -423,6 +423,13 @@ gives the large build.
      - 0.0%
      - 0
      - 3.8
+   * - ``u_control.u_mode_pwr.u_vote_run``
+     - 13
+     - 0
+     - 0
+     - 0.0%
+     - 0
+     - 1.0
    * - ``u_control.u_fault_class``
      - 8,315
      - 901
@@ -438,12 +445,12 @@ gives the large build.
      - 0
      - 241.6
    * - ``u_control.u_err_sig``
-     - 3,604
-     - 566
+     - 3,607
+     - 567
      - 38
      - 99.6%
      - 0
-     - 471.6
+     - 470.6
    * - Top level
      - 57
      - 18
@@ -471,19 +478,19 @@ threshold and is built from flops.
      - Macros
      - Area (um2)
    * - ``u_vote_path.u_input_dist``
-     - 8,619
+     - 8,743
      - 1,219
      - 65
      - 100%
      - 0
-     - 1,077.2
+     - 1,088.5
    * - ``u_vote_path.u_retire_align``
-     - 29,896
+     - 29,897
      - 6,388
      - 92
      - 100%
      - 0
-     - 4,198.7
+     - 4,204.3
    * - ``u_vote_path.u_wb_voter``
      - 7,238
      - 142
@@ -499,12 +506,12 @@ threshold and is built from flops.
      - 0
      - 8,819.6
    * - ``u_vote_path.u_rollback``
-     - 33,344
+     - 33,289
      - 5,505
      - 97
      - 100%
      - 0
-     - 4,349.1
+     - 4,343.3
    * - ``u_vote_path.u_rollback.u_epoch``
      - 333
      - 41
@@ -520,19 +527,19 @@ threshold and is built from flops.
      - 0
      - 2,291.3
    * - ``u_vote_path.u_rollback.u_store_hold``
-     - 14,989
+     - 14,934
      - 2,835
      - 42
      - 100%
      - 0
-     - 1,949.4
+     - 1,943.6
    * - ``u_control.u_shadow_state``
-     - 16,683
+     - 16,844
      - 3,928
      - 144
      - 100%
      - 0
-     - 2,474.4
+     - 2,497.8
    * - ``u_control.u_shadow_state.g_bank[0].u_ram``
      - 7,903
      - 2,535
@@ -576,12 +583,12 @@ threshold and is built from flops.
      - 0
      - 46.1
    * - ``u_control.u_mode_pwr``
-     - 1,105
+     - 1,117
      - 170
      - 6
      - 81.2%
      - 0
-     - 151.4
+     - 152.9
    * - ``u_control.u_mode_pwr.u_mode_cmd``
      - 97
      - 0
@@ -617,13 +624,20 @@ threshold and is built from flops.
      - 0.0%
      - 0
      - 3.8
+   * - ``u_control.u_mode_pwr.u_vote_run``
+     - 13
+     - 0
+     - 0
+     - 0.0%
+     - 0
+     - 1.0
    * - ``u_control.u_fault_class``
-     - 7,520
+     - 7,564
      - 795
      - 46
      - 100%
      - 0
-     - 960.4
+     - 962.8
    * - ``u_control.u_cfg_regs``
      - 1,943
      - 199
@@ -632,12 +646,12 @@ threshold and is built from flops.
      - 0
      - 240.4
    * - ``u_control.u_err_sig``
-     - 3,359
-     - 531
+     - 3,424
+     - 532
      - 36
      - 99.6%
      - 0
-     - 437.6
+     - 444.2
    * - Top level
      - 54
      - 18
@@ -710,17 +724,17 @@ so a packed entry array is not split over the ports that read it.
 6. Worst setup paths
 ====================
 
-The worst register paths of the large build start at the ``qreqn_q`` flop of
-the Q-Channel controller of core 2 and end in the retire aligner. The
-controller decodes ``run_o`` from that flop and the synchronized ``QACCEPTn``
-and ``QDENY``, and ``u_control.u_mode_pwr`` turns it into the vote mask of the
-aligner. The path then takes the aligner's slot decision through
-``u_vote_path.u_wb_voter`` and back into ``u_vote_path.u_retire_align``, to
-the enable of a slot-flag clock gate and to the forward flags. The worst path
-of the small build starts at the head pointer of the store-hold buffer and
-ends in a clock-gate enable of the sequence engine's core registers. The
-table below gives the worst paths measured by ``make synth``. Depth is the
-number of cells after the launching flop.
+The worst register paths of the large build start at the ``dual_q`` flop of
+``u_control.u_mode_pwr`` and end in the retire aligner. The mode flag selects
+the base of the vote mask, which the vote gate ``u_vote_run`` combines with
+the run state of each Q-Channel and the safe state. The path then takes the
+aligner's slot decision through ``u_vote_path.u_wb_voter`` and back into
+``u_vote_path.u_retire_align``, to the enable of a slot-flag clock gate and
+to the forward flags. The worst path of the small build starts at the head
+pointer of the store-hold buffer and ends in a clock-gate enable of the
+sequence engine's core registers. The table below gives the worst paths
+measured by ``make synth``. Depth is the number of cells after the launching
+flop.
 
 .. list-table::
    :header-rows: 1
@@ -732,23 +746,22 @@ number of cells after the launching flop.
      - Start
      - End
    * - Large
-     - -134.3 ps
-     - 54
-     - ``u_control/u_mode_pwr/u_mode_qch/g_qch[2].u_qch_ctrl/qreqn_q``
-     - Enable of a clock gate of ``u_vote_path.u_retire_align`` (53 failing
-       endpoints in all)
+     - +55.4 ps
+     - 52
+     - ``u_control/u_mode_pwr/dual_q``
+     - Enable of a clock gate of ``u_vote_path.u_retire_align``
    * - Large
-     - -121.0 ps
-     - 54
-     - ``u_control/u_mode_pwr/u_mode_qch/g_qch[2].u_qch_ctrl/qreqn_q``
+     - +68.7 ps
+     - 52
+     - ``u_control/u_mode_pwr/dual_q``
      - ``u_vote_path/u_retire_align/forward_q[13]``
    * - Small
-     - +138.2 ps
-     - 50
+     - +133.3 ps
+     - 49
      - ``u_vote_path/u_rollback/u_store_hold/head_q[0]``
      - Enable of the clock gate of ``u_control/u_resync/u_cores``
 
-The worst path of the large build arrives at 2,572.8 ps against a required
+The worst path of the large build arrives at 2,383.0 ps against a required
 time of 2,438.4 ps (the clock gate needs 61.6 ps of setup). Its time is spent
 as follows.
 
@@ -759,38 +772,39 @@ as follows.
    * - Segment
      - Time (ps)
      - Cells
-   * - ``u_qch_ctrl``, ``qreqn_q`` to ``run_o``, and ``u_mode_pwr``, vote
-       mask
-     - 496.8
-     - Flop (83.7), buffer and inverter on ``qreqn_q`` (70.4), ``AND3x1``
-       driving 20 loads (114.4), four cells of the mask, the last an
-       ``AO21x1`` driving 20 loads (99.8)
+   * - ``u_mode_pwr``, ``dual_q`` to the vote mask
+     - 323.4
+     - Flop (76.8), two buffers (95.4), the base select, and the
+       ``AND4x2`` of ``u_vote_run`` driving 16 loads (87.4)
    * - ``u_retire_align``, slot decision
-     - 849.1
-     - 21 cells
+     - 832.8
+     - 22 cells
    * - ``u_wb_voter``
      - 997.3
      - 20 cells
    * - ``u_retire_align``, gate enable
-     - 229.6
+     - 229.5
      - 6 cells
 
-Three changes have touched this path. Decoding the run state from
+Five changes have touched this path. Decoding the run state from
 ``qreqn_q``, ``QACCEPTn`` and ``QDENY`` alone, without the answer flops of
 the controller, moved the large build from -88.6 ps on 19 endpoints to
--82.7 ps on 11. Taking the run state as the last term of the vote mask,
-behind the safe-state select, gave the small build 114 ps but the large build
-only -63.7 ps on 51 endpoints before the top was split and -71.1 ps on 40
-after it, because abc maps each kept module on its own against the full
-period and still places four cells of the mask after the weak ``AND3x1`` of
-the run state. The load enables of the mode and power manager (section 10.2)
-then made it worse: the last cell of the mask now drives 20 loads instead of
-13, and the path went from -71.1 ps to -134.3 ps on 53 endpoints. The error
-signaling drives the safe-state select of the mask from a flop of its own
-since the same change, because the group enable of its status registers had
-added loads to ``safe_q`` and made a path from that flop the worst at
--178.4 ps. The setup target of the large build is missed. Section 7 gives the
-change that remains.
+-82.7 ps on 11. Taking the run state as the last term of the vote mask gave
+-71.1 ps, because abc maps each kept module on its own against the full
+period and still placed four cells of the mask after the ``AND3x1`` of the
+run decode, which also drove the sequence logic. After the load enables of
+section 10.2 the path was at -134.3 ps on 53 endpoints. The vote mask is now
+formed in ``opk_vote_run``, a 13-cell module that synthesis keeps, from a
+decode of its own of QREQn, QACCEPTn and QDENY, so that the run state enters
+the last gate of the mask and the controllers' decode no longer drives the
+voters (-57.7 ps on 44 endpoints). The safe state of that gate then came
+from ``safe_out_q`` of the error signaling through an inverter with 27 loads.
+It now comes from ``safe_vote_q``, a flop that drives nothing else and that
+an assertion holds equal to ``safe_q``, and the large build meets setup with
++55.4 ps. The two run decodes must stay the same. An assertion of the mode
+and power manager checks that the vote mask never holds a core out of its
+run state, and the top-level tests compare the vote mask in STATUS with the
+reference model.
 
 The full paths are in ``setup_paths.rpt`` of each build.
 
@@ -805,21 +819,6 @@ The following items are open.
 
    * - Item
      - Finding
-   * - Setup, large build
-     - Fails by -134.3 ps on 53 endpoints (section 6), so ``make synth``
-       exits with an error. The load enables of the mode and power manager
-       cost about 60 ps of it, and taking them back out of the registers that
-       read the vote mask is the first step. A run state that leaves the controller straight from a
-       flop would remove the decode and its weak driver, about 280 ps from the
-       launch to the mask, which has not been measured. That flop must be
-       loaded from the next QREQn and the next synchronized inputs, which are
-       the outputs of the first synchronizer stage. Decoding those needs logic
-       between the two flops of ``opk_sync`` and a fan-out of the first stage
-       to several flops, which a synchronizer must not have. A third
-       synchronizer stage with the decode registered after the second delays
-       every Q-Channel input by one cycle at the ports of the mode and power
-       manager, which changes the port timing of the specification (section
-       10.2). Neither is done.
    * - Array limit
      - The retire aligner copy storage and the W, AR and AW slot arrays of the
        bus voter are flops above 4,096 bits. They are accepted exceptions,
@@ -1651,7 +1650,7 @@ sequence engine and classifier and the group gates of the other units.
      - 2
      - 2 / 4
    * - ``u_err_sig``
-     - 530
+     - 532
      - 17
      - 2
      - 36
@@ -1693,16 +1692,16 @@ sequence engine and classifier and the group gates of the other units.
      - 0
      - 18 / 0
    * - Total
-     - 30,695
+     - 30,697
      - 242
      - 56
      - 845
      - 89
      - 57 / 92
 
-The error signaling gains one flop over these counts (the copy of the safe
-state that drives the vote mask), which sits behind its status gate. Every
-flop still clocked in an idle cycle, and every gate on the free-running clock,
+The error signaling holds two copies of its safe-state flop, one for the
+block's loads and one for the vote mask (section 6), both behind its status
+gate. Every flop still clocked in an idle cycle, and every gate on the free-running clock,
 is listed with its reason in the following table (small build).
 
 .. list-table::
@@ -1718,14 +1717,16 @@ is listed with its reason in the following table (small build).
    * - ``u_mode_pwr``
      - QREQn (3 flops) and the answer registers (9) of the Q-Channel
        controllers
-     - The QREQn flop starts the longest path of the large build (section 6),
-       and an enable would add a gate between it and the run decode. The
-       answer register has no other partner for a group of four.
+     - QREQn and the answer register of a controller load under different
+       conditions, so neither forms the group of four flops with one enable
+       that the clock-gating step needs. An enable on QREQn would also add a
+       gate before the run decode of the vote mask (section 6).
    * - ``u_mode_pwr``
      - Held and stale masks (6), vote base (3), safe mask (3), job, job core,
        job-issued, fault and fault core (8)
      - Their next value follows a run-state loss in the same cycle, so an
-       enable would need the run decode on the path of section 6
+       enable would add loads to the run decode, which is close to the path
+       of section 6
    * - ``u_resync``
      - Quiet count (3 flops)
      - Its line event comes late from the bus. As part of the step group its

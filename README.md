@@ -130,9 +130,9 @@ buckets.
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22 and M23 proved equivalent by eqy on both builds on this revision's configuration registers before the reset term was taken out of their group gate enable, which the proofs do not read (they pass the clock through the gate); M31 and M39 proved equivalent by eqy on earlier revisions and not proved again since the top was split and the mode and power manager took its load enables; M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with synthesis, power, layout and gate-level runs beside it | `.ci/run` | 4,892 s (82 minutes), passed | 30 minutes |
 | Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small / large build | `make power` | 3.57 % (0.203 mW against 5.681 mW) / 1.14 % (0.251 mW against 22.067 mW, of which 8.073 mW in the register-file macros); dual mode with core 2 powered off 0.212 / 0.263 mW. Flops clocked in an idle cycle 95 / 129 of 30,683 / 52,501 | below 10 % |
-| Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +138.2 ps (from the head pointer of the store-hold buffer into a clock-gate enable of the sequence engine) | no negative slack |
+| Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +133.3 ps (from the head pointer of the store-hold buffer into a clock-gate enable of the sequence engine) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
-| Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | -134.3 ps, 53 failing endpoints (TNS -5,175.1 ps), from the QREQn flop of a Q-Channel controller through the run decode, the vote mask, the aligner and the writeback voter into a clock-gate enable and the forward flags of the aligner | no negative slack |
+| Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | +55.4 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into a clock-gate enable of the aligner) | no negative slack |
 | Gate-level test: port record of an RTL run replayed on the netlist, every output compared in every cycle after reset, flops and macro words starting at random values, small / large build | `make gate_test` | `fault_free` 3,461 / 3,247 cycles, no mismatch; `resync_flip_wb_c0` on the small build 20,316 cycles, no mismatch (large not run on this revision) | every check passes |
 | Hold slack, slow corner, before layout, large build | `make synth` | +51.3 ps | no negative slack |
 | Cells, flops, clock gates, large build | `make synth` | 306,771, 52,501, 870 (99.9 % of flops behind a clock gate) | |
@@ -162,7 +162,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
 | Power from RTL activity | Reduced | `make power` maps the activity of an RTL run onto the flops, clock-gate enables, named nets and ports of the netlist and lets OpenSTA propagate the rest, so glitches are not counted and nets without an RTL name take an activity computed as if their inputs were independent (`doc/implementation.rst` section 10.1). Leaving the combinational power out of both windows gives 4.0 % on the small build (0.064 mW against 1.585 mW). |
-| Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate (`make gate_count`): the 18 flops of the Q-Channel synchronizer, which must sample every cycle; 32 of the mode and power manager (the QREQn and answer flops of the controllers, and masks, job and fault registers whose next value follows a run-state loss in the same cycle, so that an enable would need the run decode on the large build's failing path); the 3-flop quiet count of the sequence engine, whose enable failed the setup of a clock gate; the error pair, which toggles in every healthy cycle; and the voted valid of the writeback voter. The mcycle word of the shadow state steps in every cycle while the cores run and stays SEC-DED coded, so its low 4 bits and check bits load in every cycle and its upper bits once in 16. 89 clock gates take the free-running clock, most of them group gates, which must see the clock to open (`doc/implementation.rst` section 10.2). |
+| Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate (`make gate_count`): the 18 flops of the Q-Channel synchronizer, which must sample every cycle; 32 of the mode and power manager (the QREQn and answer flops of the controllers, and masks, job and fault registers whose next value follows a run-state loss in the same cycle, so that an enable would add loads to the run decode next to the longest path of the large build); the 3-flop quiet count of the sequence engine, whose enable failed the setup of a clock gate; the error pair, which toggles in every healthy cycle; and the voted valid of the writeback voter. The mcycle word of the shadow state steps in every cycle while the cores run and stays SEC-DED coded, so its low 4 bits and check bits load in every cycle and its upper bits once in 16. 89 clock gates take the free-running clock, most of them group gates, which must see the clock to open (`doc/implementation.rst` section 10.2). |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
@@ -171,7 +171,6 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (48 % to 50 % of closes, below half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
-| Setup timing of the large build | Missed | `make synth` of the large build fails setup by 134.3 ps at 400 MHz on 53 endpoints (TNS -5,175.1 ps). The path starts at the QREQn flop of a Q-Channel controller, passes the run decode (an `AND3x1` driving 20 loads) and the vote mask of the mode and power manager, and ends in a clock-gate enable and the forward flags of the retire aligner after the writeback voter (54 cells). Two RTL changes were made on this path earlier (the run state decoded without the answer flops, -88.6 to -82.7 ps; the run state as the last term of the vote mask, -71.1 ps after the split of the top). The load enables of the mode and power manager added seven loads to the last cell of the vote mask and took the path from -71.1 ps to -134.3 ps; taking those enables back out of the registers that read the vote mask is the first step to recover it. The remaining fix, a registered run state, needs either logic between the synchronizer flops or one more cycle of Q-Channel input latency, which changes section 10.2 of the specification, and is not done (`doc/implementation.rst` sections 6 and 7). The small build meets setup with +138.2 ps. |
 | CI run time | Missed aim | The last clean-clone `.ci/run` took 82 minutes on this machine with synthesis of both builds, `make power`, `make gate_test` and layout runs beside it (load average 8 to 14), and 62 minutes before that with one layout run beside it. The landing run of the previous revision took 2,527 s (42 minutes) on the CI machine. The test stage holds 804 top-level runs, and the longest formal proof (`formal_store_hold_safety`) took 22 minutes. |
 | Equivalence proofs of M31 and M39 | Not rerun | The eqy proofs of the mutant rows M31 (control part, formerly the top) and M39 (mode and power manager) were last completed before the split of the top and the vote-mask change, and the sequence engine and the mode and power manager have changed again since (load enables). The last `make mutant_proofs` run ended undecided on M31 of the large build after 50 minutes, because the `abc pdr` strategy failed with an engine error on a partition of the copy walk of the sequence engine (`u_control.u_resync.u_copy.write_d`), and did not reach M39, so these two rows stand on the earlier proofs. |
 | Rollback and rejoin figures of this revision | Not traced | Between the previous revision and this one, with the load enables and group gates and the new tests in between, the worst rollback with backpressure moved from 232 to 235 cycles (large) and from 194 to 190 cycles (small) (`rollback_latency`), the rollback in a rejoin's Q-Channel phase by one cycle and the rejoin time from 2,593 to 2,688 to 2,597 to 2,765 cycles (`mode_rollback_exit`, `pc8b`), all in `make test`. The clock-enable changes are meant to load the same values in the same cycles, and the equivalence of the mode and power manager and the sequence engine with the previous RTL was checked by Yosys during the change, but whether these shifts come from the stimulus of the testbench or from the design was not traced. The resynchronization and throughput figures of the table are unchanged, and the latency figures of the table were not compared again. |
