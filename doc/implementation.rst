@@ -1763,7 +1763,7 @@ is listed with its reason in the following table (small build).
 
 The figures were measured by ``make power`` on the netlists of ``make synth``
 of the current RTL (section 3), with section 10.2 in place. The netlists were
-synthesized once and copied into the build folder of the target, so ``make
+synthesized beforehand by ``make synth`` in the same build folder, so ``make
 power`` did not run synthesis itself. The idle figure meets the limit of 10%
 on both builds, and ``make power`` passes. The following table gives the
 dynamic power by the groups of ``report_power``.
@@ -1778,17 +1778,17 @@ dynamic power by the groups of ``report_power``.
      - Large, traffic
      - Large, idle
    * - Sequential
-     - 1.181 mW
+     - 1.186 mW
      - 0.035 mW
-     - 2.731 mW
+     - 2.730 mW
      - 0.048 mW
    * - Combinational
      - 4.096 mW
-     - 0.139 mW
-     - 10.557 mW
+     - 0.149 mW
+     - 10.600 mW
      - 0.169 mW
    * - Clock
-     - 0.404 mW
+     - 0.405 mW
      - 0.029 mW
      - 0.711 mW
      - 0.034 mW
@@ -1798,15 +1798,15 @@ dynamic power by the groups of ``report_power``.
      - 8.073 mW
      - 0
    * - Dynamic power
-     - 5.681 mW
-     - 0.203 mW
-     - 22.067 mW
+     - 5.686 mW
+     - 0.213 mW
+     - 22.107 mW
      - 0.251 mW
    * - Leakage
      - 0.308 mW
      - 0.360 mW
-     - 1.024 mW
-     - 1.128 mW
+     - 1.023 mW
+     - 1.126 mW
 
 The results of each build follow.
 
@@ -1818,10 +1818,10 @@ The results of each build follow.
      - Small
      - Large
    * - Idle against traffic (``power_idle``)
-     - 3.57%, pass
-     - 1.14%, pass
+     - 3.75%, pass
+     - 1.13%, pass
    * - Dual idle window
-     - 0.212 mW (3.74%)
+     - 0.219 mW (3.85%)
      - 0.263 mW (1.19%)
    * - Traffic window
      - 1.00 records per cycle, every lane valid in 1,000 of 1,000 cycles,
@@ -1835,15 +1835,15 @@ The results of each build follow.
      - 10 results, all pass
      - 10 results, all pass
    * - Flop outputs annotated from the dump
-     - 30,657 of 30,683 (99.92%)
-     - 52,628 of 52,757 (99.76%)
+     - 30,658 of 30,684 (99.92%)
+     - 52,629 of 52,758 (99.76%)
    * - Cell output pins by origin
-     - 39,785 from the dump, 140,918 propagated, 36 input default
-     - 67,692 from the dump, 238,964 propagated, 39 input default, 328
+     - 39,793 from the dump, 141,262 propagated, 36 input default
+     - 67,700 from the dump, 238,280 propagated, 39 input default, 328
        unknown
    * - Clock gates open per cycle, traffic and idle
-     - 83.0 and 2.09 of 842
-     - 101.5 and 2.05 of 870
+     - 83.1 and 2.07 of 842
+     - 101.3 and 2.05 of 870
    * - Flops clocked per idle cycle, ungated and gated
      - 56 and 39
      - 57 and 72
@@ -1914,7 +1914,7 @@ Flops clocked per unit, large build (written by syn/power_table.py)
    * - ``u_bus_voter``
      - 16,261
      - 15,679
-     - 340.2
+     - 338.4
      - 0
      - 0.0
    * - ``u_rollback``
@@ -1972,7 +1972,7 @@ Flops clocked per unit, large build (written by syn/power_table.py)
      - 0
      - 0.0
    * - ``u_err_sig``
-     - 566
+     - 567
      - 2
      - 2.0
      - 2
@@ -1984,9 +1984,9 @@ Flops clocked per unit, large build (written by syn/power_table.py)
      - 18
      - 18.0
    * - Total
-     - 52,501
+     - 52,502
      - 40,745
-     - 5,329.6
+     - 5,327.8
      - 129
      - 131.8
 
@@ -2005,7 +2005,7 @@ Flops clocked per unit, small build (written by syn/power_table.py)
    * - ``u_input_dist``
      - 1,087
      - 1,084
-     - 117.3
+     - 117.2
      - 0
      - 0.0
    * - ``u_input_dist`` delay line ``u_deliver_line``
@@ -2023,7 +2023,7 @@ Flops clocked per unit, small build (written by syn/power_table.py)
    * - ``u_retire_align``
      - 6,388
      - 6,379
-     - 1,121.2
+     - 1,135.5
      - 0
      - 0.0
    * - ``u_wb_voter``
@@ -2064,10 +2064,10 @@ Flops clocked per unit, small build (written by syn/power_table.py)
      - 0.0
    * - ``u_shadow_state`` shadow CSR words ``u_csr``
      - 870
-     - 236
-     - 90.0
+     - 275
+     - 89.4
      - 39
-     - 41.4
+     - 41.0
    * - ``u_resync``
      - 224
      - 3
@@ -2093,7 +2093,7 @@ Flops clocked per unit, small build (written by syn/power_table.py)
      - 0
      - 0.0
    * - ``u_err_sig``
-     - 531
+     - 532
      - 2
      - 2.0
      - 2
@@ -2105,11 +2105,11 @@ Flops clocked per unit, small build (written by syn/power_table.py)
      - 18
      - 18.0
    * - Total
-     - 30,683
-     - 20,704
-     - 1,984.1
+     - 30,684
+     - 20,743
+     - 1,997.7
      - 95
-     - 97.4
+     - 97.0
 
 10.4 Idle power by unit
 -----------------------
@@ -2126,7 +2126,7 @@ The following table gives the idle dynamic power of each unit, from the
      - Small
      - Large
    * - ``u_shadow_state``
-     - 138.4 uW
+     - 148.6 uW
      - 181.8 uW
    * - ``u_bus_voter``
      - 12.0 uW
@@ -2159,7 +2159,7 @@ The following table gives the idle dynamic power of each unit, from the
      - 0.6 uW
      - 1.2 uW
 
-The shadow state takes 68% of the idle figure of the small build and 72% of
+The shadow state takes 70% of the idle figure of the small build and 73% of
 the large one. Its mcycle word steps in every cycle while the cores run, and
 its SEC-DED decode, step and encode run in every cycle with it. The next
 contributors are the 56 ungated flops of the small build (57 on the large,
