@@ -90,5 +90,11 @@ export PLACE_DENSITY_LB_ADDON = $(or $(PNR_DENSITY_ADDON_$(PNR_UNIT)),$(PNR_DENS
 
 # The flow repairs hold only on estimated parasitics, before detailed routing,
 # and extraction took up to 11 ps off a hold slack in the routed units. Hold
-# is therefore repaired to 15 ps.
-export HOLD_SLACK_MARGIN = 15
+# is therefore repaired to 15 ps. In the sequence engine that margin needs
+# more hold buffers than repair_timing may insert (a fifth of the unit's
+# cells) on the inputs that go straight into the copy registers, so it is
+# repaired to 6 ps there, above the 5.3 ps that extraction took off there.
+PNR_HOLD_MARGIN          = 15
+PNR_HOLD_MARGIN_u_resync = 6
+
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),$(PNR_HOLD_MARGIN))
