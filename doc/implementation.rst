@@ -2267,6 +2267,11 @@ are listed by ``PNR_HARNESS_<unit>`` in ``syn/pnr.mk``. The settings of
    * - ``NUM_CORES``
      - 2
      - ``PNR_CORES`` of ``make pnr``
+   * - ``HOLD_SLACK_MARGIN``
+     - 15 ps
+     - The flow repairs hold on estimated parasitics only, before detailed
+       routing, and extraction took up to 11 ps off a hold slack in the
+       routed units
 
 The flow's synthesis has no clock-gating step, so every enabled flop keeps its
 hold multiplexer. A unit therefore has more cells than its row in section 4,
@@ -2674,15 +2679,16 @@ The slack is the worst over every path group, recovery and removal on
 ``rst_ni`` included, with the parasitics that the flow extracts from the
 routed unit. Run time is the wall-clock time from synthesis to the final
 report, with the flow threads given, on a machine shared with simulation,
-synthesis and formal jobs (load average 8 to 14 on 8 cores). The column
-"RTL" tells whether the unit was laid out from the current RTL.
+synthesis and formal jobs (load average 8 to 19 on 8 cores). The column
+"Run" tells whether the unit was laid out from the current RTL and whether
+the hold margin of section 11.1 was set.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 8 9 9 8 14 14 5 7 6 4
 
    * - Unit
-     - RTL
+     - Run
      - Cells
      - Area (um2)
      - Utilization

@@ -832,10 +832,8 @@ the retire lane, in which 178 records were voted with the compare forced.
 Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 ``top_tests`` reports them as KNOWN and does not fail on them. A failure that
 is not listed fails the run. The list is empty in this revision, and every
-result of the 804 top-level runs of ``make test`` passed on both builds.
-The eight trace runs with a fault (trace_NAME_KIND_cN) were added after that
-run. They were run on their own through ``dv/tb/run_top.sh`` with the binaries
-of ``top_tests``, and every one of their results passed on both builds.
+result of the 816 top-level runs of ``make test`` passed on both builds,
+the eight trace runs with a fault (trace_NAME_KIND_cN) included.
 
 8. Limits
 =========
@@ -1863,9 +1861,9 @@ folder) gives the figures per file, the largest uncovered regions and the
 branch arms never taken. The merged data is also written as an lcov file.
 
 The figures below were measured by ``make coverage`` on the data of a
-``make test`` run with 804 top-level runs and the seven unit testbenches, after
-the 7 exclusions of ``dv/coverage/exclusions.tsv``. The line and arm counts
-behind the percentages were not recorded for that run. The one cover point
+``make test`` run with 816 top-level runs and the seven unit testbenches, after
+the 7 exclusions of ``dv/coverage/exclusions.tsv``, in a clean-clone run of
+``.ci/run``. The one cover point
 never hit, ``watchdog.expired``, is listed with its reason in
 ``dv/coverage/known_misses.txt``, because only a run that ends on its cycle
 watchdog can hit it.
@@ -1873,7 +1871,9 @@ watchdog can hit it.
 =========================  ==============  ========
 Figure                     Covered         Limit
 =========================  ==============  ========
-Lines                      99.3 %          90 %
-Branch arms                99.2 %          90 %
+Lines                      2,824 of 2,845   90 %
+                           (99.3 %)
+Branch arms                1,003 of 1,011   90 %
+                           (99.2 %)
 Test-plan cover points     121 of 122      122
 =========================  ==============  ========

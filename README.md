@@ -125,10 +125,10 @@ buckets.
 | Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small: retires per cycle in TMR and dual mode, epochs per 1,000 retires, share of closes by trigger | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | large 0.326 / 0.242 (dual 74 % of TMR), 41.7 epochs, closes 0 % high-water, 44 % device read, 6 % interrupt acknowledge, 51 % device write; small 0.291 / 0.217 (75 %), 44.8 epochs, 0 % / 44 % / 5 % / 51 % | |
 | The same on the store-heavy trace `stress_mem`, 20-cycle memory | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | large 0.121 / 0.113 (93 %), 47.8 epochs, closes 50 % high-water, 30 % device read, 20 % device write; small 0.107 / 0.105 (98 %), 37.8 epochs, 48 % / 31 % / 21 % | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 113 to 163 / 80 to 83 cycles; the rejoin completes 2,597 to 2,765 cycles after its request | at most 400 |
-| Test results, unit testbenches and 804 top-level runs, both builds | `make test` | 8,226 results passed (4,018 of them top-level), 0 unexpected failures, no failing result listed as known | |
+| Test results, unit testbenches and 816 top-level runs, both builds | `make test` | 8,272 results passed (4,064 of them top-level), 0 unexpected failures, no failing result listed as known | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.2 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
-| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22 and M23 proved equivalent by eqy on both builds on this revision's configuration registers before the reset term was taken out of their group gate enable, which the proofs do not read (they pass the clock through the gate); M31 and M39 proved equivalent by eqy on earlier revisions and not proved again since the top was split and the mode and power manager took its load enables; M09 and M11 waived | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with synthesis, power, layout and gate-level runs beside it | `.ci/run` | 4,892 s (82 minutes), passed | 30 minutes |
+| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds on the RTL of this revision, every partition proved; M09 and M11 waived | every survivor tested or proved, at most two waived |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with layout, power and gate-level runs beside it | `.ci/run` | 3,009 s (50 minutes), passed | 30 minutes |
 | Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity of the RTL run mapped onto the netlist, small / large build | `make power` | 3.75 % (0.213 mW against 5.686 mW) / 1.13 % (0.251 mW against 22.107 mW, of which 8.073 mW in the register-file macros); dual mode with core 2 powered off 0.219 / 0.263 mW. Flops clocked in an idle cycle 95 / 129 of 30,684 / 52,502 | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +133.3 ps (from the head pointer of the store-hold buffer into a clock-gate enable of the sequence engine) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
@@ -171,8 +171,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (48 % to 50 % of closes, below half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
-| CI run time | Missed aim | The last clean-clone `.ci/run` took 82 minutes on this machine with synthesis of both builds, `make power`, `make gate_test` and layout runs beside it (load average 8 to 14), and 62 minutes before that with one layout run beside it. The landing run of the previous revision took 2,527 s (42 minutes) on the CI machine. The test stage holds 804 top-level runs, and the longest formal proof (`formal_store_hold_safety`) took 22 minutes. |
-| Equivalence proofs of M31 and M39 | Not rerun | The eqy proofs of the mutant rows M31 (control part, formerly the top) and M39 (mode and power manager) were last completed before the split of the top and the vote-mask change, and the sequence engine and the mode and power manager have changed again since (load enables). The last `make mutant_proofs` run ended undecided on M31 of the large build after 50 minutes, because the `abc pdr` strategy failed with an engine error on a partition of the copy walk of the sequence engine (`u_control.u_resync.u_copy.write_d`), and did not reach M39, so these two rows stand on the earlier proofs. |
+| CI run time | Missed aim | The last clean-clone `.ci/run` took 50 minutes on this machine with layout runs, `make power` and `make gate_test` beside it (load average 10 to 19). The landing run of the previous revision took 2,066 s (34 minutes) on the CI machine. `make ci` now starts the formal proofs at once beside the tests, at a higher priority, and builds the two classifier testbenches side by side; the longest proof (`formal_store_hold_safety`) took 8 minutes in the last run. Whether the run now stays within 30 minutes on a quiet machine was not measured. |
 | Rollback and rejoin figures of this revision | Not traced | Between the previous revision and this one, with the load enables and group gates and the new tests in between, the worst rollback with backpressure moved from 232 to 235 cycles (large) and from 194 to 190 cycles (small) (`rollback_latency`), the rollback in a rejoin's Q-Channel phase by one cycle and the rejoin time from 2,593 to 2,688 to 2,597 to 2,765 cycles (`mode_rollback_exit`, `pc8b`), all in `make test`. The clock-enable changes are meant to load the same values in the same cycles, and the equivalence of the mode and power manager and the sequence engine with the previous RTL was checked by Yosys during the change, but whether these shifts come from the stimulus of the testbench or from the design was not traced. The resynchronization and throughput figures of the table are unchanged, and the latency figures of the table were not compared again. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the current RTL the mode and power manager, sequence engine, configuration registers, classifier and error signaling were routed with every net routed and no DRC violation; the first three and the classifier meet setup and hold at both corners, and the error signaling fails hold at the slow corner by 2.5 ps on an input straight into a self-test flop (its layout before the group gates met it with +0.3 ps). The writeback voter, whose RTL has not changed, meets both corners. The W lane of the bus voter was routed from the RTL before its lane group gate (+7.0 / +39.7 ps WC, 34,670 cells, 122 minutes). The input distributor, shadow state, retire aligner, the rollback units and the other bus-voter units have no layout result, and the large build was not laid out. The retire aligner is set to run at 8 slots, whose longest path is 25 cells against 28 at the shipped 16 slots, so its layout would not show the logic depth of the shipped build. Paths that cross layout units without a flop are timed only before layout by `make synth` (`doc/implementation.rst` section 11.4). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
