@@ -2268,7 +2268,7 @@ are listed by ``PNR_HARNESS_<unit>`` in ``syn/pnr.mk``. The settings of
      - 2
      - ``PNR_CORES`` of ``make pnr``
    * - ``HOLD_SLACK_MARGIN``
-     - 15 ps
+     - 15 ps (6 ps for ``u_resync``)
      - The flow repairs hold on estimated parasitics only, before detailed
        routing, and extraction took up to 11 ps off a hold slack in the
        routed units
@@ -2700,50 +2700,83 @@ the hold margin of section 11.1 was set.
      - Threads
    * - ``u_mode_pwr``
      - current
-     - 1,352
-     - 163.9
-     - 58.1%
-     - +596.8 / +2.5
-     - +817.4 / +16.0
+     - 1,357
+     - 162.5
+     - 58.9%
+     - +609.1 / +16.9
+     - +823.7 / +22.0
      - 0
      - all
-     - 7 min
-     - 3
+     - 5 min
+     - 4
    * - ``u_resync``
      - current
-     - 2,266
-     - 260.5
-     - 64.4%
-     - +684.9 / +5.6
-     - +857.7 / +14.8
+     - 2,298
+     - 264.8
+     - 64.2%
+     - +710.3 / +13.7
+     - +868.2 / +17.8
+     - 0
+     - all
+     - 5 min
+     - 4
+   * - ``u_cfg_regs``
+     - current
+     - 3,310
+     - 340.8
+     - 65.3%
+     - +914.9 / +12.3
+     - +1,399.2 / +21.4
+     - 0
+     - all
+     - 6 min
+     - 4
+   * - ``u_err_sig``
+     - current
+     - 4,667
+     - 571.1
+     - 61.0%
+     - +670.2 / +30.1
+     - +1,229.7 / +21.2
      - 0
      - all
      - 10 min
-     - 3
-   * - ``u_cfg_regs``
+     - 4
+   * - ``u_input_dist``
      - current
-     - 3,264
-     - 337.4
-     - 64.7%
-     - +927.6 / +4.8
-     - +1,398.6 / +17.2
+     - 12,233
+     - 1,452.7
+     - 53.9%
+     - +230.5 / +29.7
+     - +645.4 / +18.3
      - 0
      - all
-     - 13 min
-     - 3
-   * - ``u_err_sig``
+     - 22 min
+     - 4
+   * - ``u_shadow_state``
      - current
-     - 4,684
-     - 574.4
-     - 60.4%
-     - +613.9 / **-2.5**
-     - +1,221.7 / +4.4
+     - 26,697
+     - 3,664.3
+     - 53.2%
+     - +452.6 / +72.0
+     - +1,201.8 / +38.1
      - 0
      - all
-     - 18 min
-     - 3
+     - 51 min
+     - 4
+   * - ``u_retire_align`` (8 slots)
+     - current
+     - 26,212
+     - 3,335.9
+     - 51.7%
+     - +17.8 / +47.5
+     - +546.8 / +20.1
+     - 0
+     - all
+     - 45 min
+     - 4
    * - ``u_fault_class``
-     - current
+     - current, no hold margin
      - 9,269
      - 1,118.5
      - 55.9%
@@ -2754,7 +2787,7 @@ the hold margin of section 11.1 was set.
      - 26 min
      - 3
    * - ``u_wb_voter``
-     - current
+     - current, no hold margin
      - 8,374
      - 835.1
      - 55.0%
@@ -2765,7 +2798,7 @@ the hold margin of section 11.1 was set.
      - 98 min
      - 2
    * - ``u_bus_voter.u_w_lane``
-     - before the lane group gate
+     - before the lane group gate, no hold margin
      - 34,670
      - 4,366.5
      - 48.8%
@@ -2776,13 +2809,20 @@ the hold margin of section 11.1 was set.
      - 122 min
      - 4
 
-Every unit in the table has every net routed and no violation in the
-router's DRC report. Every unit except ``u_err_sig`` has no negative slack at
-either corner. ``u_err_sig`` fails hold at the slow corner by 2.5 ps on a
-path from the input ``st_rpt_i[7]`` straight into a ``passed_q`` flop of the
-self test, where the minimum input delay of 32 ps and the hold buffers of the
-flow fall short. The earlier layout of this unit, before its group gates,
-met hold there with +0.3 ps. The worst setup paths are listed below.
+Every unit in the table has every net routed, no violation in the router's
+DRC report and no negative slack at either corner, recovery and removal on
+``rst_ni`` included. The first six units and the aligner at 8 slots were laid
+out from the RTL of this revision with the hold margin of section 11.1 (6 ps
+for ``u_resync``, 15 ps for the others). The error signaling had failed hold
+at the slow corner by 2.5 ps without the margin, on a path from the input
+``st_rpt_i[7]`` straight into a ``passed_q`` flop of the self test, because
+the flow repaired hold on estimated parasitics and extraction took 3.4 ps
+off the slack after routing. With a 15 ps margin the sequence engine stopped
+in clock-tree synthesis at the buffer limit of the repair (416 hold buffers),
+so its margin is 6 ps. The classifier, the writeback voter and the W lane of
+the bus voter were laid out without the margin, the W lane also from the RTL
+before its lane group gate (section 10.2). The worst setup paths are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -2793,21 +2833,33 @@ met hold there with +0.3 ps. The worst setup paths are listed below.
      - Start
      - End
    * - ``u_mode_pwr``
-     - +596.8 ps
-     - ``qacceptn_i[0]``
-     - ``seq_hold_o[0]`` (no flop between)
+     - +609.1 ps
+     - ``qacceptn_i[1]``
+     - ``seq_hold_o[1]`` (no flop between)
    * - ``u_resync``
-     - +684.9 ps
+     - +710.3 ps
      - ``seq_cmd_i[33]``
      - ``seq_ready_o`` (no flop between)
    * - ``u_cfg_regs``
-     - +927.6 ps
+     - +914.9 ps
      - ``apb_paddr_i[3]``
      - ``apb_prdata_o[14]`` flop
    * - ``u_err_sig``
-     - +613.9 ps
+     - +670.2 ps
      - ``read_ptr_q[1]`` flop
-     - ``fcu_code_o[8]`` (output)
+     - ``fcu_code_o[16]`` (output)
+   * - ``u_input_dist``
+     - +230.5 ps
+     - ``run_mask_i[0]``
+     - ``resp_idle_o`` (no flop between)
+   * - ``u_shadow_state``
+     - +452.6 ps
+     - ``rs_index_i[3]``
+     - Enable of the clock gate of the shadow RAM
+   * - ``u_retire_align`` (8 slots)
+     - +17.8 ps
+     - ``vote_mask_i[1]``
+     - ``dec_complete_o`` (no flop between)
    * - ``u_fault_class``
      - +106.4 ps
      - ``leak_period_i[2]``
@@ -2821,14 +2873,19 @@ met hold there with +0.3 ps. The worst setup paths are listed below.
      - ``st_req_i[8]``
      - ``dec_valid_o`` (no flop between)
 
-``u_wb_voter`` was laid out from RTL that has not changed since. The W lane
-of the bus voter was laid out from the RTL before the group gate of the lane
-registers (section 10.2), so its figures are those of the previous revision
-of ``opk_bus_lane``. The writeback voter and the W lane meet setup with 4.9 ps
-and 7.0 ps on paths from an input to an output with no flop between, whose
-budget is set by the port delays of section 11.3. ``u_input_dist``, ``u_shadow_state``, ``u_retire_align``,
-the three units of the rollback unit and the AW, AR, interrupt-acknowledge
-lanes and the logic between the lanes of the bus voter have no layout result.
+The aligner, the writeback voter and the W lane meet setup by 4.9 ps to
+17.8 ps on paths from an input to an output with no flop between, whose
+budget is set by the port delays of section 11.3. These are the pieces of
+the worst path of the large build (section 6), which only ``make synth``
+times whole.
+
+``u_rollback``, which keeps the logic between its read merge and store-hold
+buffer when both are cut out, failed in pin placement: the 5,333 ports of the
+cut leave 1,084 pin positions on the die that 50% utilization gives, and the
+flow asks for a perimeter of 512 um against 110 um. ``u_bus_voter`` with its
+four lanes cut out has the same form and was not run. Neither has a layout
+result, nor have ``u_rollback.u_read_merge``, ``u_rollback.u_store_hold`` and
+the AW and AR lanes, and the W lane has none on the current RTL.
 
 11.5 Netlist checks
 -------------------
@@ -2931,12 +2988,16 @@ The following items are open.
        multiplexers that the flow keeps (section 11.1) are the likely cause,
        which was not measured per unit.
    * - Units not laid out
-     - Five of the eleven units have no layout result of the current RTL
-       (section 11.4), among them the four largest (``u_shadow_state``,
-       ``u_retire_align``, ``u_rollback`` and ``u_bus_voter``, of which only
-       the W lane was routed, on the previous revision of the lane). ``make pnr`` with its default
-       unit list runs all seventeen layout units in turn, which takes many
-       hours on a shared machine.
+     - The read merge, the store-hold buffer and the logic between them
+       (``u_rollback``), the AW and AR lanes of the bus voter and the logic
+       between the lanes have no layout result, and the W lane has none on
+       the current RTL (section 11.4). The two units of logic between cut
+       sub-instances have more ports than the die of their cells can take.
+       ``make pnr`` with its default unit list runs all seventeen layout
+       units in turn, which takes many hours on a shared machine.
+   * - Hold margin
+     - The classifier, the writeback voter and the W lane were laid out
+       before the hold margin of section 11.1 was set.
    * - Paths between units
      - Each unit is timed against the port budget of section 11.3. A path
        that crosses more than one unit boundary without a flop, such as the
@@ -2955,5 +3016,9 @@ The following items are open.
      - Not run. Its shadow banks use ``fakeregfile_128x64``, which the
        configuration reads, but macro placement was not tried.
    * - Clock gating
-     - The flow's synthesis keeps the hold multiplexer of every enabled flop
-       instead of the ``ICGx1`` cells of ``make synth``.
+     - The flow's synthesis keeps the clock gates written in the RTL
+       (``opk_clock_gate``), but it has no clock-gating step, so every
+       enabled flop keeps a hold multiplexer where ``make synth`` places an
+       ``ICGx1`` cell. The layouts are therefore not of the netlist of
+       ``make synth``. Handing that netlist to the flow instead of its own
+       synthesis was not tried.
