@@ -172,7 +172,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (48 % to 50 % of closes, below half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
 | CI run time | Missed aim | The last clean-clone `.ci/run` took 50 minutes on this machine with layout runs, `make power` and `make gate_test` beside it (load average 10 to 19). The landing run of the previous revision took 2,066 s (34 minutes) on the CI machine. `make ci` now starts the formal proofs at once beside the tests, at a higher priority, and builds the two classifier testbenches side by side; the longest proof (`formal_store_hold_safety`) took 8 minutes in the last run. Whether the run now stays within 30 minutes on a quiet machine was not measured. |
-| Rollback and rejoin figures of this revision | Not traced | Between the previous revision and this one, with the load enables and group gates and the new tests in between, the worst rollback with backpressure moved from 232 to 235 cycles (large) and from 194 to 190 cycles (small) (`rollback_latency`), the rollback in a rejoin's Q-Channel phase by one cycle and the rejoin time from 2,593 to 2,688 to 2,597 to 2,765 cycles (`mode_rollback_exit`, `pc8b`), all in `make test`. The clock-enable changes are meant to load the same values in the same cycles, and the equivalence of the mode and power manager and the sequence engine with the previous RTL was checked by Yosys during the change, but whether these shifts come from the stimulus of the testbench or from the design was not traced. The resynchronization and throughput figures of the table are unchanged, and the latency figures of the table were not compared again. |
+| Rollback and rejoin figures after the clock-enable changes | Not traced | When the load enables and group gates of `doc/implementation.rst` section 10.2 and new tests were added, the worst rollback with backpressure moved from 232 to 235 cycles (large) and from 194 to 190 cycles (small) (`rollback_latency`), the rollback in a rejoin's Q-Channel phase by one cycle and the rejoin time from 2,593 to 2,688 to 2,597 to 2,765 cycles (`mode_rollback_exit`, `pc8b`), all in `make test`, and they are unchanged in this revision. The clock-enable changes are meant to load the same values in the same cycles, and the equivalence of the mode and power manager and the sequence engine with the previous RTL was checked by Yosys during the change, but whether these shifts come from the stimulus of the testbench or from the design was not traced. The resynchronization and throughput figures of the table are unchanged, and the latency figures of the table were not compared again. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the RTL of this revision, with the flow repairing hold to a margin of 15 ps (6 ps in the sequence engine), the mode and power manager, sequence engine, configuration registers, error signaling, input distributor, shadow state and the retire aligner at 8 slots were routed with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4). The classifier and writeback voter meet both corners from layouts without the hold margin, and the W lane of the bus voter did so from the RTL before its lane group gate. The read merge, the store-hold buffer, the AW and AR lanes and the large build have no layout result. The logic between the cut sub-instances of the rollback unit failed in pin placement (5,333 ports on a die sized for its cells), and that of the bus voter was not run. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Bus-lane report after a vote-mask change | Tested, not reached | A bus-lane slot that was decided before a core left the vote mask compares each remaining copy with the majority of the stored copies of all three cores, which equals the voted value only while the stored copies of a decided slot stay unchanged until it closes. A core that came back while one of its decided slots was still open would break it. Every return to the vote mask follows a reset of every voting core, and a decided slot closes by its window end, so the closest port scenario is a short run-state loss timed at a bus decision. `power_loss_open_c2_s3` (`make test`) makes eight such losses of core 2 at S = 3 with backpressure. On both builds every loss left one to four decided AW, W, AR or acknowledge slots open, and core 2 came back 115 to 251 cycles after the loss, while the bound on the close of every such slot (its window end plus a margin) lay at most 13 cycles after the loss, so the checks pass and the situation was not reached. The cover point `mask.return_open_slot` stays at 0 (test plan section 11.8). No proof covers the case. |
