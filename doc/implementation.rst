@@ -2764,6 +2764,17 @@ the hold margin of section 11.1 was set.
      - all
      - 51 min
      - 4
+   * - ``u_bus_voter.u_iack_lane``
+     - current
+     - 5,387
+     - 655.1
+     - 53.6%
+     - +257.5 / +21.8
+     - +666.6 / +14.8
+     - 0
+     - all
+     - 14 min
+     - 4
    * - ``u_retire_align`` (8 slots)
      - current
      - 26,212
@@ -2811,7 +2822,7 @@ the hold margin of section 11.1 was set.
 
 Every unit in the table has every net routed, no violation in the router's
 DRC report and no negative slack at either corner, recovery and removal on
-``rst_ni`` included. The first six units and the aligner at 8 slots were laid
+``rst_ni`` included. The first seven units and the aligner at 8 slots were laid
 out from the RTL of this revision with the hold margin of section 11.1 (6 ps
 for ``u_resync``, 15 ps for the others). The error signaling had failed hold
 at the slow corner by 2.5 ps without the margin, on a path from the input
@@ -2856,6 +2867,10 @@ below.
      - +452.6 ps
      - ``rs_index_i[3]``
      - Enable of the clock gate of the shadow RAM
+   * - ``u_bus_voter.u_iack_lane``
+     - +257.5 ps
+     - ``vote_mask_i[1]``
+     - ``dec_valid_o`` (no flop between)
    * - ``u_retire_align`` (8 slots)
      - +17.8 ps
      - ``vote_mask_i[1]``

@@ -141,7 +141,7 @@ buckets.
 | Cell area, small build | `make synth` | 23,650 um2 | |
 | Flops behind a clock gate, small build | `make synth` | 99.8 % (56 flops ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
 | Layout units after the flow's synthesis, small build. The bus voter runs as its AW, W, AR and IACK lanes plus the logic between them, each at the size of the build, because no reduced slot or outstanding count brings the whole voter below 40,000 cells. The rollback unit runs as its read merge, store-hold buffer and the rest. The retire aligner runs at 8 slots | `make pnr_synth` | bus lanes 26,962 / 32,365 / 26,962 / 5,110 cells, logic between them 651, longest paths 21 / 21 / 21 / 17 / 11 cells. Read merge 24,588, store-hold buffer 21,898, rest of the rollback unit 3,248 cells, longest paths 31 / 24 / 10. Retire aligner at 8 slots 21,928 cells, longest path 25 cells against 28 at 16 slots (43,861 cells) | at most 40,000 cells per unit, logic depth of the shipped build |
-| Routed units of the small build, worst slack at the slow / fast corner, setup / hold, every net routed, 0 DRC violations | `make pnr` | mode and power manager +609.1 / +16.9, +823.7 / +22.0 ps; sequence engine +710.3 / +13.7, +868.2 / +17.8 ps; configuration registers +914.9 / +12.3, +1,399.2 / +21.4 ps; error signaling +670.2 / +30.1, +1,229.7 / +21.2 ps; input distributor +230.5 / +29.7, +645.4 / +18.3 ps; shadow state +452.6 / +72.0, +1,201.8 / +38.1 ps; retire aligner at 8 slots +17.8 / +47.5, +546.8 / +20.1 ps; without the hold margin: classifier +106.4 / +10.6, +837.6 / +10.8 ps; writeback voter +4.9 / +7.0, +520.9 / +7.5 ps; W lane of the bus voter (RTL before its lane group gate) +7.0 / +39.7, +544.1 / +6.4 ps | no negative slack |
+| Routed units of the small build, worst slack at the slow / fast corner, setup / hold, every net routed, 0 DRC violations | `make pnr` | mode and power manager +609.1 / +16.9, +823.7 / +22.0 ps; sequence engine +710.3 / +13.7, +868.2 / +17.8 ps; configuration registers +914.9 / +12.3, +1,399.2 / +21.4 ps; error signaling +670.2 / +30.1, +1,229.7 / +21.2 ps; input distributor +230.5 / +29.7, +645.4 / +18.3 ps; shadow state +452.6 / +72.0, +1,201.8 / +38.1 ps; interrupt-acknowledge lane of the bus voter +257.5 / +21.8, +666.6 / +14.8 ps; retire aligner at 8 slots +17.8 / +47.5, +546.8 / +20.1 ps; without the hold margin: classifier +106.4 / +10.6, +837.6 / +10.8 ps; writeback voter +4.9 / +7.0, +520.9 / +7.5 ps; W lane of the bus voter (RTL before its lane group gate) +7.0 / +39.7, +544.1 / +6.4 ps | no negative slack |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` | full proofs on 4 entries (progress on 2) | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
@@ -173,6 +173,6 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (48 % to 50 % of closes, below half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
 | CI run time | Missed aim | The last clean-clone `.ci/run` took 50 minutes on this machine with layout runs, `make power` and `make gate_test` beside it (load average 10 to 19). The landing run of the previous revision took 2,066 s (34 minutes) on the CI machine. `make ci` now starts the formal proofs at once beside the tests, at a higher priority, and builds the two classifier testbenches side by side; the longest proof (`formal_store_hold_safety`) took 8 minutes in the last run. Whether the run now stays within 30 minutes on a quiet machine was not measured. |
 | Rollback and rejoin figures after the clock-enable changes | Not traced | When the load enables and group gates of `doc/implementation.rst` section 10.2 and new tests were added, the worst rollback with backpressure moved from 232 to 235 cycles (large) and from 194 to 190 cycles (small) (`rollback_latency`), the rollback in a rejoin's Q-Channel phase by one cycle and the rejoin time from 2,593 to 2,688 to 2,597 to 2,765 cycles (`mode_rollback_exit`, `pc8b`), all in `make test`, and they are unchanged in this revision. The clock-enable changes are meant to load the same values in the same cycles, and the equivalence of the mode and power manager and the sequence engine with the previous RTL was checked by Yosys during the change, but whether these shifts come from the stimulus of the testbench or from the design was not traced. The resynchronization and throughput figures of the table are unchanged, and the latency figures of the table were not compared again. |
-| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the RTL of this revision, with the flow repairing hold to a margin of 15 ps (6 ps in the sequence engine), the mode and power manager, sequence engine, configuration registers, error signaling, input distributor, shadow state and the retire aligner at 8 slots were routed with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4). The classifier and writeback voter meet both corners from layouts without the hold margin, and the W lane of the bus voter did so from the RTL before its lane group gate. The read merge, the store-hold buffer, the AW and AR lanes and the large build have no layout result. The logic between the cut sub-instances of the rollback unit failed in pin placement (5,333 ports on a die sized for its cells), and that of the bus voter was not run. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
+| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the RTL of this revision, with the flow repairing hold to a margin of 15 ps (6 ps in the sequence engine), the mode and power manager, sequence engine, configuration registers, error signaling, input distributor, shadow state, the interrupt-acknowledge lane of the bus voter and the retire aligner at 8 slots were routed with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4). The classifier and writeback voter meet both corners from layouts without the hold margin, and the W lane of the bus voter did so from the RTL before its lane group gate. The read merge, the store-hold buffer, the AW and AR lanes and the large build have no layout result. The logic between the cut sub-instances of the rollback unit failed in pin placement (5,333 ports on a die sized for its cells), and that of the bus voter was not run. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Bus-lane report after a vote-mask change | Tested, not reached | A bus-lane slot that was decided before a core left the vote mask compares each remaining copy with the majority of the stored copies of all three cores, which equals the voted value only while the stored copies of a decided slot stay unchanged until it closes. A core that came back while one of its decided slots was still open would break it. Every return to the vote mask follows a reset of every voting core, and a decided slot closes by its window end, so the closest port scenario is a short run-state loss timed at a bus decision. `power_loss_open_c2_s3` (`make test`) makes eight such losses of core 2 at S = 3 with backpressure. On both builds every loss left one to four decided AW, W, AR or acknowledge slots open, and core 2 came back 115 to 251 cycles after the loss, while the bound on the close of every such slot (its window end plus a margin) lay at most 13 cycles after the loss, so the checks pass and the situation was not reached. The cover point `mask.return_open_slot` stays at 0 (test plan section 11.8). No proof covers the case. |
