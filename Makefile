@@ -8,6 +8,7 @@ BUILDS       := large small
 TOP          := opk_tmr_top
 VERILATOR    ?= verilator
 SLANG        ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 YOSYS        ?= yosys
 PYTHON       ?= python3
 JOBS         ?= 4
@@ -36,7 +37,7 @@ FORMAL_TARGETS :=
 -include syn/power.mk
 -include syn/pnr.mk
 
-.PHONY: all ci ci_formal ci_checks lint lint_verilator lint_slang test coverage elab $(BUILDS:%=elab_%) formal mutants synth \
+.PHONY: all ci ci_formal ci_checks lint lint_verilator lint_slang lint_format format test coverage elab $(BUILDS:%=elab_%) formal mutants synth \
         clean $(UNIT_TESTS) $(TOP_TESTS) $(FORMAL_TARGETS)
 
 all: ci
@@ -70,7 +71,7 @@ ci_checks:
 # other, so useless-cast is off. -Wconversion is not run, because its
 # sign-conversion findings are integer loop indices used as widths.
 lint:
-	@$(MAKE) --no-print-directory -j 2 lint_verilator lint_slang
+	@$(MAKE) --no-print-directory -j 2 lint_verilator lint_slang lint_format
 
 lint_verilator:
 	@for b in $(BUILDS); do \
@@ -78,6 +79,22 @@ lint_verilator:
 	  $(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/opk_$$b.f \
 	    --top-module $(TOP) || exit 1; \
 	done
+
+# Every RTL file must equal the output of the formatter with the flags of
+# rtl/lint/verible.flags, which make format writes back.
+FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh)
+
+lint_format:
+	@echo "lint format"
+	@mkdir -p $(BUILD); bad=""; for f in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --flagfile=rtl/lint/verible.flags $$f > $(BUILD)/format.tmp 2>&1 \
+	    || { cat $(BUILD)/format.tmp; bad="$$bad $$f"; continue; }; \
+	  cmp -s $(BUILD)/format.tmp $$f || bad="$$bad $$f"; \
+	done; rm -f $(BUILD)/format.tmp; \
+	[ -z "$$bad" ] || { echo "not formatted:$$bad"; exit 1; }
+
+format:
+	@$(VERIBLE_FORMAT) --flagfile=rtl/lint/verible.flags --inplace $(FORMAT_FILES)
 
 lint_slang:
 	@for b in $(BUILDS); do \

@@ -680,10 +680,10 @@ module opk_bus_lane
 
   // A pair core ahead of its partner may be the correct one, so dual mode
   // charges both pair cores, as for a lone copy
-  assign ahead_new    = ahead | (runs_ahead & ~runs_ahead_q);
+  assign ahead_new = ahead | (runs_ahead & ~runs_ahead_q);
   assign ahead_charge = (dual_mode_i && (ahead_new != '0)) ? vote_mask_i : ahead_new;
 
-  assign lone_pending_d  = (event_take ? '0 : lone_pending_q) | (lone_go ? lone_charge : '0);
+  assign lone_pending_d = (event_take ? '0 : lone_pending_q) | (lone_go ? lone_charge : '0);
   assign ahead_pending_d = (event_take ? '0 : ahead_pending_q) | ahead_charge;
 
   assign control_load = event_take || lone_go || (ahead != '0) || (runs_ahead != runs_ahead_q)

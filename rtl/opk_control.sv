@@ -53,126 +53,126 @@ module opk_control
     // ------------------------------------------------------------------------
     // Safety signaling
     // ------------------------------------------------------------------------
-    output logic                  err_p_o,
-    output logic                  err_n_o,
-    output logic                  fcu_valid_o,
-    input  logic                  fcu_ready_i,
-    output logic [FaultCodeW-1:0] fcu_code_o,
-    output logic                  safe_state_o,
-    output opk_mode_e             mode_o,
+    output logic                       err_p_o,
+    output logic                       err_n_o,
+    output logic                       fcu_valid_o,
+    input  logic                       fcu_ready_i,
+    output logic      [FaultCodeW-1:0] fcu_code_o,
+    output logic                       safe_state_o,
+    output opk_mode_e                  mode_o,
 
     // ------------------------------------------------------------------------
     // Control of the vote path
     // ------------------------------------------------------------------------
-    output logic [NumCores-1:0]              vote_mask_o,
-    output logic [NumCores-1:0]              run_mask_o,
-    output logic [NumCores-1:0][OffsetW-1:0] offset_o,
-    output logic                             dual_mode_o,
-    output logic [HangTimeW-1:0]             hang_time_o,
-    output logic [EpochLenW-1:0]             epoch_len_o,
-    output logic                             stop_aw_o,
-    output logic                             stop_ar_o,
-    output logic [NumCores-1:0]              halt_o,
-    output logic [NumCores-1:0]              resume_o,
-    output logic [NumCores-1:0]              run_o,
-    output opk_st_req_t [NumLanes-1:0]       st_req_o,
-    output logic                             hold_release_o,
-    output logic                             hold_discard_o,
-    output logic                             rollback_req_o,
-    output logic                             class_idle_o,
+    output logic        [ NumCores-1:0]              vote_mask_o,
+    output logic        [ NumCores-1:0]              run_mask_o,
+    output logic        [ NumCores-1:0][OffsetW-1:0] offset_o,
+    output logic                                     dual_mode_o,
+    output logic        [HangTimeW-1:0]              hang_time_o,
+    output logic        [EpochLenW-1:0]              epoch_len_o,
+    output logic                                     stop_aw_o,
+    output logic                                     stop_ar_o,
+    output logic        [ NumCores-1:0]              halt_o,
+    output logic        [ NumCores-1:0]              resume_o,
+    output logic        [ NumCores-1:0]              run_o,
+    output opk_st_req_t [ NumLanes-1:0]              st_req_o,
+    output logic                                     hold_release_o,
+    output logic                                     hold_discard_o,
+    output logic                                     rollback_req_o,
+    output logic                                     class_idle_o,
 
     // ------------------------------------------------------------------------
     // Status and reports of the vote path
     // ------------------------------------------------------------------------
-    input logic [NumCores-1:0]             late_r_i,
-    input logic [NumCores-1:0]             late_b_i,
-    input logic                            resp_idle_i,
-    input logic                            settled_i,
-    input logic                            wr_pending_i,
-    input logic                            rd_pending_i,
-    input lane_t         [Lanes-1:0]       voted_i,
-    input opk_vote_rpt_t [Lanes-1:0]       ret_rpt_i,
-    input opk_vote_rpt_t [NumBusLanes-1:0] bus_rpt_i,
-    input logic                            close_req_i,
-    input logic                            hold_empty_i,
-    input logic                            hold_safe_i,
-    input logic                            hold_code_valid_i,
-    input opk_fault_code_t                 hold_code_i
+    input logic            [   NumCores-1:0] late_r_i,
+    input logic            [   NumCores-1:0] late_b_i,
+    input logic                              resp_idle_i,
+    input logic                              settled_i,
+    input logic                              wr_pending_i,
+    input logic                              rd_pending_i,
+    input lane_t           [      Lanes-1:0] voted_i,
+    input opk_vote_rpt_t   [      Lanes-1:0] ret_rpt_i,
+    input opk_vote_rpt_t   [NumBusLanes-1:0] bus_rpt_i,
+    input logic                              close_req_i,
+    input logic                              hold_empty_i,
+    input logic                              hold_safe_i,
+    input logic                              hold_code_valid_i,
+    input opk_fault_code_t                   hold_code_i
 );
 
   // --------------------------------------------------------------------------
   // Mode, vote mask and sequence signals
   // --------------------------------------------------------------------------
 
-  logic                               resync_req;
-  logic         [CoreIdxW-1:0]        resync_core;
-  logic                               perm_req;
-  logic         [CoreIdxW-1:0]        perm_core;
-  logic                               rollback_req;
-  logic                               dual_mode;
-  logic         [NumCores-1:0][OffsetW-1:0] offset;
-  logic         [NumCores-1:0]        readmit;
-  logic                               rollback_done;
-  logic                               pc_mismatch;
-  logic         [NumCores-1:0]        deny;
-  logic                               resync_active;
-  logic                               rollback_active;
-  logic                               rejoin_active;
-  logic                               seq_safe;
-  logic                               seq_fault_valid;
-  opk_fault_code_t                    seq_fault_code;
-  logic                               seq_valid;
-  opk_seq_cmd_t                       seq_cmd;
-  logic                               seq_ready;
-  logic                               seq_done;
-  opk_seq_result_e                    seq_result;
-  logic                               seq_busy;
-  opk_seq_op_e                        seq_op;
-  logic                               seq_copying;
-  logic                               seq_rel;
-  logic         [NumCores-1:0]        seq_out_mask;
-  logic         [NumCores-1:0]        seq_hold;
-  logic                               hold_release;
-  logic                               hold_discard;
-  logic                               stop_aw;
-  logic                               stop_ar;
-  logic         [NumCores-1:0]        seq_halt;
-  logic         [NumCores-1:0]        seq_resume;
-  logic         [NumCores-1:0]        seq_run;
-  logic                               count_cycle;
-  logic                               sh_capture;
-  logic         [Xlen-1:0]            sh_pc;
-  logic                               sh_priv;
-  logic                               sh_close;
-  logic                               sh_rollback;
-  logic                               rs_req;
-  opk_copy_e                          rs_copy;
-  opk_restore_kind_e                  rs_kind;
-  logic         [5:0]                 rs_index;
+  logic                                                               resync_req;
+  logic              [     CoreIdxW-1:0]                              resync_core;
+  logic                                                               perm_req;
+  logic              [     CoreIdxW-1:0]                              perm_core;
+  logic                                                               rollback_req;
+  logic                                                               dual_mode;
+  logic              [     NumCores-1:0][  OffsetW-1:0]               offset;
+  logic              [     NumCores-1:0]                              readmit;
+  logic                                                               rollback_done;
+  logic                                                               pc_mismatch;
+  logic              [     NumCores-1:0]                              deny;
+  logic                                                               resync_active;
+  logic                                                               rollback_active;
+  logic                                                               rejoin_active;
+  logic                                                               seq_safe;
+  logic                                                               seq_fault_valid;
+  opk_fault_code_t                                                    seq_fault_code;
+  logic                                                               seq_valid;
+  opk_seq_cmd_t                                                       seq_cmd;
+  logic                                                               seq_ready;
+  logic                                                               seq_done;
+  opk_seq_result_e                                                    seq_result;
+  logic                                                               seq_busy;
+  opk_seq_op_e                                                        seq_op;
+  logic                                                               seq_copying;
+  logic                                                               seq_rel;
+  logic              [     NumCores-1:0]                              seq_out_mask;
+  logic              [     NumCores-1:0]                              seq_hold;
+  logic                                                               hold_release;
+  logic                                                               hold_discard;
+  logic                                                               stop_aw;
+  logic                                                               stop_ar;
+  logic              [     NumCores-1:0]                              seq_halt;
+  logic              [     NumCores-1:0]                              seq_resume;
+  logic              [     NumCores-1:0]                              seq_run;
+  logic                                                               count_cycle;
+  logic                                                               sh_capture;
+  logic              [         Xlen-1:0]                              sh_pc;
+  logic                                                               sh_priv;
+  logic                                                               sh_close;
+  logic                                                               sh_rollback;
+  logic                                                               rs_req;
+  opk_copy_e                                                          rs_copy;
+  opk_restore_kind_e                                                  rs_kind;
+  logic              [              5:0]                              rs_index;
 
   // --------------------------------------------------------------------------
   // Configuration registers
   // --------------------------------------------------------------------------
 
-  opk_ctrl_t                                     ctrl;
-  logic                                          mode_write;
-  logic      [NumLanes-1:0][CoreIdxW-1:0]        st_core;
-  logic      [NumLanes-1:0][FirstBitW-1:0]       st_bit;
-  logic      [NumLanes-1:0][CounterW-1:0]        st_passed;
-  logic                                          counter_clear;
-  logic                                          parity_error;
-  logic      [NumCores-1:0]                      run_mask;
-  logic      [NumCores-1:0]                      vote_mask;
-  logic      [NumCores-1:0]                      excluded;
-  logic      [NumCores-1:0]                      permanent;
-  logic      [NumCores-1:0][NumLanes-1:0][CounterW-1:0] counter;
-  logic      [NumCores-1:0][ BucketW-1:0]        bucket;
-  logic      [BucketW-1:0]                       pair_bucket;
-  logic      [NumFaultKinds-1:0]                 fault_set;
-  logic      [CounterW-1:0]                      fault_lost;
-  logic                                          safe_state;
-  logic                                          safe_vote;
-  opk_mode_e                                     mode;
+  opk_ctrl_t                                                          ctrl;
+  logic                                                               mode_write;
+  logic              [     NumLanes-1:0][ CoreIdxW-1:0]               st_core;
+  logic              [     NumLanes-1:0][FirstBitW-1:0]               st_bit;
+  logic              [     NumLanes-1:0][ CounterW-1:0]               st_passed;
+  logic                                                               counter_clear;
+  logic                                                               parity_error;
+  logic              [     NumCores-1:0]                              run_mask;
+  logic              [     NumCores-1:0]                              vote_mask;
+  logic              [     NumCores-1:0]                              excluded;
+  logic              [     NumCores-1:0]                              permanent;
+  logic              [     NumCores-1:0][ NumLanes-1:0][CounterW-1:0] counter;
+  logic              [     NumCores-1:0][  BucketW-1:0]               bucket;
+  logic              [      BucketW-1:0]                              pair_bucket;
+  logic              [NumFaultKinds-1:0]                              fault_set;
+  logic              [     CounterW-1:0]                              fault_lost;
+  logic                                                               safe_state;
+  logic                                                               safe_vote;
+  opk_mode_e                                                          mode;
 
   opk_cfg_regs #(
       .Cfg(Cfg)
@@ -228,10 +228,10 @@ module opk_control
       .Width     (3 * NumCores),
       .ResetValue('0)
   ) u_qch_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .async_i({core_qactive_i, core_qdeny_i, core_qacceptn_i}),
-      .sync_o({qactive_sync, qdeny_sync, qacceptn_sync})
+      .sync_o ({qactive_sync, qdeny_sync, qacceptn_sync})
   );
 
   opk_mode_pwr u_mode_pwr (
@@ -384,12 +384,12 @@ module opk_control
   // Fault classifier
   // --------------------------------------------------------------------------
 
-  opk_vote_rpt_t [NumLanes-1:0]  lane_rpt;
-  logic                          class_safe;
-  logic                          class_idle;
-  logic                          fault_valid;
-  opk_fault_code_t               fault_code;
-  logic          [CounterW-1:0]  class_lost;
+  opk_vote_rpt_t   [NumLanes-1:0] lane_rpt;
+  logic                           class_safe;
+  logic                           class_idle;
+  logic                           fault_valid;
+  opk_fault_code_t                fault_code;
+  logic            [CounterW-1:0] class_lost;
 
   always_comb begin
     lane_rpt                = '0;
@@ -448,9 +448,9 @@ module opk_control
   // Error signaling and self test
   // --------------------------------------------------------------------------
 
-  opk_fault_code_t               fcu_code;
-  logic                          self_test_fail;
-  opk_st_req_t    [NumLanes-1:0] st_req;
+  opk_fault_code_t                fcu_code;
+  logic                           self_test_fail;
+  opk_st_req_t     [NumLanes-1:0] st_req;
 
   opk_err_sig #(
       .Cfg(Cfg)
@@ -481,8 +481,8 @@ module opk_control
       .st_passed_o     (st_passed)
   );
 
-  assign fcu_code_o   = fcu_code;
-  assign safe_state_o = safe_state;
+  assign fcu_code_o     = fcu_code;
+  assign safe_state_o   = safe_state;
 
   // --------------------------------------------------------------------------
   // Vote path control

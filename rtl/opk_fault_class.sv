@@ -164,7 +164,7 @@ module opk_fault_class
   logic pair_rules_next;
 
   assign pair_rules_change = !safe_mode && (pair_rules_q != (mode_i == OPK_MODE_DUAL));
-  assign pair_rules_next   = (pair_rules_q && safe_mode) || (!safe_mode && (mode_i == OPK_MODE_DUAL));
+  assign pair_rules_next = (pair_rules_q && safe_mode) || (!safe_mode && (mode_i == OPK_MODE_DUAL));
 
   // ==========================================================================
   // Report alignment
@@ -588,18 +588,18 @@ module opk_fault_class
   // code at place 0 leaves, the next QueueDepth places are kept and the rest
   // are lost. Place p is held in slot head + p, so the slot of the leaving
   // code is reused by place QueueDepth.
-  opk_fault_code_t [QueueDepth-1:0]             queue_q;
-  logic            [ QueueIdxW-1:0]             head_q;
-  logic            [QueueCountW-1:0]            count_q;
-  logic            [NumSources-1:0][PlaceW-1:0] place;
-  logic            [NumSources-1:0]             kept;
-  logic            [NumSources-1:0]             lost;
-  logic            [NumSources-1:0]             leaving;
-  logic            [    PlaceW-1:0]             total;
-  logic            [QueueDepth-1:0]             slot_write;
-  opk_fault_code_t [QueueDepth-1:0]             slot_code;
-  opk_fault_code_t                              leaving_code;
-  logic            [DropCountW-1:0]             drop_count;
+  opk_fault_code_t [ QueueDepth-1:0]             queue_q;
+  logic            [  QueueIdxW-1:0]             head_q;
+  logic            [QueueCountW-1:0]             count_q;
+  logic            [ NumSources-1:0][PlaceW-1:0] place;
+  logic            [ NumSources-1:0]             kept;
+  logic            [ NumSources-1:0]             lost;
+  logic            [ NumSources-1:0]             leaving;
+  logic            [     PlaceW-1:0]             total;
+  logic            [ QueueDepth-1:0]             slot_write;
+  opk_fault_code_t [ QueueDepth-1:0]             slot_code;
+  opk_fault_code_t                               leaving_code;
+  logic            [ DropCountW-1:0]             drop_count;
 
   always_comb begin
     total = PlaceW'(count_q) + PlaceW'(count_sources(raised_q));
@@ -650,7 +650,7 @@ module opk_fault_class
       head_q  <= '0;
       count_q <= '0;
     end else if (total != '0) begin
-      head_q  <= head_q + 1'b1;
+      head_q <= head_q + 1'b1;
       count_q <= (total > PlaceW'(QueueDepth)) ? QueueCountW'(QueueDepth) : QueueCountW'(total - 1'b1);
     end
   end

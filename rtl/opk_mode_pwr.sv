@@ -773,16 +773,16 @@ module opk_mode_pwr
   logic [NumCodes-1:0][CoreIdxW-1:0] code_core_next;
 
   // Next values
-  assign valid_next     = issue || (!take && (valid_q || rb_present));
+  assign valid_next = issue || (!take && (valid_q || rb_present));
   assign mode_pend_next = mode_wr_i || (mode_pend_q && !mode_taken);
   assign close_clear    = (take && seq_cmd_o.op == OPK_SEQ_ROLLBACK) ||
                           (issue && issue_cmd.op inside {OPK_SEQ_CLOSE, OPK_SEQ_REJOIN});
-  assign close_set      = active && dual_q && close_req_i && !close_busy;
+  assign close_set = active && dual_q && close_req_i && !close_busy;
   assign close_pend_next  = ((close_pend_q && !close_clear) || close_set) && dual_d && !safe_i
                          && !safe_req_q;
-  assign safe_req_next    = safe_req_q || safe_new;
+  assign safe_req_next = safe_req_q || safe_new;
   assign fault_valid_next = code_grant != '0;
-  assign code_pend_next   = (code_pend_q & ~code_grant) | code_set;
+  assign code_pend_next = (code_pend_q & ~code_grant) | code_set;
 
   for (genvar s = 0; s < NumCodes; s++) begin : g_code_core
     assign code_core_next[s] = (code_core_set[s] & {CoreIdxW{code_set[s]}})
@@ -792,8 +792,9 @@ module opk_mode_pwr
   // Terms free of the run state
   assign issue_may = cmd_free && (!started_q || resync_due || entry_due ||
                                   (dual_q && (rejoin_wait || close_due)));
-  assign safe_may  = seq_done_i || fault_q || (job_q != JOB_NONE) ||
-                     (active && (dual_q || ones(permanent_i) > 2'd1));
+  assign safe_may = seq_done_i || fault_q || (job_q != JOB_NONE) || (active && (dual_q || ones(
+      permanent_i
+  ) > 2'd1));
 
   assign flag_change = (started_d != started_q) || (dual_d != dual_q) || (dropped_d != dropped_q)
                     || (mask_d != mask_q) || (run_d != run_q)
@@ -927,7 +928,9 @@ module opk_mode_pwr
     assert property (@(posedge clk_i) disable iff (!rst_ni) unrestored_q[c] |-> !vote_mask_o[c])
     else $error("opk_mode_pwr: core in the vote mask with the state it kept over a run-state loss");
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(held_q[c]) |-> $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+        held_q[c]
+    ) |-> $past(
         seq_rel_i && run_cmd_q.restore_set[c]
     ))
     else $error("opk_mode_pwr: lost core readmitted without a restore");

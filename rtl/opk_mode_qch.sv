@@ -168,7 +168,7 @@ module opk_mode_qch
   assign rejoin_start = rejoin_go_i && (rejoin_q == REJOIN_IDLE);
   assign rejoin_run   = (rejoin_q == REJOIN_QCH) && (qch_state[dropped_i] == OPK_Q_RUN)
                      && !quiesce_q[dropped_i];
-  assign rejoin_lost  = (rejoin_q == REJOIN_WAIT) && !run[dropped_i] && !issue_i;
+  assign rejoin_lost = (rejoin_q == REJOIN_WAIT) && !run[dropped_i] && !issue_i;
 
   assign rejoin_bits[1] = rejoin_run || (!(rejoin_lost || rejoin_start) && !rejoin_done_i
                                         && (rejoin_issue_i || rejoin_retry_i || rejoin_q[1]));

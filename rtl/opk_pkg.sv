@@ -54,38 +54,38 @@ package opk_pkg;
   } opk_cfg_t;
 
   localparam opk_cfg_t OpkCfgLarge = '{
-      ret_lanes:         2,
-      xlen:              64,
-      has_fp:            1'b1,
-      axi_addr_w:        40,
-      axi_data_w:        128,
-      axi_id_w:          4,
-      outstanding:       16,
-      slot_depth:        16,
-      bus_slot_depth:    16,
-      resp_entries:      12,
-      hold_entries:      32,
-      hold_high_water:   4,
-      epoch_len:         256,
-      window:            8,
+      ret_lanes: 2,
+      xlen: 64,
+      has_fp: 1'b1,
+      axi_addr_w: 40,
+      axi_data_w: 128,
+      axi_id_w: 4,
+      outstanding: 16,
+      slot_depth: 16,
+      bus_slot_depth: 16,
+      resp_entries: 12,
+      hold_entries: 32,
+      hold_high_water: 4,
+      epoch_len: 256,
+      window: 8,
       ram_max_flop_bits: 4096
   };
 
   localparam opk_cfg_t OpkCfgSmall = '{
-      ret_lanes:         1,
-      xlen:              32,
-      has_fp:            1'b0,
-      axi_addr_w:        32,
-      axi_data_w:        64,
-      axi_id_w:          4,
-      outstanding:       4,
-      slot_depth:        16,
-      bus_slot_depth:    16,
-      resp_entries:      12,
-      hold_entries:      32,
-      hold_high_water:   4,
-      epoch_len:         256,
-      window:            8,
+      ret_lanes: 1,
+      xlen: 32,
+      has_fp: 1'b0,
+      axi_addr_w: 32,
+      axi_data_w: 64,
+      axi_id_w: 4,
+      outstanding: 4,
+      slot_depth: 16,
+      bus_slot_depth: 16,
+      resp_entries: 12,
+      hold_entries: 32,
+      hold_high_water: 4,
+      epoch_len: 256,
+      window: 8,
       ram_max_flop_bits: 4096
   };
 
@@ -166,10 +166,10 @@ package opk_pkg;
   localparam logic [CoreIdxW-1:0] OpkCoreNone = 2'd3;
 
   typedef struct packed {
-    opk_fault_e                kind;
-    logic [CoreIdxW-1:0]       core;
-    logic [LaneIdxW-1:0]       lane;
-    logic [FirstBitW-1:0]      first_bit;
+    opk_fault_e           kind;
+    logic [CoreIdxW-1:0]  core;
+    logic [LaneIdxW-1:0]  lane;
+    logic [FirstBitW-1:0] first_bit;
   } opk_fault_code_t;
 
   localparam int unsigned FaultCodeW = $bits(opk_fault_code_t);
@@ -181,14 +181,14 @@ package opk_pkg;
   // One report per closed slot. dis names the voting cores charged in the
   // slot and kind gives the reason of the first of them.
   typedef struct packed {
-    logic                      valid;
-    logic                      forward;
-    logic [NumCores-1:0]       dis;
-    opk_fault_e                kind;
-    logic                      multi_bit;
-    logic [FirstBitW-1:0]      first_bit;
-    logic                      self_test;
-    logic                      self_test_ok;
+    logic                 valid;
+    logic                 forward;
+    logic [NumCores-1:0]  dis;
+    opk_fault_e           kind;
+    logic                 multi_bit;
+    logic [FirstBitW-1:0] first_bit;
+    logic                 self_test;
+    logic                 self_test_ok;
   } opk_vote_rpt_t;
 
   // --------------------------------------------------------------------------
@@ -196,9 +196,9 @@ package opk_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                      valid;
-    logic [CoreIdxW-1:0]       core;
-    logic [FirstBitW-1:0]      bit_index;
+    logic                 valid;
+    logic [CoreIdxW-1:0]  core;
+    logic [FirstBitW-1:0] bit_index;
   } opk_st_req_t;
 
   // --------------------------------------------------------------------------
@@ -206,18 +206,18 @@ package opk_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    opk_mode_e                 mode_req;
-    logic [StaggerW-1:0]       stagger;
-    logic [BucketW-1:0]        bucket_inc;
-    logic [LeakPeriodW-1:0]    leak_period;
-    logic [BucketW-1:0]        bucket_threshold;
-    logic [BucketW-1:0]        pair_threshold;
-    logic [HangTimeW-1:0]      hang_time;
-    logic [EpochLenW-1:0]      epoch_len;
-    logic [SelfTestRateW-1:0]  self_test_rate;
-    logic [NumFaultKinds-1:0]  signal_mask;
-    logic                      rejoin_on_qactive;
-    logic                      lock;
+    opk_mode_e                mode_req;
+    logic [StaggerW-1:0]      stagger;
+    logic [BucketW-1:0]       bucket_inc;
+    logic [LeakPeriodW-1:0]   leak_period;
+    logic [BucketW-1:0]       bucket_threshold;
+    logic [BucketW-1:0]       pair_threshold;
+    logic [HangTimeW-1:0]     hang_time;
+    logic [EpochLenW-1:0]     epoch_len;
+    logic [SelfTestRateW-1:0] self_test_rate;
+    logic [NumFaultKinds-1:0] signal_mask;
+    logic                     rejoin_on_qactive;
+    logic                     lock;
   } opk_ctrl_t;
 
   // A completed resynchronization or rejoin is reported but does not drive the
@@ -226,18 +226,18 @@ package opk_pkg;
       ~((NumFaultKinds'(1) << OPK_FAULT_RESYNC_DONE) | (NumFaultKinds'(1) << OPK_FAULT_REJOIN_DONE));
 
   localparam opk_ctrl_t OpkCtrlReset = '{
-      mode_req:          OPK_MODE_TMR,
-      stagger:           2'd2,
-      bucket_inc:        16'd16,
-      leak_period:       16'd1024,
-      bucket_threshold:  16'd64,
-      pair_threshold:    16'd64,
-      hang_time:         12'd256,
-      epoch_len:         9'd256,
-      self_test_rate:    8'd0,
-      signal_mask:       OpkSignalMaskReset,
+      mode_req: OPK_MODE_TMR,
+      stagger: 2'd2,
+      bucket_inc: 16'd16,
+      leak_period: 16'd1024,
+      bucket_threshold: 16'd64,
+      pair_threshold: 16'd64,
+      hang_time: 12'd256,
+      epoch_len: 9'd256,
+      self_test_rate: 8'd0,
+      signal_mask: OpkSignalMaskReset,
       rejoin_on_qactive: 1'b0,
-      lock:              1'b0
+      lock: 1'b0
   };
 
   // --------------------------------------------------------------------------

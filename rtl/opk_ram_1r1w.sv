@@ -5,8 +5,8 @@
 // Read data appears one cycle after the read enable. A read of the address
 // written in the same cycle returns the old word.
 module opk_ram_1r1w #(
-    parameter int unsigned Depth = 128,
-    parameter int unsigned Width = 72,
+    parameter  int unsigned Depth = 128,
+    parameter  int unsigned Width = 72,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -62,7 +62,7 @@ module opk_ram_1r1w #(
       );
     end
   end else begin : g_flops
-    logic [Width-1:0] mem_q  [Depth];
+    logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin

@@ -108,7 +108,7 @@ module opk_resp_buf
   logic                 write;
   logic                 ready_q;
   logic                 arrive_q;
-  beat_t                entry_q  [Entries];
+  beat_t                entry_q        [Entries];
   logic  [NumCores-1:0] holder;
   logic  [NumCores-1:0] late_q;
 
@@ -336,7 +336,7 @@ module opk_resp_buf
   logic [NumCores-1:0] late_change;
   logic                median_change;
 
-  assign late_change   = (~live_i & late_q) | late_now | (late_o ^ late_now);
+  assign late_change = (~live_i & late_q) | late_now | (late_o ^ late_now);
   assign median_change = judge ? (step || (step_q != '0))
                                : ((median_q != '0) || (step_q != '0) || (due_q != '0));
 

@@ -390,13 +390,14 @@ module opk_resync
     end
   end
 
-  assign ack_clear   = enter || !all_acked || (state_q != StHalt);
+  assign ack_clear = enter || !all_acked || (state_q != StHalt);
   assign ack_count_d = ack_clear ? '0
                                  : ack_count_q + AckCountW'(ack_count_q != AckCountW'(AckSettle));
 
   // The watchdog finishes a command exactly its limit after the take
-  assign wd_on_d = take ? (!safe_i && (watchdog_of(seq_cmd_i.op) != '0))
-                        : (wd_on_q && !finish && !rel_start);
+  assign wd_on_d = take ? (!safe_i && (watchdog_of(
+      seq_cmd_i.op
+  ) != '0)) : (wd_on_q && !finish && !rel_start);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -522,13 +523,13 @@ module opk_resync
                         : (stop_q && !(run_start && !safe_i)
                            && !(finish && (finish_result == OPK_SEQ_OK)));
 
-  assign stop_aw_o  = safe_i || (stop_q && !aw_open);
-  assign stop_ar_o  = safe_i || stop_q;
+  assign stop_aw_o = safe_i || (stop_q && !aw_open);
+  assign stop_ar_o = safe_i || stop_q;
 
   // Counts cycles since the last halt, resume or run change entered the line,
   // or since the last voted transaction of a stopped command
   assign line_event = core_event || (stop_q && (wr_outstanding_i || rd_outstanding_i));
-  assign quiet_d    = line_event ? '0 : quiet_q + QuietW'(quiet_q != QuietW'(QuietCycles));
+  assign quiet_d = line_event ? '0 : quiet_q + QuietW'(quiet_q != QuietW'(QuietCycles));
 
   // ==========================================================================
   // Cycle count

@@ -64,8 +64,8 @@ module opk_resync_copy
   typedef logic [CsrAddrW-1:0][NumSlots-1:0] csr_bits_t;
 
   function automatic csr_bits_t csr_bits();
-    csr_bits_t           bits;
-    logic [CsrAddrW-1:0] addr;
+    csr_bits_t                bits;
+    logic      [CsrAddrW-1:0] addr;
     for (int slot = 0; slot < NumSlots; slot++) begin
       addr = opk_csr_addr(opk_csr_slot_e'(slot));
       for (int b = 0; b < CsrAddrW; b++) begin
@@ -133,10 +133,9 @@ module opk_resync_copy
   item_t item_d;
 
   assign walk_d = !abort_i && (start_i || (walk_q && !item_q.last));
-  assign item_d = abort_i ? item_q
-                : start_i ? '{kind: OPK_RESTORE_INT, index: '0, last: 1'b0}
-                : walk_q  ? item_next
-                          : item_q;
+  assign item_d = abort_i ? item_q : start_i ?
+      '{kind: OPK_RESTORE_INT, index: '0, last: 1'b0}
+      : walk_q ? item_next : item_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,8 +217,8 @@ module opk_resync_copy
 
   assign read_valid_d = walk_q && !abort_i;
   assign data_valid_d = read_valid_q && !abort_i;
-  assign sw_valid_d   = data_valid_q && !abort_i;
-  assign done_d       = data_valid_q && data_write_q.last && !abort_i;
+  assign sw_valid_d = data_valid_q && !abort_i;
+  assign done_d = data_valid_q && data_write_q.last && !abort_i;
 
   assign valid_load = (walk_d != walk_q) || (item_d != item_q) || (read_valid_d != read_valid_q)
                    || (data_valid_d != data_valid_q) || (sw_valid_d != sw_valid_q)

@@ -87,10 +87,10 @@ module opk_resync_cores
   assign run_d = ((run_start_i && !safe_i) ? (run_q | cmd_i.release_set) : run_q) & ~reset_now;
   assign halt_sent_d = (halt_sent_q | halt_d) & ~reset_now & ~resume_d;
 
-  assign halt_o       = halt_q;
-  assign resume_o     = resume_q;
-  assign run_o        = run_q;
-  assign halt_sent_o  = halt_sent_q;
+  assign halt_o = halt_q;
+  assign resume_o = resume_q;
+  assign run_o = run_q;
+  assign halt_sent_o = halt_sent_q;
   assign line_event_o = (halt_d != '0) || (resume_d != '0) || (run_d != run_q);
 
   // ==========================================================================
@@ -146,8 +146,8 @@ module opk_resync_cores
   logic   inv_sent_d;
   cores_t inv_wait_d;
 
-  assign inv_send   = !take_i && advance_i && copy_step_i && (count_i == CountW'(ResetHold - 1));
-  assign inv_d      = inv_send ? cmd_i.restore_set : '0;
+  assign inv_send = !take_i && advance_i && copy_step_i && (count_i == CountW'(ResetHold - 1));
+  assign inv_d = inv_send ? cmd_i.restore_set : '0;
   assign inv_sent_d = !take_i && (inv_send || inv_sent_q);
   assign inv_wait_d = take_i   ? '0
                     : inv_send ? cmd_i.restore_set

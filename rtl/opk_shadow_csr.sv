@@ -165,7 +165,7 @@ module opk_shadow_csr
   // ones. The upper bits therefore load once in 2**CycleLowW steps.
   assign mcycle_clean_step = mcycle_step & live_valid[OPK_CSR_MCYCLE] & in_place[OPK_CSR_MCYCLE]
                            & ~mcycle_single & ~mcycle_double;
-  assign mcycle_upper      = !mcycle_clean_step || (&mcycle_live[CycleLowW-1:0]);
+  assign mcycle_upper = !mcycle_clean_step || (&mcycle_live[CycleLowW-1:0]);
 
   // --------------------------------------------------------------------------
   // Word writes

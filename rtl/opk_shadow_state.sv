@@ -526,8 +526,7 @@ module opk_shadow_state
 
   // Open for a record, a flag or strobe change, a halt capture or a restore
   // read, the only cycles in which a register of this level loads
-  assign pipe_clk_en = stage_load || pulse_load || halt_capture_i
-                    || ({rd_we, csr_we, trap} != '0);
+  assign pipe_clk_en = stage_load || pulse_load || halt_capture_i || ({rd_we, csr_we, trap} != '0);
 
   opk_clock_gate u_pipe_clock_gate (
       .clk_i    (clk_i),

@@ -181,13 +181,13 @@ module opk_tmr_top
     // ------------------------------------------------------------------------
     // Safety signaling
     // ------------------------------------------------------------------------
-    output logic                  err_p_o,
-    output logic                  err_n_o,
-    output logic                  fcu_valid_o,
-    input  logic                  fcu_ready_i,
-    output logic [FaultCodeW-1:0] fcu_code_o,
-    output logic                  safe_state_o,
-    output opk_mode_e             mode_o,
+    output logic                       err_p_o,
+    output logic                       err_n_o,
+    output logic                       fcu_valid_o,
+    input  logic                       fcu_ready_i,
+    output logic      [FaultCodeW-1:0] fcu_code_o,
+    output logic                       safe_state_o,
+    output opk_mode_e                  mode_o,
 
     // ------------------------------------------------------------------------
     // Voted retire monitor
@@ -211,41 +211,41 @@ module opk_tmr_top
   // Control toward the vote path
   // --------------------------------------------------------------------------
 
-  logic        [NumCores-1:0]              vote_mask;
-  logic        [NumCores-1:0]              run_mask;
-  logic        [NumCores-1:0][OffsetW-1:0] offset;
-  logic                                    dual_mode;
-  logic        [HangTimeW-1:0]             hang_time;
-  logic        [EpochLenW-1:0]             epoch_len;
-  logic                                    stop_aw;
-  logic                                    stop_ar;
-  logic        [NumCores-1:0]              halt;
-  logic        [NumCores-1:0]              resume;
-  logic        [NumCores-1:0]              run;
-  opk_st_req_t [NumLanes-1:0]              st_req;
-  logic                                    hold_release;
-  logic                                    hold_discard;
-  logic                                    rollback_req;
-  logic                                    class_idle;
+  logic            [   NumCores-1:0]              vote_mask;
+  logic            [   NumCores-1:0]              run_mask;
+  logic            [   NumCores-1:0][OffsetW-1:0] offset;
+  logic                                           dual_mode;
+  logic            [  HangTimeW-1:0]              hang_time;
+  logic            [  EpochLenW-1:0]              epoch_len;
+  logic                                           stop_aw;
+  logic                                           stop_ar;
+  logic            [   NumCores-1:0]              halt;
+  logic            [   NumCores-1:0]              resume;
+  logic            [   NumCores-1:0]              run;
+  opk_st_req_t     [   NumLanes-1:0]              st_req;
+  logic                                           hold_release;
+  logic                                           hold_discard;
+  logic                                           rollback_req;
+  logic                                           class_idle;
 
   // --------------------------------------------------------------------------
   // Status and reports of the vote path
   // --------------------------------------------------------------------------
 
-  logic          [NumCores-1:0]    late_r;
-  logic          [NumCores-1:0]    late_b;
-  logic                            resp_idle;
-  logic                            settled;
-  logic                            wr_pending;
-  logic                            rd_pending;
-  opk_ret_lane_t [Lanes-1:0]       voted;
-  opk_vote_rpt_t [Lanes-1:0]       ret_rpt;
-  opk_vote_rpt_t [NumBusLanes-1:0] bus_rpt;
-  logic                            close_req;
-  logic                            hold_empty;
-  logic                            hold_safe;
-  logic                            hold_code_valid;
-  opk_fault_code_t                 hold_code;
+  logic            [   NumCores-1:0]              late_r;
+  logic            [   NumCores-1:0]              late_b;
+  logic                                           resp_idle;
+  logic                                           settled;
+  logic                                           wr_pending;
+  logic                                           rd_pending;
+  opk_ret_lane_t   [      Lanes-1:0]              voted;
+  opk_vote_rpt_t   [      Lanes-1:0]              ret_rpt;
+  opk_vote_rpt_t   [NumBusLanes-1:0]              bus_rpt;
+  logic                                           close_req;
+  logic                                           hold_empty;
+  logic                                           hold_safe;
+  logic                                           hold_code_valid;
+  opk_fault_code_t                                hold_code;
 
   // --------------------------------------------------------------------------
   // Vote path

@@ -92,9 +92,9 @@ module opk_vote_path
     // ------------------------------------------------------------------------
     // Core run control
     // ------------------------------------------------------------------------
-    output logic [NumCores-1:0]                core_rst_no,
-    output logic [NumCores-1:0]                core_halt_o,
-    output logic [NumCores-1:0]                core_resume_o,
+    output logic [NumCores-1:0] core_rst_no,
+    output logic [NumCores-1:0] core_halt_o,
+    output logic [NumCores-1:0] core_resume_o,
 
     // ------------------------------------------------------------------------
     // Voted AXI4 master
@@ -166,41 +166,41 @@ module opk_vote_path
     // ------------------------------------------------------------------------
     // Control
     // ------------------------------------------------------------------------
-    input logic [NumCores-1:0]              vote_mask_i,
-    input logic [NumCores-1:0]              run_mask_i,
-    input logic [NumCores-1:0][OffsetW-1:0] offset_i,
-    input logic                             dual_mode_i,
-    input logic [HangTimeW-1:0]             hang_time_i,
-    input logic [EpochLenW-1:0]             epoch_len_i,
-    input logic                             safe_i,
-    input logic                             stop_aw_i,
-    input logic                             stop_ar_i,
-    input logic [NumCores-1:0]              halt_i,
-    input logic [NumCores-1:0]              resume_i,
-    input logic [NumCores-1:0]              run_i,
-    input opk_st_req_t [NumLanes-1:0]       st_req_i,
-    input logic                             hold_release_i,
-    input logic                             hold_discard_i,
-    input logic                             mismatch_i,
-    input logic                             class_idle_i,
+    input logic        [ NumCores-1:0]              vote_mask_i,
+    input logic        [ NumCores-1:0]              run_mask_i,
+    input logic        [ NumCores-1:0][OffsetW-1:0] offset_i,
+    input logic                                     dual_mode_i,
+    input logic        [HangTimeW-1:0]              hang_time_i,
+    input logic        [EpochLenW-1:0]              epoch_len_i,
+    input logic                                     safe_i,
+    input logic                                     stop_aw_i,
+    input logic                                     stop_ar_i,
+    input logic        [ NumCores-1:0]              halt_i,
+    input logic        [ NumCores-1:0]              resume_i,
+    input logic        [ NumCores-1:0]              run_i,
+    input opk_st_req_t [ NumLanes-1:0]              st_req_i,
+    input logic                                     hold_release_i,
+    input logic                                     hold_discard_i,
+    input logic                                     mismatch_i,
+    input logic                                     class_idle_i,
 
     // ------------------------------------------------------------------------
     // Status and reports
     // ------------------------------------------------------------------------
-    output logic [NumCores-1:0]                  late_r_o,
-    output logic [NumCores-1:0]                  late_b_o,
-    output logic                                 resp_idle_o,
-    output logic                                 settled_o,
-    output logic                                 wr_pending_o,
-    output logic                                 rd_pending_o,
-    output lane_t         [Lanes-1:0]            voted_o,
-    output opk_vote_rpt_t [Lanes-1:0]            ret_rpt_o,
-    output opk_vote_rpt_t [NumBusLanes-1:0]      bus_rpt_o,
-    output logic                                 close_req_o,
-    output logic                                 hold_empty_o,
-    output logic                                 hold_safe_o,
-    output logic                                 hold_code_valid_o,
-    output opk_fault_code_t                      hold_code_o
+    output logic            [   NumCores-1:0] late_r_o,
+    output logic            [   NumCores-1:0] late_b_o,
+    output logic                              resp_idle_o,
+    output logic                              settled_o,
+    output logic                              wr_pending_o,
+    output logic                              rd_pending_o,
+    output lane_t           [      Lanes-1:0] voted_o,
+    output opk_vote_rpt_t   [      Lanes-1:0] ret_rpt_o,
+    output opk_vote_rpt_t   [NumBusLanes-1:0] bus_rpt_o,
+    output logic                              close_req_o,
+    output logic                              hold_empty_o,
+    output logic                              hold_safe_o,
+    output logic                              hold_code_valid_o,
+    output opk_fault_code_t                   hold_code_o
 );
 
   localparam int unsigned OutstandingW = $clog2(Cfg.outstanding + 1);
@@ -353,7 +353,7 @@ module opk_vote_path
   logic  [NumCores-1:0]            charge_lone;
   logic                            align_busy;
   logic                            voter_busy;
-  lane_t [Lanes-1:0]               voted;
+  lane_t [   Lanes-1:0]            voted;
 
   opk_retire_align #(
       .Cfg   (Cfg),
@@ -587,34 +587,34 @@ module opk_vote_path
       .code_o             (hold_code_o)
   );
 
-  assign m_aw_id_o       = m_aw.id;
-  assign m_aw_addr_o     = m_aw.addr;
-  assign m_aw_len_o      = m_aw.len;
-  assign m_aw_size_o     = m_aw.size;
-  assign m_aw_burst_o    = m_aw.burst;
-  assign m_aw_lock_o     = m_aw.lock;
-  assign m_aw_cache_o    = m_aw.cache;
-  assign m_aw_prot_o     = m_aw.prot;
-  assign m_aw_qos_o      = m_aw.qos;
-  assign m_w_data_o      = m_w.data;
-  assign m_w_strb_o      = m_w.strb;
-  assign m_w_last_o      = m_w.last;
-  assign m_ar_id_o       = m_ar.id;
-  assign m_ar_addr_o     = m_ar.addr;
-  assign m_ar_len_o      = m_ar.len;
-  assign m_ar_size_o     = m_ar.size;
-  assign m_ar_burst_o    = m_ar.burst;
-  assign m_ar_lock_o     = m_ar.lock;
-  assign m_ar_cache_o    = m_ar.cache;
-  assign m_ar_prot_o     = m_ar.prot;
-  assign m_ar_qos_o      = m_ar.qos;
+  assign m_aw_id_o    = m_aw.id;
+  assign m_aw_addr_o  = m_aw.addr;
+  assign m_aw_len_o   = m_aw.len;
+  assign m_aw_size_o  = m_aw.size;
+  assign m_aw_burst_o = m_aw.burst;
+  assign m_aw_lock_o  = m_aw.lock;
+  assign m_aw_cache_o = m_aw.cache;
+  assign m_aw_prot_o  = m_aw.prot;
+  assign m_aw_qos_o   = m_aw.qos;
+  assign m_w_data_o   = m_w.data;
+  assign m_w_strb_o   = m_w.strb;
+  assign m_w_last_o   = m_w.last;
+  assign m_ar_id_o    = m_ar.id;
+  assign m_ar_addr_o  = m_ar.addr;
+  assign m_ar_len_o   = m_ar.len;
+  assign m_ar_size_o  = m_ar.size;
+  assign m_ar_burst_o = m_ar.burst;
+  assign m_ar_lock_o  = m_ar.lock;
+  assign m_ar_cache_o = m_ar.cache;
+  assign m_ar_prot_o  = m_ar.prot;
+  assign m_ar_qos_o   = m_ar.qos;
 
   // --------------------------------------------------------------------------
   // Quiet and outstanding status
   // --------------------------------------------------------------------------
 
   // Every slot before a halt boundary decided and no decision in flight
-  assign settled_o = !align_busy && !voter_busy && bus_idle && class_idle_i;
+  assign settled_o    = !align_busy && !voter_busy && bus_idle && class_idle_i;
 
   // The device-read bracket leaves the AR lane out. The held read waits in
   // that lane's output register until the bracket releases it, and every

@@ -63,7 +63,7 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/waivers.vlt`, and a check that every RTL file equals the Verible formatter output with the flags of `rtl/lint/verible.flags` (`make format` writes it back) |
 | `make test` | Unit testbenches and the top-level testbench, both builds, fixed seeds |
 | `make elab` | Yosys `read_slang` of both builds, fails on a latch, logic loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of `rtl/` and the test-plan cover points, from the data that `make test` wrote; exclusions in `dv/coverage/exclusions.tsv` |
