@@ -79,7 +79,24 @@ PNR_UTILIZATION_u_bus_voter.u_w_lane  = 45
 PNR_UTILIZATION_u_bus_voter.u_ar_lane = 45
 PNR_UTILIZATION_u_retire_align        = 45
 
+# The logic left between cut sub-instances is small, but every port of a cut
+# sub-instance becomes a pin of the unit. Its die is therefore sized by the
+# pin count (5,333 and 1,506 pin bits on the small build, about 0.1 um of edge
+# per pin), and the utilization is not set.
+PNR_DIE_u_rollback    = 0 0 140 140
+PNR_CORE_u_rollback   = 2 2 138 138
+PNR_DIE_u_bus_voter   = 0 0 44 44
+PNR_CORE_u_bus_voter  = 2 2 42 42
+
+PNR_DIE  = $(PNR_DIE_$(PNR_UNIT))
+PNR_CORE = $(PNR_CORE_$(PNR_UNIT))
+
+ifneq ($(PNR_DIE),)
+export DIE_AREA               = $(PNR_DIE)
+export CORE_AREA              = $(PNR_CORE)
+else
 export CORE_UTILIZATION       = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),$(PNR_UTILIZATION))
+endif
 export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON = $(or $(PNR_DENSITY_ADDON_$(PNR_UNIT)),$(PNR_DENSITY_ADDON))
