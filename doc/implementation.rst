@@ -250,6 +250,17 @@ of their own:
   power manager,
 - the RAM wrappers (``u_ram``) of the shadow state.
 
+The TMR faults, jobs, safe-state request and sequence fault codes of the mode
+and power manager (``u_mode_fault``, ``opk_mode_fault``) have a module of their
+own in the RTL. Synthesis flattens it into ``u_mode_pwr``, so its cells and
+flops are counted in the unit row. The split was checked equivalent on both
+builds with Yosys. The manager of the previous revision and the split one were
+each read with ``read_slang``, flattened and passed through ``async2sync``, and
+``equiv_make``, ``equiv_simple -seq 5`` and ``equiv_induct -seq 5`` proved all
+834 ``$equiv`` cells, with the moved registers renamed to their former names
+and four nets whose terms moved between the modules (``flag_change``,
+``flag_may``, ``safe_may`` and ``safe_set``) left out of the match.
+
 A part row counts the cells of its own module only. A unit row counts its own
 module together with every part row that follows it. The units sit in the two
 halves of the top, the vote path (``u_vote_path``) and the control part

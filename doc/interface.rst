@@ -1766,7 +1766,9 @@ Unit                   Role in the sequences
                        controllers (``opk_qch_ctrl``, one per core), clock
                        enables, arbitration between sequences, rejoin phases,
                        the sequence fault codes. Issues one command at a time
-                       to the engine.
+                       to the engine. TMR faults, the jobs they raise, the
+                       safe-state request and the fault codes sit in a module
+                       of their own (``opk_mode_fault``).
 ``opk_resync``         The one sequence engine: stop and drain, halt and
                        acknowledge collection with the resume PC compare,
                        checkpoint, reset, invalidate, state copy from the

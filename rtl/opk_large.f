@@ -37,6 +37,7 @@ rtl/opk_vote_run.sv
 rtl/opk_mode_pwr.sv
 rtl/opk_mode_cmd.sv
 rtl/opk_mode_qch.sv
+rtl/opk_mode_fault.sv
 rtl/opk_vote_path.sv
 rtl/opk_control.sv
 rtl/opk_tmr_top.sv

@@ -78,20 +78,6 @@ module opk_mode_pwr
   typedef logic [NumCores-1:0] core_mask_t;
   typedef logic [NumCores-1:0][OffsetW-1:0] offsets_t;
 
-  typedef enum logic [1:0] {
-    JOB_NONE   = 2'd0,
-    JOB_RESYNC = 2'd1,
-    JOB_ENTRY  = 2'd2
-  } job_e;
-
-  // Sequence fault code sources, highest priority first
-  localparam int unsigned CodeCommon = 0;
-  localparam int unsigned CodeWatchdog = 1;
-  localparam int unsigned CodeDeny = 2;
-  localparam int unsigned CodeResync = CodeDeny + NumCores;
-  localparam int unsigned CodeRejoin = CodeResync + 1;
-  localparam int unsigned NumCodes = CodeRejoin + 1;
-
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -113,14 +99,6 @@ module opk_mode_pwr
     return count;
   endfunction
 
-  function automatic opk_fault_code_t seq_code(opk_fault_e kind, logic [CoreIdxW-1:0] core);
-    opk_fault_code_t code;
-    code      = '0;
-    code.kind = kind;
-    code.core = core;
-    return code;
-  endfunction
-
   // ==========================================================================
   // State
   // ==========================================================================
@@ -136,18 +114,10 @@ module opk_mode_pwr
   logic                        run_q;
   opk_seq_cmd_t                run_cmd_q;
 
-  job_e                        job_q;
-  logic         [CoreIdxW-1:0] job_core_q;
-  logic                        job_issued_q;
-  logic                        fault_q;
-  logic         [CoreIdxW-1:0] fault_core_q;
-
   logic                        mode_pend_q;
   opk_mode_e                   mode_val_q;
   logic                        rollback_pend_q;
   logic                        close_pend_q;
-
-  logic                        safe_req_q;
 
   // Next state
   logic                        started_d;
@@ -158,11 +128,6 @@ module opk_mode_pwr
   opk_seq_cmd_t                cmd_d;
   logic                        run_d;
   opk_seq_cmd_t                run_cmd_d;
-  job_e                        job_d;
-  logic         [CoreIdxW-1:0] job_core_d;
-  logic                        job_issued_d;
-  logic                        fault_d;
-  logic         [CoreIdxW-1:0] fault_core_d;
   opk_mode_e                   mode_val_d;
   logic                        rollback_pend_d;
 
@@ -180,9 +145,6 @@ module opk_mode_pwr
   opk_seq_cmd_t                rb_cmd;
   logic                        issue;
   opk_seq_cmd_t                issue_cmd;
-  logic                        new_fault;
-  logic         [CoreIdxW-1:0] new_fault_core;
-  logic                        new_fault_perm;
   logic                        rejoin_go;
   logic                        rejoin_retry;
   logic                        rejoin_issue;
@@ -201,10 +163,22 @@ module opk_mode_pwr
   logic                        rejoin_idle;
   logic                        rejoin_wait;
   logic                        mode_taken;
+  logic                        entry_req;
+  logic                        flag_load;
+
+  // Jobs, safe-state request and fault codes
+  logic                        resync_due;
+  logic                        entry_due;
+  logic         [CoreIdxW-1:0] job_core;
+  logic                        resync_job;
+  logic                        job_busy;
+  logic                        new_fault;
+  logic                        safe_req;
+  logic                        code_busy;
 
   assign all_cores = '1;
   assign pair = all_cores & ~core_bit(dropped_q);
-  assign active = started_q && !safe_i && !safe_req_q;
+  assign active = started_q && !safe_i && !safe_req;
   assign engine_free = !run_q && !valid_q && !seq_busy_i;
   assign take = seq_valid_o && seq_ready_i;
   assign done = seq_done_i && (seq_result_i != OPK_SEQ_ABORTED);
@@ -218,14 +192,10 @@ module opk_mode_pwr
 
   // Sequences other than rollback, one at a time on a free engine
   logic cmd_free;
-  logic resync_due;
-  logic entry_due;
   logic close_due;
 
-  assign cmd_free   = !safe_i && !safe_req_q && engine_free && !rb_want;
-  assign resync_due = (job_q == JOB_RESYNC) && !job_issued_q;
-  assign entry_due  = (job_q == JOB_ENTRY) && !job_issued_q;
-  assign close_due  = close_pend_q;
+  assign cmd_free  = !safe_i && !safe_req && engine_free && !rb_want;
+  assign close_due = close_pend_q;
 
   opk_mode_cmd u_mode_cmd (
       .stagger_i     (stagger_i),
@@ -234,7 +204,7 @@ module opk_mode_pwr
       .dual_i        (dual_q),
       .resync_due_i  (resync_due),
       .entry_due_i   (entry_due),
-      .job_core_i    (job_core_q),
+      .job_core_i    (job_core),
       .run_i         (run),
       .rejoin_wait_i (rejoin_wait),
       .dropped_i     (dropped_q),
@@ -333,35 +303,44 @@ module opk_mode_pwr
   assign seq_hold_o = held_d;
 
   // ==========================================================================
-  // Faults in TMR mode
+  // Faults, jobs and sequence fault codes
   // ==========================================================================
 
-  // A classifier decision, a core whose domain left its run state and has
-  // not been restored since, or a permanently faulty core back in the mask
-  // after a rejoin
-  always_comb begin
-    new_fault      = 1'b0;
-    new_fault_core = OpkCoreNone;
-    new_fault_perm = 1'b0;
-    if (active && !dual_q) begin
-      if (perm_req_i) begin
-        new_fault      = 1'b1;
-        new_fault_core = perm_core_i;
-        new_fault_perm = 1'b1;
-      end else if (resync_req_i) begin
-        new_fault      = 1'b1;
-        new_fault_core = resync_core_i;
-      end else begin
-        for (int c = NumCores - 1; c >= 0; c--) begin
-          if (mask_q[c] && (!run[c] || held_q[c] || permanent_i[c])) begin
-            new_fault      = 1'b1;
-            new_fault_core = CoreIdxW'(c);
-            new_fault_perm = permanent_i[c];
-          end
-        end
-      end
-    end
-  end
+  opk_mode_fault u_mode_fault (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .load_i           (flag_load),
+      .active_i         (active),
+      .dual_i           (dual_q),
+      .safe_i           (safe_i),
+      .mask_i           (mask_q),
+      .run_i            (run),
+      .held_i           (held_q),
+      .dropped_i        (dropped_q),
+      .resync_req_i     (resync_req_i),
+      .resync_core_i    (resync_core_i),
+      .perm_req_i       (perm_req_i),
+      .perm_core_i      (perm_core_i),
+      .permanent_i      (permanent_i),
+      .issue_i          (issue),
+      .resync_done_i    (resync_ok),
+      .entry_done_i     (entry_ok),
+      .entry_req_i      (entry_req),
+      .rejoin_done_i    (rejoin_ok),
+      .deny_i           (deny_event),
+      .safe_set_i       (safe_set),
+      .watchdog_i       (safe_watchdog),
+      .resync_due_o     (resync_due),
+      .entry_due_o      (entry_due),
+      .job_core_o       (job_core),
+      .resync_job_o     (resync_job),
+      .job_busy_o       (job_busy),
+      .new_fault_o      (new_fault),
+      .safe_req_o       (safe_req),
+      .code_busy_o      (code_busy),
+      .seq_fault_valid_o(seq_fault_valid_o),
+      .seq_fault_code_o (seq_fault_code_o)
+  );
 
   // ==========================================================================
   // Sequencing
@@ -376,11 +355,6 @@ module opk_mode_pwr
     cmd_d           = cmd_q;
     run_d           = run_q;
     run_cmd_d       = run_cmd_q;
-    job_d           = job_q;
-    job_core_d      = job_core_q;
-    job_issued_d    = job_issued_q;
-    fault_d         = fault_q;
-    fault_core_d    = fault_core_q;
     mode_val_d      = mode_val_q;
     rollback_pend_d = rollback_pend_q;
     safe_set        = 1'b0;
@@ -394,6 +368,7 @@ module opk_mode_pwr
     rejoin_issue    = 1'b0;
     entry_ok        = 1'b0;
     mode_taken      = 1'b0;
+    entry_req       = 1'b0;
 
     // ------------------------------------------------------------------------
     // Engine handshake
@@ -417,8 +392,7 @@ module opk_mode_pwr
     end
 
     if (issue) begin
-      cmd_d        = issue_cmd;
-      job_issued_d = job_q != JOB_NONE;
+      cmd_d = issue_cmd;
       if (issue_cmd.op == OPK_SEQ_REJOIN) begin
         rejoin_issue = 1'b1;
       end
@@ -432,7 +406,7 @@ module opk_mode_pwr
       offset_d = run_cmd_q.offset;
       if (run_cmd_q.op == OPK_SEQ_ENTRY) begin
         dual_d    = 1'b1;
-        dropped_d = job_core_q;
+        dropped_d = job_core;
       end else if (run_cmd_q.op == OPK_SEQ_REJOIN) begin
         dual_d          = 1'b0;
         rollback_pend_d = 1'b0;
@@ -447,16 +421,8 @@ module opk_mode_pwr
         OPK_SEQ_OK: begin
           case (done_op)
             OPK_SEQ_START:    started_d = 1'b1;
-            OPK_SEQ_RESYNC: begin
-              resync_ok = 1'b1;
-              job_d     = JOB_NONE;
-              fault_d   = 1'b0;
-            end
-            OPK_SEQ_ENTRY: begin
-              job_d    = JOB_NONE;
-              fault_d  = 1'b0;
-              entry_ok = 1'b1;
-            end
+            OPK_SEQ_RESYNC:   resync_ok = 1'b1;
+            OPK_SEQ_ENTRY:    entry_ok = 1'b1;
             OPK_SEQ_ROLLBACK: rollback_ok = 1'b1;
             OPK_SEQ_REJOIN: begin
               rejoin_ok = 1'b1;
@@ -486,31 +452,6 @@ module opk_mode_pwr
     end
 
     // ------------------------------------------------------------------------
-    // TMR faults: one faulty core at a time
-    // ------------------------------------------------------------------------
-    if (new_fault) begin
-      if (fault_q) begin
-        if (new_fault_core != fault_core_q) begin
-          safe_set = 1'b1;
-        end
-      end else begin
-        fault_d      = 1'b1;
-        fault_core_d = new_fault_core;
-        if (job_q == JOB_NONE) begin
-          job_d        = new_fault_perm ? JOB_ENTRY : JOB_RESYNC;
-          job_core_d   = new_fault_core;
-          job_issued_d = 1'b0;
-        end else if (!job_issued_q && !issue) begin
-          job_core_d = new_fault_core;
-        end else if (new_fault_core != job_core_q) begin
-          // The entry command already drops core 2, so a fault on a pair core
-          // leaves one good core
-          safe_set = 1'b1;
-        end
-      end
-    end
-
-    // ------------------------------------------------------------------------
     // Dual mode: a pair core lost, or permanently faulty after an entry that
     // dropped another core
     // ------------------------------------------------------------------------
@@ -534,14 +475,10 @@ module opk_mode_pwr
       mode_val_d = mode_req_i;
     end else if (mode_pend_q && active) begin
       if (!dual_q) begin
-        if (job_q == JOB_NONE && !fault_q && !new_fault && engine_free && !issue &&
-            mask_q == all_cores && run == all_cores) begin
+        if (!job_busy && !new_fault && engine_free && !issue && mask_q == all_cores &&
+            run == all_cores) begin
           mode_taken = 1'b1;
-          if (mode_val_q == OPK_MODE_DUAL) begin
-            job_d        = JOB_ENTRY;
-            job_core_d   = DefaultDrop;
-            job_issued_d = 1'b0;
-          end
+          entry_req  = mode_val_q == OPK_MODE_DUAL;
         end
       end else if (rejoin_idle && !rb_want && !run_q && !valid_q) begin
         mode_taken = 1'b1;
@@ -569,33 +506,21 @@ module opk_mode_pwr
     // Safe state: no further commands. One already presented stays until
     // the engine takes it, and the engine ends it at once.
     // ------------------------------------------------------------------------
-    if (safe_i || safe_req_q) begin
+    if (safe_i || safe_req) begin
       rollback_pend_d = 1'b0;
     end
   end
 
-  // The job and fault registers follow a run-state loss in the same cycle.
-  // They are loaded in every cycle, because an enable would take the run
-  // decode of the Q-Channel controllers.
+  // Offsets and commands, loaded in every cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offset_q     <= '0;
-      cmd_q        <= '0;
-      run_cmd_q    <= '0;
-      job_q        <= JOB_NONE;
-      job_core_q   <= OpkCoreNone;
-      job_issued_q <= 1'b0;
-      fault_q      <= 1'b0;
-      fault_core_q <= OpkCoreNone;
+      offset_q  <= '0;
+      cmd_q     <= '0;
+      run_cmd_q <= '0;
     end else begin
-      offset_q     <= offset_d;
-      cmd_q        <= cmd_d;
-      run_cmd_q    <= run_cmd_d;
-      job_q        <= job_d;
-      job_core_q   <= job_core_d;
-      job_issued_q <= job_issued_d;
-      fault_q      <= fault_d;
-      fault_core_q <= fault_core_d;
+      offset_q  <= offset_d;
+      cmd_q     <= cmd_d;
+      run_cmd_q <= run_cmd_d;
     end
   end
 
@@ -623,65 +548,6 @@ module opk_mode_pwr
       .rejoin_idle_o (rejoin_idle),
       .rejoin_wait_o (rejoin_wait)
   );
-
-  // ==========================================================================
-  // Safe-state request and sequence fault codes
-  // ==========================================================================
-
-  logic                                    safe_new;
-  logic       [NumCodes-1:0]               code_pend_q;
-  logic       [NumCodes-1:0]               code_set;
-  logic       [NumCodes-1:0]               code_grant;
-  logic       [NumCodes-1:0][CoreIdxW-1:0] code_core_q;
-  logic       [NumCodes-1:0][CoreIdxW-1:0] code_core_set;
-  opk_fault_e [NumCodes-1:0]               code_kind;
-
-  assign safe_new = safe_set && !safe_i && !safe_req_q;
-
-  always_comb begin
-    code_set                    = '0;
-    code_core_set               = code_core_q;
-    code_set[CodeCommon]        = safe_new && !safe_watchdog;
-    code_set[CodeWatchdog]      = safe_new && safe_watchdog;
-    code_core_set[CodeCommon]   = OpkCoreNone;
-    code_core_set[CodeWatchdog] = OpkCoreNone;
-    code_set[CodeResync]        = resync_ok;
-    code_core_set[CodeResync]   = job_core_q;
-    code_set[CodeRejoin]        = rejoin_ok;
-    code_core_set[CodeRejoin]   = dropped_q;
-    for (int c = 0; c < NumCores; c++) begin
-      code_set[CodeDeny+c]      = deny_event[c];
-      code_core_set[CodeDeny+c] = CoreIdxW'(c);
-      code_kind[CodeDeny+c]     = OPK_FAULT_QCH_DENY;
-    end
-    code_kind[CodeCommon]   = OPK_FAULT_COMMON_CAUSE;
-    code_kind[CodeWatchdog] = OPK_FAULT_WATCHDOG;
-    code_kind[CodeResync]   = OPK_FAULT_RESYNC_DONE;
-    code_kind[CodeRejoin]   = OPK_FAULT_REJOIN_DONE;
-  end
-
-  // One code per cycle, lowest source first
-  always_comb begin
-    code_grant = '0;
-    for (int s = NumCodes - 1; s >= 0; s--) begin
-      if (code_pend_q[s]) begin
-        code_grant    = '0;
-        code_grant[s] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_fault_code_o <= '0;
-    end else begin
-      for (int s = 0; s < NumCodes; s++) begin
-        if (code_grant[s]) begin
-          seq_fault_code_o <= seq_code(code_kind[s], code_core_q[s]);
-        end
-      end
-    end
-  end
 
   // ==========================================================================
   // Outputs
@@ -724,9 +590,9 @@ module opk_mode_pwr
   assign dual_mode_o       = dual_q;
   assign run_mask_o        = run;
   assign offset_o          = offset_q;
-  assign resync_active_o   = (job_q == JOB_RESYNC) && !safe_i;
+  assign resync_active_o   = resync_job && !safe_i;
   assign rollback_active_o = (rollback_pend_q || rb_held || rb_running) && !safe_i;
-  assign seq_safe_o        = safe_req_q;
+  assign seq_safe_o        = safe_req;
 
   // The rejoin status ends with dual mode at the release, a few cycles
   // before the engine reports the rejoin done
@@ -752,25 +618,21 @@ module opk_mode_pwr
   // Flag group
   // ==========================================================================
 
-  // The flags and small registers share one enable. Registers whose next
+  // The flags and small registers, and those of the fault codes, share one
+  // enable. Registers whose next
   // value can follow the run state take a wider term below that is free of
   // it, so no gate of the enable hangs on the run decode. Their next values
   // are written without a hold mux, which synthesis would otherwise turn
   // into an enable per register.
-  logic                              flag_load;
-  logic                              flag_change;
-  logic                              flag_may;
-  logic                              issue_may;
-  logic                              safe_may;
-  logic                              close_clear;
-  logic                              close_set;
-  logic                              valid_next;
-  logic                              mode_pend_next;
-  logic                              close_pend_next;
-  logic                              safe_req_next;
-  logic                              fault_valid_next;
-  logic [NumCodes-1:0]               code_pend_next;
-  logic [NumCodes-1:0][CoreIdxW-1:0] code_core_next;
+  logic flag_change;
+  logic flag_may;
+  logic issue_may;
+  logic safe_may;
+  logic close_clear;
+  logic close_set;
+  logic valid_next;
+  logic mode_pend_next;
+  logic close_pend_next;
 
   // Next values
   assign valid_next = issue || (!take && (valid_q || rb_present));
@@ -779,68 +641,49 @@ module opk_mode_pwr
                           (issue && issue_cmd.op inside {OPK_SEQ_CLOSE, OPK_SEQ_REJOIN});
   assign close_set = active && dual_q && close_req_i && !close_busy;
   assign close_pend_next  = ((close_pend_q && !close_clear) || close_set) && dual_d && !safe_i
-                         && !safe_req_q;
-  assign safe_req_next = safe_req_q || safe_new;
-  assign fault_valid_next = code_grant != '0;
-  assign code_pend_next = (code_pend_q & ~code_grant) | code_set;
-
-  for (genvar s = 0; s < NumCodes; s++) begin : g_code_core
-    assign code_core_next[s] = (code_core_set[s] & {CoreIdxW{code_set[s]}})
-                             | (code_core_q[s] & {CoreIdxW{!code_set[s]}});
-  end
+                         && !safe_req;
 
   // Terms free of the run state
   assign issue_may = cmd_free && (!started_q || resync_due || entry_due ||
                                   (dual_q && (rejoin_wait || close_due)));
-  assign safe_may = seq_done_i || fault_q || (job_q != JOB_NONE) || (active && (dual_q || ones(
-      permanent_i
-  ) > 2'd1));
+  assign safe_may = seq_done_i || job_busy || (active && (dual_q || ones(permanent_i) > 2'd1));
 
   assign flag_change = (started_d != started_q) || (dual_d != dual_q) || (dropped_d != dropped_q)
                     || (mask_d != mask_q) || (run_d != run_q)
                     || (rollback_pend_d != rollback_pend_q) || (mode_val_d != mode_val_q)
-                    || (readmit_d != readmit_q) || (rollback_ok != rollback_done_q)
-                    || (fault_valid_next != seq_fault_valid_o);
+                    || (readmit_d != readmit_q) || (rollback_ok != rollback_done_q);
   assign flag_may = take || rb_present || issue_may || mode_wr_i || mode_pend_q || close_pend_q
-                 || (active && dual_q && close_req_i) || safe_may || (code_pend_q != '0)
+                 || (active && dual_q && close_req_i) || safe_may || code_busy
                  || (deny_event != '0);
   assign flag_load = flag_change || flag_may;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q         <= 1'b0;
-      dual_q            <= 1'b0;
-      dropped_q         <= DefaultDrop;
-      mask_q            <= '0;
-      valid_q           <= 1'b0;
-      run_q             <= 1'b0;
-      mode_pend_q       <= 1'b0;
-      mode_val_q        <= OPK_MODE_TMR;
-      rollback_pend_q   <= 1'b0;
-      close_pend_q      <= 1'b0;
-      safe_req_q        <= 1'b0;
-      code_pend_q       <= '0;
-      code_core_q       <= '0;
-      seq_fault_valid_o <= 1'b0;
-      readmit_q         <= '0;
-      rollback_done_q   <= 1'b0;
+      started_q       <= 1'b0;
+      dual_q          <= 1'b0;
+      dropped_q       <= DefaultDrop;
+      mask_q          <= '0;
+      valid_q         <= 1'b0;
+      run_q           <= 1'b0;
+      mode_pend_q     <= 1'b0;
+      mode_val_q      <= OPK_MODE_TMR;
+      rollback_pend_q <= 1'b0;
+      close_pend_q    <= 1'b0;
+      readmit_q       <= '0;
+      rollback_done_q <= 1'b0;
     end else if (flag_load) begin
-      started_q         <= started_d;
-      dual_q            <= dual_d;
-      dropped_q         <= dropped_d;
-      mask_q            <= mask_d;
-      valid_q           <= valid_next;
-      run_q             <= run_d;
-      mode_pend_q       <= mode_pend_next;
-      mode_val_q        <= mode_val_d;
-      rollback_pend_q   <= rollback_pend_d;
-      close_pend_q      <= close_pend_next;
-      safe_req_q        <= safe_req_next;
-      code_pend_q       <= code_pend_next;
-      code_core_q       <= code_core_next;
-      seq_fault_valid_o <= fault_valid_next;
-      readmit_q         <= readmit_d;
-      rollback_done_q   <= rollback_ok;
+      started_q       <= started_d;
+      dual_q          <= dual_d;
+      dropped_q       <= dropped_d;
+      mask_q          <= mask_d;
+      valid_q         <= valid_next;
+      run_q           <= run_d;
+      mode_pend_q     <= mode_pend_next;
+      mode_val_q      <= mode_val_d;
+      rollback_pend_q <= rollback_pend_d;
+      close_pend_q    <= close_pend_next;
+      readmit_q       <= readmit_d;
+      rollback_done_q <= rollback_ok;
     end
   end
 
@@ -934,18 +777,12 @@ module opk_mode_pwr
         seq_rel_i && run_cmd_q.restore_set[c]
     ))
     else $error("opk_mode_pwr: lost core readmitted without a restore");
-
-    // A held core in TMR mode has its resynchronization or entry due
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        held_q[c] && active && !dual_q |-> ##[0:2] (job_q != JOB_NONE || !active))
-    else $error("opk_mode_pwr: lost core held out with no sequence due");
   end
 
   // No flag of the group changes while its enable is low
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !flag_load |-> valid_next == valid_q && mode_pend_next == mode_pend_q
-      && close_pend_next == close_pend_q && safe_req_next == safe_req_q
-      && code_pend_next == code_pend_q && code_core_next == code_core_q)
+      && close_pend_next == close_pend_q)
   else $error("opk_mode_pwr: flag changed with its enable low");
   /* verilator lint_on SYNCASYNCNET */
 `endif

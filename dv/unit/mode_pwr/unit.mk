@@ -7,7 +7,8 @@ BUILD ?= build
 MODE_PWR_DIR  := dv/unit/mode_pwr
 MODE_PWR_OUT  := $(BUILD)/unit_mode_pwr
 MODE_PWR_SRC  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_qch_ctrl.sv $(RTL_DIR)/opk_mode_cmd.sv \
-                 $(RTL_DIR)/opk_mode_qch.sv $(RTL_DIR)/opk_vote_run.sv $(RTL_DIR)/opk_mode_pwr.sv \
+                 $(RTL_DIR)/opk_mode_qch.sv $(RTL_DIR)/opk_mode_fault.sv $(RTL_DIR)/opk_vote_run.sv \
+                 $(RTL_DIR)/opk_mode_pwr.sv \
                  $(MODE_PWR_DIR)/tb_mode_pwr.sv
 MODE_PWR_SEED ?= 1
 
