@@ -355,8 +355,33 @@ package opk_pkg;
     OPK_SEQ_ABORTED = 2'd3   // preempted by a rollback or stopped by the safe state
   } opk_seq_result_e;
 
+  // --------------------------------------------------------------------------
+  // Sequence watchdogs
+  // --------------------------------------------------------------------------
+
+  // Bounds from the fault at the core ports to the end of the sequence there
   localparam int unsigned ResyncWatchdog = 3000;
   localparam int unsigned RollbackWatchdog = 400;
+
+  // Worst-case cycles from the fault to the take of the command. In TMR mode
+  // this is a response that one core does not take, in dual mode two
+  // differing copies or a lone copy.
+  localparam int unsigned ResyncLead = MaxStagger + 14;
+  localparam int unsigned RollbackLead = 6;
+
+  // Cycles from the result of an expired command to the end at the ports.
+  // The safe state follows the result by 2 cycles, and a release in the last
+  // cycle before the expiry frees the reset of its lagging core 2S + 1 (TMR)
+  // or S + 1 (pair) cycles after the result would have come.
+  localparam int unsigned SafeTail = 2;
+  localparam int unsigned ResyncTail = 2 * MaxStagger + 1;
+  localparam int unsigned RollbackTail = MaxStagger + 1;
+
+  // Engine counts from the take. Entry and rejoin count the resynchronization
+  // bound from the take.
+  localparam int unsigned ResyncCount = ResyncWatchdog - ResyncLead - ResyncTail;
+  localparam int unsigned RollbackCount = RollbackWatchdog - RollbackLead - RollbackTail;
+  localparam int unsigned EntryCount = ResyncWatchdog;
   localparam int unsigned SeqWatchdogW = 12;
 
   // Q-Channel controller states (AMBA Low Power Interface)

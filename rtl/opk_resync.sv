@@ -155,11 +155,13 @@ module opk_resync
     return StRelWait;
   endfunction
 
+  // Cycles from the take to the result of an expired command
   function automatic logic [SeqWatchdogW-1:0] watchdog_of(opk_seq_op_e op);
     case (op)
-      OPK_SEQ_RESYNC, OPK_SEQ_ENTRY, OPK_SEQ_REJOIN: return SeqWatchdogW'(ResyncWatchdog);
-      OPK_SEQ_ROLLBACK:                              return SeqWatchdogW'(RollbackWatchdog);
-      default:                                       return '0;
+      OPK_SEQ_RESYNC:                return SeqWatchdogW'(ResyncCount);
+      OPK_SEQ_ENTRY, OPK_SEQ_REJOIN: return SeqWatchdogW'(EntryCount);
+      OPK_SEQ_ROLLBACK:              return SeqWatchdogW'(RollbackCount);
+      default:                       return '0;
     endcase
   endfunction
 
@@ -373,12 +375,14 @@ module opk_resync
   logic [   AckCountW-1:0] ack_count_d;
   logic                    wd_on_q;
   logic                    wd_on_d;
+  logic                    wd_count;
   logic [SeqWatchdogW-1:0] wd_q;
+  logic                    wd_end_q;
 
   // The reset hold counts on through the copy
   assign enter = take || ((state_d != state_q) && !((state_q == StReset) && (state_d == StCopy)));
   assign all_acked = ((cmd_q.wait_set & ~core_halted_i) == '0);
-  assign expire = wd_on_q && (wd_q == SeqWatchdogW'(1)) && !idle;
+  assign expire = wd_on_q && wd_end_q && !idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,18 +398,22 @@ module opk_resync
   assign ack_count_d = ack_clear ? '0
                                  : ack_count_q + AckCountW'(ack_count_q != AckCountW'(AckSettle));
 
-  // The watchdog finishes a command exactly its limit after the take
-  assign wd_on_d = take ? (!safe_i && (watchdog_of(
-      seq_cmd_i.op
-  ) != '0)) : (wd_on_q && !finish && !rel_start);
+  // The watchdog finishes a command exactly its count after the take
+  assign wd_count = wd_on_q && !finish && !rel_start;
+  assign wd_on_d = take ? (!safe_i && (watchdog_of(seq_cmd_i.op) != '0)) : wd_count;
 
+  // The last count is flagged one cycle ahead, so the expiry, which fans out
+  // into the step logic, takes no compare of the count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wd_q <= '0;
+      wd_q     <= '0;
+      wd_end_q <= 1'b0;
     end else if (take) begin
-      wd_q <= watchdog_of(seq_cmd_i.op) - 1'b1;
-    end else if (!finish && !rel_start && wd_on_q) begin
-      wd_q <= wd_q - 1'b1;
+      wd_q     <= watchdog_of(seq_cmd_i.op) - 1'b1;
+      wd_end_q <= 1'b0;
+    end else if (wd_count) begin
+      wd_q     <= wd_q - 1'b1;
+      wd_end_q <= (wd_q == SeqWatchdogW'(2));
     end
   end
 
@@ -691,8 +699,12 @@ module opk_resync
   initial begin
     assert (ResetHold >= CopyLatency)
     else $fatal(1, "opk_resync: copy would start before the reset is sent");
-    assert (ResyncWatchdog < (2 ** SeqWatchdogW))
+    assert ((EntryCount < (2 ** SeqWatchdogW)) && (ResyncCount < (2 ** SeqWatchdogW)))
     else $fatal(1, "opk_resync: watchdog counter too narrow");
+    assert ((ResyncCount > 2) && (RollbackCount > 2))
+    else $fatal(1, "opk_resync: watchdog count too short for its end flag");
+    assert ((ResyncTail >= SafeTail) && (RollbackTail >= SafeTail))
+    else $fatal(1, "opk_resync: watchdog tail shorter than the safe-state path");
   end
 
   // Cycles since each core's reset was sent, saturating at the hold time
@@ -762,6 +774,59 @@ module opk_resync
 
   a_stop_in_safe :
   assert property (@(posedge clk_i) disable iff (!rst_ni) safe_i |-> stop_aw_o && stop_ar_o);
+
+  // Cycles since the last take, saturating
+  logic [SeqWatchdogW-1:0] taken_cycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_cycles <= '0;
+    end else if (take) begin
+      taken_cycles <= SeqWatchdogW'(1);
+    end else if (taken_cycles != '1) begin
+      taken_cycles <= taken_cycles + 1'b1;
+    end
+  end
+
+  a_watchdog_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(wd_on_q) |-> $past(take));
+
+  a_watchdog_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && !safe_i && (watchdog_of(
+      seq_cmd_i.op
+  ) != '0) |=> wd_on_q && (wd_q == watchdog_of(
+      cmd_q.op
+  ) - 1'b1));
+
+  // Outside a take the count only steps down by one
+  a_watchdog_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wd_on_q && !$past(
+      take
+  ) |-> $past(
+      wd_on_q
+  ) && (wd_q == $past(
+      wd_q
+  ) - 1'b1));
+
+  a_watchdog_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wd_on_q |-> wd_q != '0);
+
+  a_watchdog_end_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wd_end_q == (wd_q == SeqWatchdogW'(1)));
+
+  // The expiry follows the take by the count of its command, whatever the
+  // steps did in between
+  a_watchdog_expiry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) expire == (wd_on_q && !idle
+      && (taken_cycles == watchdog_of(
+      cmd_q.op
+  ) - 1'b1)));
+
+  a_timeout_from_watchdog :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_done_o && (seq_result_o == OPK_SEQ_TIMEOUT) |-> $past(
+      expire
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

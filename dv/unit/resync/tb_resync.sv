@@ -516,10 +516,13 @@ module tb_resync
   // Observation, checks and model update of one cycle
   // ==========================================================================
 
+  // Counts from the take: the bounds at the ports less the lead of the fault
+  // and the tail after the expiry, at S = 3
   function automatic int limit_of(input opk_seq_op_e op);
     case (op)
-      OPK_SEQ_RESYNC, OPK_SEQ_ENTRY, OPK_SEQ_REJOIN: return 3000;
-      OPK_SEQ_ROLLBACK: return 400;
+      OPK_SEQ_RESYNC: return 3000 - 17 - 7;
+      OPK_SEQ_ENTRY, OPK_SEQ_REJOIN: return 3000;
+      OPK_SEQ_ROLLBACK: return 400 - 6 - 4;
       default: return Never;
     endcase
   endfunction
