@@ -778,11 +778,63 @@ A transient fault of core m in TMR mode starts the following sequence.
 5. All three are released with offsets 0, S and 2S, and core m rejoins the vote
    mask. RESYNC_DONE is reported.
 
-A watchdog requests the safe state (WATCHDOG) 3,000 cycles after the fault if
-the three cores are not voting again. A fault in a voting core during the
-sequence is a second fault and requests the safe state. A further fault on core
-m is ignored. Differing resume PCs of the two voting cores request the safe
-state.
+A fault in a voting core during the sequence is a second fault and requests
+the safe state. A further fault on core m is ignored. Differing resume PCs of
+the two voting cores request the safe state.
+
+A resynchronization ends no later than 3,000 cycles after the fault, either
+with the reset of its last core released (``core_rst_no`` of the core with
+offset 2S) or with ``safe_state_o`` asserted and a WATCHDOG code. The fault is
+taken at the core ports as follows:
+
+* a wrong retire record or AXI beat, in the cycle in which core m transfers it,
+* a missing retire record, beat or response take, in the cycle in which the
+  second of the other two voting cores transfers or takes it,
+* a lone copy (LONE), HANG_TIME cycles after its transfer,
+* a core ahead by the slot depth (AHEAD), in the cycle of the transfer that
+  puts it ahead.
+
+A lone copy is a fault only once it has outlasted the hang time, so its bound
+starts at the end of the hang time. This holds for every HANG_TIME value, and
+the register is not limited for the sake of the bound.
+
+The watchdog of the sequence engine counts from the take of the command
+(section 16.2). Its count is the bound less the latest take after the fault
+and less the time from the expiry to the end at the ports. The following table
+gives these parts for S = 3, the worst case.
+
+==============================================================  ======
+Part                                                            Cycles
+==============================================================  ======
+Missing response take to the late pulse at the classifier       13
+(S + 10, section 5.3)
+Late pulse to the classifier's resynchronization request        2
+Request to the take, through the manager's job register and     2
+its command register
+Fault to take (``ResyncLead``)                                  17
+Take to the TIMEOUT result of the engine                        2,976
+Result to the reset release of the core with offset 2S, for a   7
+release in the last cycle before the expiry (2S + 1)
+Bound                                                           3,000
+==============================================================  ======
+
+The safe state follows the TIMEOUT result by 2 cycles, so it is asserted no
+later than 2,995 cycles after the fault. The other faults reach the take
+sooner, as the following list gives for S = 3:
+
+* a wrong copy of the leading core, 14 cycles (2S + 8), because its slot is
+  decided only when the copy of the core with offset 2S arrives,
+* a missing retire record or beat, 15 cycles, because the slot closes at its
+  window end 9 cycles after the second copy and is reported 2 cycles later,
+* a lone copy, 8 cycles after the end of its hang time,
+* an AHEAD charge, 7 cycles.
+
+Two waits are outside the bound. A bus slot is decided only while the voted
+master can take it (section 5.2), so a slot that waits for the chip's ready or
+for the outstanding limit is charged that much later. A bus lane also delays an
+AHEAD charge by one cycle for each close of that lane before the charge is
+taken (section 5.5). A resynchronization after a run-state loss (section 10.1)
+has no voter fault, and its safe state is asserted 2,978 cycles after the take.
 
 9. Dual mode and rollback
 =========================
@@ -816,7 +868,9 @@ that of the resynchronization watchdog rather than the 400 cycles of the
 rollback watchdog, because a device-read bracket can drain 32 released writes
 to one word before its read, each after the response of the one before, which
 takes about 1,400 cycles at a chip latency of 40 cycles. The watchdog does not
-count from a mismatch to the discard or in the safe state.
+count from a mismatch to the discard or in the safe state. It guards the close
+alone, and its 3,000 cycles are counted from the halt, not from a fault, so
+``safe_state_o`` is asserted 3,001 cycles after the halt was sent.
 
 The high-water mark leaves room for every store that can still need an entry
 after the mark is reached in cycle t. The close request follows at t + 1, the
@@ -898,8 +952,54 @@ CSRs, counters and PC are written from the verified copy. The shadow flags are
 flipped back when the rollback starts and again at the release, because retire
 records of the discarded epoch that arrive during the drain must not reach the
 next verified copy. Both cores are then released. Released entries keep
-draining, because they belong to verified epochs. ROLLBACK is reported. A
-watchdog started at the mismatch requests the safe state at 400 cycles.
+draining, because they belong to verified epochs. ROLLBACK is reported.
+
+A rollback ends no later than 400 cycles after the mismatch, either with the
+resets of both cores released (``core_rst_no``) or with ``safe_state_o``
+asserted and a WATCHDOG code. The mismatch is taken at the core ports as
+follows:
+
+* two differing copies, in the cycle in which the second of them is
+  transferred,
+* a lone copy, HANG_TIME cycles after its transfer, as in section 8,
+* a core ahead by the slot depth, in the cycle of the transfer that puts it
+  ahead,
+* differing resume PCs or privileges at a close, in the cycle of the later
+  halt acknowledge.
+
+The engine counts the rollback watchdog from its take of the command. The
+latest take follows a resume PC difference at a close whose core transfers its
+last retire record in the cycle of its acknowledge, because the close then
+waits for that record's report before it compares the PCs. The following table
+gives the parts of the bound for S = 3, the worst case.
+
+==============================================================  ======
+Part                                                            Cycles
+==============================================================  ======
+Later acknowledge to the settled condition (slot of the last    5
+record decided 1 cycle, closed 2 cycles and reported 4 cycles
+after the record, classifier idle 1 cycle later)
+Settled condition to the PC_DIFF result of the close            1
+Result to the take through the manager's rollback register      1
+Mismatch to take (``RollbackLead``)                             7
+Take to the TIMEOUT result of the engine                        389
+Result to the reset release of the core with offset S, for a    4
+release in the last cycle before the expiry (S + 1)
+Bound                                                           400
+==============================================================  ======
+
+The safe state follows the TIMEOUT result by 2 cycles, so it is asserted no
+later than 398 cycles after the mismatch. The other mismatches reach the take
+sooner. Two differing copies take 6 cycles (report 4 cycles after the second
+copy, rollback request 2 cycles later, taken at once), a lone copy 6 cycles
+after the end of its hang time and an AHEAD charge 5 cycles. A close or rejoin
+in its halt step is preempted at once, and a rejoin past its checkpoint drops
+the request (section 10.1). A close or entry that settles after its release
+frees the engine 9 cycles after the release starts. The first records of the
+resumed pair can raise a rollback request S + 8 cycles after that start, so at
+S = 0 the request waits one cycle. The lead is then 7 cycles and the tail 2, and
+the bound holds. The waits of section 8 for the voted master and for closes ahead of an AHEAD
+charge are outside the bound here too.
 
 10. Modes and power
 ===================
@@ -1843,11 +1943,28 @@ The engine pulses ``seq_done`` with the result. ``OPK_SEQ_START`` is a command
 with only a release set. A rollback command is taken while a close or a
 rejoin is in its halt step before its checkpoint, and the preempted command
 ends with ``OPK_SEQ_ABORTED``; its halts stay open and late acknowledges are
-dropped. The watchdog counts from the cycle the command is taken: 3,000
-cycles for resynchronization, entry and rejoin, 400 for rollback, none for
-start and close. The safe state ends any command with ``OPK_SEQ_ABORTED``,
-sends halt to every running core once and keeps the AW and AR leading readies
-low.
+dropped. The safe state ends any command with ``OPK_SEQ_ABORTED``, sends halt
+to every running core once and keeps the AW and AR leading readies low.
+
+The watchdog counts from the cycle in which the command is taken. A command
+that has not started its release (``rel``) when the count runs out ends with
+``OPK_SEQ_TIMEOUT``, and ``seq_done`` rises exactly the count after the take.
+The counts are listed in the following table.
+
+=========================  =======  ==============================================
+Command                    Count    Origin
+=========================  =======  ==============================================
+Resynchronization          2,976    3,000 less the lead of 17 and the tail of 7
+                                    (section 8)
+Rollback                   389      400 less the lead of 7 and the tail of 4
+                                    (section 9.4)
+Entry, rejoin              3,000    Counted from the take
+Start, close               None
+=========================  =======  ==============================================
+
+The manager turns the TIMEOUT result into the safe state, which is asserted at
+``safe_state_o`` 2 cycles after ``seq_done``. An entry or rejoin that expires
+therefore asserts it 3,002 cycles after the take.
 
 16.3 Ports of the sequence engine (``opk_resync``)
 --------------------------------------------------

@@ -364,10 +364,11 @@ package opk_pkg;
   localparam int unsigned RollbackWatchdog = 400;
 
   // Worst-case cycles from the fault to the take of the command. In TMR mode
-  // this is a response that one core does not take, in dual mode two
-  // differing copies or a lone copy.
+  // this is a response that one core does not take. In dual mode it is a
+  // resume PC difference at a close whose last record comes with the halt
+  // acknowledge.
   localparam int unsigned ResyncLead = MaxStagger + 14;
-  localparam int unsigned RollbackLead = 6;
+  localparam int unsigned RollbackLead = 7;
 
   // Cycles from the result of an expired command to the end at the ports.
   // The safe state follows the result by 2 cycles, and a release in the last

@@ -522,7 +522,7 @@ module tb_resync
     case (op)
       OPK_SEQ_RESYNC: return 3000 - 17 - 7;
       OPK_SEQ_ENTRY, OPK_SEQ_REJOIN: return 3000;
-      OPK_SEQ_ROLLBACK: return 400 - 6 - 4;
+      OPK_SEQ_ROLLBACK: return 400 - 7 - 4;
       default: return Never;
     endcase
   endfunction
