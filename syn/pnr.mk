@@ -105,7 +105,7 @@ IVERILOG      ?= iverilog
 VVP           ?= vvp
 GATE_BUILDS   ?= large small
 GATE_TEST     ?= +test=fault_free +seed=1
-GATE_DIR      := $(BUILD)/gate
+GATE_DIR      ?= $(BUILD)/gate
 
 GATE_CELLS    := $(GATE_DIR)/cells.v syn/power_cells.v
 

@@ -26,110 +26,22 @@ read_sdc $::env(SYNTH_SDC)
 # Activity
 # ----------------------------------------------------------------------------
 
-# One line per driver pin from syn/power_activity.py: source, instance,
-# pin, transitions per cycle and duty. Instances are matched by their full
-# name, because the flattened names hold dots and brackets that a get_cells
-# pattern would take apart.
-set cycle_time     [sta::clock_min_period [sta::cmd_mode_name]]
-set activity       [dict create]
-set ports          {}
-set state_cells    {}
-set expected_flops -1
-set stream [open $out_dir/${window}_activity.tsv]
-foreach line [split [read $stream] \n] {
-  if {$line eq ""} {
-    continue
-  }
-  if {[regexp {^# flops (\d+) } $line -> count]} {
-    set expected_flops $count
-    continue
-  }
-  if {[regexp {^# state (.*)$} $line -> names]} {
-    set state_cells $names
-    continue
-  }
-  if {[string index $line 0] eq "#"} {
-    continue
-  }
-  set fields [split $line \t]
-  if {[llength $fields] != 5} {
-    error "unparsed activity line: $line"
-  }
-  lassign $fields source inst pin rate duty
-  if {$source eq "port"} {
-    lappend ports $pin $rate $duty
-  } else {
-    dict lappend activity $inst [list $source $pin $rate $duty]
-  }
-}
-close $stream
-if {$expected_flops < 0 || [llength $state_cells] == 0} {
-  error "activity file without flop count or state cells"
-}
+# The replay dumps the pins of every cell instance, so each leaf pin takes the
+# activity of its own dump bit. Clock pins fed straight from clk_i keep the
+# activity of the SDC clock.
+read_vcd -scope $::env(POWER_SCOPE) $::env(POWER_VCD)
+set cycle_time [sta::clock_min_period [sta::cmd_mode_name]]
 
-proc annotate {pin rate duty} {
-  sta::set_power_pin_activity $pin [expr {$rate / $::cycle_time}] $duty
-}
-
-set set_count [dict create flop 0 net 0 gate 0 port 0]
-foreach {name rate duty} $ports {
-  set port [get_ports -quiet $name]
-  if {[llength $port] != 1} {
-    error "no port $name"
-  }
-  annotate [sta::get_port_pin $port] $rate $duty
-  dict incr set_count port
-}
-
-# Flop outputs are counted from the netlist as OpenSTA holds it
-set leaves    {}
-set flop_pins 0
-set flop_set  0
-set gates     {}
+set leaves {}
+set gates  {}
 foreach inst [get_cells -hierarchical *] {
   if {[get_property $inst is_hierarchical]} {
     continue
   }
   lappend leaves $inst
-  set ref [get_property $inst ref_name]
-  if {[string match ICG* $ref]} {
+  if {[string match ICG* [get_property $inst ref_name]]} {
     lappend gates $inst
   }
-  set state [expr {[lsearch -exact $state_cells $ref] >= 0}]
-  if {$state} {
-    incr flop_pins [llength [get_pins -of_objects $inst -filter "direction == output"]]
-  }
-  set name [get_full_name $inst]
-  if {![dict exists $activity $name]} {
-    continue
-  }
-  foreach entry [dict get $activity $name] {
-    lassign $entry source port rate duty
-    set pin [$inst find_pin $port]
-    if {$pin eq "NULL" || $pin eq ""} {
-      error "no pin $port on $name"
-    }
-    annotate $pin $rate $duty
-    dict incr set_count $source
-    if {$state} {
-      incr flop_set
-    }
-  }
-  dict unset activity $name
-}
-if {[dict size $activity] > 0} {
-  error "[dict size $activity] instances of the activity file not in the netlist,\
-    for example [lindex [dict keys $activity] 0]"
-}
-if {$flop_pins != $expected_flops} {
-  error "netlist has $flop_pins flop outputs, the activity file $expected_flops"
-}
-set flop_share [expr {100.0 * $flop_set / $flop_pins}]
-puts [format "annotation %-7s flop %d net %d gate enable %d port %d, flop outputs %d of %d (%.2f %%)" \
-  $window [dict get $set_count flop] [dict get $set_count net] [dict get $set_count gate] \
-  [dict get $set_count port] $flop_set $flop_pins $flop_share]
-if {$flop_share < $::env(POWER_ANNOTATION_MIN)} {
-  error "flop outputs annotated from the RTL dump below $::env(POWER_ANNOTATION_MIN) %"
 }
 
 # ----------------------------------------------------------------------------
@@ -167,12 +79,17 @@ foreach unit $units {
 # Activity origins
 # ----------------------------------------------------------------------------
 
-# Output pins of the cells by the origin of their activity. Pins set from the
-# RTL dump have the origin user, and OpenSTA propagates the rest from them.
+# Output pins of the cells by the origin of their activity. Every output pin
+# must come from the dump, except clock pins of the SDC clock.
 set origins [dict create]
+set missing {}
 foreach inst $leaves {
   foreach pin [get_pins -of_objects $inst -filter "direction == output"] {
-    dict incr origins [lindex [get_property $pin activity] 2]
+    set origin [lindex [get_property $pin activity] 2]
+    dict incr origins $origin
+    if {$origin ne "vcd" && $origin ne "clock"} {
+      lappend missing [get_full_name $pin]
+    }
   }
 }
 set pins      0
@@ -180,17 +97,17 @@ set annotated 0
 foreach origin [lsort [dict keys $origins]] {
   set count [dict get $origins $origin]
   incr pins $count
-  if {$origin eq "user"} {
+  if {$origin eq "vcd"} {
     set annotated $count
   }
   puts [format "origin %-7s %-10s %7d output pins" $window $origin $count]
 }
+if {[llength $missing] > 0} {
+  error "[llength $missing] output pins without dump activity, for example [lindex $missing 0]"
+}
 
-# Clock gates. The enable of a gate is annotated when its net keeps an RTL
-# name, and propagated otherwise. A gated flop that toggles more often than its
-# gate opens shows an enable estimate that is too low.
+# Clock gates by their enable origin, and how often they open
 set gate_origins [dict create]
-set gate_low     0
 set gate_open    0.0
 foreach gate $gates {
   set enable [$gate find_pin ENA]
@@ -198,25 +115,11 @@ foreach gate $gates {
   dict incr gate_origins [lindex [get_property $enable activity] 2]
   set opens [expr {[lindex [get_property $output activity] 0] * $cycle_time / 2.0}]
   set gate_open [expr {$gate_open + $opens}]
-  set net [get_nets -quiet -of_objects $output]
-  if {$net eq ""} {
-    continue
-  }
-  foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
-    set flop [get_cells -of_objects $load]
-    foreach pin [get_pins -of_objects $flop -filter "direction == output"] {
-      lassign [get_property $pin activity] density duty origin
-      if {$origin eq "user" && $density * $cycle_time > $opens * 1.05 + 1e-3} {
-        incr gate_low
-      }
-    }
-  }
 }
 foreach origin [lsort [dict keys $gate_origins]] {
   puts [format "gates %-7s enable %-10s %6d" $window $origin [dict get $gate_origins $origin]]
 }
-puts [format "gates %-7s %d gates open %.2f per cycle, %d gated flop outputs above their gate" \
-  $window [llength $gates] $gate_open $gate_low]
+puts [format "gates %-7s %d gates open %.2f per cycle" $window [llength $gates] $gate_open]
 
 puts [format "window %-7s dynamic %8.4f mW  leakage %7.4f mW  annotated %d of %d output pins (%.2f %%)" \
   $window [expr {$dynamic * 1e3}] [expr {$static * 1e3}] $annotated $pins \

@@ -2,8 +2,8 @@
 # power_summary.awk  Idle against traffic power of one build
 # ============================================================================
 
-# Inputs are the three testbench logs and the three OpenSTA result files. Run
-# with -v build=NAME -v limit=PERCENT.
+# Inputs are the three testbench logs, the three replay logs and the three
+# OpenSTA result files. Run with -v build=NAME -v limit=PERCENT.
 
 /^POWER / {
   for (i = 2; i <= NF; i++) {
@@ -22,11 +22,21 @@
   print build, $0
 }
 
-# Testbench checks of the activity runs
-/^RESULT / && FILENAME ~ /\.log$/ {
+# Testbench checks of the recording runs
+/^RESULT / && FILENAME ~ /_rtl\.log$/ {
   results[FILENAME]++
   sub(/^RESULT /, "RESULT power_run_")
   print
+}
+
+# Output compare of the replays
+/^RESULT gate_replay_/ && FILENAME ~ /_replay\.log$/ {
+  results[FILENAME]++
+  print
+}
+
+/^(MEASURE gate_window_|RUNTIME )/ {
+  print build, (FILENAME ~ /_rtl\.log$/ ? "rtl" : "replay"), $0
 }
 
 $1 == "window" {
@@ -34,7 +44,7 @@ $1 == "window" {
   print build, $0
 }
 
-$1 == "activity" || $1 == "annotation" || $1 == "origin" || $1 == "gates" {
+$1 == "origin" || $1 == "gates" {
   print build, $0
 }
 
@@ -48,7 +58,7 @@ $1 == "unit" && FILENAME ~ /idle\.txt$/ {
 
 END {
   for (i = 1; i < ARGC; i++) {
-    if (ARGV[i] ~ /(idle|dual)\.log$/ && results[ARGV[i]] == 0)
+    if (ARGV[i] ~ /(idle|dual)_rtl\.log$|_replay\.log$/ && results[ARGV[i]] == 0)
       printf "RESULT power_checks_%s FAIL no test result in %s\n", build, ARGV[i]
   }
 

@@ -11,7 +11,6 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from xcheck_tb import ports  # noqa: E402
 
-HALF_PERIOD = 5
 RESET_CODES = {"0": 0, "1": 1, "p": 2}
 MISMATCH_LINES = 10
 
@@ -149,6 +148,7 @@ def qualify(fields, outputs):
 # ----------------------------------------------------------------------------
 
 def testbench(args, fields, cycles, inputs, outputs, input_bits, output_bits):
+    half = args.period // 2
     out = []
     out.append("// Written by dv/gate/replay_tb.py from the synthesized netlist and a port dump\n")
     out.append("`timescale 1ps / 1ps\n")
@@ -156,7 +156,7 @@ def testbench(args, fields, cycles, inputs, outputs, input_bits, output_bits):
     out.append(f"  localparam integer Cycles     = {cycles};\n")
     out.append(f"  localparam integer InputBits  = {input_bits};\n")
     out.append(f"  localparam integer OutputBits = {output_bits};\n")
-    out.append(f"  localparam integer Period     = {2 * HALF_PERIOD};\n\n")
+    out.append(f"  localparam integer Period     = {2 * half};\n\n")
 
     out.append("  reg clk_i  = 1'b0;\n  reg rst_ni = 1'bx;\n")
     out.append("  reg  [InputBits-1:0]  stimulus = {InputBits{1'bx}};\n")
@@ -175,7 +175,21 @@ def testbench(args, fields, cycles, inputs, outputs, input_bits, output_bits):
     connections = ",\n".join(f"    .{name}({name})" for name in
                              ["clk_i", "rst_ni"] + [fields[index][1] for index in inputs + outputs])
     out.append(f"  {args.top} dut (\n{connections}\n  );\n\n")
-    out.append(f"  always #{HALF_PERIOD} clk_i = ~clk_i;\n\n")
+    out.append(f"  always #{half} clk_i = ~clk_i;\n\n")
+
+    # Activity window
+    if args.vcd:
+        out.append(f"""  // The window holds the last {args.window} cycles of the record. It opens and closes
+  // 1 ps after a falling edge, where neither the clock nor an input changes.
+  localparam integer WindowStart = {cycles - args.window};
+
+  initial begin
+    #(WindowStart * Period + 1);
+    $dumpfile("{args.vcd}");
+    $dumpvars(0, dut);
+  end
+
+""")
 
     # Compare per port
     offsets = {}
@@ -230,6 +244,14 @@ def testbench(args, fields, cycles, inputs, outputs, input_bits, output_bits):
     out.append("  endtask\n\n")
 
     name = args.name
+    window_end = ""
+    if args.vcd:
+        window_end = f"""    if (!bad_line) begin
+      #(Cycles * Period + 1 - $time);
+      $display("MEASURE gate_window_{name} cycles {args.window}, from %0t to %0t ps",
+               WindowStart * Period + 1, $time);
+    end
+"""
     out.append(f"""  integer fd, count, line_cycle, reset_code, bad_line = 0, reset_cycles = 0;
 
   initial begin
@@ -241,7 +263,7 @@ def testbench(args, fields, cycles, inputs, outputs, input_bits, output_bits):
 
     for (cycle = 0; cycle < Cycles && !bad_line; cycle = cycle + 1) begin
       // Inputs 1 ps after the previous rising edge
-      #((cycle == 0 ? 1 : cycle * Period - {HALF_PERIOD - 1}) - $time);
+      #((cycle == 0 ? 1 : cycle * Period - {half - 1}) - $time);
       count = $fscanf(fd, "%d %d %h %h\\n", line_cycle, reset_code, next_stimulus, next_expected);
       if (count != 4 || line_cycle != cycle || reset_code > 2) begin
         $display("BAD vector line %0d: %0d fields, cycle %0d, reset %0d", cycle + 1, count,
@@ -259,7 +281,7 @@ def testbench(args, fields, cycles, inputs, outputs, input_bits, output_bits):
         end
 
         // Outputs 1 ps before the rising edge
-        #((cycle * Period + {HALF_PERIOD - 1}) - $time);
+        #((cycle * Period + {half - 1}) - $time);
         if (reset_code == 0) begin
           reset_cycles = reset_cycles + 1;
         end else begin
@@ -279,7 +301,7 @@ def testbench(args, fields, cycles, inputs, outputs, input_bits, output_bits):
     $display("RESULT gate_replay_{name} %s cycles compared %0d of %0d, outputs {len(outputs)}, mismatches %0d, payload differing while not valid %0d%s%s",
              (!bad_line && mismatches == 0 && compared > 0) ? "PASS" : "FAIL",
              compared, Cycles, mismatches, invalid_differs, first_mismatch, bad_text);
-    $finish;
+{window_end}    $finish;
   end
 
 endmodule
@@ -295,13 +317,22 @@ def main():
     parser.add_argument("--vectors", required=True, help="vector file to write")
     parser.add_argument("--name", required=True)
     parser.add_argument("--out", required=True, help="testbench to write")
+    parser.add_argument("--period", type=int, default=10, help="clock period in ps")
+    parser.add_argument("--vcd", help="activity dump of the window to write")
+    parser.add_argument("--window", type=int, default=0, help="cycles at the end of the record to dump")
     args = parser.parse_args()
-    
+    if args.period < 4 or args.period % 2:
+        sys.exit("replay_tb.py: the period must be even and at least 4 ps")
+    if bool(args.vcd) != (args.window > 0):
+        sys.exit("replay_tb.py: --vcd and --window go together")
+
     with open(args.netlist) as netlist:
         netlist_ports = ports(netlist, args.top)
     try:
         fields, rows = read_dump(args.dump)
         match_ports(netlist_ports, fields)
+        if args.window > len(rows):
+            raise DumpError(f"window of {args.window} cycles in a record of {len(rows)}")
     except DumpError as error:
         sys.exit(f"replay_tb.py: {error}")
 
