@@ -1243,9 +1243,9 @@ in section 3, on a path outside the unit.
 =========
 
 Power is taken from OpenSTA ``report_power`` on the netlists of ``make synth``,
-with the switching activity of an RTL run of the top-level testbench mapped
-onto the netlist. Figures below name the target that measured them and the
-RTL they were measured on. ``make power`` (``syn/power.mk``) writes its output
+with the switching activity of a gate-level replay of the top-level test on
+each netlist. Figures below name the target that measured them and the RTL
+they were measured on. ``make power`` (``syn/power.mk``) writes its output
 under ``build/power/<build>``. The target is not part of ``make ci``. It fails
 while the idle figure misses its limit, and it fails when a build or a window
 has no figure.
@@ -1257,9 +1257,10 @@ activity dumped by a top-level test.
 10.1 Method
 -----------
 
-The top-level testbench is built from the RTL with the flags of ``make test``,
-without the coverage counters and with the Verilator VCD writer. Each run
-dumps one window of 1,000 cycles of the design below ``opk_tb_top.dut``.
+Each window is first recorded by an RTL run of the top-level testbench of
+``make test``, which writes the port record of ``make gate_test`` (section
+11.5) with ``+port_dump`` and stops at the end of the window. The window is
+therefore the last 1,000 cycles of the record.
 
 .. list-table::
    :header-rows: 1
@@ -1293,62 +1294,26 @@ ran in it, and that the idle and dual windows hold no record and no transfer.
 The idle and dual runs go through their whole test, and every check of the
 testbench must pass (``RESULT power_run_*`` lines of the summary).
 
-``syn/power_activity.py`` counts the transitions and the time at one of every
-signal bit in the VCD and maps them onto driver pins of the netlist. OpenSTA
-``read_vcd`` is not used for this, because it only annotates pins named by a
-cell instance and pin in the VCD, which an RTL dump does not hold. The
-mapping sets these pins, with the activity in transitions per cycle and the
-duty:
+``dv/gate/replay_tb.py`` writes the replay testbench of ``make gate_test`` for
+each record, with the clock period of the SDC (2,500 ps), and Icarus runs it
+on the netlist with the cell models of section 11.5. Every flop and macro word
+starts at a random value. The replay compares the outputs as ``make
+gate_test`` does, and a window whose replay reports a mismatch has no figure.
+In the window the replay dumps every signal below the netlist top to a VCD
+file. The dump opens 1 ps after the falling edge ahead of the first rising
+edge of the window and closes 1 ps after its last falling edge, so it holds
+1,000 rising and 1,000 falling clock edges.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Pin
-     - RTL signal
-   * - Flop output
-     - The register bit that the flop holds. Synthesis names each flop after
-       its register bit and cell type (``u_csr.g_word[8].g_on.u_word.slot_q[3]$_DFFE_PP_``
-       in ``u_shadow_state``), and the instance path of the netlist gives the
-       scope. A ``QN`` output takes the inverted duty.
-   * - Macro read data
-     - The read data bit of the RAM wrapper (large build, ``rdata_o``)
-   * - Other cell output
-     - The RTL signal whose name its net keeps, directly or through an
-       ``assign`` of the netlist
-   * - Enable of an ``opk_clock_gate`` cell
-     - ``en_i`` of the RTL instance (the group gates of section 10.2)
-   * - Top-level input port
-     - The port of the same name. The clock takes its activity from the SDC.
-
-Registers whose FSM Yosys recodes keep their name but not their bits, so
-they are read from the ``Extracting FSM`` lines of the synthesis log and left
-out. Yosys flattens an unpacked array that it keeps as memory words into one
-vector per word, with the first element in the top bits
-(``u_w_lane.slot_q[0][1000]`` is bit 51 of ``slot_q[0][2]``). This order was
-checked on a test module with the same frontend and, for the bit within an
-element, on the data pins of the small netlist.
-
-OpenSTA propagates the activity from these pins through the combinational
-cells and the clock gates. A gated clock opens with the duty of its enable.
-The leaf gates inserted by the ``clockgate`` step have enables without an RTL
-name, so their duty is propagated.
-The result is therefore not a gate-level simulation. Glitches are not
-counted, and where a net has no RTL name its activity is computed from its
-inputs as if they were independent. The requirement asks for activity dumped
-by a top-level test, which this method uses.
-
-``syn/power.tcl`` fails when an instance of the mapping is missing from the
-netlist, when its count of flop outputs differs from that of OpenSTA, and when
-fewer than 95% of the flop outputs are annotated from the dump
-(``POWER_ANNOTATION_MIN``), so that a name mismatch cannot fall back to the
-default activity of OpenSTA. Its ``annotation`` line gives the pins set per
-kind, and its ``origin`` lines count the output pins of all cells by the origin
-of their activity (``user`` from the dump, ``propagated`` by OpenSTA). The
-``gates`` lines count the clock-gate enables by origin, and the gated flops
-whose output toggles more often than their gate opens, which would show an
-enable estimate that is too low. The flops whose outputs are not annotated are
-listed in ``<window>_unmatched.txt``.
+OpenSTA ``read_vcd`` takes the activity of each cell pin from the dump bit of
+that pin in its instance scope, as transitions per second and duty over the
+length of the dump. Clock pins driven by ``clk_i`` without a clock gate keep
+the activity of the SDC clock. Every other pin, the clock-gate outputs and the
+gated clock pins included, takes its own dump activity, so no activity is
+propagated by OpenSTA. ``syn/power.tcl`` fails when a cell output pin has any
+other origin, and ``make power`` fails on an OpenSTA warning about the dump
+(a dump clock period more than 10% off the SDC period, a bus name it cannot
+parse, or a dump without time). The ``origin`` lines of each window count the
+cell output pins by origin.
 
 Dynamic power is the sum of internal and switching power, on the netlist, the
 SDC and the slow-corner libraries of ``make synth``. Besides the groups and
@@ -1361,6 +1326,12 @@ two delay lines of the input distributor and the shadow CSR words are split
 from their units. ``make power_table`` turns these lines into one table per
 build with ``syn/power_table.py``, and ``<window>_clocked.rpt`` lists the
 clocked registers by dynamic power.
+
+The cell models have no delay, so glitches are not counted. A net that
+changes and returns within one time step of the zero-delay simulation is
+written to the dump with its final value only, which OpenSTA does not count
+as a transition. This was seen on a small Icarus example, in which a net that
+pulsed in zero time was dumped as unchanged.
 
 10.2 Clock enables
 ------------------
@@ -1775,231 +1746,93 @@ is listed with its reason in the following table (small build).
 The figures were measured by ``make power`` on the netlists of ``make synth``
 of the current RTL (section 3), with section 10.2 in place. The netlists were
 synthesized beforehand by ``make synth`` in the same build folder, so ``make
-power`` did not run synthesis itself. The idle figure meets the limit of 10%
-on both builds, and ``make power`` passes. The following table gives the
-dynamic power by the groups of ``report_power``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Figure
-     - Small, traffic
-     - Small, idle
-     - Large, traffic
-     - Large, idle
-   * - Sequential
-     - 1.186 mW
-     - 0.035 mW
-     - 2.730 mW
-     - 0.048 mW
-   * - Combinational
-     - 4.096 mW
-     - 0.149 mW
-     - 10.600 mW
-     - 0.169 mW
-   * - Clock
-     - 0.405 mW
-     - 0.029 mW
-     - 0.711 mW
-     - 0.034 mW
-   * - Macro
-     - 0
-     - 0
-     - 8.073 mW
-     - 0
-   * - Dynamic power
-     - 5.686 mW
-     - 0.213 mW
-     - 22.107 mW
-     - 0.251 mW
-   * - Leakage
-     - 0.308 mW
-     - 0.360 mW
-     - 1.023 mW
-     - 1.126 mW
-
-The results of each build follow.
+power`` did not run synthesis itself. The idle figure of the small build
+meets the limit of 10%. The replays of the large build did not finish in the
+run (section 10.6), so the large build has no figure on this revision and
+``make power`` fails on it. The following table gives the dynamic power of
+the small build by the groups of ``report_power``.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
+   * - Figure
+     - Small, traffic
+     - Small, idle
+   * - Sequential
+     - 1.015 mW
+     - 0.032 mW
+   * - Combinational
+     - 2.433 mW
+     - 0.016 mW
+   * - Clock
+     - 0.321 mW
+     - 0.012 mW
+   * - Macro
+     - 0
+     - 0
+   * - Dynamic power
+     - 3.769 mW
+     - 0.060 mW
+   * - Leakage
+     - 0.324 mW
+     - 0.368 mW
+
+The results of the small build follow. The run times are wall-clock times
+on a shared machine of 8 cores at a load average of about 35, with two
+replays side by side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
    * - Result
      - Small
-     - Large
    * - Idle against traffic (``power_idle``)
-     - 3.75%, pass
-     - 1.13%, pass
+     - 1.58%, pass
    * - Dual idle window
-     - 0.219 mW (3.85%)
-     - 0.263 mW (1.19%)
+     - 0.079 mW (2.10%)
    * - Traffic window
      - 1.00 records per cycle, every lane valid in 1,000 of 1,000 cycles,
        125 AW, 125 W, 62 AR and 498 R transfers
-     - 2.00 records per cycle, every lane valid in 1,000 of 1,000 cycles,
-       125 AW, 125 W, 125 AR and 500 R transfers
    * - Idle and dual windows
-     - No record and no transfer
      - No record and no transfer
    * - Testbench checks of the idle and dual runs
      - 10 results, all pass
-     - 10 results, all pass
-   * - Flop outputs annotated from the dump
-     - 30,658 of 30,684 (99.92%)
-     - 52,629 of 52,758 (99.76%)
-   * - Cell output pins by origin
-     - 39,793 from the dump, 141,262 propagated, 36 input default
-     - 67,700 from the dump, 238,280 propagated, 39 input default, 328
-       unknown
+   * - Replay cycles compared, traffic, idle and dual, no mismatch
+     - 2,000, 4,007 and 8,865
+   * - Cell output pins with activity from the dump
+     - 181,091 of 181,091
    * - Clock gates open per cycle, traffic and idle
-     - 83.1 and 2.07 of 842
-     - 101.3 and 2.05 of 870
-   * - Flops clocked per idle cycle, ungated and gated
+     - 70.8 and 1.06 of 842
+   * - Flops clocked in the idle window, ungated and gated
      - 56 and 39
-     - 57 and 72
+   * - Replay run time, traffic, idle and dual
+     - 16, 13 and 10 minutes
 
-The gated flops clocked in every idle cycle are those of the mcycle slot of
-the shadow state (39 on the small build, 72 on the large). The RTL loads its
-bits 4 and up only once in 16 steps (section 10.2), but the enable of that
-group gate is propagated by OpenSTA rather than taken from the dump, so the
-split is not seen in this figure. The 328 output pins of unknown origin are
-macro read data pins, which have no Liberty function.
+The replay of each window starts from reset, so its run time follows the
+length of the record (2,007, 4,014 and 8,872 cycles on the small build) and
+the activity in it. The Icarus build of each replay takes about 20 s, and
+OpenSTA took 4 to 10 minutes per window on the small build.
 
-In the traffic window the propagated enables of many leaf gates are lower
-than the load rate of their flops, so the clock power of the gated flops in
-traffic is underestimated, which raises the idle ratio. The combinational
-group takes most of the traffic figure, and nearly all of its activity is
-propagated under the independence assumption of section 10.1, so part of
-the margin to the limit rests on the propagated traffic activity. The macro
-group of the large build is the clock-pin energy of ``fakeregfile_128x64`` in
-every cycle with a read or write.
+The gated flops clocked in idle cycles are those of the mcycle slot of the
+shadow state (39 on the small build). Its bits 3 to 0 and
+the check bits load in every cycle and the upper bits once in 16 steps, so
+the slot gives 12.7 clocked flop cycles per idle cycle on the small build
+(section 10.2). The ungated flops are those listed in section 10.2.
+
+The combinational group takes most of the traffic figure, with the retire
+aligner the largest unit in it (1.826 mW of 3.769 mW on the small build). An
+earlier mapping of RTL activity onto the netlist, with the activity of the
+unnamed nets propagated by OpenSTA, gave 3.75% (0.213 mW against 5.686 mW) on
+the small build and 1.13% on the large one. The propagation under the
+independence assumption overestimated both windows, most of all the idle
+decode of the shadow state.
 
 The flops of each unit and how many of them are clocked in each window
 follow, as written by ``make power_table``. A clocked flop is one whose clock
 pin toggles in the window, and flop cycles per cycle is the sum of the clock
 activity of the unit's flops over that of a free-running clock pin.
-
-Flops clocked per unit, large build (written by syn/power_table.py)
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 10 10 12 10 12
-
-   * - Unit
-     - Flops
-     - Clocked, traffic
-     - Flop cycles per cycle, traffic
-     - Clocked, idle
-     - Flop cycles per cycle, idle
-   * - ``u_input_dist``
-     - 1,855
-     - 1,852
-     - 142.4
-     - 0
-     - 0.0
-   * - ``u_input_dist`` delay line ``u_deliver_line``
-     - 96
-     - 96
-     - 48.0
-     - 0
-     - 0.0
-   * - ``u_input_dist`` delay line ``u_align_line``
-     - 36
-     - 36
-     - 33.8
-     - 0
-     - 0.0
-   * - ``u_retire_align``
-     - 21,604
-     - 21,595
-     - 3,808.0
-     - 0
-     - 0.0
-   * - ``u_wb_voter``
-     - 476
-     - 476
-     - 476.0
-     - 2
-     - 2.0
-   * - ``u_bus_voter``
-     - 16,261
-     - 15,679
-     - 338.4
-     - 0
-     - 0.0
-   * - ``u_rollback``
-     - 84
-     - 0
-     - 0.0
-     - 0
-     - 0.0
-   * - ``u_rollback`` store-hold buffer ``u_store_hold``
-     - 4,243
-     - 0
-     - 0.0
-     - 0
-     - 0.0
-   * - ``u_rollback`` read merge ``u_read_merge``
-     - 2,621
-     - 113
-     - 22.1
-     - 0
-     - 0.0
-   * - ``u_shadow_state``
-     - 1,401
-     - 587
-     - 203.7
-     - 0
-     - 0.0
-   * - ``u_shadow_state`` shadow CSR words ``u_csr``
-     - 1,682
-     - 218
-     - 162.5
-     - 72
-     - 74.8
-   * - ``u_resync``
-     - 288
-     - 3
-     - 3.0
-     - 3
-     - 3.0
-   * - ``u_mode_pwr``
-     - 170
-     - 32
-     - 32.0
-     - 32
-     - 32.0
-   * - ``u_fault_class``
-     - 901
-     - 38
-     - 38.0
-     - 0
-     - 0.0
-   * - ``u_cfg_regs``
-     - 199
-     - 0
-     - 0.0
-     - 0
-     - 0.0
-   * - ``u_err_sig``
-     - 567
-     - 2
-     - 2.0
-     - 2
-     - 2.0
-   * - Top level
-     - 18
-     - 18
-     - 18.0
-     - 18
-     - 18.0
-   * - Total
-     - 52,502
-     - 40,745
-     - 5,327.8
-     - 129
-     - 131.8
 
 Flops clocked per unit, small build (written by syn/power_table.py)
 
@@ -2016,25 +1849,25 @@ Flops clocked per unit, small build (written by syn/power_table.py)
    * - ``u_input_dist``
      - 1,087
      - 1,084
-     - 117.2
+     - 123.5
      - 0
      - 0.0
    * - ``u_input_dist`` delay line ``u_deliver_line``
      - 96
      - 96
-     - 48.0
+     - 36.0
      - 0
      - 0.0
    * - ``u_input_dist`` delay line ``u_align_line``
      - 36
      - 36
-     - 33.8
+     - 31.5
      - 0
      - 0.0
    * - ``u_retire_align``
      - 6,388
-     - 6,379
-     - 1,135.5
+     - 6,374
+     - 524.0
      - 0
      - 0.0
    * - ``u_wb_voter``
@@ -2046,7 +1879,7 @@ Flops clocked per unit, small build (written by syn/power_table.py)
    * - ``u_bus_voter``
      - 11,564
      - 10,982
-     - 206.8
+     - 226.1
      - 0
      - 0.0
    * - ``u_rollback``
@@ -2064,21 +1897,21 @@ Flops clocked per unit, small build (written by syn/power_table.py)
    * - ``u_rollback`` read merge ``u_read_merge``
      - 2,586
      - 77
-     - 13.2
+     - 20.4
      - 0
      - 0.0
    * - ``u_shadow_state``
      - 3,058
-     - 1,598
-     - 137.7
+     - 1,559
+     - 99.0
      - 0
      - 0.0
    * - ``u_shadow_state`` shadow CSR words ``u_csr``
      - 870
-     - 275
-     - 89.4
+     - 119
+     - 58.6
      - 39
-     - 41.0
+     - 12.7
    * - ``u_resync``
      - 224
      - 3
@@ -2117,10 +1950,10 @@ Flops clocked per unit, small build (written by syn/power_table.py)
      - 18.0
    * - Total
      - 30,684
-     - 20,743
-     - 1,997.7
+     - 20,543
+     - 1,335.2
      - 95
-     - 97.0
+     - 68.7
 
 10.4 Idle power by unit
 -----------------------
@@ -2131,50 +1964,38 @@ The following table gives the idle dynamic power of each unit, from the
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 50
 
    * - Unit
      - Small
-     - Large
    * - ``u_shadow_state``
-     - 148.6 uW
-     - 181.8 uW
-   * - ``u_bus_voter``
-     - 12.0 uW
-     - 12.1 uW
+     - 24.5 uW
    * - ``u_mode_pwr``
-     - 9.9 uW
-     - 9.9 uW
-   * - ``u_retire_align``
-     - 8.8 uW
-     - 10.5 uW
-   * - ``u_rollback``
-     - 6.3 uW
-     - 6.1 uW
-   * - ``u_input_dist``
-     - 5.7 uW
-     - 5.7 uW
+     - 13.7 uW
    * - ``u_err_sig``
-     - 5.1 uW
-     - 6.7 uW
+     - 3.4 uW
+   * - ``u_rollback``
+     - 2.8 uW
    * - ``u_resync``
-     - 4.6 uW
-     - 4.6 uW
-   * - ``u_fault_class``
-     - 4.2 uW
-     - 4.9 uW
-   * - ``u_cfg_regs``
-     - 2.1 uW
-     - 2.1 uW
+     - 2.8 uW
+   * - ``u_bus_voter``
+     - 1.6 uW
+   * - ``u_retire_align``
+     - 1.5 uW
+   * - ``u_input_dist``
+     - 0.9 uW
    * - ``u_wb_voter``
-     - 0.6 uW
-     - 1.2 uW
+     - 0.7 uW
+   * - ``u_fault_class``
+     - 0.1 uW
+   * - ``u_cfg_regs``
+     - 0.1 uW
 
-The shadow state takes 70% of the idle figure of the small build and 73% of
-the large one. Its mcycle word steps in every cycle while the cores run, and
-its SEC-DED decode, step and encode run in every cycle with it. The next
-contributors are the 56 ungated flops of the small build (57 on the large,
-0.016 mW) and the clock pins of the gates that take the free-running clock.
+The shadow state takes 41% of the idle figure of the small build. Its mcycle word steps in every cycle while the cores run,
+and its SEC-DED decode, step and encode run in every cycle with it. The next
+contributors are the ungated flops of the mode and power manager and the
+sequence engine, and the clock pins of the gates that take the free-running
+clock. The 56 ungated flops of the small build take 0.024 mW in every window.
 
 10.5 Remaining idle power
 -------------------------
@@ -2199,19 +2020,24 @@ tree. Both would raise the traffic and the idle figures. Only the slow corner
 is analysed. The idle window keeps the block in TMR mode with every core
 running, and no power state of the mode and power manager is requested.
 
-The activity is that of the RTL, not of a gate-level simulation. A flop of
-the netlist takes the activity of the register bit of the same name, which
-assumes that synthesis keeps the function of every named register. FSM
-registers, which it recodes, are left out for this reason. The order of the
-flattened unpacked arrays has not been checked on the netlists beyond the
-bit within an element.
+The activity is that of a zero-delay simulation. Glitches, which come from
+unequal path delays, are not counted, so the combinational power of both
+windows is low by the glitch share, which is largest in the traffic window.
+The replay drives the netlist from the port record of the RTL run, and its
+outputs match the RTL in every compared cycle. The checks of the testbench
+itself run on the RTL only. Flops without reset start at random values in
+the replay, as in the RTL run, but not at the same values. A flop that is not
+loaded before a window keeps its start value, which can change the activity
+of the logic it feeds.
 
-An earlier figure of 38.7% for the small build came from a gate-level run on
-the netlist before the group gates of section 10.2. The Verilator build of
-the netlist under the top-level testbench that it used did not finish on the
-later netlists in three attempts, so the activity is now taken from the RTL.
-The netlist itself is checked against the RTL by ``make gate_test`` (section
-11.5).
+The large netlist has 306,095 cells against 181,091. Its replays of the
+traffic and idle windows ran side by side for more than 60 minutes without
+finishing, on the shared machine at a load average above 40 and with its
+memory exhausted, and the run was stopped after 62 minutes, so the large
+build has no figure from this method on this revision. The mapping of RTL
+activity is no longer part of ``make power`` for either build. The VCD of a traffic window is about 390 MB on the small
+build and was above 860 MB on the large one, and every dump is kept under
+``build/power/<build>``.
 
 11. Layout
 ==========
