@@ -786,6 +786,14 @@ module opk_bus_lane
         vote_mask_i[c]
     ))
     else $error("opk_bus_lane: non-voting core %0d charged", c);
+
+    // A returning core restarts its count at the oldest open slot, and the
+    // report of a decided slot reads the stored copies of every core. A core
+    // therefore enters the vote mask only with no slot open and no copy held.
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        vote_mask_i[c]
+    ) |-> (head_q == decide_q) && (have_q == '0))
+    else $error("opk_bus_lane: core %0d entered the vote mask with a slot open", c);
   end
 
   initial begin

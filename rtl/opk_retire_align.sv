@@ -497,6 +497,14 @@ module opk_retire_align
         (slot_write[m] & present_q[m] & ~enter) == '0)
     else $error("opk_retire_align: slot %0d written twice by one core", m);
   end
+
+  // An entering core writes the oldest open slot first, and the close of a
+  // decided slot takes the majority of the stored copies of every core. A
+  // slot closing in the entry cycle would also drop the first copy. Cores
+  // therefore enter the vote mask only with no slot decided or live.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enter != '0 |-> (dec_offset_q == '0) && (slot_live == '0))
+  else $error("opk_retire_align: core entered the vote mask with a slot open or a copy held");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
