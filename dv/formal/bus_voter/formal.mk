@@ -3,7 +3,7 @@
 # ============================================================================
 
 FORMAL_BUS_VOTER_BUILD := $(BUILD)/formal_bus_voter
-FORMAL_BUS_VOTER_TASKS := iack aw_w ar aw cover_iack cover_aw_w
+FORMAL_BUS_VOTER_TASKS := iack aw_w ar aw cover_iack cover_aw_w mask cover_mask
 SBY ?= sby
 
 FORMAL_TARGETS += $(FORMAL_BUS_VOTER_TASKS:%=formal_bus_voter_%)
@@ -11,9 +11,9 @@ FORMAL_TARGETS += $(FORMAL_BUS_VOTER_TASKS:%=formal_bus_voter_%)
 .PHONY: formal_bus_voter
 
 # Bounded proofs from reset, one task per lane group (bus_voter.sby): depth 12
-# on AW and AR, 13 on the acknowledge and 10 on AW with W. The cover tasks
-# must reach every cover point within the depth of their proof. Only a PASS
-# status counts.
+# on AW and AR, 13 on the acknowledge and 10 on AW with W. The mask task moves
+# the vote mask on all four lanes to depth 16. The cover tasks must reach every
+# cover point within the depth of their proof. Only a PASS status counts.
 formal_bus_voter: $(FORMAL_BUS_VOTER_TASKS:%=formal_bus_voter_%)
 
 $(FORMAL_BUS_VOTER_TASKS:%=formal_bus_voter_%): formal_bus_voter_%:

@@ -17,6 +17,12 @@ module opk_bv_formal
     // Lanes that carry traffic, AW and W together
     parameter bit [NumBusLanes-1:0] Lanes = '1,
 
+    // Vote mask driven by the environment instead of held at all cores. A
+    // core leaves at any cycle and returns only after the mask has been
+    // empty for ReturnGap cycles, the slot depth plus one.
+    parameter bit MaskMoves = 1'b0,
+    parameter int unsigned ReturnGap = ProofDepth + 1,
+
     localparam int unsigned RecW   = 4,
     localparam int unsigned CountW = 5,
     localparam int unsigned TimeW  = 6
@@ -45,7 +51,10 @@ module opk_bv_formal
     input logic [ CoreIdxW-1:0] bad_core,
     input logic [HangTimeW-1:0] hang_time,
     input logic [   CountW-1:0] watch,
-    input logic [          3:0] burst_len
+    input logic [          3:0] burst_len,
+
+    // Vote mask of the MaskMoves tasks
+    input logic [NumCores-1:0] mask_i
 );
 
   localparam int unsigned MaxDelay = 2 * ProofStagger;
@@ -285,6 +294,41 @@ module opk_bv_formal
   end
 
   // ==========================================================================
+  // Vote mask
+  // ==========================================================================
+
+  localparam int unsigned GapW = $clog2(ReturnGap + 1);
+
+  logic [NumCores-1:0] vote_mask;
+  logic [NumCores-1:0] vote_mask_q;
+  logic [    GapW-1:0] empty_count_q;
+  logic                mask_enter;
+
+  // The block reset empties every lane, so the count starts saturated
+  assign vote_mask  = MaskMoves ? mask_i : '1;
+  assign mask_enter = (vote_mask & ~vote_mask_q) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vote_mask_q   <= '0;
+      empty_count_q <= GapW'(ReturnGap);
+    end else begin
+      vote_mask_q <= vote_mask;
+      if (vote_mask != '0) begin
+        empty_count_q <= '0;
+      end else if (empty_count_q != GapW'(ReturnGap)) begin
+        empty_count_q <= empty_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && mask_enter) begin
+      assume (vote_mask_q == '0 && empty_count_q == GapW'(ReturnGap));
+    end
+  end
+
+  // ==========================================================================
   // Design
   // ==========================================================================
 
@@ -338,7 +382,7 @@ module opk_bv_formal
   ) u_voter (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .vote_mask_i      ('1),
+      .vote_mask_i      (vote_mask),
       .hang_time_i      (hang_time),
       .dual_mode_i      (1'b0),
       .safe_i           (safe_i),
@@ -560,10 +604,10 @@ module opk_bv_formal
   // and no beat is voted ahead of the fault-free stream
   for (genvar l = 0; l < NumBusLanes; l++) begin : g_stream
     always_comb begin
-      if (rst_ni && out_take[l] && out_count_q[l] == watch) begin
+      if (!MaskMoves && rst_ni && out_take[l] && out_count_q[l] == watch) begin
         a_out_value : assert (ref_seen_q[l] && out_rec[l] == ref_watch_q[l]);
       end
-      if (rst_ni && out_take[l] && out_count_q[l] != '1) begin
+      if (!MaskMoves && rst_ni && out_take[l] && out_count_q[l] != '1) begin
         a_out_behind : assert (out_count_q[l] < ref_count_q[l]);
       end
     end
@@ -573,7 +617,7 @@ module opk_bv_formal
   // forwarded, no self-test report without a request
   for (genvar l = 0; l < NumBusLanes; l++) begin : g_report
     always_comb begin
-      if (rst_ni && rpt_valid[l]) begin
+      if (!MaskMoves && rst_ni && rpt_valid[l]) begin
         a_rpt_core : assert ((rpt[l].dis & ~bad_mask) == '0 && !rpt[l].self_test);
         if (rpt[l].dis != '0) begin
           a_rpt_kind : assert (charge_known[l]);
@@ -588,7 +632,7 @@ module opk_bv_formal
     // charges it exactly when its copy differs or is late, and no ahead or
     // lone charge is made
     always_comb begin
-      if (rst_ni && rpt_valid[l] && in_step_q[l]) begin
+      if (!MaskMoves && rst_ni && rpt_valid[l] && in_step_q[l]) begin
         a_rpt_no_event : assert (!rpt_event[l]);
         if (rpt_count_q[l] == watch) begin
           a_rpt_after : assert (ref_seen_q[l] && now_q > ref_time_q[l] + TimeW'(good_last));
@@ -635,6 +679,46 @@ module opk_bv_formal
     end
   end
 
+  // Vote mask changes. A core enters only with no slot of any lane open and
+  // no copy held. While the mask stays empty every lane holds no copy,
+  // decides nothing and closes one slot per cycle, so the return gap covers
+  // a ring full of decided slots.
+  logic [NumBusLanes-1:0] lane_open;
+  logic [NumBusLanes-1:0] lane_held;
+  logic [NumBusLanes-1:0] lane_close;
+  logic [NumBusLanes-1:0] lane_decide;
+
+  always_comb begin
+    lane_open[BusLaneAw]     = u_voter.u_aw_lane.head_q != u_voter.u_aw_lane.decide_q;
+    lane_open[BusLaneW]      = u_voter.u_w_lane.head_q != u_voter.u_w_lane.decide_q;
+    lane_open[BusLaneAr]     = u_voter.u_ar_lane.head_q != u_voter.u_ar_lane.decide_q;
+    lane_open[BusLaneIack]   = u_voter.u_iack_lane.head_q != u_voter.u_iack_lane.decide_q;
+    lane_held[BusLaneAw]     = u_voter.u_aw_lane.have_q != '0;
+    lane_held[BusLaneW]      = u_voter.u_w_lane.have_q != '0;
+    lane_held[BusLaneAr]     = u_voter.u_ar_lane.have_q != '0;
+    lane_held[BusLaneIack]   = u_voter.u_iack_lane.have_q != '0;
+    lane_close[BusLaneAw]    = u_voter.u_aw_lane.close_go;
+    lane_close[BusLaneW]     = u_voter.u_w_lane.close_go;
+    lane_close[BusLaneAr]    = u_voter.u_ar_lane.close_go;
+    lane_close[BusLaneIack]  = u_voter.u_iack_lane.close_go;
+    lane_decide[BusLaneAw]   = u_voter.u_aw_lane.decide_go;
+    lane_decide[BusLaneW]    = u_voter.u_w_lane.decide_go;
+    lane_decide[BusLaneAr]   = u_voter.u_ar_lane.decide_go;
+    lane_decide[BusLaneIack] = u_voter.u_iack_lane.decide_go;
+  end
+
+  always_comb begin
+    if (MaskMoves && rst_ni && mask_enter) begin
+      a_enter_empty : assert (lane_open == '0 && lane_held == '0);
+    end
+    if (MaskMoves && rst_ni && vote_mask_q == '0) begin
+      a_empty_held : assert (lane_held == '0 && lane_decide == '0);
+      if (vote_mask == '0) begin
+        a_empty_close : assert (lane_close == lane_open);
+      end
+    end
+  end
+
   // ==========================================================================
   // Cover points
   // ==========================================================================
@@ -658,6 +742,25 @@ module opk_bv_formal
           c_third : cover (out_take[l] && out_count_q[l] == 5'd2);
         end
       end
+    end
+  end
+
+  // A return after the mask emptied with a decided slot still open
+  logic drained_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= 1'b0;
+    end else if (mask_enter) begin
+      drained_q <= 1'b0;
+    end else if (vote_mask == '0 && lane_close != '0) begin
+      drained_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (MaskMoves && rst_ni) begin
+      c_return_drained : cover (mask_enter && drained_q);
     end
   end
 
