@@ -470,3 +470,20 @@ failures of the first top-level runs. The following table lists the findings.
      - Top-level ``cover_common_iack``, small build. Bus voter unit case
        ``mask_drop_after_decision``.
      - Exists, passes
+   * - A core that returned to the vote mask while a slot decided before it
+       left was still open would write its first copy into that slot. The
+       close compares the other copies with the majority of the stored copies
+       of all three cores, so the new copy could change that majority and
+       charge a correct core. In the aligner an undecided slot closing in the
+       entry cycle would also drop the first copy. No run reached the case.
+     - Low
+     - No RTL change. A core enters the vote mask only while no slot is open
+       and no copy is held, which holds because every release that returns a
+       core follows a halt or reset of every voting core (sections 5.1 and
+       16.2). The aligner and every bus lane assert the rule at each entry.
+     - Entry assertion in the aligner and bus-voter unit tests and in the
+       top-level resynchronization, sequence, dual-mode, rollback, mode,
+       protocol, reset and run-state loss runs of both builds. Bus-voter proof
+       task ``mask``, bounded at depth 16.
+     - Exists, passes in the unit tests, the proof and the top-level runs
+       that reached a verdict, part of the top-level list not run

@@ -369,6 +369,23 @@ and a lone copy that was discarded before the reset is not held against its
 core after the release. The cores of one release return to the vote mask
 together (section 13.2).
 
+A core enters the vote mask only while no slot of the aligner or of a bus lane
+is open and no voting core holds a copy in any slot. The close of a decided
+slot compares the voting copies with the majority of the stored copies of all
+three cores, which is the voted value only while those copies stay unchanged
+until the close. A returning core writes the oldest open slot first, so it
+would replace its own stored copy in a decided slot that is still open, and an
+undecided slot that closes in the entry cycle would drop its first copy. The
+rule holds because a release that returns a core comes only after every core
+of the vote mask has left it, at a halt that passed its boundary or at a reset
+(section 16.2). A halt passes only when every lane has settled, with no slot
+open and no copy held, and the halted cores hand over nothing more. A voting
+core that is reset without such a halt is restored, and the copy step writes
+every integer register one per cycle before the release. While no core votes,
+a lane holds no copy from the second cycle on, decides no further slot and
+closes one decided slot per cycle, so all 16 slots have closed well before the
+release. A block reset empties every lane.
+
 Each closed slot produces one report per lane for the fault classifier. The
 report gives whether the slot was forwarded, the cores charged, the reason, the
 lowest differing bit of the lane record (bit 0 is the LSB of the packed record,
@@ -1897,14 +1914,14 @@ set or flag is empty.
 2. Halt (``halt_set``): halt is sent once to the cores of the set, and the AW
    leading ready is raised again while any awaited acknowledge is missing.
    The engine waits for ``core_halted_i`` of every core of ``wait_set`` and
-   for the settled condition (every slot before the boundary decided, no
-   decision in flight). The resume PCs and privileges of ``wait_set`` are
-   compared. A difference ends the command with ``OPK_SEQ_PC_DIFF``. Equal
-   values are captured into the shadow state. The shadow mcycle stops at the
-   acknowledge of the first core of ``wait_set`` (section 7). Because that
-   core can lag the leading timeline, the count stops on the leading timeline
-   when the halt is sent and resumes from the cycle the halt reaches that core
-   until its acknowledge.
+   for the settled condition (every slot before the boundary decided and
+   closed, no copy held in any lane, no decision in flight). The resume PCs
+   and privileges of ``wait_set`` are compared. A difference ends the command
+   with ``OPK_SEQ_PC_DIFF``. Equal values are captured into the shadow
+   state. The shadow mcycle stops at the acknowledge of the first core of
+   ``wait_set`` (section 7). Because that core can lag the leading timeline,
+   the count stops on the leading timeline when the halt is sent and resumes
+   from the cycle the halt reaches that core until its acknowledge.
 3. Checkpoint (``checkpoint``): the shadow flags flip (``epoch_close``) and
    every held write and acknowledge is released (``hold_release``).
 4. Drain hold (``drain_hold``): the engine waits until the store-hold buffer
@@ -1932,6 +1949,11 @@ set or flag is empty.
    of the command in the cycle of ``rel``. The whole set returns to the vote
    mask in the cycle the release reaches its leading core, which is that
    core's offset plus two cycles after ``rel`` (section 13.2).
+
+A command that returns a core to the vote mask takes every core of the vote
+mask out of it first, by its halt step (``wait_set``) or by its reset in the
+restore or reset step. The voters rely on this, because a core may enter the
+vote mask only while no slot is open and no copy is held (section 5.1).
 
 A core whose ``hold_i`` bit is set (section 10.1) is reset in the next cycle
 whatever the step, gets no halt or resume and leaves the vote mask. A release
@@ -1983,7 +2005,8 @@ seq_copying_o        out   Halt-and-copy phase under way (after the checkpoint,
                            or after the halt of a resynchronization or entry)
 rel_o                out   Release pulse, the manager loads mask and offsets
 safe_i               in    Safe state (sticky)
-settled_i            in    Every voter lane decided, no decision in flight
+settled_i            in    Every voter lane decided and closed, no copy held, no
+                           decision in flight
 wr_outstanding_i,    in    Voted transactions in flight (bus voter and store-hold
 rd_outstanding_i           drain)
 resp_idle_i          in    Response buffers empty

@@ -1810,9 +1810,23 @@ large  8       1 to 4 in every loss (AW      144 to 251, bounds 12 to  No
 Every loss left a decided slot open, but the resynchronization returned core 2
 more than 100 cycles after its slots had closed, so the situation was not
 reached. The streams, codes (one RESYNC_DONE per loss), counters, buckets and
-STATUS of the run passed. No other port stimulus returns a core sooner, so
-the point stays as reasoned in the README, now with this run as evidence that
-the path closest to it does not reach it.
+STATUS of the run passed. No other port stimulus returns a core sooner.
+
+The retire aligner and every bus lane assert at each entry to the vote mask
+that no slot is open and no copy is held (interface specification, section
+5.1), so every run of every testbench checks the rule at each return, and
+``mask.return_open_slot`` counts only how close this run comes to a return
+that the assertion would reject. The assertion held in the unit tests of the
+aligner and the bus voter on both builds, and in the top-level runs listed in
+the README under the vote-mask entry. The bus-voter proof task ``mask`` (``make formal``) moves the
+vote mask under the release rule of section 16.2, modelled as a return only
+after the mask has been empty for the slot depth plus one cycle. It proves to
+depth 16 that no lane has a slot open or a copy held at such a return, and
+that with an empty mask a lane holds no copy, decides nothing and closes one
+slot per cycle. Its cover task reaches a return after a decided slot closed
+over an empty mask at step 11, so at depth 16 only a few slots can be open at
+a leave, and the proof does not reach the ring full of decided slots that the
+gap of 9 cycles covers.
 
 12. Code coverage
 =================
