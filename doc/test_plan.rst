@@ -1003,7 +1003,7 @@ runs in Verilator with ``make test``.
      - ``opk_store_hold``, 4 entries, 1-bit ID, 4-bit address, 8-bit word on
        a 16-bit bus
      - Full
-     - 456 s
+     - 296 s
      - ``formal_store_hold_safety``; ``a_drain_released``,
        ``a_out_released``, ``a_aw_once``, ``a_w_once``
    * - A write leaves only when every older write to its word has its
@@ -1115,6 +1115,16 @@ depth 3. The read values are checked by the rollback unit test
 (``rollback_read_value``). The progress bound holds for a master that
 answers in bounded time and is proved on two entries only, because the proof
 on four entries was still open after a 10-minute run.
+
+The safety proof runs on 4 entries because the buffer is indexed by pointer
+bits, so its size is a power of two, and 4 is the least that holds a write
+behind two older open writes. On 2 entries the word and device order could not
+tell every older write from the head alone, no response of one ID could pass
+an open write of the other ID while a younger write of its own ID waits, and
+the head, issue, release and tail pointers could never all differ.
+Wrap-around, a full buffer and a discard of held entries are reached on 2
+entries too, where the proof took 10 s of CPU time against 296 s on 4 entries
+(``formal_store_hold_safety``, on a machine shared with other jobs).
 
 The bus voter proof is bounded. Depth 12 covers the slot depth, two times the
 stagger and the window on the AW and AR lanes, and the acknowledge lane runs to
