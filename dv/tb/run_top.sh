@@ -13,14 +13,18 @@ known=$3
 jobs=$4
 logs=$build/top_logs
 run_limit=${TOP_RUN_SECONDS:-600}
+wall_limit=$((run_limit * 4))
 
 rm -rf "$logs" "$build/stop_marker"
 mkdir -p "$logs"
 
 # Each run logs to its own file; a run without a RESULT line is a failure.
 # A failure that the testbench did not report itself (a crash, a wrong exit
-# status or the wall-clock limit) is also marked NOVERDICT, because the mutant
-# runner must not count it as a kill.
+# status or a time limit) is also marked NOVERDICT, because the mutant runner
+# must not count it as a kill. The run limit is on CPU time, because on a
+# machine with two cores the niced runs share them with the proofs and take
+# several times their CPU time in wall time. The wall-clock limit, four times
+# as long, only catches a run that stops without using the CPU.
 run_one() {
     # A mutant run stops at the first unexpected failure
     if [ -n "${STOP_ON_FAIL:-}" ] && [ -e "$build/stop_marker" ]; then
@@ -37,10 +41,20 @@ run_one() {
     coverage=$logs/${flavour}_$name.dat
     [ -n "${STOP_ON_FAIL:-}" ] && coverage=/dev/null
     start=$(date +%s%N)
-    timeout "$run_limit" "$build/top_$flavour/opk_tb_top" "$@" +verilator+rand+reset+2 \
-        +verilator+seed+"${seed:-1}" +verilator+coverage+file+"$coverage" > "$log" 2>&1
+    (
+        ulimit -c 0
+        ulimit -S -t "$run_limit"
+        timeout "$wall_limit" "$build/top_$flavour/opk_tb_top" "$@" +verilator+rand+reset+2 \
+            +verilator+seed+"${seed:-1}" +verilator+coverage+file+"$coverage" > "$log" 2>&1
+        status=$?
+        times > "$logs/${flavour}_$name.cpu"
+        exit $status
+    ) 2>> "$log"
     status=$?
-    echo "$(( ($(date +%s%N) - start) / 1000000 )) $flavour $*" > "$logs/${flavour}_$name.time"
+    cpu=$(awk 'NR == 2 { split($1, u, /[ms]/); split($2, s, /[ms]/);
+        printf "%d", (u[1] * 60 + u[2] + s[1] * 60 + s[2]) * 1000 }' "$logs/${flavour}_$name.cpu")
+    rm -f "$logs/${flavour}_$name.cpu"
+    echo "$(( ($(date +%s%N) - start) / 1000000 )) ${cpu:-0} $flavour $*" > "$logs/${flavour}_$name.time"
     test=$(echo "$*" | sed -n 's/.*+test=\([^ ]*\).*/\1/p')
     trace=$(echo "$*" | sed -n 's/.*+trace=\([^ ]*\).*/\1/p')
     # A trace run with a fault keeps it in the name (trace_FILE_KIND_cN)
@@ -52,8 +66,11 @@ run_one() {
     fi
     result=${test}_${flavour}_s${seed:-1}
     error=$(grep -m1 'Error' "$log" | tr -s ' ')
-    if [ $status -eq 124 ]; then
-        echo "RESULT $result FAIL seed=${seed:-1} cycle=- wall-clock limit of $run_limit s reached" >> "$log"
+    if [ $status -eq 152 ]; then
+        echo "RESULT $result FAIL seed=${seed:-1} cycle=- CPU time limit of $run_limit s reached" >> "$log"
+        echo "NOVERDICT $result CPU time limit" >> "$log"
+    elif [ $status -eq 124 ]; then
+        echo "RESULT $result FAIL seed=${seed:-1} cycle=- wall-clock limit of $wall_limit s reached" >> "$log"
         echo "NOVERDICT $result wall-clock limit" >> "$log"
     elif ! grep -q '^RESULT ' "$log"; then
         echo "RESULT $result FAIL seed=${seed:-1} cycle=- expected a RESULT line seen exit status $status $error" >> "$log"
@@ -68,7 +85,7 @@ run_one() {
     fi
 }
 
-export logs build known run_limit
+export logs build known run_limit wall_limit
 export -f run_one
 rm -f "$build/top_measure.txt" "$build/top_cover_raw.txt"
 
@@ -108,7 +125,7 @@ awk '{ hits[$2] += $3 } END { for (name in hits) printf "COVER %s %d\n", name, h
     "$build/top_cover_raw.txt" | sort > "$build/top_cover.txt"
 rm -f "$build/top_cover_raw.txt"
 
-# Wall time of each run in ms, longest first
+# Wall and CPU time of each run in ms, longest first
 cat "$logs"/*.time 2>/dev/null | sort -rn > "$build/top_times.txt"
 echo "top_tests: cover totals in $build/top_cover.txt, measurements in $build/top_measure.txt," \
     "run times in $build/top_times.txt"
