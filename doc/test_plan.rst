@@ -119,10 +119,11 @@ valid output must be low, the cores must be held in reset and the safe state
 must be low. The safe state must be requested exactly when the model predicts
 common cause and must stay asserted.
 
-A run reports up to five results. ``NAME`` holds the stream checks above,
+A run reports up to six results. ``NAME`` holds the stream checks above,
 ``NAME_codes`` the fault codes, ``NAME_signal`` the error pair and the code
-handshake, ``NAME_counters`` the counter readout and ``NAME_safe`` the safe
-state. The last two are reported only where the model predicts them.
+handshake, ``NAME_recovery`` the bounds of the recovery sequences (below),
+``NAME_counters`` the counter readout and ``NAME_safe`` the safe state. The
+last two are reported only where the model predicts them.
 
 Fault codes are checked in ``NAME_codes``. A
 fault-free run must produce no code. In a single-fault run the first
@@ -241,6 +242,46 @@ voted master later than the cycle after ``safe_state_o`` rises. At the end STATU
 must show mode 2 and the safe bit, every accepted read and write must have
 completed at the plant and the voted master must be idle.
 
+Every run also holds each resynchronization and rollback to its bound, counted
+from the fault at the core ports. The testbench compares the copies that the
+voting cores transfer at their ports, counted from each core's release as the
+voter slots are, and takes the fault cycle from the first disagreement of a
+core that carries an injected fault. The table below gives the fault cycle of
+each disagreement. R and B takes are judged on the cores' own timelines, and
+only in TMR mode.
+
+====================================  ============================================
+Disagreement                          Fault cycle
+====================================  ============================================
+Copy differs from two agreeing        Cycle in which the faulty core transfers it
+copies, or a pair copy differs
+Copy or take missing past the         Cycle in which the other two voting copies
+8-cycle window (TMR mode)             arrived
+Copy early by more than the window,   Cycle in which the faulty core transfers it
+or alone past the window and 2S
+(TMR mode)
+Pair copy alone (dual mode)           Cycle of the mismatch of the interface
+                                      specification, section 5.1: the hang time
+                                      plus one cycle after the copy, or the
+                                      arrival of the group that puts its core the
+                                      slot depth ahead, whichever is earlier
+====================================  ============================================
+
+``NAME_recovery`` fails when neither the end nor the rise of ``safe_state_o``
+comes within the bound, as the table below gives. A recovery still open at the
+end of a run that has not failed otherwise also fails it. A block reset ends a recovery without a verdict,
+and a fault that ends in a dual-mode entry is not held to these bounds.
+
+===================  ===============================================  ========
+Recovery             End                                              Bound
+===================  ===============================================  ========
+Resynchronization    Release of the leading core after every core     3,000
+(TMR mode)           was reset, or of the other two where the faulty
+                     core's domain is out of its run state
+Rollback (dual       Release of the second pair core after both were  400
+mode)                reset
+===================  ===============================================  ========
+
 4. Tests
 ========
 
@@ -342,7 +383,8 @@ resync_KIND_cN         One fault of each kind on each core with warm caches, fol
 seq_*                  Resynchronization cases: minstret and mcycle read after it, a
                        second fault on a voting core (safe state), a further fault on
                        the resynchronized core (ignored), differing resume PCs, a
-                       core that never acknowledges (watchdog), protocol cases PC-1,
+                       core that never acknowledges (watchdog, at S = 2 and, with
+                       the leading core faulty, at S = 0 and 3), protocol cases PC-1,
                        PC-1b, PC-3 and PC-6, the bound measurement with 16 (4)
                        transactions outstanding with and without backpressure, and a
                        block reset during the state copy
@@ -483,9 +525,12 @@ list of ``top_dual_tests`` run on both builds.
    * - Repeated mismatches reaching PAIR_THRESHOLD, safe state
      - ``dual_pair_threshold`` (three mismatches), ``perm_second`` (one)
      - Pass on both builds
-   * - A rollback that does not finish, watchdog and safe state
-     - ``rollback_watchdog``
-     - Pass on both builds
+   * - A rollback that does not finish, watchdog and safe state at most 400
+       cycles after the mismatch at the core ports
+     - ``rollback_watchdog`` (S = 2), ``rollback_watchdog_s0``,
+       ``rollback_watchdog_s3``
+     - Known issue on both builds: the safe state comes 408 to 411 cycles
+       after the mismatch (section 6)
    * - Block reset in mid-rollback with held entries, then an access in the
        first cycle after it
      - ``reset_rollback_held``, ``reset_rollback``
@@ -708,6 +753,21 @@ the first line has not yet returned. The runs also print the cycle of the last
 voted AR handshake before the charging slot and of the first read completed
 after it.
 
+The watchdog runs print the distance from the fault at the core ports to the
+rise of ``safe_state_o``: ``MEASURE watchdog_cycles`` in seq_no_ack, seq_no_ack_s0,
+seq_no_ack_s3, seq_pc1b_s0 and seq_pc1b_s3, from the faulty core's wrong
+write-back or, in PC-1b, the lone AR of core 1, and ``MEASURE
+rollback_watchdog_cycles`` in rollback_watchdog, rollback_watchdog_s0 and
+rollback_watchdog_s3, from the leading pair core's wrong retire copy. A run
+fails when the safe state does not come or comes more than 3,000 (400) cycles
+after that cycle. The interface specification gives the watchdog no earlier
+point that the ports show, so no lower bound is checked. seq_no_ack faults
+core 2 at S = 2, and its S = 0 and 3 variants fault the leading core, whose wrong
+copy precedes the copies that decide its slot by 2S cycles. Every run with a
+recovery also prints ``MEASURE recovery_resync`` and ``MEASURE
+recovery_rollback`` with the number of recoveries and the largest distance of
+the check in section 3.
+
 7. Results
 ==========
 
@@ -840,7 +900,9 @@ the eight trace runs with a fault (trace_NAME_KIND_cN) included.
 
 A failing dual-mode test stops at its first failure, so a dual-mode failure
 listed in ``dv/tb/known_issues.txt`` would leave the checks beyond it unrun.
-The list is empty in this revision. The dual-mode counter prediction holds
+The rollback_watchdog runs of that list judge their safe state after the run,
+and their ``NAME_recovery`` failure does not stop it, so every check of these
+runs is made. The dual-mode counter prediction holds
 both faults of PC-2 and drops, at a block reset, the charges of faults that
 are not armed again. The number of
 lanes charged by a mismatch of a dual_kind test comes from the port timing of
@@ -879,6 +941,21 @@ after a register corruption, or a hung core with a request waiting), the
 number of lanes charged comes from the port timing of the copies (section 3),
 which does not model a bus decision held back by the outstanding limit or by a
 full voted output. Counter saturation is checked in unit_fault_class only.
+
+The recovery bounds of section 3 cover the faults that the testbench injects
+into a core. A resynchronization after a power domain left its run state is
+not held to a bound, because it starts only once the domain runs again and its
+watchdog counts from the engine's take of the command (interface
+specification, section 10.1), which the ports do not show. Neither is a
+dual-mode entry or a rejoin, whose watchdogs also count from the take (section
+16.2). For a pair copy left alone the fault cycle is the latest point the
+specification allows for the mismatch, so a rollback that the block starts
+earlier is held to a looser bound, and a lone copy that the block never takes
+as a mismatch is left to the checks of section 4.1. The interface
+specification starts the resynchronization and rollback watchdogs at the fault
+or the mismatch (sections 8 and 9.4) and, in section 16.2, at the engine's
+take, so the watchdog runs check no lower bound, and a watchdog that expires
+early is caught only where it ends a run that expects no safe state.
 
 9. Formal proofs
 ================
@@ -1420,8 +1497,10 @@ Block reset during the start sequence after    reset_start                     P
 reset
 Block reset during the resynchronization       power_loss_reset_c1,            See section 11.7
 after a run-state loss (halt and copy step)    power_loss_reset_copy_c2
-PC-1, PC-1b, PC-3 and PC-6                     seq_pc1, seq_pc1b, seq_pc3,     Passes
-(resynchronization)                            seq_pc6, each at S = 0 and 3
+PC-1, PC-3 and PC-6                            seq_pc1, seq_pc3, seq_pc6,      Passes
+(resynchronization)                            each at S = 0 and 3
+PC-1b (watchdog at most 3,000 cycles after     seq_pc1b_s0, seq_pc1b_s3        Known issue
+the lone AR at the core port)                                                  (section 6)
 PC-2 (fault during entry)                      pc2_s0, pc2_s3                  Passes
 PC-7, PC-7b, PC-8 and PC-8b (rejoin)           pc7, pc7b, pc8, pc8b, each at   Passes
                                                S = 0 and 3

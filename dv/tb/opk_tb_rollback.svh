@@ -190,6 +190,7 @@
     int loaded;
     $display("MEASURE epoch_full_rate_closes build=%s closes=%0d max_retires=%0d target=<=%0d S=%0d",
              cfg.build_name, ep_full_closes, ep_full_max, regs.read(RegEpochLen), dual_s);
+    if (dual_test == "rollback_watchdog") rollback_watchdog_check();
     if (!rollback_measure_test()) return;
 
     // Worst case over every rollback of the run
@@ -216,4 +217,35 @@
     if (ep_full_closes == 0)
       sub_fail("epoch", $sformatf("epoch close at the full retire rate with S = %0d", dual_s),
                "at least one", "none");
+  endfunction
+
+  // A rollback that cannot restart raises the safe state at most 400 cycles
+  // after the wrong copy at the injected core's port. The specification
+  // gives the watchdog no earlier point, so no lower bound is checked.
+  function automatic void rollback_watchdog_check();
+    int record;
+    int fault;
+    int value;
+    record = model.record_of_op(watch_op);
+    fault = -1;
+    if (watch_core >= 0 && port_time[watch_core].exists(record) &&
+        port_time[watch_core][record] >= mismatch_fire)
+      fault = port_time[watch_core][record];
+    if (fault < 0) begin
+      fail("rollback watchdog", $sformatf("wrong copy of record %0d at the port of core %0d", record,
+           watch_core), "none");
+      return;
+    end
+    if (!safe_seen) begin
+      fail("rollback watchdog", $sformatf("safe state by cycle %0d, %0d cycles after the mismatch at cycle %0d",
+           fault + RollbackBound, RollbackBound, fault), "none");
+      return;
+    end
+    value = int'(safe_cycle) - fault;
+    $display("MEASURE rollback_watchdog_cycles build=%s value=%0d target=<=%0d S=%0d from=mismatch at the core port",
+             cfg.build_name, value, RollbackBound, dual_s);
+    if (value > RollbackBound)
+      fail("rollback watchdog", $sformatf("safe state by cycle %0d, %0d cycles after the mismatch at cycle %0d",
+           fault + RollbackBound, RollbackBound, fault), $sformatf("cycle %0d (%0d cycles)",
+           safe_cycle, value));
   endfunction

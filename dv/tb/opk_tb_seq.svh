@@ -238,11 +238,18 @@
       single_fault("flip_wb", seq_core, from);
       seq_pc_diff = 1;
       seq_own_codes = 1;
-    end else if (test == "seq_no_ack") begin
+    end else if (test inside {"seq_no_ack", "seq_no_ack_s0", "seq_no_ack_s3"}) begin
+      // The variants fault the leading core, whose wrong copy comes 2S
+      // cycles before the copies that decide its slot
+      if (test != "seq_no_ack") begin
+        cfg.stagger = words[3].substr(1, 1).atoi();
+        prologue(RegStagger, cfg.stagger);
+        hold_domains(40, 55, 47);
+      end
       prog = make_seq_program(length, "", 0, from);
-      seq_core = 2;
+      seq_core = (test == "seq_no_ack") ? 2 : 0;
       single_fault("flip_wb", seq_core, from);
-      seq_no_ack_core = 0;
+      seq_no_ack_core = (test == "seq_no_ack") ? 0 : 1;
       seq_own_codes = 1;
     end else if (test == "seq_measure" || test == "seq_measure_bp") begin
       prog = make_seq_program(length, (test == "seq_measure_bp") ? "fills_held" : "fills", 0, from);
@@ -690,6 +697,49 @@
     return latest;
   endfunction
 
+  // Fault at the core port: the wrong write-back of the faulty core, or
+  // for PC-1b the lone AR of core 1
+  function automatic int seq_fault_port();
+    int record;
+    if (faults.size() == 0) return -1;
+    if (seq_pc1b) begin
+      int first;
+      first = (ar_time[0].size() < ar_time[2].size()) ? ar_time[0].size() : ar_time[2].size();
+      return (first < ar_time[seq_core].size()) ? int'(ar_time[seq_core][first]) : -1;
+    end
+    record = model.record_of_op(faults[0].at_op);
+    if (faults[0].kind != FLT_FLIP_WB || record >= ret_time[seq_core].size()) return -1;
+    return int'(ret_time[seq_core][record]);
+  endfunction
+
+  // The safe state of a resynchronization that cannot end comes at most
+  // 3,000 cycles after the fault at the core port. The specification
+  // gives the watchdog no earlier point, so no lower bound is checked.
+  function automatic void seq_watchdog_check(int charge);
+    int fault;
+    int value;
+    fault = seq_fault_port();
+    if (fault < 0) begin
+      fail("watchdog safe state", "fault at the core port", "none");
+      return;
+    end
+    if (!safe_seen) begin
+      fail("watchdog safe state", $sformatf("by cycle %0d, %0d cycles after the fault at cycle %0d",
+           fault + int'(ResyncBound), ResyncBound, fault), "none");
+      return;
+    end
+    value = int'(safe_cycle) - fault;
+    if (charge >= 0)
+      $display("INFO watchdog safe state at cycle %0d, %0d cycles after the fault and %0d after the charge",
+               safe_cycle, value, int'(safe_cycle) - charge);
+    $display("MEASURE watchdog_cycles build=%s value=%0d target=<=%0d S=%0d from=fault at the core port",
+             cfg.build_name, value, ResyncBound, cfg.stagger);
+    if (value > int'(ResyncBound))
+      fail("watchdog safe state", $sformatf("by cycle %0d, %0d cycles after the fault at cycle %0d",
+           fault + int'(ResyncBound), ResyncBound, fault), $sformatf("cycle %0d (%0d cycles)",
+           safe_cycle, value));
+  endfunction
+
   task automatic seq_end_checks();
     int charge;
     charge = seq_charge_cycle();
@@ -750,19 +800,7 @@
       if (!waiting)
         fail("PC-6 setup", "a retired store waiting for AW when halt arrives", "none");
     end
-    if ((seq_no_ack_core >= 0 || seq_pc1b) && !safe_seen)
-      fail("watchdog safe state", "requested", "none");
-    if ((seq_no_ack_core >= 0 || seq_pc1b) && safe_seen && charge < 0)
-      fail("watchdog safe state", "charge cycle of the fault", "none");
-    if ((seq_no_ack_core >= 0 || seq_pc1b) && safe_seen && charge >= 0) begin
-      int value;
-      value = int'(safe_cycle) - charge;
-      $display("MEASURE watchdog_cycles build=%s value=%0d target=%0d", cfg.build_name, value,
-               ResyncBound);
-      if (value < int'(ResyncBound) || value > int'(ResyncBound) + 24)
-        fail("watchdog safe state", $sformatf("%0d to %0d cycles after the charge", ResyncBound,
-             ResyncBound + 24), $sformatf("%0d", value));
-    end
+    if (seq_no_ack_core >= 0 || seq_pc1b) seq_watchdog_check(charge);
     // PC-3: where the acknowledge of core m falls against the other two
     if (cfg.test == "seq_pc3_s0" || cfg.test == "seq_pc3_s3") begin
       int latest;

@@ -1929,6 +1929,7 @@ module opk_tb_top;
 `include "opk_tb_dual_faults.svh"
 `include "opk_tb_power_loss.svh"
 `include "opk_tb_reset_cases.svh"
+`include "opk_tb_recovery.svh"
 
   // ==========================================================================
   // Run control
@@ -2475,6 +2476,7 @@ module opk_tb_top;
     end
     start_run();
     add_result("signal");
+    add_result("recovery");
     if (check_counters || regs_kind != "") add_result("counters");
     if (model.safe_expected) add_result("safe");
     $display(
@@ -2580,6 +2582,8 @@ module opk_tb_top;
       end
       if (fail_count != 0 && cycle >= fail_cycle + 20 && !dual_keep_going()) break;
     end
+
+    recovery_end_of_run();
 
     // End-of-test checks
     if (fail_count == 0) begin

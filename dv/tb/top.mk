@@ -14,7 +14,7 @@ TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_mast
   dv/tb/opk_tb_dual_faults.svh dv/tb/opk_tb_self_test.svh dv/tb/opk_tb_throughput.svh \
   dv/tb/opk_tb_power_loss.svh dv/tb/opk_tb_reset_cases.svh dv/tb/opk_tb_full_rate.svh \
   dv/tb/opk_tb_bucket_leak.svh
-TOP_TB_INCLUDES += dv/tb/opk_tb_port_dump.svh
+TOP_TB_INCLUDES += dv/tb/opk_tb_port_dump.svh dv/tb/opk_tb_recovery.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_reg_sweep.svh dv/tb/opk_tb_lane_charges.svh \
   dv/tb/opk_tb_waivers.vlt
 TOP_COVERAGE_SCOPE := dv/coverage/coverage.vlt
@@ -67,7 +67,8 @@ TOP_TESTS_ONE_SEED := full_rate stagger_s0 stagger_s1 stagger_s2 stagger_s3 regs
   fcu_overflow self_test_r1 self_test_r4 self_test_r1_flip_wb_c1 self_test_r4_wrong_aw_c2 \
   safe_state safe_reset latency_full_rate bucket_leak
 TOP_TESTS_RESYNC := $(foreach kind,$(TOP_FAULT_KINDS),$(foreach core,0 1 2,resync_$(kind)_c$(core))) \
-  seq_counter_read seq_second_fault seq_further_fault seq_pc_diff seq_no_ack seq_measure \
+  seq_counter_read seq_second_fault seq_further_fault seq_pc_diff seq_no_ack seq_no_ack_s0 \
+  seq_no_ack_s3 seq_measure \
   seq_measure_bp seq_pc1_s0 seq_pc1_s3 seq_pc1b_s0 seq_pc1b_s3 seq_pc3_s0 seq_pc3_s3 seq_pc6_s0 \
   seq_pc6_s3 seq_reset_copy
 
@@ -116,7 +117,8 @@ TOP_DUAL_LANES_small := ret0 aw w ar iack
 TOP_PROTOCOL_CASES   := pc2 pc4 pc5 pc7 pc7b pc8 pc8b pc9 pc10 pc11 pc12 pc12b pc13 pc14
 TOP_DUAL_TESTS := dual_entry dual_exit dual_rejoin_qactive dual_deny_entry dual_deny_edge \
   dual_qch_random dual_two_writes dual_dev_load dual_bus_error perm_second \
-  mode_resync mode_rollback mode_rejoin rollback_watchdog \
+  mode_resync mode_rollback mode_rejoin rollback_watchdog rollback_watchdog_s0 \
+  rollback_watchdog_s3 \
   reset_dual reset_entry reset_rollback reset_rejoin reset_resync reset_close reset_start \
   $(foreach core,0 1 2,$(foreach stagger,0 1 2 3,perm_c$(core)_s$(stagger))) \
   $(foreach case,$(TOP_PROTOCOL_CASES),$(case)_s0 $(case)_s3)
