@@ -1,5 +1,5 @@
 // ============================================================================
-// opk_tb_master_hold.svh  Resynchronization with the voted master held off
+// opk_tb_master_hold.svh  Sequences with the voted master held off
 // ============================================================================
 
   // ==========================================================================
@@ -25,6 +25,10 @@
   int master_hold_aw_index         [int];
   int master_hold_ar_index         [int];
 
+  // Readies held off by the dual-mode drain test
+  bit master_hold_aw_off;
+  bit master_hold_ar_off;
+
   function automatic void master_hold_clear();
     master_hold_test = 0;
     master_hold_op = -1;
@@ -41,6 +45,8 @@
     master_hold_ar_waiting.delete();
     master_hold_aw_index.delete();
     master_hold_ar_index.delete();
+    master_hold_aw_off = 0;
+    master_hold_ar_off = 0;
   endfunction
 
   // ==========================================================================
@@ -109,6 +115,7 @@
 
   // Master readies held low from the leading core's hold point on
   function automatic void master_hold_after_cores();
+    drain_after_cores();
     if (!master_hold_test) return;
     if (master_hold_from < 0 && master_hold_op >= 0 && cores[0].op_index >= master_hold_op) begin
       master_hold_from = int'(cycle);
@@ -142,6 +149,14 @@
 
   // Runs after the plant has chosen its next readies
   function automatic void master_hold_after_plant();
+    if (master_hold_aw_off) begin
+      plant.aw_ready = 0;
+      m_aw_ready <= 1'b0;
+    end
+    if (master_hold_ar_off) begin
+      plant.ar_ready = 0;
+      m_ar_ready <= 1'b0;
+    end
     if (!master_hold_test || master_hold_from < 0 || int'(cycle) >= master_hold_until) return;
     plant.aw_ready = 0;
     plant.ar_ready = 0;

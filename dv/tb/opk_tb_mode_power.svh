@@ -26,6 +26,18 @@
   int                mode_test_minstret_reads;
   int                mode_test_minstret_restores;
 
+  // mcycle and minstret after a rejoin, at the cores and on the monitor
+  bit                mode_test_counters_on;
+  int                mode_test_counters_from;
+  int                mode_test_voted_position;
+  bit                mode_test_counter_rst_prev   [NumCores];
+  bit                mode_test_ack_taken          [NumCores];
+  logic [63:0]       mode_test_ack_mcycle         [NumCores];
+  int                mode_test_mcycle_restores;
+  int                mode_test_core_mcycle_reads;
+  int                mode_test_voted_minstret_reads;
+  int                mode_test_voted_mcycle_reads;
+
   // Dual-mode R and interrupt latency toward the pair
   bit                mode_test_latency_prev;
   int unsigned       mode_test_read_voted         [$];
@@ -68,7 +80,17 @@
     mode_test_minstret_armed = 0;
     mode_test_minstret_reads = 0;
     mode_test_minstret_restores = 0;
+    mode_test_counters_on = 0;
+    mode_test_counters_from = -1;
+    mode_test_voted_position = 0;
+    mode_test_mcycle_restores = 0;
+    mode_test_core_mcycle_reads = 0;
+    mode_test_voted_minstret_reads = 0;
+    mode_test_voted_mcycle_reads = 0;
     for (int c = 0; c < int'(NumCores); c++) begin
+      mode_test_counter_rst_prev[c] = 0;
+      mode_test_ack_taken[c] = 0;
+      mode_test_ack_mcycle[c] = '0;
       mode_test_read_max[c] = -1000;
       mode_test_irq_max[c] = -1000;
       mode_test_out_cycles[c] = 0;
@@ -78,6 +100,7 @@
     end
     mode_test_latency_prev = 0;
     mode_test_split(dual_test);
+    if (drain_setup()) return;
     if (mode_test_words.size() < 2) return;
 
     // Permanent fault with the quiescence request denied
@@ -99,7 +122,8 @@
                             "mode_reset_tmr", "mode_reset_safe", "mode_reset_copy",
                             "mode_reset_denied", "mode_rejoin_minstret", "mode_qch_late_deny",
                             "mode_qch_late_accept", "mode_qch_withdraw", "mode_safe_status",
-                            "mode_qch_deny_copy", "mode_qch_exit_deny"}))
+                            "mode_qch_deny_copy", "mode_qch_exit_deny", "mode_rejoin_counters",
+                            "mode_qch_entry_change", "mode_qch_rejoin_change"}))
       return;
     mode_test_on = 1;
     add_result("ports");
@@ -108,7 +132,16 @@
     if (dual_test == "mode_rejoin_minstret") begin
       mode_test_minstret_on = 1;
       add_result("minstret");
-      prog = mode_test_counter_program(4000);
+      prog = mode_test_counter_program(4000, 0);
+    end
+
+    // minstret and mcycle reads mixed
+    if (dual_test == "mode_rejoin_counters") begin
+      mode_test_minstret_on = 1;
+      mode_test_counters_on = 1;
+      add_result("minstret");
+      add_result("rejoin_counters");
+      prog = mode_test_counter_program(4000, 1);
     end
 
     // Longer program for the tests with several rounds
@@ -124,14 +157,14 @@
     end
   endfunction
 
-  function automatic tb_program mode_test_counter_program(int length);
+  function automatic tb_program mode_test_counter_program(int length, bit with_mcycle);
     tb_seq_gen gen;
     void'($urandom(cfg.seed));
     gen = new(cfg);
     gen.prologue();
     while (gen.prog.ops.size() < length) begin
       gen.random_body(gen.prog.ops.size() + gen.rand_range(20, 60), 1);
-      gen.counter_read(0);
+      gen.counter_read(with_mcycle ? ($urandom % 2) : 0);
     end
     gen.end_op();
     gen.prog.name = "minstret";
@@ -166,6 +199,10 @@
       return;
     end
     op = model.exp_ret_op[position];
+    if (prog.ops[op].counter == CsrMcycle && mode_test_counters_on) begin
+      mode_test_core_mcycle_check(lane, position, op);
+      return;
+    end
     if (prog.ops[op].counter != CsrMinstret) return;
     expected = prog.ops[op].rec.rd_value & cfg.xmask();
     seen = 64'(core_ret_rd_value[core][lane]) & cfg.xmask();
@@ -173,6 +210,116 @@
     if (seen != expected)
       sub_fail("minstret", $sformatf("core 2 minstret read at record %0d after the rejoin", position),
                $sformatf("%0d", expected), $sformatf("%0d", seen));
+  endfunction
+
+  // ==========================================================================
+  // mcycle and minstret across a rejoin
+  // ==========================================================================
+
+  // mcycle read by core 2 after the rejoin: the count of the core model
+  // that retired the read first, which runs on from the count checked at
+  // its restore
+  function automatic void mode_test_core_mcycle_check(int lane, int position, int op);
+    logic [63:0] seen;
+    seen = 64'(core_ret_rd_value[2][lane]) & cfg.xmask();
+    mode_test_core_mcycle_reads++;
+    if (!trace_map.counter_value.exists(op))
+      sub_fail("rejoin_counters", $sformatf("core 2 mcycle read at record %0d after the rejoin", position),
+               "a value from a pair core", "none retired yet");
+    else if (seen != (trace_map.counter_value[op] & cfg.xmask()))
+      sub_fail("rejoin_counters", $sformatf("core 2 mcycle read at record %0d after the rejoin", position),
+               $sformatf("%0d", trace_map.counter_value[op] & cfg.xmask()), $sformatf("%0d", seen));
+  endfunction
+
+  // Last mcycle write to a core since its reset
+  function automatic bit mode_test_mcycle_written(int core, output logic [63:0] value);
+    bit found;
+    found = 0;
+    foreach (obs_sw[core][i])
+      if (obs_sw[core][i].target == 2'd2 && obs_sw[core][i].index == CsrMcycle) begin
+        value = obs_sw[core][i].value & cfg.xmask();
+        found = 1;
+      end
+    return found;
+  endfunction
+
+  // The rejoin resets the halted pair and writes all three cores with the
+  // count that the leading core held at its halt acknowledge (the model's
+  // own count, not the value written to it). Voted counter reads after the
+  // rejoin are checked against the program (minstret) and the first core
+  // model that retired them (mcycle).
+  always @(posedge clk) begin
+    if (running && rst_n && dual_on && mode_test_counters_on && !obs_frozen) begin
+      int lanes;
+      for (int c = 0; c < int'(NumCores); c++) begin
+        if (mode_test_rejoin_start >= 0 && mode_test_counter_rst_prev[c] && !core_rst_n[c] &&
+            c != 2 && !mode_test_ack_taken[c]) begin
+          mode_test_ack_taken[c] = 1;
+          mode_test_ack_mcycle[c] = cores[c].halt_mcycle & cfg.xmask();
+        end
+        if (mode_test_rejoin_start >= 0 && !mode_test_counter_rst_prev[c] && core_rst_n[c] &&
+            mode_test_ack_taken[0]) begin
+          logic [63:0] written;
+          mode_test_mcycle_restores++;
+          if (mode_test_ack_taken[1] && mode_test_ack_mcycle[1] != mode_test_ack_mcycle[0])
+            sub_fail("rejoin_counters", "mcycle of the pair cores at the rejoin halt", $sformatf(
+                     "equal, core 0 %0d", mode_test_ack_mcycle[0]), $sformatf(
+                     "core 1 %0d", mode_test_ack_mcycle[1]));
+          if (!mode_test_mcycle_written(c, written))
+            sub_fail("rejoin_counters", $sformatf("core %0d mcycle at the rejoin", c), "written", "not written");
+          else if (written != mode_test_ack_mcycle[0])
+            sub_fail("rejoin_counters", $sformatf("core %0d mcycle written at the rejoin", c), $sformatf(
+                     "%0d, the count of core 0 at its halt acknowledge", mode_test_ack_mcycle[0]),
+                     $sformatf("%0d", written));
+          $display("INFO cycle=%0d core %0d released by the rejoin, mcycle written %0d", cycle, c,
+                   written);
+        end
+        mode_test_counter_rst_prev[c] = core_rst_n[c];
+      end
+
+      lanes = 0;
+      for (int l = 0; l < int'(Lanes); l++) begin
+        if (!mon_valid[l]) continue;
+        if (mode_test_counters_from >= 0 && mode_test_voted_position + lanes >= mode_test_counters_from &&
+            mode_test_voted_position + lanes < model.exp_ret_op.size()) begin
+          int          op;
+          logic [63:0] expected;
+          logic [63:0] seen;
+          op = model.exp_ret_op[mode_test_voted_position + lanes];
+          seen = 64'(mon_rd_value[l]) & cfg.xmask();
+          if (prog.ops[op].counter == CsrMinstret) begin
+            mode_test_voted_minstret_reads++;
+            expected = prog.ops[op].rec.rd_value & cfg.xmask();
+            if (seen != expected)
+              sub_fail("rejoin_counters", $sformatf("voted minstret at record %0d after the rejoin",
+                       mode_test_voted_position + lanes), $sformatf("%0d", expected), $sformatf("%0d", seen));
+          end else if (prog.ops[op].counter == CsrMcycle) begin
+            mode_test_voted_mcycle_reads++;
+            expected = trace_map.counter_value.exists(op) ? trace_map.counter_value[op] & cfg.xmask() : '1;
+            if (seen != expected)
+              sub_fail("rejoin_counters", $sformatf("voted mcycle at record %0d after the rejoin",
+                       mode_test_voted_position + lanes), $sformatf("%0d", expected), $sformatf("%0d", seen));
+          end
+        end
+        lanes++;
+      end
+      mode_test_voted_position += lanes;
+    end
+  end
+
+  function automatic void mode_test_counters_end();
+    if (!mode_test_counters_on) return;
+    $display("MEASURE rejoin_counter_reads build=%s S=%0d voted_minstret=%0d voted_mcycle=%0d core2_mcycle=%0d",
+             cfg.build_name, dual_s, mode_test_voted_minstret_reads, mode_test_voted_mcycle_reads,
+             mode_test_core_mcycle_reads);
+    if (mode_test_mcycle_restores != 3)
+      sub_fail("rejoin_counters", "cores released by the rejoin with their mcycle checked", "3", $sformatf(
+               "%0d", mode_test_mcycle_restores));
+    if (mode_test_voted_minstret_reads < 5 || mode_test_voted_mcycle_reads < 5 ||
+        mode_test_core_mcycle_reads < 5)
+      sub_fail("rejoin_counters", "counter reads after the rejoin", "at least 5 voted minstret, 5 voted mcycle and 5 mcycle of core 2",
+               $sformatf("%0d, %0d and %0d", mode_test_voted_minstret_reads, mode_test_voted_mcycle_reads,
+               mode_test_core_mcycle_reads));
   endfunction
 
   // ==========================================================================
@@ -417,9 +564,13 @@
   task automatic mode_power_sequence(output bit known);
     bit ok;
     int start;
-    known = mode_test_on;
-    if (!mode_test_on) return;
+    known = mode_test_on || drain_on;
     ok = 1;
+    if (drain_on) begin
+      drain_sequence(ok);
+      return;
+    end
+    if (!mode_test_on) return;
 
     if (mode_test_words[1] == "perm") begin
       int core;
@@ -620,8 +771,9 @@
         if (ok) check_status("after the entry requested during the copy phase");
       end
 
-      // Rejoin, then the minstret reads of core 2
-      "mode_rejoin_minstret": begin
+      // Rejoin, then the minstret reads of core 2, and with mcycle reads the
+      // counters written at the rejoin and read on the monitor
+      "mode_rejoin_minstret", "mode_rejoin_counters": begin
         set_policy(2, PolicyAccept, 40, 30);
         mode_test_wait_records(300, 20000, ok);
         if (ok && !dual_stop()) mode_test_enter(ok);
@@ -630,7 +782,8 @@
         if (ok && !dual_stop()) mode_test_rejoin_register(6000, ok);
         if (ok && !dual_stop()) begin
           mode_test_minstret_armed = 1;
-          mode_test_wait_records(int'(mon_count) + 600, 40000, ok);
+          mode_test_counters_from = int'(mon_count);
+          mode_test_wait_records(int'(mon_count) + (mode_test_counters_on ? 1500 : 600), 60000, ok);
         end
         if (ok && !dual_stop()) mode_test_wait_cycles(20);
         if (ok && !dual_stop()) check_status("after the rejoin");
@@ -642,6 +795,7 @@
                    "%0d", mode_test_minstret_reads));
         $display("INFO cycle=%0d core 2 minstret reads checked after the rejoin %0d", cycle,
                  mode_test_minstret_reads);
+        if (ok && !dual_stop()) mode_test_counters_end();
       end
 
       // QDENY rises on the stopped channel of the dropped core: no deny bit,
@@ -871,6 +1025,11 @@
       end
 
       "mode_qch_exit_deny": mode_exit_deny_sequence(ok);
+
+      "mode_qch_entry_change", "mode_qch_rejoin_change": begin
+        bit change_known;
+        change_sequence(change_known, ok);
+      end
 
       default: fail("setup", "mode test sequence", dual_test);
     endcase

@@ -47,6 +47,9 @@ module opk_tb_qch (
   bit          cmd_late_accept;
   bit          cmd_withdraw;
 
+  // A change armed before the answer lands change_delay cycles after it
+  int unsigned change_delay;
+
   // QDENY raised in the exit handshake (QREQn high, QACCEPTn low) and held
   // for exit_deny_cycles, past the rise of QACCEPTn if the exit ends first
   bit          cmd_exit_deny;
@@ -75,6 +78,7 @@ module opk_tb_qch (
   bit          changed;
   bit          exit_deny;
   int unsigned since_change;
+  int unsigned change_count;
   int unsigned random_state;
 
   // Event counts and protocol errors of the controller
@@ -82,6 +86,7 @@ module opk_tb_qch (
   int unsigned accepts;
   int unsigned denies;
   int unsigned exits;
+  int unsigned changes;
   int unsigned errors;
   string       error_text;
   int unsigned cycle_now;
@@ -102,6 +107,7 @@ module opk_tb_qch (
     cmd_late_deny = 0;
     cmd_late_accept = 0;
     cmd_withdraw = 0;
+    change_delay = 0;
     cmd_exit_deny = 0;
     exit_deny_cycles = 0;
     hold_answer = 0;
@@ -110,6 +116,7 @@ module opk_tb_qch (
     accepts = 0;
     denies = 0;
     exits = 0;
+    changes = 0;
     errors = 0;
     error_text = "";
     cycle_now = 0;
@@ -192,6 +199,7 @@ module opk_tb_qch (
       changed <= 1'b0;
       exit_deny <= 1'b0;
       since_change <= 0;
+      change_count <= 0;
     end else begin
       cycle_now <= cycle_now + 1;
       qreqn_q <= qreqn_i;
@@ -234,6 +242,7 @@ module opk_tb_qch (
             state <= OPK_Q_RUN;
           end else if (cmd_answer || (!hold_answer && count >= answer_delay)) begin
             count <= 0;
+            change_count <= 1;
             cmd_answer <= 1'b0;
             if (answer_deny) begin
               deny_q <= 1'b1;
@@ -258,13 +267,17 @@ module opk_tb_qch (
             state <= OPK_Q_RUN;
           end else if (qreqn_i) begin
             state <= OPK_Q_EXIT;
+          end else if (change_count < change_delay) begin
+            change_count <= change_count + 1;
           end else if (cmd_late_deny) begin
             cmd_late_deny <= 1'b0;
             changed <= 1'b1;
+            changes <= changes + 1;
             deny_q <= 1'b1;
           end else if (cmd_withdraw) begin
             cmd_withdraw <= 1'b0;
             changed <= 1'b1;
+            changes <= changes + 1;
             accept_q <= 1'b1;
           end
         end
@@ -319,13 +332,17 @@ module opk_tb_qch (
             state <= OPK_Q_RUN;
           end else if (qreqn_i) begin
             state <= OPK_Q_CONTINUE;
+          end else if (change_count < change_delay) begin
+            change_count <= change_count + 1;
           end else if (cmd_late_accept) begin
             cmd_late_accept <= 1'b0;
             changed <= 1'b1;
+            changes <= changes + 1;
             accept_q <= 1'b0;
           end else if (cmd_withdraw) begin
             cmd_withdraw <= 1'b0;
             changed <= 1'b1;
+            changes <= changes + 1;
             deny_q <= 1'b0;
           end
         end

@@ -1929,6 +1929,8 @@ module opk_tb_top;
 `include "opk_tb_dual_faults.svh"
 `include "opk_tb_power_loss.svh"
 `include "opk_tb_reset_cases.svh"
+`include "opk_tb_qch_changes.svh"
+`include "opk_tb_drain_rollback.svh"
 
   // ==========================================================================
   // Run control

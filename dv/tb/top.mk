@@ -15,6 +15,7 @@ TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_mast
   dv/tb/opk_tb_power_loss.svh dv/tb/opk_tb_reset_cases.svh dv/tb/opk_tb_full_rate.svh \
   dv/tb/opk_tb_bucket_leak.svh
 TOP_TB_INCLUDES += dv/tb/opk_tb_port_dump.svh
+TOP_TB_INCLUDES += dv/tb/opk_tb_qch_changes.svh dv/tb/opk_tb_drain_rollback.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_reg_sweep.svh dv/tb/opk_tb_lane_charges.svh \
   dv/tb/opk_tb_waivers.vlt
 TOP_COVERAGE_SCOPE := dv/coverage/coverage.vlt
@@ -141,6 +142,13 @@ TOP_MODE_TESTS := mode_round_trip mode_deny_write mode_deny_qactive mode_deny_co
   mode_qch_deny_copy mode_qch_exit_deny \
   $(foreach test,mode_round_trip mode_deny_write mode_rollback_exit,$(test)_s0 $(test)_s3)
 TOP_DUAL_TESTS += $(TOP_MODE_TESTS)
+
+# Counters read after a rejoin, answers changed while QREQn is low at the
+# entry and in the rejoin, QDENY in the exit handshake at stagger 0 and 3, and
+# a rollback while a voted AW and AR wait on the master
+TOP_DUAL_TESTS += mode_rejoin_counters mode_rejoin_counters_s0 mode_rejoin_counters_s3 \
+  mode_qch_entry_change mode_qch_rejoin_change mode_qch_rejoin_change_s0 mode_qch_rejoin_change_s3 \
+  mode_qch_exit_deny_s0 mode_qch_exit_deny_s3 dual_drain_hold_s0 dual_drain_hold_s3
 
 # Run state lost without a request: in TMR mode on each core, by QACCEPTn
 # falling or QDENY rising, at stagger 0 and 3 and past the resynchronization
