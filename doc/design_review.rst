@@ -80,9 +80,12 @@ The following table lists the findings, one per row.
      - Every restore writes both counters from the copy being restored
        (sections 7, 8 and 9.4).
      - Top-level ``dual_minstret`` reads minstret after a rollback, and the
-       voted value must match the reference model. No test reads it after a
-       rejoin. Shadow-state unit test checks the counters of both copies.
-     - Rollback part exists and passes, rejoin part not covered
+       voted value must match the reference model. ``mode_rejoin_counters``
+       at S = 0, 2 and 3 checks the mcycle written to all three cores at the
+       rejoin against the count of the leading core at its halt acknowledge,
+       and every voted minstret and mcycle read after the rejoin. The
+       shadow-state unit test checks the counters of both copies.
+     - Exists, passes
    * - A W mismatch still in the classifier pipeline when a device read's slot
        was decided let a wrong gate-driver command out.
      - High
@@ -339,9 +342,13 @@ failures of the first top-level runs. The following table lists the findings.
        chip side holds AWREADY and ARREADY low for 150 cycles around a
        transient fault, so that a voted AW and a voted AR wait on the master
        from the charge on. Both must be accepted and answered before the
-       first halt, and the voted streams must equal the reference model. No
-       rollback variant exists.
-     - Exists, passes for resynchronization
+       first halt, and the voted streams must equal the reference model.
+       ``dual_drain_hold_s0`` and ``dual_drain_hold_s3`` are the rollback
+       variant. A released write's AW and a line fill's AR wait on the
+       master when a mismatch is complete, both must be answered before the
+       pair reset, the rollback must end within 400 cycles, and the store of
+       the discarded epoch must reach the master only from the replay.
+     - Exists, passes
    * - Codes dropped in the classifier's one-per-source queue were not
        counted as lost.
      - Low
@@ -366,9 +373,13 @@ failures of the first top-level runs. The following table lists the findings.
        only with QACCEPTn high and QDENY low (section 10.2).
      - Mode and power manager unit cases ``deny_after_accept_held``,
        ``deny_after_accept_withdrawn`` and ``accept_after_deny``. Against the
-       previous controller the last two never reach the rejoin. No top-level
-       test drives these inputs.
-     - Exists, passes in the unit test
+       previous controller the last two never reach the rejoin. Top-level
+       ``mode_qch_late_deny``, ``mode_qch_late_accept``, ``mode_qch_withdraw``
+       and ``mode_qch_entry_change`` change the answer after an entry,
+       ``mode_qch_rejoin_change`` while a rejoin waits for it (S = 0, 2 and
+       3), and ``mode_qch_exit_deny`` raises QDENY in a rejoin's exit
+       handshake (S = 0, 2 and 3).
+     - Exists, passes
    * - In the safe state the resynchronization, rollback and rejoin bits of
        STATUS stayed set for a sequence that the safe state had ended, and
        the vote mask followed the aborted sequence and the classifier.
@@ -408,9 +419,9 @@ failures of the first top-level runs. The following table lists the findings.
      - Mode and power manager unit cases ``tmr_loss_c0_idle`` to
        ``tmr_loss_c2_other_resync`` and ``rejoin_loss_copy_return``, with
        the vote mask and the hold checked against the model every cycle.
-       Top-level ``mode_qch_deny_copy`` on both builds. The engine unit test
-       does not drive the hold input.
-     - Exists, unit cases pass, top-level listed as a known issue
+       Top-level ``mode_qch_deny_copy`` and the ``power_loss_*`` runs on both
+       builds. The engine unit test does not drive the hold input.
+     - Exists, passes
    * - A retire report and a bus-lane report that appear on the classifier's
        input in one cycle are taken one cycle apart. When the bus-lane report
        requested the safe state, the retire report was neither counted nor

@@ -486,6 +486,13 @@ list of ``top_dual_tests`` run on both builds.
    * - A rollback that does not finish, watchdog and safe state
      - ``rollback_watchdog``
      - Pass on both builds
+   * - A mismatch while a released write's AW and a line fill's AR wait on
+       the voted master (AWREADY and ARREADY held low for 100 cycles from
+       the fill). Both must be accepted and answered before the pair reset,
+       and the store of the discarded epoch must reach the master once,
+       from the replay.
+     - ``dual_drain_hold_s0``, ``dual_drain_hold_s3``
+     - Pass on both builds
    * - Block reset in mid-rollback with held entries, then an access in the
        first cycle after it
      - ``reset_rollback_held``, ``reset_rollback``
@@ -1280,8 +1287,9 @@ REJOIN_DONE    dual_exit, dual_rejoin_qactive      Core of the rejoin, field rul
 
 The mode and power manager is exercised by the dual-mode tests of section 4
 and by the mode_* tests below. They run at S = 2 with seed 1 on both builds,
-and mode_round_trip, mode_deny_write and mode_rollback_exit also at S = 0 and
-3 (suffix ``_s0`` and ``_s3``). They are part of the run list of
+and mode_round_trip, mode_deny_write, mode_rollback_exit, mode_qch_exit_deny,
+mode_rejoin_counters and mode_qch_rejoin_change also at S = 0 and 3 (suffix
+``_s0`` and ``_s3``). They are part of the run list of
 ``top_dual_tests``, and every one of them checks
 the voted streams, the codes, the epoch rules and the final memory of
 sections 3 and 4 in addition to its own expectations. The added tests are
@@ -1350,7 +1358,26 @@ mode_qch_exit_deny       QDENY rises on core 2 20 cycles into the 200-cycle exit
                          cycles, past the rise of QACCEPTn. Core 2 must stay in reset
                          and out of the vote mask with no deny bit, the mode must stay
                          dual until QDENY falls, and the rejoin must then complete
-                         with one exit handshake and no QCH_DENY code
+                         with one exit handshake and no QCH_DENY code. It also runs at
+                         S = 0 and 3.
+mode_rejoin_counters     As mode_rejoin_minstret with mcycle reads mixed in, at S = 0,
+                         2 and 3. At the rejoin every core must be written the mcycle
+                         that the model of core 0 counted up to its halt acknowledge.
+                         After the rejoin every voted minstret read must equal the
+                         program's count, every voted mcycle read and every mcycle read
+                         of core 2 the count of the core model that retired it first,
+                         with at least 5 of each (result ``NAME_rejoin_counters``)
+mode_qch_entry_change    Four entries, each followed by a rejoin by a MODE write. The
+                         controller answers the entry's request and changes the answer
+                         one cycle later, with the accept withdrawn, QDENY raised after
+                         the accept, QACCEPTn lowered after the deny and the deny
+                         withdrawn. STATUS, the deny bit and the held core are checked
+                         100 cycles later, and the power-up handshakes, accepts,
+                         denies and QCH_DENY codes must follow the first answers.
+mode_qch_rejoin_change   As mode_qch_entry_change with the request held unanswered
+                         until a rejoin by a MODE write waits for it. The answer and
+                         its change (1 or 2 cycles later) then reach the block before
+                         it raises QREQn. It runs at S = 0, 2 and 3.
 =======================  ==============================================================
 
 The reset_close test resets the block two cycles after an epoch close has
@@ -1434,11 +1461,16 @@ protocol                                       every dual-mode run, port
                                                checks
 minstret of the rejoined core, and minstret    mode_rejoin_minstret, state     Passes
 written at every restore                       writes of every dual-mode run
+mcycle written at a rejoin, voted minstret     mode_rejoin_counters at S = 0,  See section 11.6
+and mcycle reads after it                      2 and 3
 STATUS rejoin, rollback and                    ``NAME_status`` of every        See section 11.6
 resynchronization bits during their sequences  dual-mode and mode run
 QDENY after an accept, QACCEPTn after a deny   mode_qch_late_deny,             See section 11.6
 and withdrawn answers while QREQn is low       mode_qch_late_accept,
-                                               mode_qch_withdraw
+                                               mode_qch_withdraw,
+                                               mode_qch_entry_change,
+                                               mode_qch_rejoin_change at S =
+                                               0, 2 and 3
 Loss of the dropped core's run state in the    mode_qch_deny_copy              See section 11.6
 copy phase of its rejoin
 Run state lost without a request in TMR and    power_loss_*                    See section 11.7
@@ -1446,8 +1478,8 @@ dual mode, with a second fault and during a
 resynchronization
 STATUS in the safe state, a deny there, no     mode_safe_status                See section 11.6
 rejoin started by a MODE write of TMR
-QDENY rising in the exit handshake of a        mode_qch_exit_deny              See section 11.6
-rejoin
+QDENY rising in the exit handshake of a        mode_qch_exit_deny at S = 0, 2  See section 11.6
+rejoin                                         and 3
 =============================================  ==============================  ==================
 
 The Q-Channel protocol lets a device raise QDENY only in answer to a pending
@@ -1601,8 +1633,15 @@ mode_qch_withdraw        Passes
 mode_qch_deny_copy       Passes
 mode_safe_status         Passes
 mode_rejoin_minstret     Passes
-mode_qch_exit_deny       Passes
+mode_qch_exit_deny       Passes at S = 0, 2 and 3
+mode_rejoin_counters     Passes at S = 0, 2 and 3
+mode_qch_entry_change    Passes
+mode_qch_rejoin_change   Passes at S = 0, 2 and 3
 =======================  ======================================================
+
+In mode_qch_rejoin_change every change is applied while QREQn is still low,
+which the run checks, so the block sees the answer and its change one or two
+cycles apart in its synchronizer before it raises QREQn.
 
 In mode_qch_exit_deny the controller of core 2 raises QDENY 20 cycles into
 the exit handshake of the rejoin and lowers it 400 cycles later, 220 cycles
