@@ -348,7 +348,9 @@ failures of the first top-level runs. The following table lists the findings.
        master when a mismatch is complete, both must be answered before the
        pair reset, the rollback must end within 400 cycles, and the store of
        the discarded epoch must reach the master only from the replay.
-     - Exists, passes
+     - Exists, passes for resynchronization and for the rollback on the
+       small build. On the large build the pair stops after the rollback
+       (known issue)
    * - Codes dropped in the classifier's one-per-source queue were not
        counted as lost.
      - Low
@@ -379,7 +381,8 @@ failures of the first top-level runs. The following table lists the findings.
        ``mode_qch_rejoin_change`` while a rejoin waits for it (S = 0, 2 and
        3), and ``mode_qch_exit_deny`` raises QDENY in a rejoin's exit
        handshake (S = 0, 2 and 3).
-     - Exists, passes
+     - Exists, passes. ``mode_qch_rejoin_change`` on the large build is a
+       known issue
    * - In the safe state the resynchronization, rollback and rejoin bits of
        STATUS stayed set for a sequence that the safe state had ended, and
        the vote mask followed the aborted sequence and the classifier.

@@ -492,7 +492,9 @@ list of ``top_dual_tests`` run on both builds.
        and the store of the discarded epoch must reach the master once,
        from the replay.
      - ``dual_drain_hold_s0``, ``dual_drain_hold_s3``
-     - Pass on both builds
+     - Pass on the small build. On the large build the pair stops retiring
+       after the rollback, so both runs are listed in
+       ``dv/tb/known_issues.txt``
    * - Block reset in mid-rollback with held entries, then an access in the
        first cycle after it
      - ``reset_rollback_held``, ``reset_rollback``
@@ -1636,7 +1638,10 @@ mode_rejoin_minstret     Passes
 mode_qch_exit_deny       Passes at S = 0, 2 and 3
 mode_rejoin_counters     Passes at S = 0, 2 and 3
 mode_qch_entry_change    Passes
-mode_qch_rejoin_change   Passes at S = 0, 2 and 3
+mode_qch_rejoin_change   Passes at S = 0, 2 and 3 on the small build. The large-build
+                         runs ran past the end of the program in the last round's
+                         traffic wait, which is now skipped, and are listed as known
+                         issues until they are run again.
 =======================  ======================================================
 
 In mode_qch_rejoin_change every change is applied while QREQn is still low,

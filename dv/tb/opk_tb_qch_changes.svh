@@ -189,7 +189,10 @@
       change_counts(kind, exits, accepts, denies, when);
       mode_test_wait_cycles(20);
       check_status($sformatf("after the rejoin %s", when));
-      mode_test_wait_records(int'(mon_count) + 200, 40000, ok);
+
+      // The large build's program has fewer records left after the last round
+      if (int'(mon_count) + 200 <= model.exp_ret.size())
+        mode_test_wait_records(int'(mon_count) + 200, 40000, ok);
     end
   endtask
 
