@@ -807,18 +807,20 @@ taken at the core ports as follows:
 * a wrong retire record or AXI beat, in the cycle in which core m transfers it,
 * a missing retire record, beat or response take, in the cycle in which the
   second of the other two voting cores transfers or takes it,
-* a lone copy (LONE), HANG_TIME cycles after its transfer,
+* a lone copy (LONE), in the cycle in which its core transfers it,
 * a core ahead by the slot depth (AHEAD), in the cycle of the transfer that
   puts it ahead.
 
-A lone copy is a fault only once it has outlasted the hang time, so its bound
-starts at the end of the hang time. This holds for every HANG_TIME value, and
-the register is not limited for the sake of the bound.
-
 The watchdog of the sequence engine counts from the take of the command
 (section 16.2). Its count is the bound less the latest take after the fault
-and less the time from the expiry to the end at the ports. The following table
-gives these parts for S = 3, the worst case.
+and less the time from the expiry to the end at the ports. A lone copy is
+charged only once it has outlasted the hang time, so the count of a
+resynchronization is further shortened by HANG_TIME, but never below 1,024
+cycles. The bound therefore holds for a lone copy while HANG_TIME is at most
+1,952. With a larger HANG_TIME the safe state of a lone-copy resynchronization
+that does not finish comes HANG_TIME - 1,952 cycles after the bound. The
+following table gives the parts of the count for S = 3, the worst case, with
+HANG_TIME taken as 0.
 
 ==============================================================  ======
 Part                                                            Cycles
@@ -843,7 +845,7 @@ sooner, as the following list gives for S = 3:
   decided only when the copy of the core with offset 2S arrives,
 * a missing retire record or beat, 15 cycles, because the slot closes at its
   window end 9 cycles after the second copy and is reported 2 cycles later,
-* a lone copy, 8 cycles after the end of its hang time,
+* a lone copy, HANG_TIME + 8 cycles, which the shorter count covers,
 * an AHEAD charge, 7 cycles.
 
 Two waits are outside the bound. A bus slot is decided only while the voted
@@ -851,7 +853,8 @@ master can take it (section 5.2), so a slot that waits for the chip's ready or
 for the outstanding limit is charged that much later. A bus lane also delays an
 AHEAD charge by one cycle for each close of that lane before the charge is
 taken (section 5.5). A resynchronization after a run-state loss (section 10.1)
-has no voter fault, and its safe state is asserted 2,978 cycles after the take.
+has no voter fault, and its safe state is asserted 2,978 cycles less HANG_TIME
+(at least 1,026 cycles) after the take.
 
 9. Dual mode and rollback
 =========================
@@ -1976,8 +1979,9 @@ The counts are listed in the following table.
 =========================  =======  ==============================================
 Command                    Count    Origin
 =========================  =======  ==============================================
-Resynchronization          2,976    3,000 less the lead of 17 and the tail of 7
-                                    (section 8)
+Resynchronization          2,976    3,000 less the lead of 17 and the tail of 7,
+                           less     less HANG_TIME, at least 1,024 (section 8)
+                           HANG_TIME
 Rollback                   389      400 less the lead of 7 and the tail of 4
                                     (section 9.4)
 Entry, rejoin              3,000    Counted from the take
@@ -2005,6 +2009,7 @@ seq_copying_o        out   Halt-and-copy phase under way (after the checkpoint,
                            or after the halt of a resynchronization or entry)
 rel_o                out   Release pulse, the manager loads mask and offsets
 safe_i               in    Safe state (sticky)
+hang_time_i          in    HANG_TIME, which shortens the resynchronization count
 settled_i            in    Every voter lane decided and closed, no copy held, no
                            decision in flight
 wr_outstanding_i,    in    Voted transactions in flight (bus voter and store-hold

@@ -341,6 +341,7 @@ module opk_control
       .seq_copying_o     (seq_copying),
       .rel_o             (seq_rel),
       .safe_i            (safe_state),
+      .hang_time_i       (ctrl.hang_time),
       .settled_i         (settled_i),
       .wr_outstanding_i  (wr_pending_i),
       .rd_outstanding_i  (rd_pending_i),

@@ -383,6 +383,11 @@ package opk_pkg;
   localparam int unsigned ResyncCount = ResyncWatchdog - ResyncLead - ResyncTail;
   localparam int unsigned RollbackCount = RollbackWatchdog - RollbackLead - RollbackTail;
   localparam int unsigned EntryCount = ResyncWatchdog;
+
+  // A lone copy is charged HANG_TIME after its transfer, so a
+  // resynchronization count is shortened by the hang time, but never below
+  // this floor, which stays well above the longest resynchronization
+  localparam int unsigned ResyncFloor = 1024;
   localparam int unsigned SeqWatchdogW = 12;
 
   // Q-Channel controller states (AMBA Low Power Interface)

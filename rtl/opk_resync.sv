@@ -28,16 +28,17 @@ module opk_resync
     // ------------------------------------------------------------------------
     // Block status and bus control
     // ------------------------------------------------------------------------
-    input  logic safe_i,
-    input  logic settled_i,
-    input  logic wr_outstanding_i,
-    input  logic rd_outstanding_i,
-    input  logic resp_idle_i,
-    input  logic hold_empty_i,
-    output logic hold_release_o,
-    output logic hold_discard_o,
-    output logic stop_aw_o,
-    output logic stop_ar_o,
+    input  logic                 safe_i,
+    input  logic [HangTimeW-1:0] hang_time_i,
+    input  logic                 settled_i,
+    input  logic                 wr_outstanding_i,
+    input  logic                 rd_outstanding_i,
+    input  logic                 resp_idle_i,
+    input  logic                 hold_empty_i,
+    output logic                 hold_release_o,
+    output logic                 hold_discard_o,
+    output logic                 stop_aw_o,
+    output logic                 stop_ar_o,
 
     // ------------------------------------------------------------------------
     // Per-core commands on the leading timeline
@@ -155,10 +156,16 @@ module opk_resync
     return StRelWait;
   endfunction
 
+  // Resynchronization count less the hang time
+  logic [SeqWatchdogW-1:0] resync_count;
+
+  assign resync_count = (hang_time_i > HangTimeW'(ResyncCount - ResyncFloor))
+      ? SeqWatchdogW'(ResyncFloor) : SeqWatchdogW'(ResyncCount) - SeqWatchdogW'(hang_time_i);
+
   // Cycles from the take to the result of an expired command
   function automatic logic [SeqWatchdogW-1:0] watchdog_of(opk_seq_op_e op);
     case (op)
-      OPK_SEQ_RESYNC:                return SeqWatchdogW'(ResyncCount);
+      OPK_SEQ_RESYNC:                return resync_count;
       OPK_SEQ_ENTRY, OPK_SEQ_REJOIN: return SeqWatchdogW'(EntryCount);
       OPK_SEQ_ROLLBACK:              return SeqWatchdogW'(RollbackCount);
       default:                       return '0;
@@ -701,7 +708,7 @@ module opk_resync
     else $fatal(1, "opk_resync: copy would start before the reset is sent");
     assert ((EntryCount < (2 ** SeqWatchdogW)) && (ResyncCount < (2 ** SeqWatchdogW)))
     else $fatal(1, "opk_resync: watchdog counter too narrow");
-    assert ((ResyncCount > 2) && (RollbackCount > 2))
+    assert ((ResyncFloor > 2) && (ResyncFloor < ResyncCount) && (RollbackCount > 2))
     else $fatal(1, "opk_resync: watchdog count too short for its end flag");
     assert ((ResyncTail >= SafeTail) && (RollbackTail >= SafeTail))
     else $fatal(1, "opk_resync: watchdog tail shorter than the safe-state path");
@@ -788,15 +795,24 @@ module opk_resync
     end
   end
 
+  // Count loaded at the last take
+  logic [SeqWatchdogW-1:0] wd_load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wd_load_q <= '0;
+    end else if (take) begin
+      wd_load_q <= watchdog_of(seq_cmd_i.op);
+    end
+  end
+
   a_watchdog_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(wd_on_q) |-> $past(take));
 
   a_watchdog_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take && !safe_i && (watchdog_of(
       seq_cmd_i.op
-  ) != '0) |=> wd_on_q && (wd_q == watchdog_of(
-      cmd_q.op
-  ) - 1'b1));
+  ) != '0) |=> wd_on_q && (wd_q == wd_load_q - 1'b1));
 
   // Outside a take the count only steps down by one
   a_watchdog_step :
@@ -818,9 +834,7 @@ module opk_resync
   // steps did in between
   a_watchdog_expiry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) expire == (wd_on_q && !idle
-      && (taken_cycles == watchdog_of(
-      cmd_q.op
-  ) - 1'b1)));
+      && (taken_cycles == wd_load_q - 1'b1)));
 
   a_timeout_from_watchdog :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -65,6 +65,9 @@ module tb_resync
   logic                               seq_copying;
   logic                               rel;
   logic                               safe;
+
+  // Hang time below the floor in the large build, above it in the small one
+  localparam logic [11:0] HangTime = Small ? 12'd3500 : 12'd256;
   logic                               settled;
   logic                               wr_outstanding;
   logic                               rd_outstanding;
@@ -118,6 +121,7 @@ module tb_resync
       .seq_copying_o     (seq_copying),
       .rel_o             (rel),
       .safe_i            (safe),
+      .hang_time_i       (HangTime),
       .settled_i         (settled),
       .wr_outstanding_i  (wr_outstanding),
       .rd_outstanding_i  (rd_outstanding),
@@ -520,7 +524,7 @@ module tb_resync
   // and the tail after the expiry, at S = 3
   function automatic int limit_of(input opk_seq_op_e op);
     case (op)
-      OPK_SEQ_RESYNC: return 3000 - 17 - 7;
+      OPK_SEQ_RESYNC: return ((3000 - 17 - 7 - int'(HangTime)) > 1024) ? 3000 - 17 - 7 - int'(HangTime) : 1024;
       OPK_SEQ_ENTRY, OPK_SEQ_REJOIN: return 3000;
       OPK_SEQ_ROLLBACK: return 400 - 7 - 4;
       default: return Never;
