@@ -529,8 +529,8 @@ list of ``top_dual_tests`` run on both builds.
        cycles after the mismatch at the core ports
      - ``rollback_watchdog`` (S = 2), ``rollback_watchdog_s0``,
        ``rollback_watchdog_s3``
-     - Known issue on both builds: the safe state comes 408 to 411 cycles
-       after the mismatch (section 6)
+     - Pass on both builds: the safe state comes 397 to 400 cycles after
+       the mismatch (section 6)
    * - A mismatch while a released write's AW and a line fill's AR wait on
        the voted master (AWREADY and ARREADY held low for 100 cycles from
        the fill). Both must be accepted and answered before the pair reset,
@@ -776,6 +776,17 @@ copy precedes the copies that decide its slot by 2S cycles. Every run with a
 recovery also prints ``MEASURE recovery_resync`` and ``MEASURE
 recovery_rollback`` with the number of recoveries and the largest distance of
 the check in section 3.
+
+The watchdog runs gave the following distances on both builds, with HANG_TIME
+at its reset value of 256.
+
+===================================  ===================  =====
+Run                                  Measured             Bound
+===================================  ===================  =====
+seq_no_ack (S = 2), _s0, _s3         2,729, 2,730, 2,736  3,000
+seq_pc1b_s0, seq_pc1b_s3             2,986                3,000
+rollback_watchdog (S = 2), _s0, _s3  399, 397, 400        400
+===================================  ===================  =====
 
 7. Results
 ==========
@@ -1528,7 +1539,7 @@ Block reset during the resynchronization       power_loss_reset_c1,            S
 after a run-state loss (halt and copy step)    power_loss_reset_copy_c2
 PC-1, PC-3 and PC-6                            seq_pc1, seq_pc3, seq_pc6,      Passes
 (resynchronization)                            each at S = 0 and 3
-PC-1b (watchdog at most 3,000 cycles after     seq_pc1b_s0, seq_pc1b_s3        Known issue
+PC-1b (watchdog at most 3,000 cycles after     seq_pc1b_s0, seq_pc1b_s3        Passes
 the lone AR at the core port)                                                  (section 6)
 PC-2 (fault during entry)                      pc2_s0, pc2_s3                  Passes
 PC-7, PC-7b, PC-8 and PC-8b (rejoin)           pc7, pc7b, pc8, pc8b, each at   Passes

@@ -115,7 +115,10 @@ buckets.
 | Voted streams with one faulty core, every injection kind on every core, TMR with resynchronization | `make test` | equal to the fault-free trace | equal |
 | Resynchronization, transient fault to three cores voting, large build, 16 transactions outstanding at 40 cycles, without / with memory backpressure | `make test` (`seq_measure`, `seq_measure_bp`) | 192 / 215 cycles | at most 3,000 |
 | The same, small build (4 outstanding) | `make test` (`seq_measure`, `seq_measure_bp`) | 139 / 132 cycles | |
-| Resynchronization watchdog, a core that never acknowledges | `make test` (`seq_no_ack`) | safe state 3,008 cycles after the charging slot | 3,000 cycles after the fault |
+| Resynchronization watchdog, a core that never acknowledges, fault at the core ports to `safe_state_o`, S = 2, 0, 3, HANG_TIME 256 | `make test` (`seq_no_ack`, `seq_no_ack_s0`, `seq_no_ack_s3`) | 2,729, 2,730, 2,736 cycles | at most 3,000 |
+| The same after a lone AR at the core port (the hang time is subtracted from the count, specification section 8), S = 0 and 3 | `make test` (`seq_pc1b_s0`, `seq_pc1b_s3`) | 2,986 cycles | at most 3,000 |
+| Rollback watchdog, a pair core that never restores, mismatch at the core ports to `safe_state_o`, S = 2, 0, 3 | `make test` (`rollback_watchdog`, `_s0`, `_s3`) | 399, 397, 400 cycles | at most 400 |
+| Every resynchronization and rollback of every top-level run ends or raises the safe state within its bound, counted from the fault at the core ports | `make test` (results `NAME_recovery`) | checked in every run; largest seen without the watchdog 380 cycles (resynchronization, `resync_lone_ar_c1`) and 355 cycles (rollback, `dual_kind_late_c1`) | 3,000 / 400 |
 | Added R latency through the rollback unit, TMR and dual mode | `make test` (`unit_rollback`) | 0 cycles | |
 | Added latency in dual mode after a permanent fault, pair re-staggered to 0 and S, retire and normal reads, S = 0, 1, 2, 3, both builds | `make test` (`perm_cN_sS`, `dual_retire_latency`, `dual_ar_latency`) | 2, 3, 4, 5 cycles | at most S + 2 |
 | R beat and interrupt to the pair after a permanent fault, leading / trailing core, S = 0 to 3 | `make test` (`perm_cN_sS`) | R 2 / 2 + S, interrupt 0 / S cycles | |
