@@ -2601,6 +2601,28 @@ the hold margin of section 11.1 was set.
      - all
      - 51 min
      - 4
+   * - ``u_rollback.u_store_hold``
+     - current
+     - 23,381
+     - 2,948.6
+     - 53.8%
+     - +286.5 / +46.5
+     - +860.8 / +18.8
+     - 0
+     - all
+     - 45 min (route resumed)
+     - 4
+   * - ``u_bus_voter`` (lanes cut out)
+     - current
+     - 488
+     - 59.6
+     - 3.8%
+     - +747.7 / +23.1
+     - +883.5 / +20.9
+     - 0
+     - all
+     - 17 min
+     - 2
    * - ``u_bus_voter.u_iack_lane``
      - current
      - 5,387
@@ -2731,13 +2753,22 @@ budget is set by the port delays of section 11.3. These are the pieces of
 the worst path of the large build (section 6), which only ``make synth``
 times whole.
 
-``u_rollback``, which keeps the logic between its read merge and store-hold
-buffer when both are cut out, failed in pin placement: the 5,333 ports of the
-cut leave 1,084 pin positions on the die that 50% utilization gives, and the
-flow asks for a perimeter of 512 um against 110 um. ``u_bus_voter`` with its
-four lanes cut out has the same form and was not run. Neither has a layout
-result, nor have ``u_rollback.u_read_merge``, ``u_rollback.u_store_hold`` and
-the AW and AR lanes, and the W lane has none on the current RTL.
+The logic left between cut sub-instances has few cells but every port of the
+cut becomes a pin, 5,333 bits for ``u_rollback`` and 1,506 for
+``u_bus_voter``. At 50% utilization the die of ``u_rollback`` left 1,084 pin
+positions, and pin placement failed. Both units are therefore placed on a die
+sized by their pin count (``PNR_DIE`` in ``syn/pnr/config.mk``): 44 um square
+for ``u_bus_voter``, which routed, and 140 um square for ``u_rollback``, which
+passed pin placement and placement. Its detailed route was stopped by the
+out-of-memory killer at 7.7 GB on a machine shared with simulation builds and
+was not run again, so it has no layout result.
+
+The detailed route of ``u_rollback.u_store_hold`` was stopped the same way
+once. The flow resumed it from the global route of the same run, so its run
+time counts only the resumed part and the synthesis step.
+
+``u_rollback.u_read_merge`` and the AW and AR lanes have not been laid out,
+and the W lane has no layout on the current RTL.
 
 11.5 Netlist checks
 -------------------
