@@ -16,7 +16,35 @@ suppress_msg 1212
 foreach lib $::env(SYNTH_CELL_LIBS) {
   read_liberty $lib
 }
-read_liberty $::env(SYNTH_MACRO_LIB)
+
+# Memory macros (the register file of the large build) drive their outputs
+# through clock-to-output arcs only, and their Liberty view has no flop model.
+# OpenSTA propagates activities forward from the graph roots, never across a
+# clock-to-output arc, and starts again only from the outputs of cells with a
+# flop model, so the dump activity of a macro output would never be applied,
+# nor that of a cell fed by macro outputs alone (an inverter of the read data).
+# The macro view read here gains a flop on the read clock whose state every
+# output follows (function IQ). Power takes no part of it: the timing arcs and
+# the internal and leakage power tables are those of the platform view, and the
+# outputs keep the activity of their own dump bits, as checked below.
+set macro_in [open $::env(SYNTH_MACRO_LIB)]
+set macro_text [read $macro_in]
+close $macro_in
+if {![regexp {related_pin\s*:\s*"(\w+)"\s*;\s*timing_type\s*:\s*rising_edge\s*;} $macro_text -> read_clock]} {
+  error "no clock-to-output arc in $::env(SYNTH_MACRO_LIB)"
+}
+set cells [regsub -all {(\n\s*cell\s*\(\s*[^)]+\)\s*\{)} $macro_text \
+  "\\1\n    ff (IQ, IQN) { clocked_on : \"$read_clock\"; next_state : \"IQ\"; }" macro_text]
+set outputs [regsub -all {(\n\s*direction\s*:\s*output\s*;)} $macro_text \
+  "\\1\n        function : \"IQ\";" macro_text]
+if {$cells != 1 || $outputs < 1} {
+  error "macro view with $cells cells and $outputs outputs"
+}
+set macro_lib $out_dir/${window}_macro.lib
+set macro_out [open $macro_lib w]
+puts -nonewline $macro_out $macro_text
+close $macro_out
+read_liberty $macro_lib
 
 read_verilog $::env(POWER_NETLIST)
 link_design $top
@@ -43,6 +71,7 @@ foreach inst [get_cells -hierarchical *] {
     lappend gates $inst
   }
 }
+
 
 # ----------------------------------------------------------------------------
 # Power
