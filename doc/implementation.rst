@@ -1747,10 +1747,15 @@ The figures were measured by ``make power`` on the netlists of ``make synth``
 of the current RTL (section 3), with section 10.2 in place. The netlists were
 synthesized beforehand by ``make synth`` in the same build folder, so ``make
 power`` did not run synthesis itself. The idle figure of the small build
-meets the limit of 10%. The replays of the large build did not finish in the
-run (section 10.6), so the large build has no figure on this revision and
-``make power`` fails on it. The following table gives the dynamic power of
-the small build by the groups of ``report_power``.
+meets the limit of 10%. The large build gives 0.0697 mW in the idle window
+against 16.6115 mW in the traffic window (0.42%) and 0.0880 mW in the dual
+window (0.53%), with leakage of 1.050 to 1.137 mW. About 8.07 mW of its
+traffic figure is internal power of the four register-file macros of the
+shadow state, whose read data do not toggle in the idle and dual windows. The
+small netlist is that of the RTL before the watchdog changes of this revision,
+and the large one that of the RTL with the new watchdog counts but before
+their hang-time term. The following table gives the dynamic power of the
+small build by the groups of ``report_power``.
 
 .. list-table::
    :header-rows: 1
@@ -2030,12 +2035,17 @@ the replay, as in the RTL run, but not at the same values. A flop that is not
 loaded before a window keeps its start value, which can change the activity
 of the logic it feeds.
 
-The large netlist has 306,095 cells against 181,091. Its replays of the
-traffic and idle windows ran side by side for more than 60 minutes without
-finishing, on the shared machine at a load average above 40 and with its
-memory exhausted, and the run was stopped after 62 minutes, so the large
-build has no figure from this method on this revision. The mapping of RTL
-activity is no longer part of ``make power`` for either build. The VCD of a traffic window is about 390 MB on the small
+The large netlist has 306,095 cells against 181,091, and its replays took
+more than an hour each on the shared machine. The register-file macro view of
+the platform (``fakeregfile_128x64``) has no flop model, and OpenSTA starts
+its activity again only at the outputs of cells with one, so the dumped
+activity of the macro read data was never used. ``syn/power.tcl`` therefore
+reads a copy of the view with a flop on the read clock added and every output
+following it. The timing arcs and power tables are those of the platform view.
+The macro power comes from those tables, which were not checked against
+another source, and the switching power of the macro outputs reads 0. The
+mapping of RTL activity is no longer part of ``make power`` for either
+build. The VCD of a traffic window is about 390 MB on the small
 build and was above 860 MB on the large one, and every dump is kept under
 ``build/power/<build>``.
 
