@@ -348,9 +348,23 @@ failures of the first top-level runs. The following table lists the findings.
        master when a mismatch is complete, both must be answered before the
        pair reset, the rollback must end within 400 cycles, and the store of
        the discarded epoch must reach the master only from the replay.
-     - Exists, passes for resynchronization and for the rollback on the
-       small build. On the large build the pair stops after the rollback
-       (known issue)
+     - Exists, passes
+   * - A bus lane kept the window of an undecided slot when no core voted
+       any more. On the large build a rollback drain let the pair send two W
+       beats of the discarded epoch whose AW was stopped: the first waited in
+       the lane's output register, the second had its window opened in the
+       next slot. The pair reset dropped the copies and the waiting beat, but
+       the window ran on and had expired when the pair returned, so both
+       cores were marked late in that slot. The replayed store's W beat fell
+       into it and was ignored, the slot was never decided, and the pair
+       stopped with the replayed store stuck in the bus voter.
+     - High
+     - With no core voting a lane holds no copy, mark or window, so the W
+       lane restarts in step with the AW lane (section 9.4). A core enters
+       the vote mask only with no window running (bus lane assertion).
+     - Top-level ``dual_drain_hold_s0`` and ``dual_drain_hold_s3``, both
+       builds.
+     - Exists, passes
    * - Codes dropped in the classifier's one-per-source queue were not
        counted as lost.
      - Low

@@ -537,9 +537,7 @@ list of ``top_dual_tests`` run on both builds.
        and the store of the discarded epoch must reach the master once,
        from the replay.
      - ``dual_drain_hold_s0``, ``dual_drain_hold_s3``
-     - Pass on the small build. On the large build the pair stops retiring
-       after the rollback, so both runs are listed in
-       ``dv/tb/known_issues.txt``
+     - Pass on both builds
    * - Block reset in mid-rollback with held entries, then an access in the
        first cycle after it
      - ``reset_rollback_held``, ``reset_rollback``

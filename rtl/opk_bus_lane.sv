@@ -380,6 +380,15 @@ module opk_bus_lane
         lost_d[i] = lost_q[i] | decide_present;
       end
 
+      // With no core voting every copy is gone, and so is the window that
+      // the copies opened. An undecided slot that kept its window would
+      // expire while the cores are away and mark them late on their return,
+      // so that the slot swallowed their first copy and was never decided.
+      if (vote_mask_i == '0) begin
+        window_d[i] = 1'b0;
+        age_d[i]    = '0;
+      end
+
       if (close_go && (head_index == SlotIdxW'(i))) begin
         have_d[i]   = '0;
         lost_d[i]   = '0;
@@ -789,10 +798,12 @@ module opk_bus_lane
 
     // A returning core restarts its count at the oldest open slot, and the
     // report of a decided slot reads the stored copies of every core. A core
-    // therefore enters the vote mask only with no slot open and no copy held.
+    // therefore enters the vote mask only with no slot open, no copy held and
+    // no window left running, which would mark it late in a slot it never
+    // saw.
     assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
         vote_mask_i[c]
-    ) |-> (head_q == decide_q) && (have_q == '0))
+    ) |-> (head_q == decide_q) && (have_q == '0) && (window_q == '0))
     else $error("opk_bus_lane: core %0d entered the vote mask with a slot open", c);
   end
 
