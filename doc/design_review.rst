@@ -515,3 +515,17 @@ failures of the first top-level runs. The following table lists the findings.
        task ``mask``, bounded at depth 16.
      - Exists, passes in the unit tests, the proof and the top-level runs
        that reached a verdict, part of the top-level list not run
+   * - The resynchronization and rollback watchdogs counted 3,000 and 400
+       cycles from the take of the command, so the safe state of a sequence
+       that did not finish came up to 3,016 cycles (resynchronization,
+       ``seq_no_ack_s3``) and 411 cycles (rollback, ``rollback_watchdog_s3``)
+       after the fault at the core ports, and 3,266 cycles after a lone AR.
+     - Medium
+     - Each count is its bound less the worst-case lead from the fault to the
+       take and the tail from the expiry to the end at the ports. A
+       resynchronization count is also shortened by HANG_TIME, to no less
+       than 1,024 cycles (sections 8, 9.4 and 16.2).
+     - Top-level ``seq_no_ack`` (S = 0, 2 and 3), ``seq_pc1b_s0``,
+       ``seq_pc1b_s3``, ``rollback_watchdog`` (S = 0, 2 and 3) and the
+       recovery check of every top-level run. Sequence engine unit test.
+     - Exists, passes
