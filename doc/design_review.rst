@@ -513,8 +513,7 @@ failures of the first top-level runs. The following table lists the findings.
        top-level resynchronization, sequence, dual-mode, rollback, mode,
        protocol, reset and run-state loss runs of both builds. Bus-voter proof
        task ``mask``, bounded at depth 16.
-     - Exists, passes in the unit tests, the proof and the top-level runs
-       that reached a verdict, part of the top-level list not run
+     - Exists, passes
    * - The resynchronization and rollback watchdogs counted 3,000 and 400
        cycles from the take of the command, so the safe state of a sequence
        that did not finish came up to 3,016 cycles (resynchronization,

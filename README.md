@@ -118,7 +118,7 @@ buckets.
 | Resynchronization watchdog, a core that never acknowledges, fault at the core ports to `safe_state_o`, S = 2, 0, 3, HANG_TIME 256 | `make test` (`seq_no_ack`, `seq_no_ack_s0`, `seq_no_ack_s3`) | 2,729, 2,730, 2,736 cycles | at most 3,000 |
 | The same after a lone AR at the core port (the hang time is subtracted from the count, specification section 8), S = 0 and 3 | `make test` (`seq_pc1b_s0`, `seq_pc1b_s3`) | 2,986 cycles | at most 3,000 |
 | Rollback watchdog, a pair core that never restores, mismatch at the core ports to `safe_state_o`, S = 2, 0, 3 | `make test` (`rollback_watchdog`, `_s0`, `_s3`) | 399, 397, 400 cycles | at most 400 |
-| Every resynchronization and rollback of every top-level run ends or raises the safe state within its bound, counted from the fault at the core ports | `make test` (results `NAME_recovery`) | checked in every run; largest seen without the watchdog 380 cycles (resynchronization, `resync_lone_ar_c1`) and 355 cycles (rollback, `dual_kind_late_c1`) | 3,000 / 400 |
+| Every resynchronization and rollback of every top-level run ends or raises the safe state within its bound, counted from the fault at the core ports | `make test` (results `NAME_recovery`) | checked in every run; largest without the watchdog 382 cycles (resynchronization, `seq_pc1_s3`) and 355 cycles (rollback, `dual_kind_late_c1`); entry, rejoin and run-state-loss resynchronizations count from the take of the command, which the ports do not show, and are not in this check | 3,000 / 400 |
 | Added R latency through the rollback unit, TMR and dual mode | `make test` (`unit_rollback`) | 0 cycles | |
 | Added latency in dual mode after a permanent fault, pair re-staggered to 0 and S, retire and normal reads, S = 0, 1, 2, 3, both builds | `make test` (`perm_cN_sS`, `dual_retire_latency`, `dual_ar_latency`) | 2, 3, 4, 5 cycles | at most S + 2 |
 | R beat and interrupt to the pair after a permanent fault, leading / trailing core, S = 0 to 3 | `make test` (`perm_cN_sS`) | R 2 / 2 + S, interrupt 0 / S cycles | |
@@ -128,7 +128,7 @@ buckets.
 | Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small: retires per cycle in TMR and dual mode, epochs per 1,000 retires, share of closes by trigger | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | large 0.326 / 0.242 (dual 74 % of TMR), 41.7 epochs, closes 0 % high-water, 44 % device read, 6 % interrupt acknowledge, 51 % device write; small 0.291 / 0.217 (75 %), 44.8 epochs, 0 % / 44 % / 5 % / 51 % | |
 | The same on the store-heavy trace `stress_mem`, 20-cycle memory | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | large 0.121 / 0.113 (93 %), 47.8 epochs, closes 50 % high-water, 30 % device read, 20 % device write; small 0.107 / 0.105 (98 %), 37.8 epochs, 48 % / 31 % / 21 % | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 113 to 163 / 80 to 83 cycles; the rejoin completes 2,597 to 2,765 cycles after its request | at most 400 |
-| Test results, unit testbenches and 816 top-level runs, both builds | `make test` | 8,272 results passed (4,064 of them top-level), 0 unexpected failures, no failing result listed as known | |
+| Test results, unit testbenches and 846 top-level runs, both builds | `make test` | 9,332 results passed (5,124 of them top-level), 0 unexpected failures, no failing result listed as known | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.2 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds on the RTL of this revision, every partition proved; M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with layout, power and gate-level runs beside it | `.ci/run` | 3,009 s (50 minutes), passed | 30 minutes |
@@ -179,4 +179,4 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Rollback and rejoin figures after the clock-enable changes | Traced in part | The clock-enable changes did not move these figures. The records of every DUT port in every cycle (`+port_dump`) of `rollback_latency` (seeds 1 and 2), `mode_rollback_exit` (S = 0, 2 and 3) and `pc8b` (S = 0 and 3), both builds, are identical byte for byte between revision b49a45f (not rerun on the RTL changes after it) and the revision before the second group of load enables and group gates (aa9367c). Against the revision before the first load enables (481a74f, whose RTL and testbench are those of the revision that stated the earlier figures), the first difference in every run is an input, a STATUS read on APB from the polls that the testbench added to its dual-mode waits (9f81d37), and on the small build the input record of each of these runs, replayed into the RTL of the other revision, gives every recorded output in every cycle (payload outputs compared while valid, RTL assertions off, the large build not replayed). That earlier RTL already gives 235 / 190 cycles for the worst rollback with backpressure, 113 to 163 / 80 to 83 cycles for the rollback in the Q-Channel phase and 2,597 to 2,764 cycles for the rejoin. The STATUS polls leave the rollback figures unchanged and move the rejoin by one cycle in four of the six `mode_rollback_exit` runs. The earlier figures came from earlier runs. 232 cycles with 8 reads outstanding is the large-build figure of the revision that added `rollback_latency` (896ac69), whose record of seed 2 first differs from the later one in an output (`core_w_ready_o`, cycle 445) under the same inputs, so a design change merged between those revisions moved it. That change was not bisected, and the 194 cycles of the small build and the 112 and 79 to 82 cycles of the Q-Channel phase were not rerun. The rejoin range of 2,593 to 2,688 cycles was taken over `mode_rollback_exit`, `mode_rollback_qactive` and `mode_rollback_continue` at S = 2, before the runs at S = 0 and 3 were added, and the largest figure now comes from `mode_rollback_exit_s0` of the large build (2,765 cycles). All runs are of `make test`. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the RTL of this revision, with the flow repairing hold to a margin of 15 ps (6 ps in the sequence engine), the mode and power manager, sequence engine, configuration registers, error signaling, input distributor, shadow state, the interrupt-acknowledge lane of the bus voter, the store-hold buffer, the logic between the four lanes of the bus voter and the retire aligner at 8 slots were routed with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4). The classifier and writeback voter meet both corners from layouts without the hold margin, and the W lane of the bus voter did so from the RTL before its lane group gate. The read merge, the AW and AR lanes and the large build have no layout result. The logic between the cut sub-instances of the rollback unit and of the bus voter now runs on a die sized by its pin count (5,333 and 1,506 pin bits). That of the bus voter was routed. That of the rollback unit passed placement, but its detailed route was stopped by the out-of-memory killer at 7.7 GB on a machine shared with simulation builds and was not run again. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
-| Vote-mask entry with a slot open | Reduced | A core that returned to the vote mask while a slot decided before it left was still open would write its first copy into that slot, whose close compares the other copies with the majority of the stored copies of all three cores, so a correct core could be charged. The specification requires that a core enters only while no slot of the aligner or of a bus lane is open and no copy is held (interface specification, sections 5.1 and 16.2), which holds because every release that returns a core follows a halt or reset of every voting core. The aligner and every bus lane assert the rule at each entry. It held in the aligner and bus-voter unit tests of both builds and in every top-level run of the `make test` list that reached a verdict, seed 1: on the small build 174 dual-mode, mode, protocol-case, run-state loss (all 21, `power_loss_open_c2_s3` among them), reset, resynchronization and sequence runs, and on the large build 88 dual-mode, mode, reset, resynchronization and run-state loss runs. The other runs of those groups (4 `seq_pc1*` runs of the small build and 8 resynchronization and run-state loss runs of the large build at the 600 s wall-clock limit of the run script on a loaded machine, and 21 and 105 runs not started, the rollback and `dual_mismatch` runs and most large-build protocol-case, resynchronization and sequence runs among them) gave no verdict on this revision. That the manager and the sequence engine keep the rule is checked only by these simulations. The bus-voter proof task `mask` (`make formal`) covers the lanes alone, with a return modelled as following an empty mask of 9 cycles, and is bounded at depth 16. `power_loss_open_c2_s3` never returns a core within its bound (cover point `mask.return_open_slot` at 0, test plan section 11.8). |
+| Vote-mask entry with a slot open | Reduced | A core that returned to the vote mask while a slot decided before it left was still open would write its first copy into that slot, whose close compares the other copies with the majority of the stored copies of all three cores, so a correct core could be charged. The specification requires that a core enters only while no slot of the aligner or of a bus lane is open, no copy is held and no bus-lane window runs (interface specification, sections 5.1 and 16.2), which holds because every release that returns a core follows a halt or reset of every voting core. The aligner and every bus lane assert the rule at each entry, and it held in the unit tests and in all 846 top-level runs of `make test`. A window left running after every core had left the mask was a real fault (design-review record, fixed in this revision). That the manager and the sequence engine keep the rule is checked only by these simulations. The bus-voter proof task `mask` (`make formal`) covers the lanes alone, with a return modelled as following an empty mask of 9 cycles, and is bounded at depth 16. `power_loss_open_c2_s3` never returns a core within its bound (cover point `mask.return_open_slot` at 0, test plan section 11.8). |
