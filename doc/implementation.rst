@@ -2611,6 +2611,17 @@ the hold margin of section 11.1 was set.
      - all
      - 51 min
      - 4
+   * - ``u_rollback.u_read_merge``
+     - current
+     - 27,700
+     - 3,573.7
+     - 54.4%
+     - +6.4 / +46.3
+     - +528.4 / +23.0
+     - 0
+     - all
+     - 75 min
+     - 3
    * - ``u_rollback.u_store_hold``
      - current
      - 23,381
@@ -2777,7 +2788,9 @@ The detailed route of ``u_rollback.u_store_hold`` was stopped the same way
 once. The flow resumed it from the global route of the same run, so its run
 time counts only the resumed part and the synthesis step.
 
-``u_rollback.u_read_merge`` and the AW and AR lanes have not been laid out,
+The read merge meets setup at the slow corner by 6.4 ps, on the path from
+the AR input to the hit output with no flop between, whose budget is set by
+the port delays of section 11.3. The AW and AR lanes have not been laid out,
 and the W lane has no layout on the current RTL.
 
 11.5 Netlist checks

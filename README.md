@@ -131,7 +131,7 @@ buckets.
 | Test results, unit testbenches and 846 top-level runs, both builds | `make test` | 9,332 results passed (5,124 of them top-level), 0 unexpected failures, no failing result listed as known | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.2 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds on the RTL of this revision, every partition proved; M09 and M11 waived | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with layout, power and gate-level runs beside it | `.ci/run` | 3,009 s (50 minutes), passed | 30 minutes |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run and `make mutant_proofs` beside it | `.ci/run` | 2,715 s (45 minutes), passed | 30 minutes |
 | Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity from a gate-level replay of the top-level test on the netlist, small / large build | `make power` | 1.58 % (0.060 mW against 3.769 mW) / 0.42 % (0.070 mW against 16.612 mW, of which about 8.07 mW in the register-file macros); dual mode with core 2 powered off 0.079 / 0.088 mW. Flops clocked in the idle window 95 of 30,684 (small). The small netlist is that of the RTL before the watchdog and formatting changes of this revision, the large one that of the RTL with the new watchdog counts but before the hang-time term | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +133.3 ps (from the head pointer of the store-hold buffer into a clock-gate enable of the sequence engine) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
@@ -144,7 +144,7 @@ buckets.
 | Cell area, small build | `make synth` | 23,650 um2 | |
 | Flops behind a clock gate, small build | `make synth` | 99.8 % (56 flops ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
 | Layout units after the flow's synthesis, small build. The bus voter runs as its AW, W, AR and IACK lanes plus the logic between them, each at the size of the build, because no reduced slot or outstanding count brings the whole voter below 40,000 cells. The rollback unit runs as its read merge, store-hold buffer and the rest. The retire aligner runs at 8 slots | `make pnr_synth` | bus lanes 26,962 / 32,365 / 26,962 / 5,110 cells, logic between them 651, longest paths 21 / 21 / 21 / 17 / 11 cells. Read merge 24,588, store-hold buffer 21,898, rest of the rollback unit 3,248 cells, longest paths 31 / 24 / 10. Retire aligner at 8 slots 21,928 cells, longest path 25 cells against 28 at 16 slots (43,861 cells) | at most 40,000 cells per unit, logic depth of the shipped build |
-| Routed units of the small build, worst slack at the slow / fast corner, setup / hold, every net routed, 0 DRC violations | `make pnr` | mode and power manager +609.1 / +16.9, +823.7 / +22.0 ps; sequence engine +710.3 / +13.7, +868.2 / +17.8 ps; configuration registers +914.9 / +12.3, +1,399.2 / +21.4 ps; error signaling +670.2 / +30.1, +1,229.7 / +21.2 ps; input distributor +230.5 / +29.7, +645.4 / +18.3 ps; shadow state +452.6 / +72.0, +1,201.8 / +38.1 ps; interrupt-acknowledge lane of the bus voter +257.5 / +21.8, +666.6 / +14.8 ps; store-hold buffer +286.5 / +46.5, +860.8 / +18.8 ps; logic between the bus-voter lanes +747.7 / +23.1, +883.5 / +20.9 ps; retire aligner at 8 slots +17.8 / +47.5, +546.8 / +20.1 ps; without the hold margin: classifier +106.4 / +10.6, +837.6 / +10.8 ps; writeback voter +4.9 / +7.0, +520.9 / +7.5 ps; W lane of the bus voter (RTL before its lane group gate) +7.0 / +39.7, +544.1 / +6.4 ps | no negative slack |
+| Routed units of the small build, worst slack at the slow / fast corner, setup / hold, every net routed, 0 DRC violations | `make pnr` | mode and power manager +609.1 / +16.9, +823.7 / +22.0 ps; sequence engine +710.3 / +13.7, +868.2 / +17.8 ps; configuration registers +914.9 / +12.3, +1,399.2 / +21.4 ps; error signaling +670.2 / +30.1, +1,229.7 / +21.2 ps; input distributor +230.5 / +29.7, +645.4 / +18.3 ps; shadow state +452.6 / +72.0, +1,201.8 / +38.1 ps; interrupt-acknowledge lane of the bus voter +257.5 / +21.8, +666.6 / +14.8 ps; store-hold buffer +286.5 / +46.5, +860.8 / +18.8 ps; read merge +6.4 / +46.3, +528.4 / +23.0 ps; logic between the bus-voter lanes +747.7 / +23.1, +883.5 / +20.9 ps; retire aligner at 8 slots +17.8 / +47.5, +546.8 / +20.1 ps; without the hold margin: classifier +106.4 / +10.6, +837.6 / +10.8 ps; writeback voter +4.9 / +7.0, +520.9 / +7.5 ps; W lane of the bus voter (RTL before its lane group gate) +7.0 / +39.7, +544.1 / +6.4 ps | no negative slack |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 296 s of CPU time; progress on 2 entries | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
@@ -175,8 +175,8 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (48 % to 50 % of closes, below half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
-| CI run time | Missed aim | The last clean-clone `.ci/run` took 50 minutes on this machine with layout runs, `make power` and `make gate_test` beside it (load average 10 to 19). The landing run of the previous revision took 2,066 s (34 minutes) on the CI machine. `make ci` now starts the formal proofs at once beside the tests, at a higher priority, and builds the two classifier testbenches side by side; the longest proof (`formal_store_hold_safety`) took 8 minutes in the last run. Whether the run now stays within 30 minutes on a quiet machine was not measured. |
+| CI run time | Missed aim | The last clean-clone `.ci/run` took 2,715 s (45 minutes) on this machine with a layout run and `make mutant_proofs` beside it (load average 13 to 20), against the 30-minute aim. Each top-level run is now limited by its CPU time (600 s), with a wall-clock backstop four times longer, so a loaded machine does not end a run that is in time. The store-hold safety proof runs at 4 entries, the smallest size that keeps a write waiting on every older write, a response passing an open write of the other ID and four distinct pointers (296 s of CPU time). Compiling the two largest testbench files at `-O1` took 5 to 7 times their `-O0` time, so the testbench stays at `-O0`; the run time of the whole regression at `-O1` or `-O2` was not measured. The mode runs and the `stress_mem` trace replays were not shortened. The 2-core time is estimated at 75 to 110 minutes from CPU totals, not measured. |
 | Rollback and rejoin figures after the clock-enable changes | Traced in part | The clock-enable changes did not move these figures. The records of every DUT port in every cycle (`+port_dump`) of `rollback_latency` (seeds 1 and 2), `mode_rollback_exit` (S = 0, 2 and 3) and `pc8b` (S = 0 and 3), both builds, are identical byte for byte between revision b49a45f (not rerun on the RTL changes after it) and the revision before the second group of load enables and group gates (aa9367c). Against the revision before the first load enables (481a74f, whose RTL and testbench are those of the revision that stated the earlier figures), the first difference in every run is an input, a STATUS read on APB from the polls that the testbench added to its dual-mode waits (9f81d37), and on the small build the input record of each of these runs, replayed into the RTL of the other revision, gives every recorded output in every cycle (payload outputs compared while valid, RTL assertions off, the large build not replayed). That earlier RTL already gives 235 / 190 cycles for the worst rollback with backpressure, 113 to 163 / 80 to 83 cycles for the rollback in the Q-Channel phase and 2,597 to 2,764 cycles for the rejoin. The STATUS polls leave the rollback figures unchanged and move the rejoin by one cycle in four of the six `mode_rollback_exit` runs. The earlier figures came from earlier runs. 232 cycles with 8 reads outstanding is the large-build figure of the revision that added `rollback_latency` (896ac69), whose record of seed 2 first differs from the later one in an output (`core_w_ready_o`, cycle 445) under the same inputs, so a design change merged between those revisions moved it. That change was not bisected, and the 194 cycles of the small build and the 112 and 79 to 82 cycles of the Q-Channel phase were not rerun. The rejoin range of 2,593 to 2,688 cycles was taken over `mode_rollback_exit`, `mode_rollback_qactive` and `mode_rollback_continue` at S = 2, before the runs at S = 0 and 3 were added, and the largest figure now comes from `mode_rollback_exit_s0` of the large build (2,765 cycles). All runs are of `make test`. |
-| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the RTL of this revision, with the flow repairing hold to a margin of 15 ps (6 ps in the sequence engine), the mode and power manager, sequence engine, configuration registers, error signaling, input distributor, shadow state, the interrupt-acknowledge lane of the bus voter, the store-hold buffer, the logic between the four lanes of the bus voter and the retire aligner at 8 slots were routed with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4). The classifier and writeback voter meet both corners from layouts without the hold margin, and the W lane of the bus voter did so from the RTL before its lane group gate. The read merge, the AW and AR lanes and the large build have no layout result. The logic between the cut sub-instances of the rollback unit and of the bus voter now runs on a die sized by its pin count (5,333 and 1,506 pin bits). That of the bus voter was routed. That of the rollback unit passed placement, but its detailed route was stopped by the out-of-memory killer at 7.7 GB on a machine shared with simulation builds and was not run again. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
+| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the RTL of this revision, with the flow repairing hold to a margin of 15 ps (6 ps in the sequence engine), the mode and power manager, sequence engine, configuration registers, error signaling, input distributor, shadow state, the interrupt-acknowledge lane of the bus voter, the store-hold buffer, the read merge, the logic between the four lanes of the bus voter and the retire aligner at 8 slots were routed with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4). The classifier and writeback voter meet both corners from layouts without the hold margin, and the W lane of the bus voter did so from the RTL before its lane group gate. The AW and AR lanes and the large build have no layout result. The logic between the cut sub-instances of the rollback unit and of the bus voter now runs on a die sized by its pin count (5,333 and 1,506 pin bits). That of the bus voter was routed. That of the rollback unit passed placement, but its detailed route was stopped by the out-of-memory killer at 7.7 GB on a machine shared with simulation builds and was not run again. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Vote-mask entry with a slot open | Reduced | A core that returned to the vote mask while a slot decided before it left was still open would write its first copy into that slot, whose close compares the other copies with the majority of the stored copies of all three cores, so a correct core could be charged. The specification requires that a core enters only while no slot of the aligner or of a bus lane is open, no copy is held and no bus-lane window runs (interface specification, sections 5.1 and 16.2), which holds because every release that returns a core follows a halt or reset of every voting core. The aligner and every bus lane assert the rule at each entry, and it held in the unit tests and in all 846 top-level runs of `make test`. A window left running after every core had left the mask was a real fault (design-review record, fixed in this revision). That the manager and the sequence engine keep the rule is checked only by these simulations. The bus-voter proof task `mask` (`make formal`) covers the lanes alone, with a return modelled as following an empty mask of 9 cycles, and is bounded at depth 16. `power_loss_open_c2_s3` never returns a core within its bound (cover point `mask.return_open_slot` at 0, test plan section 11.8). |
