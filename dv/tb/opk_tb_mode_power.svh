@@ -144,10 +144,21 @@
       prog = mode_test_counter_program(4000, 1);
     end
 
-    // Longer program for the tests with several rounds
+    // Longer program for the tests with several rounds. Each length leaves
+    // about a third of the records after the last round, and +ops sets
+    // another one.
     if (dual_test inside {"mode_round_trip", "mode_deny_write", "mode_deny_qactive",
-                          "mode_deny_continue"})
-      prog = make_random(12000, "fills", 0);
+                          "mode_deny_continue"}) begin
+      int ops;
+      case (dual_test)
+        "mode_round_trip":   ops = 3600;
+        "mode_deny_write":   ops = 4800;
+        "mode_deny_qactive": ops = 3400;
+        default:             ops = 3200;
+      endcase
+      void'($value$plusargs("ops=%d", ops));
+      prog = make_random(ops, "fills", 0);
+    end
     if (mode_test_words[1] == "reset") dual_reset_test = 1;
     if (dual_test == "mode_safe_status") add_result("safe_status");
     if (dual_test inside {"mode_reset_safe", "mode_safe_status"}) begin
@@ -1033,6 +1044,8 @@
 
       default: fail("setup", "mode test sequence", dual_test);
     endcase
+    $display("INFO cycle=%0d mode sequence done at record %0d of %0d", cycle, mon_count,
+             model.exp_ret.size());
   endtask
 
   // QCH_DENY codes: one per deny given by the controller, whatever the

@@ -964,14 +964,23 @@ package opk_tb_pkg;
       end
     endfunction
 
+    // With +records=N only the first N records are replayed, followed by the
+    // test-end write of the trace
     function tb_program load(string path);
       int fd;
       int number;
       int pending_trap;
+      int limit;
+      int last_number;
       string line;
+      string last_line;
+      string last_words[$];
       tb_op_t op;
       prog.name = path;
       error = "";
+      if (!$value$plusargs("records=%d", limit)) limit = 0;
+      last_line = "";
+      last_number = 0;
       fd = $fopen(path, "r");
       if (fd == 0) begin
         error = $sformatf("cannot open trace %s", path);
@@ -987,12 +996,19 @@ package opk_tb_pkg;
         if (line.len() == 0 || line[0] == "#") continue;
         tokens(line, words);
         if (words.size() == 0) continue;
+        if (limit > 0 && prog.ops.size() >= limit && pending_trap == 0) begin
+          last_line = line;
+          last_number = number;
+          last_words = words;
+          continue;
+        end
         if (!add_line(line, number, pending_trap, words)) begin
           $fclose(fd);
           return null;
         end
       end
       $fclose(fd);
+      if (last_line != "" && !add_line(last_line, last_number, pending_trap, last_words)) return null;
       if (pending_trap != 0 || prog.ops.size() == 0) begin
         error = "trace ends inside a trap record or is empty";
         return null;

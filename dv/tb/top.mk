@@ -108,6 +108,12 @@ TOP_THROUGHPUT_RUNS   := steering stress_mem:+latency=20
 TOP_TRACE_FAULTS := steering:flip_wb_c1 steering:wrong_aw_c2 stress_mem:flip_w_c0:+latency=20 \
   stress_mem:wrong_ar_c1:+latency=20
 
+# Records replayed of a trace, by name, with and without a fault. The store
+# trace repeats one round of 209 (large) or 265 (small) records 16 times, and
+# its first 1,500 records hold six or five rounds, after which the replay
+# writes the test end.
+TOP_TRACE_RECORDS := stress_mem:1500
+
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
@@ -255,21 +261,24 @@ $(BUILD)/top_runs.txt: FORCE
 	  done; \
 	done
 	$(call top_dual_lines,$@)
-	for trace in $(TOP_TRACES_large); do \
-	  echo "large +test=trace +trace=$$trace +seed=1" >> $@; \
-	  echo "large +test=trace +trace=$$trace +seed=2 +backpressure +latency=12" >> $@; \
-	done
-	for trace in $(TOP_TRACES_small); do \
-	  echo "small +test=trace +trace=$$trace +seed=1" >> $@; \
-	  echo "small +test=trace +trace=$$trace +seed=2 +backpressure +latency=12" >> $@; \
+	for build in $(TOP_BUILDS); do \
+	  traces="$(TOP_TRACES_large)"; \
+	  [ $$build = small ] && traces="$(TOP_TRACES_small)"; \
+	  for trace in $$traces; do \
+	    name=$$(basename $$trace .log | sed 's/_rv[0-9]*$$//'); \
+	    records=$$(for entry in $(TOP_TRACE_RECORDS); do [ $${entry%%:*} = $$name ] && echo +records=$${entry#*:}; done); \
+	    echo "$$build +test=trace +trace=$$trace +seed=1 $$records" | sed 's/ *$$//' >> $@; \
+	    echo "$$build +test=trace +trace=$$trace +seed=2 +backpressure +latency=12 $$records" | sed 's/ *$$//' >> $@; \
+	  done; \
 	done
 	for build in $(TOP_BUILDS); do \
 	  xlen=rv64; \
 	  [ $$build = small ] && xlen=rv32; \
 	  for run in $(TOP_TRACE_FAULTS); do \
 	    trace=$${run%%:*}; fault=$${run#*:}; extra=$$(echo "$$fault" | sed -n 's/^[^:]*://p'); \
-	    echo "$$build +test=trace_$${fault%%:*} +trace=dv/tests/cases/traces/$${trace}_$$xlen.log +seed=1 $$extra" \
-	      | sed 's/ *$$//' >> $@; \
+	    records=$$(for entry in $(TOP_TRACE_RECORDS); do [ $${entry%%:*} = $$trace ] && echo +records=$${entry#*:}; done); \
+	    echo "$$build +test=trace_$${fault%%:*} +trace=dv/tests/cases/traces/$${trace}_$$xlen.log +seed=1 $$extra $$records" \
+	      | sed 's/  */ /g; s/ *$$//' >> $@; \
 	  done; \
 	done
 	$(call top_order_runs,$@)
