@@ -364,13 +364,17 @@ bucket_leak            BUCKET_INC 4, LEAK_PERIOD 64, BUCKET_THRESHOLD 8 and two 
                        cycles, within the largest read spacing. Both faults must be
                        TRANSIENT and repaired, with no PERMANENT code
 trace_NAME             Replay of each commit-log trace of the build; seed 2 runs with
-                       the backpressure of that test and a 12-cycle memory latency
+                       the backpressure of that test and a 12-cycle memory latency.
+                       The stress_mem replays stop after 1,500 records, which hold
+                       five (small) or six (large) of its 16 rounds, and then write
+                       the test end
 trace_NAME_KIND_cN     Replay of trace NAME of the build with one fault of KIND on
-                       core N, placed a third of the way into the trace: flip_wb on
-                       core 1 and wrong_aw on core 2 in steering, flip_w on core 0
-                       and wrong_ar on core 1 in stress_mem. stress_mem runs at a
-                       memory latency of 20 cycles, so that the run stays within
-                       one leak period. The codes, counters and resynchronization
+                       core N, placed a third of the way into the replayed records:
+                       flip_wb on core 1 and wrong_aw on core 2 in steering, flip_w
+                       on core 0 and wrong_ar on core 1 in stress_mem. stress_mem
+                       runs over the records of its trace_NAME replay at a memory
+                       latency of 20 cycles, so that the run stays within one leak
+                       period. The codes, counters and resynchronization
                        are checked as in resync_KIND_cN, except that the release
                        must only come before the last record of the trace. The
                        voted retire, AW, W and acknowledge streams must also equal
@@ -1380,8 +1384,10 @@ mode_rejoin_counters and mode_qch_rejoin_change also at S = 0 and 3 (suffix
 ``_s0`` and ``_s3``). They are part of the run list of
 ``top_dual_tests``, and every one of them checks
 the voted streams, the codes, the epoch rules and the final memory of
-sections 3 and 4 in addition to its own expectations. The added tests are
-listed below.
+sections 3 and 4 in addition to its own expectations. The random programs of
+mode_round_trip, mode_deny_write, mode_deny_qactive and mode_deny_continue
+have 3,600, 4,800, 3,400 and 3,200 operations, so that 29 % to 38 % of their
+records follow the last round. The added tests are listed below.
 
 =======================  ==============================================================
 Test                     Purpose
