@@ -365,9 +365,9 @@ bucket_leak            BUCKET_INC 4, LEAK_PERIOD 64, BUCKET_THRESHOLD 8 and two 
                        TRANSIENT and repaired, with no PERMANENT code
 trace_NAME             Replay of each commit-log trace of the build; seed 2 runs with
                        the backpressure of that test and a 12-cycle memory latency.
-                       The stress_mem replays stop after 1,500 records, which hold
-                       five (small) or six (large) of its 16 rounds, and then write
-                       the test end
+                       The stress_mem replays stop after 1,655 records, which hold
+                       five (small) or seven (large) of its 16 rounds, and then
+                       write the test end
 trace_NAME_KIND_cN     Replay of trace NAME of the build with one fault of KIND on
                        core N, placed a third of the way into the replayed records:
                        flip_wb on core 1 and wrong_aw on core 2 in steering, flip_w
@@ -410,7 +410,8 @@ self_test_stuck_LANE   The self-test compare of LANE (ret0, ret1 in the large bu
                        are the fault-free ones
 throughput_MODE_NAME   Trace NAME (steering, stress_mem) of the build in TMR mode
                        (MODE tmr) or with a dual-mode entry at record 200 (MODE dual);
-                       retire rate and epoch closes, measurement only (section 6)
+                       retire rate and epoch closes, measurement only (section 6).
+                       stress_mem stops after the records of its trace_NAME replay
 perm_code              A permanent decision on one charge; codes field by field
 fcu_overflow           Seven transient faults, each repaired, with the collection unit
                        held off; the 16 oldest codes, OVERFLOW and FAULT_LOST
@@ -849,7 +850,8 @@ of the ``top_tests`` run list (seed 1, S = 2), run through its script without
 the other tests. Both modes
 are measured over the same records, from the 600th to the last. The steering
 trace runs at the plant's read latency of 40 cycles and the store trace at 20
-cycles.
+cycles. The store trace is replayed to record 1,655, so that its window spans
+five (large) or four (small) of its rounds of 209 or 265 records.
 
 =====  ==========  =======  ===========  ===========  =====  ============
 Build  Trace       Latency  TMR          Dual         Ratio  Epochs per
@@ -857,9 +859,9 @@ Build  Trace       Latency  TMR          Dual         Ratio  Epochs per
                             per cycle)   per cycle)          retires
 =====  ==========  =======  ===========  ===========  =====  ============
 large  steering    40       0.326        0.242        0.74   41.7
-large  stress_mem  20       0.121        0.113        0.93   47.8
+large  stress_mem  20       0.122        0.114        0.93   47.3
 small  steering    40       0.291        0.217        0.75   44.8
-small  stress_mem  20       0.107        0.105        0.98   37.8
+small  stress_mem  20       0.107        0.105        0.98   37.9
 =====  ==========  =======  ===========  ===========  =====  ============
 
 The closes in the same window split by trigger as listed below, in percent of
@@ -872,18 +874,19 @@ Build  Trace       Closes  High-water  Device  Device  IACK    Ambiguous
                            mark        read    write
 =====  ==========  ======  ==========  ======  ======  ======  =========
 large  steering    162     0.0         43.8    50.6    5.6     9
-large  stress_mem  139     49.6        30.2    20.1    0.0     28
+large  stress_mem  50      50.0        30.0    20.0    0.0     10
 small  steering    156     0.0         44.2    50.6    5.1     0
-small  stress_mem  145     48.3        31.0    20.7    0.0     30
+small  stress_mem  40      50.0        30.0    20.0    0.0     8
 =====  ==========  ======  ==========  ======  ======  ======  =========
 
 High-water closes do not dominate. The steering loop reads the torque sensor
 and writes the gate driver in every period, so device accesses close every
 epoch before four normal writes are held. The store trace closes most often at
-the high-water mark, but at just under half of its closes, because its device
-reads and writes close the rest. The store trace runs at 20 cycles because at
-40 cycles its dual-mode run takes more than 65,535 cycles, beyond which the
-dual-mode harness cannot predict the pair bucket.
+the high-water mark, but at half of its closes (5 of the 10 closes of each
+round), because its device reads and writes close the rest. The store trace
+runs at 20 cycles because at 40 cycles its dual-mode run over the whole trace
+takes more than 65,535 cycles, beyond which the dual-mode harness cannot
+predict the pair bucket.
 
 The self_test_stuck runs gave the figures below. Each run received exactly one
 code, SELF_TEST on the forced lane with the position that the walk held when

@@ -96,23 +96,30 @@ TOP_TESTS_ONE_SEED += $(TOP_COVER_TESTS)
 # Self-test compare stuck on each voter lane of the build, and the trace
 # throughput in TMR and dual mode with the epoch close triggers. The store
 # trace runs at a memory latency of 20 cycles, because at 40 its dual-mode run
-# passes the 65,535 cycles within which the harness predicts the pair bucket.
+# over the whole trace passes the 65,535 cycles within which the harness
+# predicts the pair bucket.
 TOP_STUCK_LANES_large := ret0 ret1 aw w ar iack
 TOP_STUCK_LANES_small := ret0 aw w ar iack
 TOP_THROUGHPUT_RUNS   := steering stress_mem:+latency=20
 
 # Trace replays with one transient fault on one core, seed 1. The store trace
-# runs at a memory latency of 20 cycles, because at 40 its small-build runs took
-# 67,214 cycles and the counter readout has no exact bucket prediction past one
-# leak period of 65,535 cycles.
+# runs at a memory latency of 20 cycles, because at 40 its small-build replays
+# of the whole trace took 67,214 cycles and the counter readout has no exact
+# bucket prediction past one leak period of 65,535 cycles.
 TOP_TRACE_FAULTS := steering:flip_wb_c1 steering:wrong_aw_c2 stress_mem:flip_w_c0:+latency=20 \
   stress_mem:wrong_ar_c1:+latency=20
 
-# Records replayed of a trace, by name, with and without a fault. The store
-# trace repeats one round of 209 (large) or 265 (small) records 16 times, and
-# its first 1,500 records hold six or five rounds, after which the replay
-# writes the test end.
-TOP_TRACE_RECORDS := stress_mem:1500
+# Records replayed of a trace, by name, in its replays with and without a
+# fault and in its throughput runs. The store trace repeats one round of 209
+# (large) or 265 (small) records 16 times. Its runs stop after 1,655 records
+# and write the test end, so that the throughput window from record 600 spans
+# five (large) or four (small) rounds.
+TOP_TRACE_RECORDS := stress_mem:1655
+
+# Plusarg of the record limit of a trace name, expanded by the shell
+define top_trace_records
+$$(for entry in $(TOP_TRACE_RECORDS); do [ $${entry%%:*} = $(1) ] && echo +records=$${entry#*:}; done)
+endef
 
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
@@ -256,8 +263,9 @@ $(BUILD)/top_runs.txt: FORCE
 	  for lane in $$lanes; do echo "$$build +test=self_test_stuck_$$lane +seed=1" >> $@; done; \
 	  for run in $(TOP_THROUGHPUT_RUNS); do \
 	    trace=$${run%%:*}; extra=$$(echo "$$run" | sed -n 's/^[^:]*://p'); \
-	    echo "$$build +test=throughput_tmr_$$trace +seed=1 $$extra" | sed 's/ *$$//' >> $@; \
-	    echo "$$build +test=throughput_dual_$$trace +seed=1 $$extra" | sed 's/ *$$//' >> $@; \
+	    records=$(call top_trace_records,$$trace); \
+	    echo "$$build +test=throughput_tmr_$$trace +seed=1 $$extra $$records" | sed 's/  */ /g; s/ *$$//' >> $@; \
+	    echo "$$build +test=throughput_dual_$$trace +seed=1 $$extra $$records" | sed 's/  */ /g; s/ *$$//' >> $@; \
 	  done; \
 	done
 	$(call top_dual_lines,$@)
@@ -266,7 +274,7 @@ $(BUILD)/top_runs.txt: FORCE
 	  [ $$build = small ] && traces="$(TOP_TRACES_small)"; \
 	  for trace in $$traces; do \
 	    name=$$(basename $$trace .log | sed 's/_rv[0-9]*$$//'); \
-	    records=$$(for entry in $(TOP_TRACE_RECORDS); do [ $${entry%%:*} = $$name ] && echo +records=$${entry#*:}; done); \
+	    records=$(call top_trace_records,$$name); \
 	    echo "$$build +test=trace +trace=$$trace +seed=1 $$records" | sed 's/ *$$//' >> $@; \
 	    echo "$$build +test=trace +trace=$$trace +seed=2 +backpressure +latency=12 $$records" | sed 's/ *$$//' >> $@; \
 	  done; \
@@ -276,7 +284,7 @@ $(BUILD)/top_runs.txt: FORCE
 	  [ $$build = small ] && xlen=rv32; \
 	  for run in $(TOP_TRACE_FAULTS); do \
 	    trace=$${run%%:*}; fault=$${run#*:}; extra=$$(echo "$$fault" | sed -n 's/^[^:]*://p'); \
-	    records=$$(for entry in $(TOP_TRACE_RECORDS); do [ $${entry%%:*} = $$trace ] && echo +records=$${entry#*:}; done); \
+	    records=$(call top_trace_records,$$trace); \
 	    echo "$$build +test=trace_$${fault%%:*} +trace=dv/tests/cases/traces/$${trace}_$$xlen.log +seed=1 $$extra $$records" \
 	      | sed 's/  */ /g; s/ *$$//' >> $@; \
 	  done; \

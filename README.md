@@ -126,7 +126,7 @@ buckets.
 | The same, small build | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 190 cycles (4 reads outstanding) / 179 cycles (4) | at most 400 |
 | Longest epoch counted at the core ports, full retire rate, S = 3, large / small | `make test` (`rollback_latency`) | 233 / 236 retires | at most EPOCH_LEN (256) |
 | Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small: retires per cycle in TMR and dual mode, epochs per 1,000 retires, share of closes by trigger | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | large 0.326 / 0.242 (dual 74 % of TMR), 41.7 epochs, closes 0 % high-water, 44 % device read, 6 % interrupt acknowledge, 51 % device write; small 0.291 / 0.217 (75 %), 44.8 epochs, 0 % / 44 % / 5 % / 51 % | |
-| The same on the store-heavy trace `stress_mem`, 20-cycle memory | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | large 0.121 / 0.113 (93 %), 47.8 epochs, closes 50 % high-water, 30 % device read, 20 % device write; small 0.107 / 0.105 (98 %), 37.8 epochs, 48 % / 31 % / 21 % | |
+| The same on the store-heavy trace `stress_mem`, 20-cycle memory, replayed to record 1,655 so that the window spans whole rounds of the trace | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | large 0.122 / 0.114 (93 %), 47.3 epochs, closes 50 % high-water, 30 % device read, 20 % device write; small 0.107 / 0.105 (98 %), 37.9 epochs, 50 % / 30 % / 20 % | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 113 to 163 / 80 to 83 cycles; the rejoin completes 2,597 to 2,765 cycles after its request | at most 400 |
 | Test results, unit testbenches and 846 top-level runs, both builds | `make test` | 9,332 results passed (5,124 of them top-level), 0 unexpected failures, no failing result listed as known | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.2 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
@@ -174,8 +174,8 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Clock gates in the formal proofs | Reduced | The proofs of `make formal` read `opk_clock_gate` with `FORMAL` defined, where it passes the clock on, because the solvers take one global clock. The group and leaf gate enables of the voters and the store-hold buffer are therefore checked by the simulation assertions of each unit (a write only with its group gate open), not by the proofs. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
-| High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (48 % to 50 % of closes, below half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
-| CI run time | Missed aim | The last clean-clone `.ci/run` took 2,715 s (45 minutes) on this machine with a layout run and `make mutant_proofs` beside it (load average 13 to 20), against the 30-minute aim. Each top-level run is now limited by its CPU time (600 s), with a wall-clock backstop four times longer, so a loaded machine does not end a run that is in time. The store-hold safety proof runs at 4 entries, the smallest size that keeps a write waiting on every older write, a response passing an open write of the other ID and four distinct pointers (296 s of CPU time). Compiling the two largest testbench files at `-O1` took 5 to 7 times their `-O0` time, so the testbench stays at `-O0`; the run time of the whole regression at `-O1` or `-O2` was not measured. The mode tests with several rounds now generate 3,200 to 4,800 operations instead of 12,000, and the `stress_mem` replays with and without a fault stop after 1,500 records. On the same binaries and load (load average 16 to 20) these 24 runs took 168 s of CPU time instead of 453 s, and 445 s instead of 1,168 s summed over their wall times, with the same results and test-plan cover points and every figure that a run checks against a bound within it (runner of `make test`, target `top_tests`, on a list of these runs). That saves about 7 % of the 4,225 s of CPU time that the 846 runs of the last full regression summed. The line and branch points of `rtl/` that a shortened run no longer hits (up to 23, in the large `mode_deny_qactive`, where no device read now falls in dual mode) are each hit by at least 29 other runs. The `.ci/run` time after this change was not measured. The 2-core time is estimated at 75 to 110 minutes from CPU totals, not measured. |
+| High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (5 of the 10 closes of each round of the trace, not above half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
+| CI run time | Missed aim | The last clean-clone `.ci/run` took 2,715 s (45 minutes) on this machine with a layout run and `make mutant_proofs` beside it (load average 13 to 20), against the 30-minute aim. Each top-level run is now limited by its CPU time (600 s), with a wall-clock backstop four times longer, so a loaded machine does not end a run that is in time. The store-hold safety proof runs at 4 entries, the smallest size that keeps a write waiting on every older write, a response passing an open write of the other ID and four distinct pointers (296 s of CPU time). Compiling the two largest testbench files at `-O1` took 5 to 7 times their `-O0` time, so the testbench stays at `-O0`; the run time of the whole regression at `-O1` or `-O2` was not measured. The mode tests with several rounds now generate 3,200 to 4,800 operations instead of 12,000, and the `stress_mem` replays with and without a fault and its throughput runs stop after 1,655 records. On the same binaries and load (load average 16 to 20) these 28 runs took 215 s of CPU time instead of 542 s, and 517 s instead of 1,340 s summed over their wall times, with the same results and test-plan cover points and every figure that a run checks against a bound within it (runner of `make test`, target `top_tests`, on a list of these runs). That saves about 8 % of the 4,225 s of CPU time that the 846 runs of the last full regression summed. The line and branch points of `rtl/` that a shortened run no longer hits (up to 23, in the large `mode_deny_qactive`, where no device read now falls in dual mode) are each hit by at least 29 other runs. The `.ci/run` time after this change was not measured. The 2-core time is estimated at 75 to 110 minutes from CPU totals, not measured. |
 | Rollback and rejoin figures after the clock-enable changes | Traced in part | The clock-enable changes did not move these figures. The records of every DUT port in every cycle (`+port_dump`) of `rollback_latency` (seeds 1 and 2), `mode_rollback_exit` (S = 0, 2 and 3) and `pc8b` (S = 0 and 3), both builds, are identical byte for byte between revision b49a45f (not rerun on the RTL changes after it) and the revision before the second group of load enables and group gates (aa9367c). Against the revision before the first load enables (481a74f, whose RTL and testbench are those of the revision that stated the earlier figures), the first difference in every run is an input, a STATUS read on APB from the polls that the testbench added to its dual-mode waits (9f81d37), and on the small build the input record of each of these runs, replayed into the RTL of the other revision, gives every recorded output in every cycle (payload outputs compared while valid, RTL assertions off, the large build not replayed). That earlier RTL already gives 235 / 190 cycles for the worst rollback with backpressure, 113 to 163 / 80 to 83 cycles for the rollback in the Q-Channel phase and 2,597 to 2,764 cycles for the rejoin. The STATUS polls leave the rollback figures unchanged and move the rejoin by one cycle in four of the six `mode_rollback_exit` runs. The earlier figures came from earlier runs. 232 cycles with 8 reads outstanding is the large-build figure of the revision that added `rollback_latency` (896ac69), whose record of seed 2 first differs from the later one in an output (`core_w_ready_o`, cycle 445) under the same inputs, so a design change merged between those revisions moved it. That change was not bisected, and the 194 cycles of the small build and the 112 and 79 to 82 cycles of the Q-Channel phase were not rerun. The rejoin range of 2,593 to 2,688 cycles was taken over `mode_rollback_exit`, `mode_rollback_qactive` and `mode_rollback_continue` at S = 2, before the runs at S = 0 and 3 were added, and the largest figure now comes from `mode_rollback_exit_s0` of the large build (2,765 cycles). All runs are of `make test`. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the RTL of this revision, with the flow repairing hold to a margin of 15 ps (6 ps in the sequence engine), the mode and power manager, sequence engine, configuration registers, error signaling, input distributor, shadow state, the interrupt-acknowledge lane of the bus voter, the store-hold buffer, the read merge, the logic between the four lanes of the bus voter and the retire aligner at 8 slots were routed with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4). The classifier and writeback voter meet both corners from layouts without the hold margin, and the W lane of the bus voter did so from the RTL before its lane group gate. The AW and AR lanes and the large build have no layout result. The logic between the cut sub-instances of the rollback unit and of the bus voter now runs on a die sized by its pin count (5,333 and 1,506 pin bits). That of the bus voter was routed. That of the rollback unit passed placement, but its detailed route was stopped by the out-of-memory killer at 7.7 GB on a machine shared with simulation builds and was not run again. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
