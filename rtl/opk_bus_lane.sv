@@ -300,7 +300,7 @@ module opk_bus_lane
   core_mask_t                 lone_charge;
 
   assign lone_wait = decide_exists && !decide_ready && ($countones(decide_present) == 1);
-  assign lone_go = lone_wait && (hang_q == hang_time_i);
+  assign lone_go = lone_wait && (hang_q >= hang_time_i);
   assign lone_charge = dual_mode_i ? decide_eligible : decide_present;
 
   always_ff @(posedge lane_clk or negedge rst_ni) begin

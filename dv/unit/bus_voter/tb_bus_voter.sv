@@ -1191,6 +1191,123 @@ module tb_bus_voter
     finish_case();
   endtask
 
+  // Core 1 sends one read that the others never send, under a hang time of
+  // 1,000 cycles. HANG_TIME is lowered to 40 cycles once the copy has waited
+  // 100, so the copy has outlasted the new hang time and must be charged LONE
+  // within a few cycles of the change, as on the retire stream.
+  task automatic run_hang_lowered();
+    localparam int LowerAt = 100;
+    int lone_at;
+    stagger = 1;
+    hang_time = 12'd1000;
+    num_bursts = 0;
+    num_reads = 0;
+    num_iacks = 0;
+    compute_offsets();
+    generate_traffic();
+    apply_faults();
+    clear_logs();
+    apply_reset();
+    intent_percent = '{0, 0, 100, 0};
+    core_queue[1][LaneAr].push_back(random_vec(AxW));
+    lone_at = -1;
+    for (int i = 0; i < 400; i++) begin
+      if (i == LowerAt) hang_time = 12'd40;
+      @(posedge clk_i);
+      #1;
+      drive_cycle(1'b1);
+      m_ar_ready = 1'b1;
+      @(negedge clk_i);
+      sample_cycle();
+      if (rpt[LaneAr].valid && !rpt[LaneAr].self_test && rpt[LaneAr].dis != '0) begin
+        if (rpt[LaneAr].kind == OPK_FAULT_LONE && rpt[LaneAr].dis == 3'b010 && lone_at < 0) begin
+          lone_at = cycle;
+        end else begin
+          fail(cycle, "only a lone charge of core 1", rpt_text(
+               rpt[LaneAr].forward,
+               rpt[LaneAr].dis,
+               rpt[LaneAr].kind,
+               rpt[LaneAr].first_bit,
+               rpt[LaneAr].multi_bit
+               ));
+        end
+      end
+      cycle++;
+    end
+    if (accepted[LaneAr][1].size() != 1 || accepted[LaneAr][1][0].cycle >= LowerAt - 40) begin
+      fail(cycle, "lone read of core 1 taken before the change", $sformatf(
+           "%0d taken", accepted[LaneAr][1].size()));
+    end
+    if (lone_at < 0 || lone_at > LowerAt + 8) begin
+      fail(cycle, $sformatf("lone charge of core 1 by cycle %0d", LowerAt + 8), $sformatf(
+           "cycle %0d", lone_at));
+    end
+    if (port[LaneAr].size() != 0) begin
+      fail(cycle, "no voted read", $sformatf("%0d", port[LaneAr].size()));
+    end
+    finish_case();
+  endtask
+
+  // All three cores send two reads while the chip holds ARREADY low for 200
+  // cycles, so the first read waits in the voted output and the second is
+  // decided but waits behind it. Core 1 sends a third read that the others
+  // never send. Its copy must be charged LONE within the hang time of its
+  // transfer and the report delay, whatever the older slots wait for.
+  task automatic run_lone_behind();
+    localparam int HoldUntil = 200;
+    localparam int HangTime = 40;
+    int lone_at;
+    int lone_sent;
+    stagger = 1;
+    hang_time = 12'(HangTime);
+    num_bursts = 0;
+    num_reads = 2;
+    num_iacks = 0;
+    compute_offsets();
+    generate_traffic();
+    apply_faults();
+    clear_logs();
+    apply_reset();
+    intent_percent = '{0, 0, 100, 0};
+    core_queue[1][LaneAr].push_back(random_vec(AxW));
+    lone_at = -1;
+    for (int i = 0; i < 400; i++) begin
+      @(posedge clk_i);
+      #1;
+      drive_cycle(1'b1);
+      m_ar_ready = cycle >= HoldUntil;
+      @(negedge clk_i);
+      sample_cycle();
+      if (rpt[LaneAr].valid && !rpt[LaneAr].self_test && rpt[LaneAr].dis != '0) begin
+        if (rpt[LaneAr].kind == OPK_FAULT_LONE && rpt[LaneAr].dis == 3'b010 && lone_at < 0) begin
+          lone_at = cycle;
+        end else begin
+          fail(cycle, "only a lone charge of core 1", rpt_text(
+               rpt[LaneAr].forward,
+               rpt[LaneAr].dis,
+               rpt[LaneAr].kind,
+               rpt[LaneAr].first_bit,
+               rpt[LaneAr].multi_bit
+               ));
+        end
+      end
+      cycle++;
+    end
+    lone_sent = (accepted[LaneAr][1].size() == 3) ? accepted[LaneAr][1][2].cycle : -1;
+    if (lone_sent < 0 || lone_sent + HangTime + 1 + 3 >= HoldUntil) begin
+      fail(cycle, "third read of core 1 taken well before the chip takes a read", $sformatf(
+           "%0d reads, last at %0d", accepted[LaneAr][1].size(), lone_sent));
+    end
+    if (lone_at < 0 || lone_at > lone_sent + HangTime + 1 + 3) begin
+      fail(cycle, $sformatf("lone charge of core 1 by cycle %0d", lone_sent + HangTime + 1 + 3),
+           $sformatf("cycle %0d", lone_at));
+    end
+    if (port[LaneAr].size() != 2) begin
+      fail(cycle, "2 voted reads", $sformatf("%0d", port[LaneAr].size()));
+    end
+    finish_case();
+  endtask
+
   // ==========================================================================
   // Safe state in mid traffic
   // ==========================================================================
@@ -1408,7 +1525,9 @@ module tb_bus_voter
     RunAwDroppedRollback,
     RunSafeStop,
     RunAheadDual,
-    RunMaskDrop
+    RunMaskDrop,
+    RunHangLowered,
+    RunLoneBehind
   } run_kind_e;
 
   // Sets up case number index and returns how it runs
@@ -1574,6 +1693,14 @@ module tb_bus_voter
         default_case("mask_drop_after_decision");
         return RunMaskDrop;
       end
+      26: begin
+        default_case("hang_time_lowered");
+        return RunHangLowered;
+      end
+      27: begin
+        default_case("lone_behind_decision");
+        return RunLoneBehind;
+      end
       default: begin
         default_case("random_long");
         stagger = 3;
@@ -1644,6 +1771,8 @@ module tb_bus_voter
         RunAhead: run_ahead(1'b0);
         RunAheadDual: run_ahead(1'b1);
         RunMaskDrop: run_mask_drop();
+        RunHangLowered: run_hang_lowered();
+        RunLoneBehind: run_lone_behind();
         RunLoneReturn: run_lone_return();
         RunWAheadRollback: run_w_ahead_rollback();
         RunAwDroppedRollback: run_aw_dropped_rollback();
@@ -1653,7 +1782,9 @@ module tb_bus_voter
       post_case(index);
     end
     $display("SUMMARY %s failures %0d", BuildName, failures);
-    if (failures != 0) $fatal(1, "bus voter unit test failed");
+    // A failing run still ends with $finish, so that its coverage data is
+    // written. The make target fails on the RESULT lines instead.
+    if (failures != 0) $display("bus voter unit test failed");
     $finish;
   end
 
