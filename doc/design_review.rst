@@ -528,3 +528,48 @@ failures of the first top-level runs. The following table lists the findings.
        ``seq_pc1b_s3``, ``rollback_watchdog`` (S = 0, 2 and 3) and the
        recovery check of every top-level run. Sequence engine unit test.
      - Exists, passes
+
+5. Findings of the corner-case reading
+======================================
+
+The bus-voter lanes, the retire aligner and writeback voter, the rollback unit
+and the sequence engine were read against the specification for state that
+outlives a mode change, a vote-mask change, a halt, a drain, a rollback or a
+reset, and for two events that meet in one cycle. Each suspected case was run
+as a unit case or checked by an assertion at the end of its module. The
+following table lists the cases that failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 30 24 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - HANG_TIME was lowered by an APB write while a lone bus copy waited.
+       The bus lane compared its hang count with HANG_TIME for equality, so
+       a count already past the new value ran on until it wrapped at 4,096,
+       and the LONE charge came up to 4,096 cycles late. The retire aligner
+       compares for greater than and charged at once.
+     - Low
+     - The lane ends the wait once its count reaches or passes HANG_TIME, so
+       a lowered value takes effect at once (section 5.5).
+     - Bus-voter unit case ``hang_time_lowered`` (a lone AR under a hang time
+       of 1,000 cycles, lowered to 40 after 100 cycles, the charge due within
+       8 cycles of the write). Against the previous lane no charge came in
+       the 400 cycles of the case.
+     - Exists, passes
+   * - A lone bus copy waited behind a decided slot that waited for the voted
+       master. The lane starts the hang count only when the copy's slot is
+       the oldest undecided slot, so the LONE charge came 197 cycles late,
+       after the chip took the older read, where section 5.5 times it from
+       the transfer.
+     - Low
+     - No RTL change. Section 8 already places a bus slot's wait for the
+       chip's ready or for the outstanding limit outside the sequence bounds.
+       A hang stamp per slot, as in the retire aligner, would close the case.
+     - Bus-voter unit case ``lone_behind_decision`` (two agreed reads wait
+       200 cycles for ARREADY, a third read of core 1 alone, hang time 40).
+     - Exists, fails, listed as a known issue

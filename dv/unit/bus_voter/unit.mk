@@ -28,7 +28,8 @@ unit_bus_voter: $(BUS_VOTER_OUT)/large/Vtb_bus_voter $(BUS_VOTER_OUT)/small/Vtb_
 	  > $(BUS_VOTER_OUT)/small.log 2>&1; \
 	  small=$$?; \
 	grep -h "^RESULT" $(BUS_VOTER_OUT)/large.log $(BUS_VOTER_OUT)/small.log; \
-	test $$large -eq 0 -a $$small -eq 0
+	test $$large -eq 0 -a $$small -eq 0 && \
+	  ! grep -q -E "^RESULT [^ ]+ FAIL" $(BUS_VOTER_OUT)/large.log $(BUS_VOTER_OUT)/small.log
 
 $(BUS_VOTER_OUT)/large/Vtb_bus_voter: $(BUS_VOTER_SRC) $(BUS_VOTER_VLT) $(RTL_DIR)/opk_typedef.svh
 	mkdir -p $(BUS_VOTER_OUT)/large

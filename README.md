@@ -160,7 +160,8 @@ The flop table per unit, the timing checks and the power breakdown are in
 
 Each line names a missed target, a reduced check or a limit, with its reason.
 A failing test stays in the suite and is listed in `dv/known_issues.txt` or
-`dv/tb/known_issues.txt`. Both lists are empty in this revision.
+`dv/tb/known_issues.txt`. The first lists the bus-voter unit case
+`lone_behind_decision` on both builds, and the second is empty.
 
 | Item | Kind | Reason |
 |---|---|---|
@@ -179,4 +180,5 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Rollback and rejoin figures after the clock-enable changes | Traced in part | The clock-enable changes did not move these figures. The records of every DUT port in every cycle (`+port_dump`) of `rollback_latency` (seeds 1 and 2), `mode_rollback_exit` (S = 0, 2 and 3) and `pc8b` (S = 0 and 3), both builds, are identical byte for byte between revision b49a45f (not rerun on the RTL changes after it) and the revision before the second group of load enables and group gates (aa9367c). Against the revision before the first load enables (481a74f, whose RTL and testbench are those of the revision that stated the earlier figures), the first difference in every run is an input, a STATUS read on APB from the polls that the testbench added to its dual-mode waits (9f81d37), and on the small build the input record of each of these runs, replayed into the RTL of the other revision, gives every recorded output in every cycle (payload outputs compared while valid, RTL assertions off, the large build not replayed). That earlier RTL already gives 235 / 190 cycles for the worst rollback with backpressure, 113 to 163 / 80 to 83 cycles for the rollback in the Q-Channel phase and 2,597 to 2,764 cycles for the rejoin. The STATUS polls leave the rollback figures unchanged and move the rejoin by one cycle in four of the six `mode_rollback_exit` runs. The earlier figures came from earlier runs. 232 cycles with 8 reads outstanding is the large-build figure of the revision that added `rollback_latency` (896ac69), whose record of seed 2 first differs from the later one in an output (`core_w_ready_o`, cycle 445) under the same inputs, so a design change merged between those revisions moved it. That change was not bisected, and the 194 cycles of the small build and the 112 and 79 to 82 cycles of the Q-Channel phase were not rerun. The rejoin range of 2,593 to 2,688 cycles was taken over `mode_rollback_exit`, `mode_rollback_qactive` and `mode_rollback_continue` at S = 2, before the runs at S = 0 and 3 were added, and the largest figure now comes from `mode_rollback_exit_s0` of the large build (2,765 cycles). All runs are of `make test`. |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the RTL of this revision, with the flow repairing hold to a margin of 15 ps (6 ps in the sequence engine), the mode and power manager, sequence engine, configuration registers, error signaling, input distributor, shadow state, the interrupt-acknowledge lane of the bus voter, the store-hold buffer, the read merge, the logic between the four lanes of the bus voter and the retire aligner at 8 slots were routed with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4). The classifier and writeback voter meet both corners from layouts without the hold margin, and the W lane of the bus voter did so from the RTL before its lane group gate. The AW and AR lanes and the large build have no layout result. The logic between the cut sub-instances of the rollback unit and of the bus voter now runs on a die sized by its pin count (5,333 and 1,506 pin bits). That of the bus voter was routed. That of the rollback unit passed placement, but its detailed route was stopped by the out-of-memory killer at 7.7 GB on a machine shared with simulation builds and was not run again. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
+| Lone bus copy behind a waiting slot | Known issue | A bus lane counts the hang time of a lone copy only once the copy's slot is the oldest undecided slot. When an older decided slot waits for the voted master or the outstanding limit, the LONE charge comes that much later than the hang time after the transfer (interface specification, section 5.5). The bus-voter unit case `lone_behind_decision` (`make unit_bus_voter`) fails by 197 cycles on both builds. Section 8 of the specification places such waits outside the sequence bounds, and the lane was not given a hang stamp per slot. |
 | Vote-mask entry with a slot open | Reduced | A core that returned to the vote mask while a slot decided before it left was still open would write its first copy into that slot, whose close compares the other copies with the majority of the stored copies of all three cores, so a correct core could be charged. The specification requires that a core enters only while no slot of the aligner or of a bus lane is open, no copy is held and no bus-lane window runs (interface specification, sections 5.1 and 16.2), which holds because every release that returns a core follows a halt or reset of every voting core. The aligner and every bus lane assert the rule at each entry, and it held in the unit tests and in all 846 top-level runs of `make test`. A window left running after every core had left the mask was a real fault (design-review record, fixed in this revision). That the manager and the sequence engine keep the rule is checked only by these simulations. The bus-voter proof task `mask` (`make formal`) covers the lanes alone, with a return modelled as following an empty mask of 9 cycles, and is bounded at depth 16. `power_loss_open_c2_s3` never returns a core within its bound (cover point `mask.return_open_slot` at 0, test plan section 11.8). |
