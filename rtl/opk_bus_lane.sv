@@ -780,13 +780,24 @@ module opk_bus_lane
 
     // A core outside the vote mask never holds a copy
     logic [Depth-1:0] held_copy;
+    logic [Depth-1:0] held_mark;
     for (genvar i = 0; i < Depth; i++) begin : g_slot
       assign held_copy[i] = have_q[i][c];
+      assign held_mark[i] = lost_q[i][c];
     end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !vote_mask_i[c] |=> held_copy == '0 || vote_mask_i[c])
     else $error("opk_bus_lane: copy held for non-voting core %0d", c);
+
+    // Nor a late or lone mark, and its count stays on the oldest open slot,
+    // where it restarts on its return
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !vote_mask_i[c] |=> held_mark == '0 || vote_mask_i[c])
+    else $error("opk_bus_lane: mark held for non-voting core %0d", c);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !vote_mask_i[c] |=> count_q[c] == head_q)
+    else $error("opk_bus_lane: count of non-voting core %0d off the oldest open slot", c);
 
     // Charges name voting cores only
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -828,6 +839,10 @@ module opk_bus_lane
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) decide_go |-> !test_go)
   else $error("opk_bus_lane: decision in a self-test cycle");
+
+  // The hang count of a lone copy restarts at zero for the next one
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lone_wait |=> hang_q == '0)
+  else $error("opk_bus_lane: hang count kept after the lone wait");
 
   // The slot gate opens for every slot write. Its enable relies on a closed
   // slot holding no copy, mark or window.

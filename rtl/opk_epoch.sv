@@ -433,6 +433,11 @@ module opk_epoch
   a_safe_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) safe_req_o |=> !safe_req_o);
 
+  // A bracket ends at its close or rollback, so a device read never stays
+  // held, out or waiting for its close outside dual mode
+  a_bracket_in_dual :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dual_mode_i |-> dev_state_q == DevIdle);
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -484,6 +484,10 @@ module opk_retire_align
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) write[c] |-> position[c] < RelDepth)
     else $error("opk_retire_align: core %0d wrote outside the open range", c);
+
+    // A core outside the vote mask restarts at the oldest open slot
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !vote_mask_i[c] |=> rel_q[c] == '0)
+    else $error("opk_retire_align: position of non-voting core %0d kept", c);
   end
 
   // The slot gate opens for every slot write. Its enable relies on a slot

@@ -505,6 +505,12 @@ module opk_rollback
       dual_mode_i
   ) |-> drain_idle && ack_idle && merge_idle && !ar_shown_q && !dev_busy);
 
+  // Every held write and acknowledge is released and drained and every early
+  // response given when dual mode starts or ends, so no write waits for a
+  // release that only a later dual-mode session would give
+  a_mode_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(dual_mode_i) |-> hold_empty_o);
+
   // Voted master handshakes hold still until taken
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_ar_valid_o && !m_ar_ready_i && $stable(
