@@ -2526,7 +2526,7 @@ The slack is the worst over every path group, recovery and removal on
 ``rst_ni`` included, with the parasitics that the flow extracts from the
 routed unit. Run time is the wall-clock time from synthesis to the final
 report, with the flow threads given, on a machine shared with simulation,
-synthesis and formal jobs (load average 8 to 19 on 8 cores). The column
+synthesis and formal jobs (load average 4 to 19 on 8 cores). The column
 "Run" tells whether the unit was laid out from the current RTL and whether
 the hold margin of section 11.1 was set.
 
@@ -2644,8 +2644,41 @@ the hold margin of section 11.1 was set.
      - all
      - 17 min
      - 2
-   * - ``u_bus_voter.u_iack_lane``
+   * - ``u_rollback`` (read merge and store-hold buffer cut out)
      - current
+     - 1,655
+     - 184.3
+     - 1.0%
+     - +397.4 / +27.2
+     - +701.2 / +20.9
+     - 0
+     - all
+     - 11 min
+     - 5
+   * - ``u_bus_voter.u_aw_lane``
+     - before the hang-count compare
+     - 29,047
+     - 3,672.2
+     - 48.2%
+     - +13.1 / +48.4
+     - +545.9 / +21.4
+     - 0
+     - all
+     - 85 min
+     - 5
+   * - ``u_bus_voter.u_ar_lane``
+     - before the hang-count compare
+     - 29,047
+     - 3,672.2
+     - 48.2%
+     - +13.1 / +48.4
+     - +545.9 / +21.4
+     - 0
+     - all
+     - 33 min
+     - 5
+   * - ``u_bus_voter.u_iack_lane``
+     - before the hang-count compare
      - 5,387
      - 655.1
      - 53.6%
@@ -2779,10 +2812,11 @@ cut becomes a pin, 5,333 bits for ``u_rollback`` and 1,506 for
 ``u_bus_voter``. At 50% utilization the die of ``u_rollback`` left 1,084 pin
 positions, and pin placement failed. Both units are therefore placed on a die
 sized by their pin count (``PNR_DIE`` in ``syn/pnr/config.mk``): 44 um square
-for ``u_bus_voter``, which routed, and 140 um square for ``u_rollback``, which
-passed pin placement and placement. Its detailed route was stopped by the
-out-of-memory killer at 7.7 GB on a machine shared with simulation builds and
-was not run again, so it has no layout result.
+for ``u_bus_voter`` and 140 um square for ``u_rollback``. Both routed. The
+utilization of ``u_rollback`` is 1.0% because its die is set by the pins.
+An earlier detailed route of ``u_rollback`` was stopped by the out-of-memory
+killer at 7.7 GB on a machine shared with simulation builds. The run in the
+table used 11 minutes.
 
 The detailed route of ``u_rollback.u_store_hold`` was stopped the same way
 once. The flow resumed it from the global route of the same run, so its run
@@ -2790,8 +2824,17 @@ time counts only the resumed part and the synthesis step.
 
 The read merge meets setup at the slow corner by 6.4 ps, on the path from
 the AR input to the hit output with no flop between, whose budget is set by
-the port delays of section 11.3. The AW and AR lanes have not been laid out,
-and the W lane has no layout on the current RTL.
+the port delays of section 11.3. The AW and AR lanes are the same module
+with the same parameters on the small build, so the flow produced the same
+netlist and the same figures for both, in two separate runs. Their worst
+setup path runs from ``st_req_i[6]`` to ``dec_valid_o`` with no flop between.
+
+The four bus lanes were laid out from the RTL before the bus lane compared
+its hang count with HANG_TIME by "reaches or passes" instead of "equals"
+(design-review record, section 5). That change adds one 12-bit compare on a
+path from the hang-count flops into the lone charge of each lane, and the
+lanes were not laid out again after it. The W lane has no layout on the
+current RTL.
 
 11.5 Netlist checks
 -------------------
@@ -2894,11 +2937,9 @@ The following items are open.
        multiplexers that the flow keeps (section 11.1) are the likely cause,
        which was not measured per unit.
    * - Units not laid out
-     - The read merge, the store-hold buffer and the logic between them
-       (``u_rollback``), the AW and AR lanes of the bus voter and the logic
-       between the lanes have no layout result, and the W lane has none on
-       the current RTL (section 11.4). The two units of logic between cut
-       sub-instances have more ports than the die of their cells can take.
+     - Every layout unit of the small build has a routed result (section
+       11.4). The four bus lanes are of the RTL before the hang-count compare
+       change, and the W lane is also of the RTL before its lane group gate.
        ``make pnr`` with its default unit list runs all seventeen layout
        units in turn, which takes many hours on a shared machine.
    * - Hold margin

@@ -144,7 +144,7 @@ buckets.
 | Cell area, small build | `make synth` | 23,650 um2 | |
 | Flops behind a clock gate, small build | `make synth` | 99.8 % (56 flops ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
 | Layout units after the flow's synthesis, small build. The bus voter runs as its AW, W, AR and IACK lanes plus the logic between them, each at the size of the build, because no reduced slot or outstanding count brings the whole voter below 40,000 cells. The rollback unit runs as its read merge, store-hold buffer and the rest. The retire aligner runs at 8 slots | `make pnr_synth` | bus lanes 26,962 / 32,365 / 26,962 / 5,110 cells, logic between them 651, longest paths 21 / 21 / 21 / 17 / 11 cells. Read merge 24,588, store-hold buffer 21,898, rest of the rollback unit 3,248 cells, longest paths 31 / 24 / 10. Retire aligner at 8 slots 21,928 cells, longest path 25 cells against 28 at 16 slots (43,861 cells) | at most 40,000 cells per unit, logic depth of the shipped build |
-| Routed units of the small build, worst slack at the slow / fast corner, setup / hold, every net routed, 0 DRC violations | `make pnr` | mode and power manager +609.1 / +16.9, +823.7 / +22.0 ps; sequence engine +710.3 / +13.7, +868.2 / +17.8 ps; configuration registers +914.9 / +12.3, +1,399.2 / +21.4 ps; error signaling +670.2 / +30.1, +1,229.7 / +21.2 ps; input distributor +230.5 / +29.7, +645.4 / +18.3 ps; shadow state +452.6 / +72.0, +1,201.8 / +38.1 ps; interrupt-acknowledge lane of the bus voter +257.5 / +21.8, +666.6 / +14.8 ps; store-hold buffer +286.5 / +46.5, +860.8 / +18.8 ps; read merge +6.4 / +46.3, +528.4 / +23.0 ps; logic between the bus-voter lanes +747.7 / +23.1, +883.5 / +20.9 ps; retire aligner at 8 slots +17.8 / +47.5, +546.8 / +20.1 ps; without the hold margin: classifier +106.4 / +10.6, +837.6 / +10.8 ps; writeback voter +4.9 / +7.0, +520.9 / +7.5 ps; W lane of the bus voter (RTL before its lane group gate) +7.0 / +39.7, +544.1 / +6.4 ps | no negative slack |
+| Routed units of the small build, worst slack at the slow / fast corner, setup / hold, every net routed, 0 DRC violations; the four bus lanes are of the RTL before the hang-count compare change | `make pnr` | mode and power manager +609.1 / +16.9, +823.7 / +22.0 ps; sequence engine +710.3 / +13.7, +868.2 / +17.8 ps; configuration registers +914.9 / +12.3, +1,399.2 / +21.4 ps; error signaling +670.2 / +30.1, +1,229.7 / +21.2 ps; input distributor +230.5 / +29.7, +645.4 / +18.3 ps; shadow state +452.6 / +72.0, +1,201.8 / +38.1 ps; interrupt-acknowledge lane of the bus voter +257.5 / +21.8, +666.6 / +14.8 ps; store-hold buffer +286.5 / +46.5, +860.8 / +18.8 ps; read merge +6.4 / +46.3, +528.4 / +23.0 ps; rest of the rollback unit +397.4 / +27.2, +701.2 / +20.9 ps; AW and AR lanes of the bus voter (each) +13.1 / +48.4, +545.9 / +21.4 ps; logic between the bus-voter lanes +747.7 / +23.1, +883.5 / +20.9 ps; retire aligner at 8 slots +17.8 / +47.5, +546.8 / +20.1 ps; without the hold margin: classifier +106.4 / +10.6, +837.6 / +10.8 ps; writeback voter +4.9 / +7.0, +520.9 / +7.5 ps; W lane of the bus voter (RTL before its lane group gate) +7.0 / +39.7, +544.1 / +6.4 ps | no negative slack |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 296 s of CPU time; progress on 2 entries | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
@@ -178,7 +178,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (5 of the 10 closes of each round of the trace, not above half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
 | CI run time | Missed aim | The last clean-clone `.ci/run` took 2,715 s (45 minutes) on this machine with a layout run and `make mutant_proofs` beside it (load average 13 to 20), against the 30-minute aim. Each top-level run is now limited by its CPU time (600 s), with a wall-clock backstop four times longer, so a loaded machine does not end a run that is in time. The store-hold safety proof runs at 4 entries, the smallest size that keeps a write waiting on every older write, a response passing an open write of the other ID and four distinct pointers (296 s of CPU time). Compiling the two largest testbench files at `-O1` took 5 to 7 times their `-O0` time, so the testbench stays at `-O0`; the run time of the whole regression at `-O1` or `-O2` was not measured. The mode tests with several rounds now generate 3,200 to 4,800 operations instead of 12,000, and the `stress_mem` replays with and without a fault and its throughput runs stop after 1,655 records. On the same binaries and load (load average 16 to 20) these 28 runs took 215 s of CPU time instead of 542 s, and 517 s instead of 1,340 s summed over their wall times, with the same results and test-plan cover points and every figure that a run checks against a bound within it (runner of `make test`, target `top_tests`, on a list of these runs). That saves about 8 % of the 4,225 s of CPU time that the 846 runs of the last full regression summed. The line and branch points of `rtl/` that a shortened run no longer hits (up to 23, in the large `mode_deny_qactive`, where no device read now falls in dual mode) are each hit by at least 29 other runs. The `.ci/run` time after this change was not measured. The 2-core time is estimated at 75 to 110 minutes from CPU totals, not measured. |
 | Rollback and rejoin figures after the clock-enable changes | Traced in part | The clock-enable changes did not move these figures. The records of every DUT port in every cycle (`+port_dump`) of `rollback_latency` (seeds 1 and 2), `mode_rollback_exit` (S = 0, 2 and 3) and `pc8b` (S = 0 and 3), both builds, are identical byte for byte between revision b49a45f (not rerun on the RTL changes after it) and the revision before the second group of load enables and group gates (aa9367c). Against the revision before the first load enables (481a74f, whose RTL and testbench are those of the revision that stated the earlier figures), the first difference in every run is an input, a STATUS read on APB from the polls that the testbench added to its dual-mode waits (9f81d37), and on the small build the input record of each of these runs, replayed into the RTL of the other revision, gives every recorded output in every cycle (payload outputs compared while valid, RTL assertions off, the large build not replayed). That earlier RTL already gives 235 / 190 cycles for the worst rollback with backpressure, 113 to 163 / 80 to 83 cycles for the rollback in the Q-Channel phase and 2,597 to 2,764 cycles for the rejoin. The STATUS polls leave the rollback figures unchanged and move the rejoin by one cycle in four of the six `mode_rollback_exit` runs. The earlier figures came from earlier runs. 232 cycles with 8 reads outstanding is the large-build figure of the revision that added `rollback_latency` (896ac69), whose record of seed 2 first differs from the later one in an output (`core_w_ready_o`, cycle 445) under the same inputs, so a design change merged between those revisions moved it. That change was not bisected, and the 194 cycles of the small build and the 112 and 79 to 82 cycles of the Q-Channel phase were not rerun. The rejoin range of 2,593 to 2,688 cycles was taken over `mode_rollback_exit`, `mode_rollback_qactive` and `mode_rollback_continue` at S = 2, before the runs at S = 0 and 3 were added, and the largest figure now comes from `mode_rollback_exit_s0` of the large build (2,765 cycles). All runs are of `make test`. |
-| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). On the RTL of this revision, with the flow repairing hold to a margin of 15 ps (6 ps in the sequence engine), the mode and power manager, sequence engine, configuration registers, error signaling, input distributor, shadow state, the interrupt-acknowledge lane of the bus voter, the store-hold buffer, the read merge, the logic between the four lanes of the bus voter and the retire aligner at 8 slots were routed with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4). The classifier and writeback voter meet both corners from layouts without the hold margin, and the W lane of the bus voter did so from the RTL before its lane group gate. The AW and AR lanes and the large build have no layout result. The logic between the cut sub-instances of the rollback unit and of the bus voter now runs on a die sized by its pin count (5,333 and 1,506 pin bits). That of the bus voter was routed. That of the rollback unit passed placement, but its detailed route was stopped by the out-of-memory killer at 7.7 GB on a machine shared with simulation builds and was not run again. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
+| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Every unit has a routed result with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4), but not all from the RTL of this revision. The four bus lanes were laid out before the lane compared its hang count with HANG_TIME by "reaches or passes" (design-review record, section 5), which adds one 12-bit compare per lane, and the W lane also before its lane group gate and without the hold margin. The classifier and writeback voter meet both corners from layouts without the hold margin. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The logic between the cut sub-instances of the rollback unit and of the bus voter runs on a die sized by its pin count (5,333 and 1,506 pin bits). The large build has no layout result. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Lone bus copy behind a waiting slot | Known issue | A bus lane counts the hang time of a lone copy only once the copy's slot is the oldest undecided slot. When an older decided slot waits for the voted master or the outstanding limit, the LONE charge comes that much later than the hang time after the transfer (interface specification, section 5.5). The bus-voter unit case `lone_behind_decision` (`make unit_bus_voter`) fails by 197 cycles on both builds. Section 8 of the specification places such waits outside the sequence bounds, and the lane was not given a hang stamp per slot. |
 | Vote-mask entry with a slot open | Reduced | A core that returned to the vote mask while a slot decided before it left was still open would write its first copy into that slot, whose close compares the other copies with the majority of the stored copies of all three cores, so a correct core could be charged. The specification requires that a core enters only while no slot of the aligner or of a bus lane is open, no copy is held and no bus-lane window runs (interface specification, sections 5.1 and 16.2), which holds because every release that returns a core follows a halt or reset of every voting core. The aligner and every bus lane assert the rule at each entry, and it held in the unit tests and in all 846 top-level runs of `make test`. A window left running after every core had left the mask was a real fault (design-review record, fixed in this revision). That the manager and the sequence engine keep the rule is checked only by these simulations. The bus-voter proof task `mask` (`make formal`) covers the lanes alone, with a return modelled as following an empty mask of 9 cycles, and is bounded at depth 16. `power_loss_open_c2_s3` never returns a core within its bound (cover point `mask.return_open_slot` at 0, test plan section 11.8). |
