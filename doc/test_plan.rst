@@ -119,11 +119,13 @@ valid output must be low, the cores must be held in reset and the safe state
 must be low. The safe state must be requested exactly when the model predicts
 common cause and must stay asserted.
 
-A run reports up to six results. ``NAME`` holds the stream checks above,
+A run reports up to seven results. ``NAME`` holds the stream checks above,
 ``NAME_codes`` the fault codes, ``NAME_signal`` the error pair and the code
 handshake, ``NAME_recovery`` the bounds of the recovery sequences (below),
-``NAME_counters`` the counter readout and ``NAME_safe`` the safe state. The
-last two are reported only where the model predicts them.
+``NAME_counters`` the counter readout, ``NAME_safe`` the safe state and
+``NAME_safe_rules`` the safe-state rules of section 3.1. ``NAME_counters`` and
+``NAME_safe`` are reported only where the model predicts them, and
+``NAME_safe_rules`` only in a run that reaches the safe state.
 
 Fault codes are checked in ``NAME_codes``. A
 fault-free run must produce no code. In a single-fault run the first
@@ -131,8 +133,8 @@ disagreement code (VALUE, LATE, AHEAD, LONE or NO_MAJORITY) must name the
 faulty core with the kind and lane of the table below, a TRANSIENT decision
 must name the same core, and no code may name another core, a permanent
 decision or a common cause. A run with two faulty cores must produce
-COMMON_CAUSE or NO_MAJORITY. The order of decision and disagreement codes is
-not checked. The expected first disagreement of each fault is listed below.
+COMMON_CAUSE or NO_MAJORITY. The order of the codes is checked in every run
+(section 3.1). The expected first disagreement of each fault is listed below.
 
 ==================  ==================  ======================================
 Fault               First code kind     Lane
@@ -282,6 +284,52 @@ Rollback (dual       Release of the second pair core after both were  400
 mode)                reset
 ===================  ===============================================  ========
 
+3.1 Code order and safe-state rules
+-----------------------------------
+
+The order of the codes taken by the collection unit model is checked in every
+run and reported in ``NAME_codes``. The codes between two block resets form one
+sequence. A sequence that holds an OVERFLOW code has lost codes and is skipped,
+and a group of codes cut off by a reset or by the end of the run is not judged.
+Sequence, ECC and bus-error codes and the codes that the FIFO takes ahead of a
+classifier code (OVERFLOW, CFG_PARITY, SELF_TEST) may sit between a decision
+and its lane codes. A COMMON_CAUSE code with lane 0 is not judged, because a
+sequence and a device-read bracket raise it with lane 0 as well. The rules
+follow sections 6.2 to 6.4 and 11 of the interface specification and are listed
+below.
+
+==============================  ==================================================
+Code                            Rule
+==============================  ==================================================
+TRANSIENT or PERMANENT of       The next lane code names core m on lane l, and the
+core m on lane l                lane codes of m that follow rise in lane order.
+                                Where no safe state was requested, a further code
+                                of m on the same or a lower lane before its
+                                RESYNC_DONE or REJOIN_DONE fails
+ROLLBACK on lane l above 0      The next lane code is on lane l
+COMMON_CAUSE on lane l above 0  The lane codes that follow rise in lane order up
+                                to a code on lane l. No TRANSIENT, PERMANENT or
+                                ROLLBACK follows the first such code, except one
+                                ROLLBACK right after it (pair bucket at its
+                                threshold)
+SELF_TEST                       At most one between two resets
+==============================  ==================================================
+
+The safe-state rules of sections 10.3 and 11 of the interface specification are
+checked in every cycle of every run and reported in ``NAME_safe_rules``. They
+are listed below.
+
+* The error pair is low in every cycle in which ``safe_state_o`` is high, and
+  ``mode_o`` reads 2 exactly in those cycles.
+* Where the safe state is entered from TMR mode, no voted AW or AR is presented
+  from the cycle after ``safe_state_o`` rises unless it was presented and
+  waiting in the cycle before.
+* No core leaves reset and no resume is sent later than 2S + 1 cycles after
+  ``safe_state_o`` rises, taken at S = 3, which is the latest a release pulsed
+  before the safe state reaches its last core.
+* At the end of the run no core is out of reset and still in its run state,
+  because the safe state sends halt to every running core.
+
 4. Tests
 ========
 
@@ -344,6 +392,10 @@ counter_clear          flip_wb on core 1; counters read, then COUNTER_CLEAR clea
                        counters and keeps the buckets; FAULT_STATUS W1C
 signal_mask            flip_wb on core 0 with VALUE and TRANSIENT masked; the pair keeps
                        toggling; FAULT_STATUS sticky and cleared bit by bit
+signal_resync_done     flip_wb on core 1 with SIGNAL_MASK holding RESYNC_DONE alone; the
+                       pair keeps toggling through the VALUE and TRANSIENT codes until
+                       the cores are reset and falls after RESYNC_DONE, and FAULT_STATUS
+                       holds VALUE, TRANSIENT and RESYNC_DONE
 fcu_overflow           Core 0 hangs and later cores 1 and 2 differ, with the collection
                        unit held off until 100 cycles after the safe state
 self_test_rR           SELF_TEST_RATE R (1 and 4) from the first release, no fault

@@ -862,6 +862,8 @@ module opk_tb_top;
     end else if (test == "counter_clear") begin
       prog = make_random(length, "", 0);
       single_fault("flip_wb", 1, prog.ops.size() / 3);
+    end else if (signal_resync_setup(test, length)) begin
+      // SIGNAL_MASK with RESYNC_DONE alone
     end else if (test == "signal_mask") begin
       prog = make_random(length, "", 0);
       single_fault("flip_wb", 0, prog.ops.size() / 3);
@@ -989,6 +991,7 @@ module opk_tb_top;
     dual_start_run();
     regs_start_run();
     stuck_start_run();
+    signal_resync_start_run();
   endfunction
 
   // ==========================================================================
@@ -2682,6 +2685,9 @@ module opk_tb_top;
     if (!seq_own_codes) check_codes();
     if (seq_test) check_seq_codes();
     check_decision_codes();
+    check_code_order();
+    check_safe_halts();
+    signal_resync_end_checks();
 
     // Window and hang expiry seen through the fault codes
     foreach (codes[i]) begin
@@ -2788,5 +2794,8 @@ module opk_tb_top;
 `include "opk_tb_self_test.svh"
 `include "opk_tb_throughput.svh"
 `include "opk_tb_port_dump.svh"
+`include "opk_tb_code_order.svh"
+`include "opk_tb_safe_rules.svh"
+`include "opk_tb_signal_resync.svh"
 
 endmodule

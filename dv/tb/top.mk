@@ -16,6 +16,7 @@ TOP_TB_INCLUDES := dv/tb/opk_tb_state.svh dv/tb/opk_tb_seq.svh dv/tb/opk_tb_mast
   dv/tb/opk_tb_bucket_leak.svh
 TOP_TB_INCLUDES += dv/tb/opk_tb_port_dump.svh dv/tb/opk_tb_recovery.svh
 TOP_TB_INCLUDES += dv/tb/opk_tb_qch_changes.svh dv/tb/opk_tb_drain_rollback.svh
+TOP_TB_INCLUDES += dv/tb/opk_tb_code_order.svh dv/tb/opk_tb_safe_rules.svh dv/tb/opk_tb_signal_resync.svh
 TOP_TB_REGS_HEADER := dv/tb/opk_tb_regtests.svh dv/tb/opk_tb_reg_sweep.svh dv/tb/opk_tb_lane_charges.svh \
   dv/tb/opk_tb_waivers.vlt
 TOP_COVERAGE_SCOPE := dv/coverage/coverage.vlt
@@ -83,6 +84,9 @@ TOP_PARITY_REGS := mode stagger bucket_inc leak_period bucket_threshold pair_thr
 TOP_TESTS_ONE_SEED += regs_rules regs_same_w1c regs_same_clear walk_order walk_traffic \
   walk_miss_iack ecc_corr ecc_uncorr perm_code $(foreach reg,$(TOP_PARITY_REGS),parity_$(reg)) \
   regs_sweep status_resync_c0 status_resync_c1 status_resync_c2
+
+# Error pair driven by the completed resynchronization alone
+TOP_TESTS_ONE_SEED += signal_resync_done
 
 # Bus-lane charges and decisions on every lane, and the self test through a
 # resynchronization and a dual-mode session; the AHEAD runs on AW, W and AR
