@@ -1918,13 +1918,17 @@ set or flag is empty.
    leading ready is raised again while any awaited acknowledge is missing.
    The engine waits for ``core_halted_i`` of every core of ``wait_set`` and
    for the settled condition (every slot before the boundary decided and
-   closed, no copy held in any lane, no decision in flight). The resume PCs
-   and privileges of ``wait_set`` are compared. A difference ends the command
-   with ``OPK_SEQ_PC_DIFF``. Equal values are captured into the shadow
-   state. The shadow mcycle stops at the acknowledge of the first core of
-   ``wait_set`` (section 7). Because that core can lag the leading timeline,
-   the count stops on the leading timeline when the halt is sent and resumes
-   from the cycle the halt reaches that core until its acknowledge.
+   closed, no copy held in any lane, no decision in flight, no report in the
+   classifier's pipeline). The classifier takes the report of a retire slot
+   two cycles after its close (section 5.5), so the settled condition rises
+   no earlier than the cycle after the take of the last retire report before
+   the boundary. The resume PCs and privileges of ``wait_set`` are compared.
+   A difference ends the command with ``OPK_SEQ_PC_DIFF``. Equal values are
+   captured into the shadow state. The shadow mcycle stops at the
+   acknowledge of the first core of ``wait_set`` (section 7). Because that
+   core can lag the leading timeline, the count stops on the leading timeline
+   when the halt is sent and resumes from the cycle the halt reaches that core
+   until its acknowledge.
 3. Checkpoint (``checkpoint``): the shadow flags flip (``epoch_close``) and
    every held write and acknowledge is released (``hold_release``).
 4. Drain hold (``drain_hold``): the engine waits until the store-hold buffer
