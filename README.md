@@ -177,7 +177,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (5 of the 10 closes of each round of the trace, not above half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
 | CI run time | Missed aim | The last clean-clone `.ci/run` took 2,715 s (45 minutes) on this machine with a layout run and `make mutant_proofs` beside it (load average 13 to 20), against the 30-minute aim. Each top-level run is now limited by its CPU time (600 s), with a wall-clock backstop four times longer, so a loaded machine does not end a run that is in time. The store-hold safety proof runs at 4 entries, the smallest size that keeps a write waiting on every older write, a response passing an open write of the other ID and four distinct pointers (296 s of CPU time). Compiling the two largest testbench files at `-O1` took 5 to 7 times their `-O0` time, so the testbench stays at `-O0`; the run time of the whole regression at `-O1` or `-O2` was not measured. The mode tests with several rounds now generate 3,200 to 4,800 operations instead of 12,000, and the `stress_mem` replays with and without a fault and its throughput runs stop after 1,655 records. On the same binaries and load (load average 16 to 20) these 28 runs took 215 s of CPU time instead of 542 s, and 517 s instead of 1,340 s summed over their wall times, with the same results and test-plan cover points and every figure that a run checks against a bound within it (runner of `make test`, target `top_tests`, on a list of these runs). That saves about 8 % of the 4,225 s of CPU time that the 846 runs of the last full regression summed. The line and branch points of `rtl/` that a shortened run no longer hits (up to 23, in the large `mode_deny_qactive`, where no device read now falls in dual mode) are each hit by at least 29 other runs. The `.ci/run` time after this change was not measured. The 2-core time is estimated at 75 to 110 minutes from CPU totals, not measured. |
-| Rollback and rejoin figures after the clock-enable changes | Traced in part | The clock-enable changes did not move these figures. The records of every DUT port in every cycle (`+port_dump`) of `rollback_latency` (seeds 1 and 2), `mode_rollback_exit` (S = 0, 2 and 3) and `pc8b` (S = 0 and 3), both builds, are identical byte for byte between revision b49a45f (not rerun on the RTL changes after it) and the revision before the second group of load enables and group gates (aa9367c). Against the revision before the first load enables (481a74f, whose RTL and testbench are those of the revision that stated the earlier figures), the first difference in every run is an input, a STATUS read on APB from the polls that the testbench added to its dual-mode waits (9f81d37), and on the small build the input record of each of these runs, replayed into the RTL of the other revision, gives every recorded output in every cycle (payload outputs compared while valid, RTL assertions off, the large build not replayed). That earlier RTL already gives 235 / 190 cycles for the worst rollback with backpressure, 113 to 163 / 80 to 83 cycles for the rollback in the Q-Channel phase and 2,597 to 2,764 cycles for the rejoin. The STATUS polls leave the rollback figures unchanged and move the rejoin by one cycle in four of the six `mode_rollback_exit` runs. The earlier figures came from earlier runs. 232 cycles with 8 reads outstanding is the large-build figure of the revision that added `rollback_latency` (896ac69), whose record of seed 2 first differs from the later one in an output (`core_w_ready_o`, cycle 445) under the same inputs, so a design change merged between those revisions moved it. That change was not bisected, and the 194 cycles of the small build and the 112 and 79 to 82 cycles of the Q-Channel phase were not rerun. The rejoin range of 2,593 to 2,688 cycles was taken over `mode_rollback_exit`, `mode_rollback_qactive` and `mode_rollback_continue` at S = 2, before the runs at S = 0 and 3 were added, and the largest figure now comes from `mode_rollback_exit_s0` of the large build (2,765 cycles). All runs are of `make test`. |
+| Rollback and rejoin figures after the clock-enable changes | Changed | The worst rollback of `rollback_latency` on the large build was 232 cycles (8 reads outstanding at the mismatch) in the revision that added the test and is 235 cycles (15) since the design change "Voter reports: every lane reports a slot two cycles after its close; bus lanes close a decided slot at its window end and decide a slot without majority there" (0673014). Its classifier holds each retire report for one cycle before it takes it (specification section 5.5). The settled condition of a halt step waits for the classifier to be idle (section 16.2), and the rollback request of a retire-lane mismatch follows the take of its report, so both come one cycle later. In seed 2 the first such step is the dual-mode entry, which ends one cycle later, and `core_w_ready_o` of core 0 falls in cycle 446 instead of 445. The testbench's memory draws its readies and response gaps anew in every cycle, so the rest of the run meets other backpressure and the three mismatches find 15, 9 and 15 reads in flight instead of 15, 11 and 8. The rollback steps and the bound are unchanged. The input record of seed 2 of the earlier revision, replayed on the large-build RTL through a testbench written by `dv/gate/replay_tb.py`, gives every output in every cycle on the RTL of that revision and on that after the two merges that preceded the change, and first differs in cycle 445 on the RTL of the change, of its classifier part alone and of revision c157821. The bus-lane part alone gives no difference. The testbench of the earlier revision on its RTL with only the classifier part added writes, for seed 2, the port record of revision c157821 byte for byte. The clock-enable changes moved none of these figures (port records identical byte for byte on both builds), and the STATUS polls that the testbench added to its dual-mode waits move only the rejoin, by one cycle in four of the six `mode_rollback_exit` runs. Rerun on this revision, the small build gives 190 cycles (4 reads outstanding) with backpressure and 179 (4) without, and the rollback in the Q-Channel phase takes 113 to 163 cycles on the large build and 80 to 83 on the small one, with the rejoin completing 2,597 to 2,765 cycles after its request. The earlier 194, 112 and 79 to 82 cycles came from earlier runs. All figures are of `make test` runs (`rollback_latency`, `rollback_latency_no_bp`, `mode_rollback_exit`, `pc8b`). |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Every unit has a routed result with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4), but not all from the RTL of this revision. The four bus lanes were laid out before the lane compared its hang count with HANG_TIME by "reaches or passes" (design-review record, section 5), which adds one 12-bit compare per lane, and the W lane also before its lane group gate and without the hold margin. The classifier and writeback voter meet both corners from layouts without the hold margin. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The logic between the cut sub-instances of the rollback unit and of the bus voter runs on a die sized by its pin count (5,333 and 1,506 pin bits). The large build has no layout result. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Lone bus copy behind a waiting slot | Known issue | A bus lane counts the hang time of a lone copy only once the copy's slot is the oldest undecided slot. When an older decided slot waits for the voted master or the outstanding limit, the LONE charge comes that much later than the hang time after the transfer (interface specification, section 5.5). The bus-voter unit case `lone_behind_decision` (`make unit_bus_voter`) fails by 197 cycles on both builds. Section 8 of the specification places such waits outside the sequence bounds, and the lane was not given a hang stamp per slot. |
