@@ -181,26 +181,26 @@ checked before placement (section 2).
      - Large
      - Small
    * - Cells
-     - 306,095
-     - 181,091
+     - 304,922
+     - 184,463
    * - Flops
-     - 52,502
-     - 30,684
+     - 52,503
+     - 30,685
    * - Clock gates (``ICGx1``)
      - 870
      - 842
    * - Flops behind a clock gate
-     - 52,445 (99.9%)
-     - 30,628 (99.8%)
+     - 52,446 (99.9%)
+     - 30,629 (99.8%)
    * - ``fakeregfile_128x64`` macros
      - 4
      - 0
    * - Cell area
-     - 40,969 um2
-     - 23,695 um2
+     - 40,935 um2
+     - 24,017 um2
    * - Worst setup slack, register and port paths
-     - +55.4 ps
-     - +133.3 ps
+     - +112.3 ps
+     - +416.0 ps
    * - Total negative setup slack
      - 0
      - 0
@@ -221,9 +221,9 @@ a shadow-bank macro. In the small build it runs from the input
 ``m_b_resp_i[1]`` straight into ``b_err_q`` of the store-hold buffer, with no
 cell between, so its slack rests on the minimum input delay of section 2.
 
-Synthesis took about 10 minutes for the small build and 16 minutes for the
-large build, side by side, on a machine shared with simulation and layout
-jobs (load average about 9 on 8 cores).
+Synthesis took 8 minutes for the small build and 28 minutes for the large
+build, one after the other, on a machine shared with simulation and layout
+jobs (load average 9 to 20 on 8 cores).
 
 4. Flops per unit
 =================
@@ -288,12 +288,12 @@ gives the large build.
      - 0
      - 1,667.7
    * - ``u_vote_path.u_retire_align``
-     - 90,510
+     - 90,462
      - 21,604
      - 140
      - 100%
      - 0
-     - 12,906.5
+     - 12,893.2
    * - ``u_vote_path.u_wb_voter``
      - 24,098
      - 476
@@ -302,19 +302,19 @@ gives the large build.
      - 0
      - 2,395.1
    * - ``u_vote_path.u_bus_voter``
-     - 95,491
+     - 94,759
      - 16,261
      - 340
      - 100%
      - 0
-     - 12,089.7
+     - 12,086.9
    * - ``u_vote_path.u_rollback``
-     - 43,938
+     - 43,769
      - 6,948
      - 81
      - 100%
      - 0
-     - 5,627.6
+     - 5,612.9
    * - ``u_vote_path.u_rollback.u_epoch``
      - 335
      - 41
@@ -330,19 +330,19 @@ gives the large build.
      - 0
      - 2,753.7
    * - ``u_vote_path.u_rollback.u_store_hold``
-     - 21,145
+     - 20,976
      - 4,243
      - 42
      - 100%
      - 0
-     - 2,748.9
+     - 2,734.3
    * - ``u_control.u_shadow_state``
-     - 21,599
+     - 21,333
      - 3,083
      - 119
      - 100%
      - 4
-     - 4,082.4
+     - 4,074.3
    * - ``u_control.u_shadow_state.g_bank[0].u_ram``
      - 4
      - 0
@@ -358,12 +358,12 @@ gives the large build.
      - 2
      - 550.5
    * - ``u_control.u_resync``
-     - 1,869
-     - 288
+     - 1,919
+     - 289
      - 13
      - 99.0%
      - 0
-     - 248.9
+     - 254.7
    * - ``u_control.u_resync.u_copy``
      - 322
      - 112
@@ -393,12 +393,12 @@ gives the large build.
      - 0
      - 86.3
    * - ``u_control.u_mode_pwr``
-     - 1,117
+     - 1,109
      - 170
      - 6
      - 81.2%
      - 0
-     - 152.9
+     - 152.2
    * - ``u_control.u_mode_pwr.u_mode_cmd``
      - 97
      - 0
@@ -489,19 +489,19 @@ threshold and is built from flops.
      - Macros
      - Area (um2)
    * - ``u_vote_path.u_input_dist``
-     - 8,743
+     - 8,647
      - 1,219
      - 65
      - 100%
      - 0
-     - 1,088.5
+     - 1,081.4
    * - ``u_vote_path.u_retire_align``
-     - 29,897
+     - 33,250
      - 6,388
      - 92
      - 100%
      - 0
-     - 4,204.3
+     - 4,447.8
    * - ``u_vote_path.u_wb_voter``
      - 7,238
      - 142
@@ -510,19 +510,19 @@ threshold and is built from flops.
      - 0
      - 732.5
    * - ``u_vote_path.u_bus_voter``
-     - 69,458
+     - 68,405
      - 11,564
      - 328
      - 100%
      - 0
-     - 8,819.6
+     - 8,779.7
    * - ``u_vote_path.u_rollback``
-     - 33,289
+     - 34,537
      - 5,505
      - 97
      - 100%
      - 0
-     - 4,343.3
+     - 4,487.2
    * - ``u_vote_path.u_rollback.u_epoch``
      - 333
      - 41
@@ -531,26 +531,26 @@ threshold and is built from flops.
      - 0
      - 44.2
    * - ``u_vote_path.u_rollback.u_read_merge``
-     - 17,450
+     - 18,367
      - 2,586
      - 44
      - 100%
      - 0
-     - 2,291.3
+     - 2,402.5
    * - ``u_vote_path.u_rollback.u_store_hold``
-     - 14,934
+     - 15,265
      - 2,835
      - 42
      - 100%
      - 0
-     - 1,943.6
+     - 1,976.4
    * - ``u_control.u_shadow_state``
-     - 16,844
+     - 16,808
      - 3,928
      - 144
      - 100%
      - 0
-     - 2,497.8
+     - 2,477.8
    * - ``u_control.u_shadow_state.g_bank[0].u_ram``
      - 7,903
      - 2,535
@@ -559,12 +559,12 @@ threshold and is built from flops.
      - 0
      - 1,208.8
    * - ``u_control.u_resync``
-     - 1,520
-     - 224
+     - 1,570
+     - 225
      - 13
      - 98.7%
      - 0
-     - 199.7
+     - 205.6
    * - ``u_control.u_resync.u_copy``
      - 279
      - 80
@@ -594,12 +594,12 @@ threshold and is built from flops.
      - 0
      - 46.1
    * - ``u_control.u_mode_pwr``
-     - 1,117
+     - 1,109
      - 170
      - 6
      - 81.2%
      - 0
-     - 152.9
+     - 152.2
    * - ``u_control.u_mode_pwr.u_mode_cmd``
      - 97
      - 0
@@ -643,12 +643,12 @@ threshold and is built from flops.
      - 0
      - 1.0
    * - ``u_control.u_fault_class``
-     - 7,564
+     - 7,478
      - 795
      - 46
      - 100%
      - 0
-     - 962.8
+     - 959.3
    * - ``u_control.u_cfg_regs``
      - 1,943
      - 199
@@ -735,13 +735,13 @@ so a packed entry array is not split over the ports that read it.
 6. Worst setup paths
 ====================
 
-The worst register paths of the large build start at the ``dual_q`` flop of
+The worst register paths of both builds start at the ``dual_q`` flop of
 ``u_control.u_mode_pwr`` and end in the retire aligner. The mode flag selects
 the base of the vote mask, which the vote gate ``u_vote_run`` combines with
 the run state of each Q-Channel and the safe state. The path then takes the
 aligner's slot decision through ``u_vote_path.u_wb_voter`` and back into
 ``u_vote_path.u_retire_align``, to the enable of a slot-flag clock gate and
-to the forward flags. The worst path of the small build starts at the head
+to the forward flags. In the small build the next path starts at the head
 pointer of the store-hold buffer and ends in a clock-gate enable of the
 sequence engine's core registers. The table below gives the worst paths
 measured by ``make synth``. Depth is the number of cells after the launching
@@ -757,22 +757,27 @@ flop.
      - Start
      - End
    * - Large
-     - +55.4 ps
-     - 52
+     - +112.3 ps
+     - 50
      - ``u_control/u_mode_pwr/dual_q``
      - Enable of a clock gate of ``u_vote_path.u_retire_align``
    * - Large
-     - +68.7 ps
-     - 52
+     - +115.1 ps
+     - 51
      - ``u_control/u_mode_pwr/dual_q``
-     - ``u_vote_path/u_retire_align/forward_q[13]``
+     - ``u_vote_path/u_retire_align/forward_q[5]``
    * - Small
-     - +133.3 ps
-     - 49
-     - ``u_vote_path/u_rollback/u_store_hold/head_q[0]``
+     - +416.0 ps
+     - 46
+     - ``u_control/u_mode_pwr/dual_q``
+     - ``u_vote_path/u_retire_align/forward_q[15]``
+   * - Small
+     - +418.4 ps
+     - 48
+     - ``u_vote_path/u_rollback/u_store_hold/head_q[1]``
      - Enable of the clock gate of ``u_control/u_resync/u_cores``
 
-The worst path of the large build arrives at 2,383.0 ps against a required
+The worst path of the large build arrives at 2,326.1 ps against a required
 time of 2,438.4 ps (the clock gate needs 61.6 ps of setup). Its time is spent
 as follows.
 
@@ -784,18 +789,18 @@ as follows.
      - Time (ps)
      - Cells
    * - ``u_mode_pwr``, ``dual_q`` to the vote mask
-     - 323.4
-     - Flop (76.8), two buffers (95.4), the base select, and the
-       ``AND4x2`` of ``u_vote_run`` driving 16 loads (87.4)
+     - 323.2
+     - Flop (83.7), two buffers (86.6), the base select, and the
+       ``AND4x2`` of ``u_vote_run`` driving 17 loads (89.5)
    * - ``u_retire_align``, slot decision
-     - 832.8
-     - 22 cells
+     - 806.5
+     - 20 cells
    * - ``u_wb_voter``
-     - 997.3
+     - 1,011.9
      - 20 cells
    * - ``u_retire_align``, gate enable
-     - 229.5
-     - 6 cells
+     - 184.5
+     - 5 cells
 
 Five changes have touched this path. Decoding the run state from
 ``qreqn_q``, ``QACCEPTn`` and ``QDENY`` alone, without the answer flops of
@@ -811,8 +816,8 @@ the last gate of the mask and the controllers' decode no longer drives the
 voters (-57.7 ps on 44 endpoints). The safe state of that gate then came
 from ``safe_out_q`` of the error signaling through an inverter with 27 loads.
 It now comes from ``safe_vote_q``, a flop that drives nothing else and that
-an assertion holds equal to ``safe_q``, and the large build meets setup with
-+55.4 ps. The two run decodes must stay the same. An assertion of the mode
+an assertion holds equal to ``safe_q``, and the large build meets setup
+(section 3). The two run decodes must stay the same. An assertion of the mode
 and power manager checks that the vote mask never holds a core out of its
 run state, and the top-level tests compare the vote mask in STATUS with the
 reference model.
@@ -1656,11 +1661,11 @@ sequence engine and classifier and the group gates of the other units.
      - 170
      - 93
      - 32
-     - 6
-     - 6
-     - 32 / 6
+     - 7
+     - 7
+     - 32 / 7
    * - ``u_resync`` with its parts
-     - 224
+     - 225
      - 58
      - 3
      - 13
@@ -1674,12 +1679,12 @@ sequence engine and classifier and the group gates of the other units.
      - 0
      - 18 / 0
    * - Total
-     - 30,697
+     - 30,698
      - 242
      - 56
-     - 845
-     - 89
-     - 57 / 92
+     - 846
+     - 90
+     - 57 / 93
 
 The error signaling holds two copies of its safe-state flop, one for the
 block's loads and one for the vote mask (section 6), both behind its status
@@ -1727,11 +1732,11 @@ is listed with its reason in the following table (small build).
        stay SEC-DED coded (interface specification, section 7). Its decode,
        step and encode also run in every cycle.
    * - Every unit
-     - 89 gates on the clock (92 large): the group gates themselves (3 per
+     - 90 gates on the clock (93 large): the group gates themselves (3 per
        bus lane, the burst queue, the delay lines and response buffers, the
        read merge, the shadow pipeline, words and flags, the classifier, the
        status, walk and timer gates of the error signaling and the
-       configuration registers), the mcycle gates (5), the 6 gates of
+       configuration registers), the mcycle gates (5), the 7 gates of
        ``u_mode_pwr`` and the 13 of ``u_resync``, and the gates of the
        retire aligner (12), rollback unit (22) and writeback voter (2) that
        were left as they were
@@ -1768,8 +1773,8 @@ small build by the groups of ``report_power``.
      - 1.015 mW
      - 0.032 mW
    * - Combinational
-     - 2.433 mW
-     - 0.016 mW
+     - 2.726 mW
+     - 0.017 mW
    * - Clock
      - 0.321 mW
      - 0.012 mW
@@ -1777,15 +1782,15 @@ small build by the groups of ``report_power``.
      - 0
      - 0
    * - Dynamic power
-     - 3.769 mW
-     - 0.060 mW
+     - 4.061 mW
+     - 0.061 mW
    * - Leakage
-     - 0.324 mW
-     - 0.368 mW
+     - 0.326 mW
+     - 0.373 mW
 
 The results of the small build follow. The run times are wall-clock times
-on a shared machine of 8 cores at a load average of about 35, with two
-replays side by side.
+on a shared machine of 8 cores at a load average of 12 to 20, with the
+three replays side by side.
 
 .. list-table::
    :header-rows: 1
@@ -1794,31 +1799,31 @@ replays side by side.
    * - Result
      - Small
    * - Idle against traffic (``power_idle``)
-     - 1.58%, pass
+     - 1.50%, pass
    * - Dual idle window
-     - 0.079 mW (2.10%)
+     - 0.081 mW (1.98%)
    * - Traffic window
      - 1.00 records per cycle, every lane valid in 1,000 of 1,000 cycles,
        125 AW, 125 W, 62 AR and 498 R transfers
    * - Idle and dual windows
      - No record and no transfer
    * - Testbench checks of the idle and dual runs
-     - 10 results, all pass
+     - 12 results, all pass
    * - Replay cycles compared, traffic, idle and dual, no mismatch
      - 2,000, 4,007 and 8,865
    * - Cell output pins with activity from the dump
-     - 181,091 of 181,091
+     - 184,463 of 184,463
    * - Clock gates open per cycle, traffic and idle
      - 70.8 and 1.06 of 842
    * - Flops clocked in the idle window, ungated and gated
      - 56 and 39
    * - Replay run time, traffic, idle and dual
-     - 16, 13 and 10 minutes
+     - 16, 14 and 13 minutes
 
 The replay of each window starts from reset, so its run time follows the
 length of the record (2,007, 4,014 and 8,872 cycles on the small build) and
 the activity in it. The Icarus build of each replay takes about 20 s, and
-OpenSTA took 4 to 10 minutes per window on the small build.
+OpenSTA took 12 to 15 minutes per window on the small build.
 
 The gated flops clocked in idle cycles are those of the mcycle slot of the
 shadow state (39 on the small build). Its bits 3 to 0 and
@@ -1827,7 +1832,7 @@ the slot gives 12.7 clocked flop cycles per idle cycle on the small build
 (section 10.2). The ungated flops are those listed in section 10.2.
 
 The combinational group takes most of the traffic figure, with the retire
-aligner the largest unit in it (1.826 mW of 3.769 mW on the small build). An
+aligner the largest unit in it (2.118 mW of 4.061 mW on the small build). An
 earlier mapping of RTL activity onto the netlist, with the activity of the
 unnamed nets propagated by OpenSTA, gave 3.75% (0.213 mW against 5.686 mW) on
 the small build and 1.13% on the large one. The propagation under the
@@ -1918,7 +1923,7 @@ Flops clocked per unit, small build (written by syn/power_table.py)
      - 39
      - 12.7
    * - ``u_resync``
-     - 224
+     - 225
      - 3
      - 3.0
      - 3
@@ -1954,7 +1959,7 @@ Flops clocked per unit, small build (written by syn/power_table.py)
      - 18
      - 18.0
    * - Total
-     - 30,684
+     - 30,685
      - 20,543
      - 1,335.2
      - 95
@@ -1974,7 +1979,7 @@ The following table gives the idle dynamic power of each unit, from the
    * - Unit
      - Small
    * - ``u_shadow_state``
-     - 24.5 uW
+     - 25.9 uW
    * - ``u_mode_pwr``
      - 13.7 uW
    * - ``u_err_sig``
@@ -1996,7 +2001,7 @@ The following table gives the idle dynamic power of each unit, from the
    * - ``u_cfg_regs``
      - 0.1 uW
 
-The shadow state takes 41% of the idle figure of the small build. Its mcycle word steps in every cycle while the cores run,
+The shadow state takes 43% of the idle figure of the small build. Its mcycle word steps in every cycle while the cores run,
 and its SEC-DED decode, step and encode run in every cycle with it. The next
 contributors are the ungated flops of the mode and power manager and the
 sequence engine, and the clock pins of the gates that take the free-running
@@ -2013,7 +2018,7 @@ meet the limit.
   leave the count without SEC-DED protection between reads, which section 7
   of the specification does not allow.
 - The gates on the free-running clock that have no group gate ahead of them:
-  the 6 gates of the mode and power manager and the 13 of the sequence
+  the 7 gates of the mode and power manager and the 13 of the sequence
   engine, and the leaf gates of the retire aligner, rollback unit and
   writeback voter listed in section 10.2.
 

@@ -133,15 +133,15 @@ buckets.
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds on the RTL of this revision, every partition proved; M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run and `make mutant_proofs` beside it | `.ci/run` | 2,715 s (45 minutes), passed | 30 minutes |
 | Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity from a gate-level replay of the top-level test on the netlist, small / large build | `make power` | 1.58 % (0.060 mW against 3.769 mW) / 0.42 % (0.070 mW against 16.612 mW, of which about 8.07 mW in the register-file macros); dual mode with core 2 powered off 0.079 / 0.088 mW. Flops clocked in the idle window 95 of 30,684 (small). The small netlist is that of the RTL before the watchdog and formatting changes of this revision, the large one that of the RTL with the new watchdog counts but before the hang-time term | below 10 % |
-| Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +133.3 ps (from the head pointer of the store-hold buffer into a clock-gate enable of the sequence engine) | no negative slack |
+| Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +416.0 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into the forward flags of the aligner) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
 | Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | +55.4 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into a clock-gate enable of the aligner) | no negative slack |
 | Gate-level test: port record of an RTL run replayed on the netlist, every output compared in every cycle after reset, flops and macro words starting at random values, small / large build | `make gate_test` | `fault_free` 3,461 / 3,247 cycles, no mismatch; `resync_flip_wb_c0` on the small build 20,316 cycles, no mismatch (large not run on this revision) | every check passes |
 | Hold slack, slow corner, before layout, large build | `make synth` | +51.3 ps | no negative slack |
 | Cells, flops, clock gates, large build | `make synth` | 306,771, 52,501, 870 (99.9 % of flops behind a clock gate) | |
 | Cell area, large build | `make synth` | 40,986 um2 | |
-| Cells, flops, clock gates, small build | `make synth` | 180,739, 30,683, 842 | |
-| Cell area, small build | `make synth` | 23,650 um2 | |
+| Cells, flops, clock gates, small build | `make synth` | 184,463, 30,685, 842 | |
+| Cell area, small build | `make synth` | 24,017 um2 | |
 | Flops behind a clock gate, small build | `make synth` | 99.8 % (56 flops ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
 | Layout units after the flow's synthesis, small build. The bus voter runs as its AW, W, AR and IACK lanes plus the logic between them, each at the size of the build, because no reduced slot or outstanding count brings the whole voter below 40,000 cells. The rollback unit runs as its read merge, store-hold buffer and the rest. The retire aligner runs at 8 slots | `make pnr_synth` | bus lanes 26,962 / 32,365 / 26,962 / 5,110 cells, logic between them 651, longest paths 21 / 21 / 21 / 17 / 11 cells. Read merge 24,588, store-hold buffer 21,898, rest of the rollback unit 3,248 cells, longest paths 31 / 24 / 10. Retire aligner at 8 slots 21,928 cells, longest path 25 cells against 28 at 16 slots (43,861 cells) | at most 40,000 cells per unit, logic depth of the shipped build |
 | Routed units of the small build, worst slack at the slow / fast corner, setup / hold, every net routed, 0 DRC violations; the four bus lanes are of the RTL before the hang-count compare change | `make pnr` | mode and power manager +609.1 / +16.9, +823.7 / +22.0 ps; sequence engine +710.3 / +13.7, +868.2 / +17.8 ps; configuration registers +914.9 / +12.3, +1,399.2 / +21.4 ps; error signaling +670.2 / +30.1, +1,229.7 / +21.2 ps; input distributor +230.5 / +29.7, +645.4 / +18.3 ps; shadow state +452.6 / +72.0, +1,201.8 / +38.1 ps; interrupt-acknowledge lane of the bus voter +257.5 / +21.8, +666.6 / +14.8 ps; store-hold buffer +286.5 / +46.5, +860.8 / +18.8 ps; read merge +6.4 / +46.3, +528.4 / +23.0 ps; rest of the rollback unit +397.4 / +27.2, +701.2 / +20.9 ps; AW and AR lanes of the bus voter (each) +13.1 / +48.4, +545.9 / +21.4 ps; logic between the bus-voter lanes +747.7 / +23.1, +883.5 / +20.9 ps; retire aligner at 8 slots +17.8 / +47.5, +546.8 / +20.1 ps; without the hold margin: classifier +106.4 / +10.6, +837.6 / +10.8 ps; writeback voter +4.9 / +7.0, +520.9 / +7.5 ps; W lane of the bus voter (RTL before its lane group gate) +7.0 / +39.7, +544.1 / +6.4 ps | no negative slack |
@@ -167,7 +167,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
 | Power from zero-delay activity | Reduced | `make power` takes the activity of every cell pin from an Icarus replay of the port record on the netlist, whose cell models have no delay, so glitches are not counted, and the figures are before layout, without wire capacitance or clock tree (`doc/implementation.rst` section 10.6). The replays of the three windows took 10 to 16 minutes each on the small build and more than an hour each on the large build, on a shared machine. The register-file macro view of the platform has no flop model, so OpenSTA would not carry the dumped activity of the macro read data, and `syn/power.tcl` reads a copy of that view with a flop on the read clock added, with the timing and power tables unchanged. The macro power comes from the platform's power tables of that view, which were not checked against another source, and its switching power reads 0. The two builds' netlists are of two RTL states of this revision (Measured results), and neither was re-synthesized after the last RTL change. |
-| Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate (`make gate_count`): the 18 flops of the Q-Channel synchronizer, which must sample every cycle; 32 of the mode and power manager (the QREQn and answer flops of the controllers, and masks, job and fault registers whose next value follows a run-state loss in the same cycle, so that an enable would add loads to the run decode next to the longest path of the large build); the 3-flop quiet count of the sequence engine, whose enable failed the setup of a clock gate; the error pair, which toggles in every healthy cycle; and the voted valid of the writeback voter. The mcycle word of the shadow state steps in every cycle while the cores run and stays SEC-DED coded, so its low 4 bits and check bits load in every cycle and its upper bits once in 16. 89 clock gates take the free-running clock, most of them group gates, which must see the clock to open (`doc/implementation.rst` section 10.2). |
+| Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate (`make gate_count`): the 18 flops of the Q-Channel synchronizer, which must sample every cycle; 32 of the mode and power manager (the QREQn and answer flops of the controllers, and masks, job and fault registers whose next value follows a run-state loss in the same cycle, so that an enable would add loads to the run decode next to the longest path of the large build); the 3-flop quiet count of the sequence engine, whose enable failed the setup of a clock gate; the error pair, which toggles in every healthy cycle; and the voted valid of the writeback voter. The mcycle word of the shadow state steps in every cycle while the cores run and stays SEC-DED coded, so its low 4 bits and check bits load in every cycle and its upper bits once in 16. 90 clock gates take the free-running clock, most of them group gates, which must see the clock to open (`doc/implementation.rst` section 10.2). |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
