@@ -1184,8 +1184,9 @@ run by the top-level test ``reset_stale``.
 The paths of the unit were timed by ``make synth_paths``, which runs OpenSTA
 with ``syn/rollback_paths.tcl`` on the netlists of ``make synth`` and the
 constraints of section 2. ``make synth`` prints only the worst paths of the
-whole block, so each group below is restricted by its start and end points. The
-AR request comes from the output flops of the bus voter's AR lane, so the
+whole block, so each group below is restricted by its start and end points.
+The two groups through ``s_ar_ready_o`` end at the data pin of any flop of the
+AR lane. The AR request comes from the output flops of the bus voter's AR lane, so the
 snapshot compare starts at a flop and no pipeline stage is needed. The table
 below gives the worst path of each group.
 
@@ -1198,45 +1199,46 @@ below gives the worst path of each group.
      - Small
      - End
    * - AR lane output flop to ``m_ar_valid_o``, through the snapshot compare
-     - +577.6 ps
-     - +588.4 ps
+     - +483.2 ps
+     - +568.0 ps
      - Output port
    * - AR lane output flop through ``s_ar_ready_o`` back into the AR lane
-     - +1,023.2 ps
-     - +999.9 ps
-     - ``u_ar_lane.forward_q``
+     - +910.6 ps
+     - +1,009.9 ps
+     - ``u_ar_lane.decide_q``
    * - ``m_ar_ready_i`` through ``s_ar_ready_o`` into the AR lane
-     - +1,370.5 ps
-     - +1,336.3 ps
-     - ``u_ar_lane.forward_q``
+     - +1,374.0 ps
+     - +1,388.6 ps
+     - ``u_ar_lane.decide_q``
    * - ``m_r_id_i`` through the slot select and byte multiplexer
-     - +1,106.9 ps
-     - +1,040.6 ps
+     - +1,087.7 ps
+     - +1,034.4 ps
      - Response buffer entry
    * - Store-hold head pointer to ``m_aw_addr_o``
-     - +991.9 ps
-     - +1,065.3 ps
+     - +944.0 ps
+     - +1,116.9 ps
      - Output port
    * - ``m_b_valid_i`` into the store-hold buffer
-     - +1,175.3 ps
-     - +1,172.5 ps
+     - +1,067.9 ps
+     - +1,164.1 ps
      - ``owed_q``
    * - Any flop of the epoch unit
-     - +1,342.0 ps
-     - +1,392.1 ps
-     - ``u_control.u_resync.quiet_q``
+     - +1,225.3 ps
+     - +1,272.1 ps
+     - Enable of the clock gate of ``u_control.u_resync.u_cores``
    * - Any path into the epoch unit
-     - +1,192.0 ps
-     - +1,155.3 ps
+     - +1,220.7 ps
+     - +1,179.2 ps
      - ``close_req_o``
    * - Any flop of the rollback unit
-     - +494.6 ps
-     - +520.1 ps
-     - ``u_control.u_resync.quiet_q`` (large), ``m_ar_valid_o`` (small)
+     - +319.8 ps
+     - +418.4 ps
+     - Enable of the clock gate of ``u_control.u_resync.u_cores``
    * - Any path into the rollback unit
-     - +833.1 ps
-     - +739.3 ps
-     - ``u_read_merge.slot_overlay_q``
+     - +764.5 ps
+     - +712.8 ps
+     - ``u_read_merge.id_count_q`` (large), ``u_read_merge.slot_overlay_q``
+       (small)
 
 The worst paths that leave the unit start at the head pointer of the
 store-hold buffer. Every path from or to a flop of the epoch unit, the close

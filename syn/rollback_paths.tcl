@@ -57,7 +57,7 @@ proc worst {name args} {
 }
 
 set ar_lane    [registers "u_vote_path/u_bus_voter/u_ar_lane.*"]
-set ar_forward [data_pins [registers "u_vote_path/u_bus_voter/u_ar_lane.forward_q*"]]
+set ar_lane_in [data_pins $ar_lane]
 set r_buffer   [data_pins [registers "u_vote_path/u_input_dist/u_r_buf.entry_q*"]]
 set head       [registers "u_vote_path/u_rollback/u_store_hold/head_q*"]
 set owed       [data_pins [registers "u_vote_path/u_rollback/u_store_hold/owed_q*"]]
@@ -70,8 +70,8 @@ set ar_ready   [get_pins u_vote_path/u_rollback/s_ar_ready_o]
 # ----------------------------------------------------------------------------
 
 worst ar_valid    -from $ar_lane -to [get_ports m_ar_valid_o]
-worst ar_loop     -from $ar_lane -through $ar_ready -to $ar_forward
-worst ar_ready    -from [get_ports m_ar_ready_i] -through $ar_ready -to $ar_forward
+worst ar_loop     -from $ar_lane -through $ar_ready -to $ar_lane_in
+worst ar_ready    -from [get_ports m_ar_ready_i] -through $ar_ready -to $ar_lane_in
 worst r_id        -from [get_ports m_r_id_i*] -to $r_buffer
 worst aw_addr     -from $head -to [get_ports m_aw_addr_o*]
 worst b_valid     -from [get_ports m_b_valid_i] -to $owed
