@@ -1186,9 +1186,9 @@ with ``syn/rollback_paths.tcl`` on the netlists of ``make synth`` and the
 constraints of section 2. ``make synth`` prints only the worst paths of the
 whole block, so each group below is restricted by its start and end points.
 The two groups through ``s_ar_ready_o`` end at the data pin of any flop of the
-AR lane. The AR request comes from the output flops of the bus voter's AR lane, so the
-snapshot compare starts at a flop and no pipeline stage is needed. The table
-below gives the worst path of each group.
+AR lane. The AR request comes from the output flops of the bus voter's AR
+lane, so the snapshot compare starts at a flop and no pipeline stage is
+needed. The table below gives the worst path of each group.
 
 .. list-table::
    :header-rows: 1
