@@ -1753,16 +1753,16 @@ is listed with its reason in the following table (small build).
 The figures were measured by ``make power`` on the netlists of ``make synth``
 of the current RTL (section 3), with section 10.2 in place. The netlists were
 synthesized beforehand by ``make synth`` in the same build folder, so ``make
-power`` did not run synthesis itself. The idle figure of the small build
-meets the limit of 10%. The large build gives 0.0697 mW in the idle window
-against 16.6115 mW in the traffic window (0.42%) and 0.0880 mW in the dual
-window (0.53%), with leakage of 1.050 to 1.137 mW. About 8.07 mW of its
-traffic figure is internal power of the four register-file macros of the
-shadow state, whose read data do not toggle in the idle and dual windows. The
-small netlist is that of the RTL before the watchdog changes of this revision,
-and the large one that of the RTL with the new watchdog counts but before
-their hang-time term. The following table gives the dynamic power of the
-small build by the groups of ``report_power``.
+power`` did not run synthesis itself. The idle figures of both builds meet
+the limit of 10%. The large build gives 0.0740 mW in the idle window against
+16.7004 mW in the traffic window (0.44%) and 0.0944 mW in the dual window
+(0.57%), with leakage of 1.046 to 1.131 mW. About 8.07 mW of its traffic
+figure is internal power of the four register-file macros of the shadow
+state, whose read data do not toggle in the idle and dual windows. Its
+replays compared 2,000, 4,020 and 7,873 cycles with no mismatch, and 57
+ungated and 72 gated flops were clocked in its idle window. The following
+table gives the dynamic power of the small build by the groups of
+``report_power``.
 
 .. list-table::
    :header-rows: 1
@@ -2042,8 +2042,8 @@ the replay, as in the RTL run, but not at the same values. A flop that is not
 loaded before a window keeps its start value, which can change the activity
 of the logic it feeds.
 
-The large netlist has 306,095 cells against 181,091, and its replays took
-more than an hour each on the shared machine. The register-file macro view of
+The large netlist has 304,922 cells against 184,463, and its replays took
+27, 24 and 16 minutes (traffic, idle and dual) on the shared machine. The register-file macro view of
 the platform (``fakeregfile_128x64``) has no flop model, and OpenSTA starts
 its activity again only at the outputs of cells with one, so the dumped
 activity of the macro read data was never used. ``syn/power.tcl`` therefore
@@ -2052,8 +2052,8 @@ following it. The timing arcs and power tables are those of the platform view.
 The macro power comes from those tables, which were not checked against
 another source, and the switching power of the macro outputs reads 0. The
 mapping of RTL activity is no longer part of ``make power`` for either
-build. The VCD of a traffic window is about 390 MB on the small
-build and was above 860 MB on the large one, and every dump is kept under
+build. The VCD of a traffic window is about 380 MB on the small
+build and 1.1 GB on the large one, and every dump is kept under
 ``build/power/<build>``.
 
 11. Layout
@@ -2219,15 +2219,15 @@ unit has slightly more cells than the same lane inside the whole voter (W lane
 32,365 against 31,891).
 
 The rollback unit and the retire aligner are above the limit after the
-flow's synthesis, although they are below it in ``make synth`` (34,313 and
-29,896 cells in section 4). The other units run whole at the size of the
+flow's synthesis, although they are below it in ``make synth`` (34,537 and
+33,250 cells in section 4). The other units run whole at the size of the
 build.
 
 11.2.1 Bus voter
 ~~~~~~~~~~~~~~~~
 
 The whole bus voter has 93,698 cells after the flow's synthesis step, run by
-hand with the lanes left in place, against 67,150 in ``make synth`` (section
+hand with the lanes left in place, against 68,405 in ``make synth`` (section
 4), where the enabled flops are placed behind ``ICGx1`` cells. Its size is set by two parameters. The
 slot depth (``bus_slot_depth``, 16 in the small build) sizes each lane, and
 the outstanding count (``outstanding``, 4) sizes only the burst queue and the
@@ -2870,9 +2870,9 @@ RTL are listed below.
        top-level test ``fault_free`` (seed 1), compared in every cycle after
        reset
      - Both builds pass, 3,461 cycles (small) and 3,247 cycles (large)
-       compared, 71 outputs, no mismatch. The small build also passes under
-       ``resync_flip_wb_c0`` (20,316 cycles), which reads the shadow-state
-       RAM
+       compared, 71 outputs, no mismatch. Both builds also pass under
+       ``resync_flip_wb_c0`` (20,316 cycles small, 16,563 large), which
+       reads the shadow-state RAM
 
 The testbench of ``make gate_xcheck`` is written by ``dv/gate/xcheck_tb.py``
 from the port list of the netlist. The checked outputs are the valid and
@@ -2903,10 +2903,9 @@ bit, a flipped payload bit while valid, and, on the large build under
 ``resync_flip_wb_c0``, inverted read data of the register-file model. The
 cell models have no delay, so the test checks no timing, and the checks of
 the testbench do not run on the netlist itself. ``fault_free`` does not read
-the shadow state, which is read only by a resynchronization, so the run of
-``resync_flip_wb_c0`` was added on the small build with
-``GATE_TEST="+test=resync_flip_wb_c0 +seed=1"`` and its own ``GATE_DIR``. It
-was not run on the large netlist of this revision.
+the shadow state, which is read only by a resynchronization, so
+``resync_flip_wb_c0`` is also run on both builds with
+``GATE_TEST="+test=resync_flip_wb_c0 +seed=1"`` and its own ``GATE_DIR``.
 
 The random start values replace unknown ones because of the pessimism of
 unknown values in the cell models. From unknown values the replay of the
@@ -2940,7 +2939,7 @@ The following items are open.
        aligner. The 16-slot aligner is timed only by ``make synth``.
    * - Cell count of the flow
      - ``u_rollback`` (46,760 cells) and ``u_retire_align`` (44,339 cells at
-       16 slots) have 34,313 and 29,896 cells in ``make synth``. The hold
+       16 slots) have 34,537 and 33,250 cells in ``make synth``. The hold
        multiplexers that the flow keeps (section 11.1) are the likely cause,
        which was not measured per unit.
    * - Units not laid out

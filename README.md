@@ -74,7 +74,7 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
 | `make pnr` | OpenROAD flow layout of the small build's units one at a time, from one configuration and one SDC, timed at the slow and fast corners, needs `FLOW_HOME` (outside CI). The bus voter is laid out as its four lanes plus the logic between them, the rollback unit as its read merge, its store-hold buffer and the rest, and the retire aligner at 8 slots instead of 16; every other unit runs at the size of the build |
 | `make pnr_synth` | The flow's synthesis step alone for the same units, with the cell count and longest path of each, failing on a unit above 40,000 cells (outside CI) |
-| `make gate_xcheck` | Icarus run of the synthesized small build from an unknown reset, checking that every control output is known (outside CI) |
+| `make gate_xcheck` | Icarus run of the synthesized builds from an unknown reset, checking that every control output is known (outside CI) |
 | `make gate_test` | The port record of an RTL run of the top-level test `fault_free`, replayed on the netlist of each build under Icarus and compared cycle by cycle (outside CI) |
 | `make power` | OpenSTA `report_power` at the slow corner on the netlists of `make synth`, with the activity of every cell pin dumped by an Icarus replay of the port record of `full_rate` (traffic and idle windows) and `dual_entry` (dual idle window) on the netlist, outputs compared in every cycle, both builds (outside CI) |
 
@@ -132,14 +132,14 @@ buckets.
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.2 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds on the RTL of this revision, every partition proved; M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run and `make mutant_proofs` beside it | `.ci/run` | 2,715 s (45 minutes), passed | 30 minutes |
-| Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity from a gate-level replay of the top-level test on the netlist, small / large build | `make power` | 1.58 % (0.060 mW against 3.769 mW) / 0.42 % (0.070 mW against 16.612 mW, of which about 8.07 mW in the register-file macros); dual mode with core 2 powered off 0.079 / 0.088 mW. Flops clocked in the idle window 95 of 30,684 (small). The small netlist is that of the RTL before the watchdog and formatting changes of this revision, the large one that of the RTL with the new watchdog counts but before the hang-time term | below 10 % |
+| Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity from a gate-level replay of the top-level test on the netlist, small / large build | `make power` | 1.50 % (0.061 mW against 4.061 mW) / 0.44 % (0.074 mW against 16.700 mW, of which about 8.07 mW in the register-file macros); dual mode with core 2 powered off 0.081 / 0.094 mW. Flops clocked in the idle window 95 of 30,685 (small), 129 of 52,503 (large) | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +416.0 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into the forward flags of the aligner) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
-| Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | +55.4 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into a clock-gate enable of the aligner) | no negative slack |
-| Gate-level test: port record of an RTL run replayed on the netlist, every output compared in every cycle after reset, flops and macro words starting at random values, small / large build | `make gate_test` | `fault_free` 3,461 / 3,247 cycles, no mismatch; `resync_flip_wb_c0` on the small build 20,316 cycles, no mismatch (large not run on this revision) | every check passes |
+| Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | +112.3 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into a clock-gate enable of the aligner) | no negative slack |
+| Gate-level test: port record of an RTL run replayed on the netlist, every output compared in every cycle after reset, flops and macro words starting at random values, small / large build | `make gate_test` | `fault_free` 3,461 / 3,247 cycles, no mismatch; `resync_flip_wb_c0` 20,316 / 16,563 cycles, no mismatch | every check passes |
 | Hold slack, slow corner, before layout, large build | `make synth` | +51.3 ps | no negative slack |
-| Cells, flops, clock gates, large build | `make synth` | 306,771, 52,501, 870 (99.9 % of flops behind a clock gate) | |
-| Cell area, large build | `make synth` | 40,986 um2 | |
+| Cells, flops, clock gates, large build | `make synth` | 304,922, 52,503, 870 (99.9 % of flops behind a clock gate) | |
+| Cell area, large build | `make synth` | 40,935 um2 | |
 | Cells, flops, clock gates, small build | `make synth` | 184,463, 30,685, 842 | |
 | Cell area, small build | `make synth` | 24,017 um2 | |
 | Flops behind a clock gate, small build | `make synth` | 99.8 % (56 flops ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
@@ -166,7 +166,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
-| Power from zero-delay activity | Reduced | `make power` takes the activity of every cell pin from an Icarus replay of the port record on the netlist, whose cell models have no delay, so glitches are not counted, and the figures are before layout, without wire capacitance or clock tree (`doc/implementation.rst` section 10.6). The replays of the three windows took 10 to 16 minutes each on the small build and more than an hour each on the large build, on a shared machine. The register-file macro view of the platform has no flop model, so OpenSTA would not carry the dumped activity of the macro read data, and `syn/power.tcl` reads a copy of that view with a flop on the read clock added, with the timing and power tables unchanged. The macro power comes from the platform's power tables of that view, which were not checked against another source, and its switching power reads 0. The two builds' netlists are of two RTL states of this revision (Measured results), and neither was re-synthesized after the last RTL change. |
+| Power from zero-delay activity | Reduced | `make power` takes the activity of every cell pin from an Icarus replay of the port record on the netlist, whose cell models have no delay, so glitches are not counted, and the figures are before layout, without wire capacitance or clock tree (`doc/implementation.rst` section 10.6). The replays of the three windows took 13 to 16 minutes each on the small build and 16 to 27 minutes each on the large build, on a shared machine. The register-file macro view of the platform has no flop model, so OpenSTA would not carry the dumped activity of the macro read data, and `syn/power.tcl` reads a copy of that view with a flop on the read clock added, with the timing and power tables unchanged. The macro power comes from the platform's power tables of that view, which were not checked against another source, and its switching power reads 0. |
 | Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate (`make gate_count`): the 18 flops of the Q-Channel synchronizer, which must sample every cycle; 32 of the mode and power manager (the QREQn and answer flops of the controllers, and masks, job and fault registers whose next value follows a run-state loss in the same cycle, so that an enable would add loads to the run decode next to the longest path of the large build); the 3-flop quiet count of the sequence engine, whose enable failed the setup of a clock gate; the error pair, which toggles in every healthy cycle; and the voted valid of the writeback voter. The mcycle word of the shadow state steps in every cycle while the cores run and stays SEC-DED coded, so its low 4 bits and check bits load in every cycle and its upper bits once in 16. 90 clock gates take the free-running clock, most of them group gates, which must see the clock to open (`doc/implementation.rst` section 10.2). |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
