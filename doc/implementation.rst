@@ -171,7 +171,10 @@ The following table gives the results measured by ``make synth`` on the
 current RTL, with the load enables and group gates of section 10.2. A cell
 count includes flops, clock gates and macros. Area is the Liberty cell area
 reported by Yosys ``stat``, macros included. Recovery and removal are not
-checked before placement (section 2).
+checked before placement (section 2). The netlists of this section and of
+sections 4 to 6, 9.5, 10 and 11.5 are of the RTL before the lone-wait compare
+of the bus lanes was changed to end the wait once the hang count reaches or
+passes HANG_TIME. That change was not synthesized.
 
 .. list-table::
    :header-rows: 1

@@ -166,7 +166,7 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
-| Power from zero-delay activity | Reduced | `make power` takes the activity of every cell pin from an Icarus replay of the port record on the netlist, whose cell models have no delay, so glitches are not counted, and the figures are before layout, without wire capacitance or clock tree (`doc/implementation.rst` section 10.6). The replays of the three windows took 13 to 16 minutes each on the small build and 16 to 27 minutes each on the large build, on a shared machine. The register-file macro view of the platform has no flop model, so OpenSTA would not carry the dumped activity of the macro read data, and `syn/power.tcl` reads a copy of that view with a flop on the read clock added, with the timing and power tables unchanged. The macro power comes from the platform's power tables of that view, which were not checked against another source, and its switching power reads 0. |
+| Power from zero-delay activity | Reduced | `make power` takes the activity of every cell pin from an Icarus replay of the port record on the netlist, whose cell models have no delay, so glitches are not counted, and the figures are before layout, without wire capacitance or clock tree (`doc/implementation.rst` section 10.6). The replays of the three windows took 13 to 16 minutes each on the small build and 16 to 27 minutes each on the large build, on a shared machine. The register-file macro view of the platform has no flop model, so OpenSTA would not carry the dumped activity of the macro read data, and `syn/power.tcl` reads a copy of that view with a flop on the read clock added, with the timing and power tables unchanged. The macro power comes from the platform's power tables of that view, which were not checked against another source, and its switching power reads 0. The netlists of `make synth`, `make power` and `make gate_test` are of the RTL before the lone-wait compare of the bus lanes was changed to reach or pass HANG_TIME, which was not synthesized. |
 | Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate (`make gate_count`): the 18 flops of the Q-Channel synchronizer, which must sample every cycle; 32 of the mode and power manager (the QREQn and answer flops of the controllers, and masks, job and fault registers whose next value follows a run-state loss in the same cycle, so that an enable would add loads to the run decode next to the longest path of the large build); the 3-flop quiet count of the sequence engine, whose enable failed the setup of a clock gate; the error pair, which toggles in every healthy cycle; and the voted valid of the writeback voter. The mcycle word of the shadow state steps in every cycle while the cores run and stays SEC-DED coded, so its low 4 bits and check bits load in every cycle and its upper bits once in 16. 90 clock gates take the free-running clock, most of them group gates, which must see the clock to open (`doc/implementation.rst` section 10.2). |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
