@@ -171,7 +171,10 @@ The following table gives the results measured by ``make synth`` on the
 current RTL, with the load enables and group gates of section 10.2. A cell
 count includes flops, clock gates and macros. Area is the Liberty cell area
 reported by Yosys ``stat``, macros included. Recovery and removal are not
-checked before placement (section 2).
+checked before placement (section 2). The netlists of this section and of
+sections 4 to 6, 9.5, 10 and 11.5 are of the RTL before the lone-wait compare
+of the bus lanes was changed to end the wait once the hang count reaches or
+passes HANG_TIME. That change was not synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -181,26 +184,26 @@ checked before placement (section 2).
      - Large
      - Small
    * - Cells
-     - 306,095
-     - 181,091
+     - 304,922
+     - 184,463
    * - Flops
-     - 52,502
-     - 30,684
+     - 52,503
+     - 30,685
    * - Clock gates (``ICGx1``)
      - 870
      - 842
    * - Flops behind a clock gate
-     - 52,445 (99.9%)
-     - 30,628 (99.8%)
+     - 52,446 (99.9%)
+     - 30,629 (99.8%)
    * - ``fakeregfile_128x64`` macros
      - 4
      - 0
    * - Cell area
-     - 40,969 um2
-     - 23,695 um2
+     - 40,935 um2
+     - 24,017 um2
    * - Worst setup slack, register and port paths
-     - +55.4 ps
-     - +133.3 ps
+     - +112.3 ps
+     - +416.0 ps
    * - Total negative setup slack
      - 0
      - 0
@@ -221,9 +224,9 @@ a shadow-bank macro. In the small build it runs from the input
 ``m_b_resp_i[1]`` straight into ``b_err_q`` of the store-hold buffer, with no
 cell between, so its slack rests on the minimum input delay of section 2.
 
-Synthesis took about 10 minutes for the small build and 16 minutes for the
-large build, side by side, on a machine shared with simulation and layout
-jobs (load average about 9 on 8 cores).
+Synthesis took 8 minutes for the small build and 28 minutes for the large
+build, one after the other, on a machine shared with simulation and layout
+jobs (load average 9 to 20 on 8 cores).
 
 4. Flops per unit
 =================
@@ -288,12 +291,12 @@ gives the large build.
      - 0
      - 1,667.7
    * - ``u_vote_path.u_retire_align``
-     - 90,510
+     - 90,462
      - 21,604
      - 140
      - 100%
      - 0
-     - 12,906.5
+     - 12,893.2
    * - ``u_vote_path.u_wb_voter``
      - 24,098
      - 476
@@ -302,19 +305,19 @@ gives the large build.
      - 0
      - 2,395.1
    * - ``u_vote_path.u_bus_voter``
-     - 95,491
+     - 94,759
      - 16,261
      - 340
      - 100%
      - 0
-     - 12,089.7
+     - 12,086.9
    * - ``u_vote_path.u_rollback``
-     - 43,938
+     - 43,769
      - 6,948
      - 81
      - 100%
      - 0
-     - 5,627.6
+     - 5,612.9
    * - ``u_vote_path.u_rollback.u_epoch``
      - 335
      - 41
@@ -330,19 +333,19 @@ gives the large build.
      - 0
      - 2,753.7
    * - ``u_vote_path.u_rollback.u_store_hold``
-     - 21,145
+     - 20,976
      - 4,243
      - 42
      - 100%
      - 0
-     - 2,748.9
+     - 2,734.3
    * - ``u_control.u_shadow_state``
-     - 21,599
+     - 21,333
      - 3,083
      - 119
      - 100%
      - 4
-     - 4,082.4
+     - 4,074.3
    * - ``u_control.u_shadow_state.g_bank[0].u_ram``
      - 4
      - 0
@@ -358,12 +361,12 @@ gives the large build.
      - 2
      - 550.5
    * - ``u_control.u_resync``
-     - 1,869
-     - 288
+     - 1,919
+     - 289
      - 13
      - 99.0%
      - 0
-     - 248.9
+     - 254.7
    * - ``u_control.u_resync.u_copy``
      - 322
      - 112
@@ -393,12 +396,12 @@ gives the large build.
      - 0
      - 86.3
    * - ``u_control.u_mode_pwr``
-     - 1,117
+     - 1,109
      - 170
      - 6
      - 81.2%
      - 0
-     - 152.9
+     - 152.2
    * - ``u_control.u_mode_pwr.u_mode_cmd``
      - 97
      - 0
@@ -489,19 +492,19 @@ threshold and is built from flops.
      - Macros
      - Area (um2)
    * - ``u_vote_path.u_input_dist``
-     - 8,743
+     - 8,647
      - 1,219
      - 65
      - 100%
      - 0
-     - 1,088.5
+     - 1,081.4
    * - ``u_vote_path.u_retire_align``
-     - 29,897
+     - 33,250
      - 6,388
      - 92
      - 100%
      - 0
-     - 4,204.3
+     - 4,447.8
    * - ``u_vote_path.u_wb_voter``
      - 7,238
      - 142
@@ -510,19 +513,19 @@ threshold and is built from flops.
      - 0
      - 732.5
    * - ``u_vote_path.u_bus_voter``
-     - 69,458
+     - 68,405
      - 11,564
      - 328
      - 100%
      - 0
-     - 8,819.6
+     - 8,779.7
    * - ``u_vote_path.u_rollback``
-     - 33,289
+     - 34,537
      - 5,505
      - 97
      - 100%
      - 0
-     - 4,343.3
+     - 4,487.2
    * - ``u_vote_path.u_rollback.u_epoch``
      - 333
      - 41
@@ -531,26 +534,26 @@ threshold and is built from flops.
      - 0
      - 44.2
    * - ``u_vote_path.u_rollback.u_read_merge``
-     - 17,450
+     - 18,367
      - 2,586
      - 44
      - 100%
      - 0
-     - 2,291.3
+     - 2,402.5
    * - ``u_vote_path.u_rollback.u_store_hold``
-     - 14,934
+     - 15,265
      - 2,835
      - 42
      - 100%
      - 0
-     - 1,943.6
+     - 1,976.4
    * - ``u_control.u_shadow_state``
-     - 16,844
+     - 16,808
      - 3,928
      - 144
      - 100%
      - 0
-     - 2,497.8
+     - 2,477.8
    * - ``u_control.u_shadow_state.g_bank[0].u_ram``
      - 7,903
      - 2,535
@@ -559,12 +562,12 @@ threshold and is built from flops.
      - 0
      - 1,208.8
    * - ``u_control.u_resync``
-     - 1,520
-     - 224
+     - 1,570
+     - 225
      - 13
      - 98.7%
      - 0
-     - 199.7
+     - 205.6
    * - ``u_control.u_resync.u_copy``
      - 279
      - 80
@@ -594,12 +597,12 @@ threshold and is built from flops.
      - 0
      - 46.1
    * - ``u_control.u_mode_pwr``
-     - 1,117
+     - 1,109
      - 170
      - 6
      - 81.2%
      - 0
-     - 152.9
+     - 152.2
    * - ``u_control.u_mode_pwr.u_mode_cmd``
      - 97
      - 0
@@ -643,12 +646,12 @@ threshold and is built from flops.
      - 0
      - 1.0
    * - ``u_control.u_fault_class``
-     - 7,564
+     - 7,478
      - 795
      - 46
      - 100%
      - 0
-     - 962.8
+     - 959.3
    * - ``u_control.u_cfg_regs``
      - 1,943
      - 199
@@ -735,13 +738,13 @@ so a packed entry array is not split over the ports that read it.
 6. Worst setup paths
 ====================
 
-The worst register paths of the large build start at the ``dual_q`` flop of
+The worst register paths of both builds start at the ``dual_q`` flop of
 ``u_control.u_mode_pwr`` and end in the retire aligner. The mode flag selects
 the base of the vote mask, which the vote gate ``u_vote_run`` combines with
 the run state of each Q-Channel and the safe state. The path then takes the
 aligner's slot decision through ``u_vote_path.u_wb_voter`` and back into
 ``u_vote_path.u_retire_align``, to the enable of a slot-flag clock gate and
-to the forward flags. The worst path of the small build starts at the head
+to the forward flags. In the small build the next path starts at the head
 pointer of the store-hold buffer and ends in a clock-gate enable of the
 sequence engine's core registers. The table below gives the worst paths
 measured by ``make synth``. Depth is the number of cells after the launching
@@ -757,22 +760,27 @@ flop.
      - Start
      - End
    * - Large
-     - +55.4 ps
-     - 52
+     - +112.3 ps
+     - 50
      - ``u_control/u_mode_pwr/dual_q``
      - Enable of a clock gate of ``u_vote_path.u_retire_align``
    * - Large
-     - +68.7 ps
-     - 52
+     - +115.1 ps
+     - 51
      - ``u_control/u_mode_pwr/dual_q``
-     - ``u_vote_path/u_retire_align/forward_q[13]``
+     - ``u_vote_path/u_retire_align/forward_q[5]``
    * - Small
-     - +133.3 ps
-     - 49
-     - ``u_vote_path/u_rollback/u_store_hold/head_q[0]``
+     - +416.0 ps
+     - 46
+     - ``u_control/u_mode_pwr/dual_q``
+     - ``u_vote_path/u_retire_align/forward_q[15]``
+   * - Small
+     - +418.4 ps
+     - 48
+     - ``u_vote_path/u_rollback/u_store_hold/head_q[1]``
      - Enable of the clock gate of ``u_control/u_resync/u_cores``
 
-The worst path of the large build arrives at 2,383.0 ps against a required
+The worst path of the large build arrives at 2,326.1 ps against a required
 time of 2,438.4 ps (the clock gate needs 61.6 ps of setup). Its time is spent
 as follows.
 
@@ -784,18 +792,18 @@ as follows.
      - Time (ps)
      - Cells
    * - ``u_mode_pwr``, ``dual_q`` to the vote mask
-     - 323.4
-     - Flop (76.8), two buffers (95.4), the base select, and the
-       ``AND4x2`` of ``u_vote_run`` driving 16 loads (87.4)
+     - 323.2
+     - Flop (83.7), two buffers (86.6), the base select, and the
+       ``AND4x2`` of ``u_vote_run`` driving 17 loads (89.5)
    * - ``u_retire_align``, slot decision
-     - 832.8
-     - 22 cells
+     - 806.5
+     - 20 cells
    * - ``u_wb_voter``
-     - 997.3
+     - 1,011.9
      - 20 cells
    * - ``u_retire_align``, gate enable
-     - 229.5
-     - 6 cells
+     - 184.5
+     - 5 cells
 
 Five changes have touched this path. Decoding the run state from
 ``qreqn_q``, ``QACCEPTn`` and ``QDENY`` alone, without the answer flops of
@@ -811,8 +819,8 @@ the last gate of the mask and the controllers' decode no longer drives the
 voters (-57.7 ps on 44 endpoints). The safe state of that gate then came
 from ``safe_out_q`` of the error signaling through an inverter with 27 loads.
 It now comes from ``safe_vote_q``, a flop that drives nothing else and that
-an assertion holds equal to ``safe_q``, and the large build meets setup with
-+55.4 ps. The two run decodes must stay the same. An assertion of the mode
+an assertion holds equal to ``safe_q``, and the large build meets setup
+(section 3). The two run decodes must stay the same. An assertion of the mode
 and power manager checks that the vote mask never holds a core out of its
 run state, and the top-level tests compare the vote mask in STATUS with the
 reference model.
@@ -1179,10 +1187,11 @@ run by the top-level test ``reset_stale``.
 The paths of the unit were timed by ``make synth_paths``, which runs OpenSTA
 with ``syn/rollback_paths.tcl`` on the netlists of ``make synth`` and the
 constraints of section 2. ``make synth`` prints only the worst paths of the
-whole block, so each group below is restricted by its start and end points. The
-AR request comes from the output flops of the bus voter's AR lane, so the
-snapshot compare starts at a flop and no pipeline stage is needed. The table
-below gives the worst path of each group.
+whole block, so each group below is restricted by its start and end points.
+The two groups through ``s_ar_ready_o`` end at the data pin of any flop of the
+AR lane. The AR request comes from the output flops of the bus voter's AR
+lane, so the snapshot compare starts at a flop and no pipeline stage is
+needed. The table below gives the worst path of each group.
 
 .. list-table::
    :header-rows: 1
@@ -1193,45 +1202,46 @@ below gives the worst path of each group.
      - Small
      - End
    * - AR lane output flop to ``m_ar_valid_o``, through the snapshot compare
-     - +577.6 ps
-     - +588.4 ps
+     - +483.2 ps
+     - +568.0 ps
      - Output port
    * - AR lane output flop through ``s_ar_ready_o`` back into the AR lane
-     - +1,023.2 ps
-     - +999.9 ps
-     - ``u_ar_lane.forward_q``
+     - +910.6 ps
+     - +1,009.9 ps
+     - ``u_ar_lane.decide_q``
    * - ``m_ar_ready_i`` through ``s_ar_ready_o`` into the AR lane
-     - +1,370.5 ps
-     - +1,336.3 ps
-     - ``u_ar_lane.forward_q``
+     - +1,374.0 ps
+     - +1,388.6 ps
+     - ``u_ar_lane.decide_q``
    * - ``m_r_id_i`` through the slot select and byte multiplexer
-     - +1,106.9 ps
-     - +1,040.6 ps
+     - +1,087.7 ps
+     - +1,034.4 ps
      - Response buffer entry
    * - Store-hold head pointer to ``m_aw_addr_o``
-     - +991.9 ps
-     - +1,065.3 ps
+     - +944.0 ps
+     - +1,116.9 ps
      - Output port
    * - ``m_b_valid_i`` into the store-hold buffer
-     - +1,175.3 ps
-     - +1,172.5 ps
+     - +1,067.9 ps
+     - +1,164.1 ps
      - ``owed_q``
    * - Any flop of the epoch unit
-     - +1,342.0 ps
-     - +1,392.1 ps
-     - ``u_control.u_resync.quiet_q``
+     - +1,225.3 ps
+     - +1,272.1 ps
+     - Enable of the clock gate of ``u_control.u_resync.u_cores``
    * - Any path into the epoch unit
-     - +1,192.0 ps
-     - +1,155.3 ps
+     - +1,220.7 ps
+     - +1,179.2 ps
      - ``close_req_o``
    * - Any flop of the rollback unit
-     - +494.6 ps
-     - +520.1 ps
-     - ``u_control.u_resync.quiet_q`` (large), ``m_ar_valid_o`` (small)
+     - +319.8 ps
+     - +418.4 ps
+     - Enable of the clock gate of ``u_control.u_resync.u_cores``
    * - Any path into the rollback unit
-     - +833.1 ps
-     - +739.3 ps
-     - ``u_read_merge.slot_overlay_q``
+     - +764.5 ps
+     - +712.8 ps
+     - ``u_read_merge.id_count_q`` (large), ``u_read_merge.slot_overlay_q``
+       (small)
 
 The worst paths that leave the unit start at the head pointer of the
 store-hold buffer. Every path from or to a flop of the epoch unit, the close
@@ -1656,11 +1666,11 @@ sequence engine and classifier and the group gates of the other units.
      - 170
      - 93
      - 32
-     - 6
-     - 6
-     - 32 / 6
+     - 7
+     - 7
+     - 32 / 7
    * - ``u_resync`` with its parts
-     - 224
+     - 225
      - 58
      - 3
      - 13
@@ -1674,12 +1684,12 @@ sequence engine and classifier and the group gates of the other units.
      - 0
      - 18 / 0
    * - Total
-     - 30,697
+     - 30,698
      - 242
      - 56
-     - 845
-     - 89
-     - 57 / 92
+     - 846
+     - 90
+     - 57 / 93
 
 The error signaling holds two copies of its safe-state flop, one for the
 block's loads and one for the vote mask (section 6), both behind its status
@@ -1727,11 +1737,11 @@ is listed with its reason in the following table (small build).
        stay SEC-DED coded (interface specification, section 7). Its decode,
        step and encode also run in every cycle.
    * - Every unit
-     - 89 gates on the clock (92 large): the group gates themselves (3 per
+     - 90 gates on the clock (93 large): the group gates themselves (3 per
        bus lane, the burst queue, the delay lines and response buffers, the
        read merge, the shadow pipeline, words and flags, the classifier, the
        status, walk and timer gates of the error signaling and the
-       configuration registers), the mcycle gates (5), the 6 gates of
+       configuration registers), the mcycle gates (5), the 7 gates of
        ``u_mode_pwr`` and the 13 of ``u_resync``, and the gates of the
        retire aligner (12), rollback unit (22) and writeback voter (2) that
        were left as they were
@@ -1746,16 +1756,16 @@ is listed with its reason in the following table (small build).
 The figures were measured by ``make power`` on the netlists of ``make synth``
 of the current RTL (section 3), with section 10.2 in place. The netlists were
 synthesized beforehand by ``make synth`` in the same build folder, so ``make
-power`` did not run synthesis itself. The idle figure of the small build
-meets the limit of 10%. The large build gives 0.0697 mW in the idle window
-against 16.6115 mW in the traffic window (0.42%) and 0.0880 mW in the dual
-window (0.53%), with leakage of 1.050 to 1.137 mW. About 8.07 mW of its
-traffic figure is internal power of the four register-file macros of the
-shadow state, whose read data do not toggle in the idle and dual windows. The
-small netlist is that of the RTL before the watchdog changes of this revision,
-and the large one that of the RTL with the new watchdog counts but before
-their hang-time term. The following table gives the dynamic power of the
-small build by the groups of ``report_power``.
+power`` did not run synthesis itself. The idle figures of both builds meet
+the limit of 10%. The large build gives 0.0740 mW in the idle window against
+16.7004 mW in the traffic window (0.44%) and 0.0944 mW in the dual window
+(0.57%), with leakage of 1.046 to 1.131 mW. About 8.07 mW of its traffic
+figure is internal power of the four register-file macros of the shadow
+state, whose read data do not toggle in the idle and dual windows. Its
+replays compared 2,000, 4,020 and 7,873 cycles with no mismatch, and 57
+ungated and 72 gated flops were clocked in its idle window. The following
+table gives the dynamic power of the small build by the groups of
+``report_power``.
 
 .. list-table::
    :header-rows: 1
@@ -1768,8 +1778,8 @@ small build by the groups of ``report_power``.
      - 1.015 mW
      - 0.032 mW
    * - Combinational
-     - 2.433 mW
-     - 0.016 mW
+     - 2.726 mW
+     - 0.017 mW
    * - Clock
      - 0.321 mW
      - 0.012 mW
@@ -1777,15 +1787,15 @@ small build by the groups of ``report_power``.
      - 0
      - 0
    * - Dynamic power
-     - 3.769 mW
-     - 0.060 mW
+     - 4.061 mW
+     - 0.061 mW
    * - Leakage
-     - 0.324 mW
-     - 0.368 mW
+     - 0.326 mW
+     - 0.373 mW
 
 The results of the small build follow. The run times are wall-clock times
-on a shared machine of 8 cores at a load average of about 35, with two
-replays side by side.
+on a shared machine of 8 cores at a load average of 12 to 20, with the
+three replays side by side.
 
 .. list-table::
    :header-rows: 1
@@ -1794,31 +1804,31 @@ replays side by side.
    * - Result
      - Small
    * - Idle against traffic (``power_idle``)
-     - 1.58%, pass
+     - 1.50%, pass
    * - Dual idle window
-     - 0.079 mW (2.10%)
+     - 0.081 mW (1.98%)
    * - Traffic window
      - 1.00 records per cycle, every lane valid in 1,000 of 1,000 cycles,
        125 AW, 125 W, 62 AR and 498 R transfers
    * - Idle and dual windows
      - No record and no transfer
    * - Testbench checks of the idle and dual runs
-     - 10 results, all pass
+     - 12 results, all pass
    * - Replay cycles compared, traffic, idle and dual, no mismatch
      - 2,000, 4,007 and 8,865
    * - Cell output pins with activity from the dump
-     - 181,091 of 181,091
+     - 184,463 of 184,463
    * - Clock gates open per cycle, traffic and idle
      - 70.8 and 1.06 of 842
    * - Flops clocked in the idle window, ungated and gated
      - 56 and 39
    * - Replay run time, traffic, idle and dual
-     - 16, 13 and 10 minutes
+     - 16, 14 and 13 minutes
 
 The replay of each window starts from reset, so its run time follows the
 length of the record (2,007, 4,014 and 8,872 cycles on the small build) and
 the activity in it. The Icarus build of each replay takes about 20 s, and
-OpenSTA took 4 to 10 minutes per window on the small build.
+OpenSTA took 12 to 15 minutes per window on the small build.
 
 The gated flops clocked in idle cycles are those of the mcycle slot of the
 shadow state (39 on the small build). Its bits 3 to 0 and
@@ -1827,7 +1837,7 @@ the slot gives 12.7 clocked flop cycles per idle cycle on the small build
 (section 10.2). The ungated flops are those listed in section 10.2.
 
 The combinational group takes most of the traffic figure, with the retire
-aligner the largest unit in it (1.826 mW of 3.769 mW on the small build). An
+aligner the largest unit in it (2.118 mW of 4.061 mW on the small build). An
 earlier mapping of RTL activity onto the netlist, with the activity of the
 unnamed nets propagated by OpenSTA, gave 3.75% (0.213 mW against 5.686 mW) on
 the small build and 1.13% on the large one. The propagation under the
@@ -1918,7 +1928,7 @@ Flops clocked per unit, small build (written by syn/power_table.py)
      - 39
      - 12.7
    * - ``u_resync``
-     - 224
+     - 225
      - 3
      - 3.0
      - 3
@@ -1954,7 +1964,7 @@ Flops clocked per unit, small build (written by syn/power_table.py)
      - 18
      - 18.0
    * - Total
-     - 30,684
+     - 30,685
      - 20,543
      - 1,335.2
      - 95
@@ -1974,7 +1984,7 @@ The following table gives the idle dynamic power of each unit, from the
    * - Unit
      - Small
    * - ``u_shadow_state``
-     - 24.5 uW
+     - 25.9 uW
    * - ``u_mode_pwr``
      - 13.7 uW
    * - ``u_err_sig``
@@ -1996,7 +2006,7 @@ The following table gives the idle dynamic power of each unit, from the
    * - ``u_cfg_regs``
      - 0.1 uW
 
-The shadow state takes 41% of the idle figure of the small build. Its mcycle word steps in every cycle while the cores run,
+The shadow state takes 43% of the idle figure of the small build. Its mcycle word steps in every cycle while the cores run,
 and its SEC-DED decode, step and encode run in every cycle with it. The next
 contributors are the ungated flops of the mode and power manager and the
 sequence engine, and the clock pins of the gates that take the free-running
@@ -2013,7 +2023,7 @@ meet the limit.
   leave the count without SEC-DED protection between reads, which section 7
   of the specification does not allow.
 - The gates on the free-running clock that have no group gate ahead of them:
-  the 6 gates of the mode and power manager and the 13 of the sequence
+  the 7 gates of the mode and power manager and the 13 of the sequence
   engine, and the leaf gates of the retire aligner, rollback unit and
   writeback voter listed in section 10.2.
 
@@ -2035,8 +2045,8 @@ the replay, as in the RTL run, but not at the same values. A flop that is not
 loaded before a window keeps its start value, which can change the activity
 of the logic it feeds.
 
-The large netlist has 306,095 cells against 181,091, and its replays took
-more than an hour each on the shared machine. The register-file macro view of
+The large netlist has 304,922 cells against 184,463, and its replays took
+27, 24 and 16 minutes (traffic, idle and dual) on the shared machine. The register-file macro view of
 the platform (``fakeregfile_128x64``) has no flop model, and OpenSTA starts
 its activity again only at the outputs of cells with one, so the dumped
 activity of the macro read data was never used. ``syn/power.tcl`` therefore
@@ -2045,8 +2055,8 @@ following it. The timing arcs and power tables are those of the platform view.
 The macro power comes from those tables, which were not checked against
 another source, and the switching power of the macro outputs reads 0. The
 mapping of RTL activity is no longer part of ``make power`` for either
-build. The VCD of a traffic window is about 390 MB on the small
-build and was above 860 MB on the large one, and every dump is kept under
+build. The VCD of a traffic window is about 380 MB on the small
+build and 1.1 GB on the large one, and every dump is kept under
 ``build/power/<build>``.
 
 11. Layout
@@ -2212,15 +2222,15 @@ unit has slightly more cells than the same lane inside the whole voter (W lane
 32,365 against 31,891).
 
 The rollback unit and the retire aligner are above the limit after the
-flow's synthesis, although they are below it in ``make synth`` (34,313 and
-29,896 cells in section 4). The other units run whole at the size of the
+flow's synthesis, although they are below it in ``make synth`` (34,537 and
+33,250 cells in section 4). The other units run whole at the size of the
 build.
 
 11.2.1 Bus voter
 ~~~~~~~~~~~~~~~~
 
 The whole bus voter has 93,698 cells after the flow's synthesis step, run by
-hand with the lanes left in place, against 67,150 in ``make synth`` (section
+hand with the lanes left in place, against 68,405 in ``make synth`` (section
 4), where the enabled flops are placed behind ``ICGx1`` cells. Its size is set by two parameters. The
 slot depth (``bus_slot_depth``, 16 in the small build) sizes each lane, and
 the outstanding count (``outstanding``, 4) sizes only the burst queue and the
@@ -2863,9 +2873,9 @@ RTL are listed below.
        top-level test ``fault_free`` (seed 1), compared in every cycle after
        reset
      - Both builds pass, 3,461 cycles (small) and 3,247 cycles (large)
-       compared, 71 outputs, no mismatch. The small build also passes under
-       ``resync_flip_wb_c0`` (20,316 cycles), which reads the shadow-state
-       RAM
+       compared, 71 outputs, no mismatch. Both builds also pass under
+       ``resync_flip_wb_c0`` (20,316 cycles small, 16,563 large), which
+       reads the shadow-state RAM
 
 The testbench of ``make gate_xcheck`` is written by ``dv/gate/xcheck_tb.py``
 from the port list of the netlist. The checked outputs are the valid and
@@ -2896,10 +2906,9 @@ bit, a flipped payload bit while valid, and, on the large build under
 ``resync_flip_wb_c0``, inverted read data of the register-file model. The
 cell models have no delay, so the test checks no timing, and the checks of
 the testbench do not run on the netlist itself. ``fault_free`` does not read
-the shadow state, which is read only by a resynchronization, so the run of
-``resync_flip_wb_c0`` was added on the small build with
-``GATE_TEST="+test=resync_flip_wb_c0 +seed=1"`` and its own ``GATE_DIR``. It
-was not run on the large netlist of this revision.
+the shadow state, which is read only by a resynchronization, so
+``resync_flip_wb_c0`` is also run on both builds with
+``GATE_TEST="+test=resync_flip_wb_c0 +seed=1"`` and its own ``GATE_DIR``.
 
 The random start values replace unknown ones because of the pessimism of
 unknown values in the cell models. From unknown values the replay of the
@@ -2933,7 +2942,7 @@ The following items are open.
        aligner. The 16-slot aligner is timed only by ``make synth``.
    * - Cell count of the flow
      - ``u_rollback`` (46,760 cells) and ``u_retire_align`` (44,339 cells at
-       16 slots) have 34,313 and 29,896 cells in ``make synth``. The hold
+       16 slots) have 34,537 and 33,250 cells in ``make synth``. The hold
        multiplexers that the flow keeps (section 11.1) are the likely cause,
        which was not measured per unit.
    * - Units not laid out
