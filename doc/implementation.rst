@@ -9,8 +9,9 @@ Both builds of ``opk_tmr_top`` are synthesized to the ASAP7 standard cells at
 the slow corner and timed with OpenSTA at the reference clock of 400 MHz
 (2,500 ps). The flow is run by ``make synth`` from ``syn/synth.mk``, which
 writes its output under ``build/synth/<build>``. The target is not part of
-``make ci``. Placement and routing were not run, so every figure here is a
-pre-layout figure with ideal clocks and no wire load.
+``make ci``. The figures of sections 1 to 10 are pre-layout figures with
+ideal clocks and no wire load, and section 11 gives the layout of the units of
+the small build.
 
 1.1 Steps
 ---------
@@ -90,8 +91,8 @@ repository.
 
 The pins of both wrappers were checked against the LEF and Liberty views of the
 platform. ``opk_clock_gate`` matches ``ICGx1_ASAP7_75t_R`` (``CLK``, ``ENA``,
-``SE``, ``GCLK``) and was left unchanged. It is not instantiated in the
-current RTL.
+``SE``, ``GCLK``) and was left unchanged. Every clock gate of the RTL is an
+instance of it.
 
 ``opk_ram_1r1w`` instantiated ``fakeregfile_128x72``, which the platform does
 not contain, so the large build failed to elaborate with ``OPK_ASAP7``. The
@@ -167,8 +168,8 @@ No multicycle path is set.
 3. Results per build
 ====================
 
-The following table gives the results measured by ``make synth`` on the
-current RTL, with the load enables and group gates of section 10.2. A cell
+The following table gives the results measured by ``make synth``, with the
+load enables and group gates of section 10.2. A cell
 count includes flops, clock gates and macros. Area is the Liberty cell area
 reported by Yosys ``stat``, macros included. Recovery and removal are not
 checked before placement (section 2). The netlists of this section and of
@@ -1002,8 +1003,8 @@ the cycle after the capture of a test, when ``capture_valid_q`` is set and
 9. Store-hold buffer
 ====================
 
-The rollback unit (``opk_rollback``) is instantiated by ``opk_tmr_top``
-between the bus voter and the voted master. This section gives the
+The rollback unit (``opk_rollback``) is instantiated in the vote path
+(``opk_vote_path``) between the bus voter and the voted master. This section gives the
 organisation of the unit, which follows from the RTL, the figures of its unit
 test and the timing of its paths in both builds.
 
@@ -1579,7 +1580,7 @@ asynchronous reset that is low from time zero only at a clock edge, so every
 testbench lets ``rst_ni`` fall at 1 ps instead of starting low.
 
 Clock gates and flops per unit follow, as counted by ``make gate_count`` on
-the current RTL. The target runs the synthesis steps of ``make synth`` up to
+the RTL of section 3. The target runs the synthesis steps of ``make synth`` up to
 the ``clockgate`` pass without flattening, so its flop counts are taken before
 ``abc`` and can differ slightly from those of ``make synth`` (section 4). An
 ungated flop is clocked in every cycle. A gate on the clock takes the
@@ -1754,7 +1755,7 @@ is listed with its reason in the following table (small build).
 ------------
 
 The figures were measured by ``make power`` on the netlists of ``make synth``
-of the current RTL (section 3), with section 10.2 in place. The netlists were
+of section 3, with section 10.2 in place. The netlists were
 synthesized beforehand by ``make synth`` in the same build folder, so ``make
 power`` did not run synthesis itself. The idle figures of both builds meet
 the limit of 10%. The large build gives 0.0740 mW in the idle window against
@@ -2215,6 +2216,11 @@ are listed below.
      - 5,110
      - 17
 
+These lane sizes were measured before the bus lanes took their group gates
+and before the later bus-lane changes named in section 11.4 (a forwarded slot
+compared with the stored copies of every core, slot windows closed while no
+core votes, and the lone-wait compare), and were not measured again.
+
 Every lane unit has the parameters of the small build. The voter's tie-offs
 and unused lane outputs (the constant readies of the IACK lane, the decision
 outputs of the W, AR and IACK lanes) are ports of a lane unit, so each lane
@@ -2387,7 +2393,10 @@ below.
      - 21,898
      - 24
 
-Every unit holds the RTL and the parameters of the shipped build. The
+Every unit holds the RTL and the parameters of the shipped build. The read
+merge was measured before it took its group gate and was not measured again.
+The synthesized logic of the store-hold buffer and of the rest of the unit has
+not changed since, because later changes added only assertions. The
 longest path of the whole rollback unit was not measured, because the whole
 unit is above the limit of ``make pnr_synth``.
 
@@ -2407,7 +2416,12 @@ on the small build by ``make build/pnr/small/u_retire_align/cells.txt``, the
 step of ``make pnr_synth`` for this unit, and are listed below. The 16-slot
 run was made with the harness turned off (``PNR_HARNESS_u_retire_align=`` on
 the command line). The target does not track the harness mapping, so the
-``cells.txt`` of one size must be removed before the other size is run.
+``cells.txt`` of one size must be removed before the other size is run. The
+synthesized logic of the aligner has not changed since these runs, because
+later changes added only assertions, which synthesis does not read. Earlier
+runs of the same step, before the last change of the aligner logic, gave
+43,861 cells and a longest path of 28 cells at 16 slots and 21,928 cells and
+25 at 8 slots.
 
 .. list-table::
    :header-rows: 1
@@ -2537,8 +2551,9 @@ The slack is the worst over every path group, recovery and removal on
 routed unit. Run time is the wall-clock time from synthesis to the final
 report, with the flow threads given, on a machine shared with simulation,
 synthesis and formal jobs (load average 4 to 19 on 8 cores). The column
-"Run" tells whether the unit was laid out from the current RTL and whether
-the hold margin of section 11.1 was set.
+"Run" tells whether the unit was laid out from the RTL of this revision
+(current) or names the later change that it predates, and whether the hold
+margin of section 11.1 was set.
 
 .. list-table::
    :header-rows: 1
@@ -2556,7 +2571,7 @@ the hold margin of section 11.1 was set.
      - Run time
      - Threads
    * - ``u_mode_pwr``
-     - current
+     - before the fault-module split
      - 1,357
      - 162.5
      - 58.9%
@@ -2567,7 +2582,7 @@ the hold margin of section 11.1 was set.
      - 5 min
      - 4
    * - ``u_resync``
-     - current
+     - before the watchdog count change
      - 2,298
      - 264.8
      - 64.2%
@@ -2746,8 +2761,15 @@ the hold margin of section 11.1 was set.
 Every unit in the table has every net routed, no violation in the router's
 DRC report and no negative slack at either corner, recovery and removal on
 ``rst_ni`` included. The first seven units and the aligner at 8 slots were laid
-out from the RTL of this revision with the hold margin of section 11.1 (6 ps
-for ``u_resync``, 15 ps for the others). The error signaling had failed hold
+out with the hold margin of section 11.1 (6 ps for ``u_resync``, 15 ps for the
+others). Of these, the mode and power manager was laid out before its TMR
+faults, jobs, safe-state request and fault codes moved into a module of their
+own (``opk_mode_fault``), a split that was checked equivalent with Yosys
+(section 4). The sequence engine was laid out before its watchdogs were
+changed to count their bounds from the fault at the core ports and before its
+resynchronization count was shortened by the hang time, which changes its
+watchdog logic, and it was not laid out again after these changes. The other
+five were laid out from the RTL of this revision. The error signaling had failed hold
 at the slow corner by 2.5 ps without the margin, on a path from the input
 ``st_rpt_i[7]`` straight into a ``passed_q`` flop of the self test, because
 the flow repaired hold on estimated parasitics and extraction took 3.4 ps
@@ -2843,8 +2865,8 @@ The four bus lanes were laid out from the RTL before the bus lane compared
 its hang count with HANG_TIME by "reaches or passes" instead of "equals"
 (design-review record, section 5). That change adds one 12-bit compare on a
 path from the hang-count flops into the lone charge of each lane, and the
-lanes were not laid out again after it. The W lane has no layout on the
-current RTL.
+lanes were not laid out again after it. The W lane has no layout of the RTL
+of this revision.
 
 11.5 Netlist checks
 -------------------
@@ -2852,8 +2874,9 @@ current RTL.
 Two checks run on the netlists of ``make synth``, for the builds named by
 ``GATE_BUILDS`` (both by default), with the cell functions of the Liberty
 views and ``syn/power_cells.v`` for the clock gate and ``fakeregfile_128x64``.
-Both are outside ``make ci``. Their results on the netlists of the current
-RTL are listed below.
+Both are outside ``make ci``. Their results on the netlists of section 3,
+which predate the lone-wait compare change of the bus lanes, are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -2949,6 +2972,8 @@ The following items are open.
      - Every layout unit of the small build has a routed result (section
        11.4). The four bus lanes are of the RTL before the hang-count compare
        change, and the W lane is also of the RTL before its lane group gate.
+       The sequence engine is of the RTL before its watchdog count change, and
+       the mode and power manager of the RTL before its fault-module split.
        ``make pnr`` with its default unit list runs all seventeen layout
        units in turn, which takes many hours on a shared machine.
    * - Hold margin
