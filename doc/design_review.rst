@@ -5,10 +5,10 @@ Opunake-TMR Design Review Record
 1. Method
 =========
 
-The plan was reviewed before any design work by reviewers who had no part in it
-and who were given only the requirements and the plan. Each reviewer worked
-concrete cases through the plan step by step, recomputed its budgets and
-reported only faults that could be shown with a failing case. A second reading
+The plan was read against the requirements before any design work, with no
+other input than the requirements and the plan. Concrete cases were worked
+through the plan step by step, its budgets were recomputed, and only faults
+that could be shown with a failing case were recorded. A second reading
 of the plan and the requirements added the cases of section 3. Nothing was run
 for either reading. The fixes are part of the specification.
 
