@@ -43,14 +43,14 @@ Q-Channel. The specification is `doc/interface.rst`.
 
 | Feature | State |
 |---|---|
-| Two builds from one RTL: large (2 retire lanes, RV64, AXI 40/128, 16 outstanding) and small (1 lane, RV32, AXI 32/64, 4 outstanding) | Built |
-| Retire aligner and bitwise writeback voter with window, hang time, run-ahead and no-majority rules | Built |
-| Bus voter for AW, W, AR and interrupt acknowledge into one voted AXI4 master | Built |
-| Input distributor with 12-entry response buffers and per-core stagger delay lines | Built |
-| Shadow architectural state with live and verified copies, SEC-DED on data and flags | Built |
-| Fault classifier with 16-bit counters, leaky buckets and common-cause safe state | Built |
-| APB4 configuration registers with parity and lock | Built |
-| Error pair, fault-code FIFO and voter self test | Built |
+| Two builds from one RTL: large (2 retire lanes, RV64, AXI 40/128, 16 outstanding) and small (1 lane, RV32, AXI 32/64, 4 outstanding) | Built, tested at the top level |
+| Retire aligner and bitwise writeback voter with window, hang time, run-ahead and no-majority rules | Built, tested at the top level |
+| Bus voter for AW, W, AR and interrupt acknowledge into one voted AXI4 master | Built, tested at the top level |
+| Input distributor with 12-entry response buffers and per-core stagger delay lines | Built, tested at the top level |
+| Shadow architectural state with live and verified copies, SEC-DED on data and flags | Built, tested at the top level |
+| Fault classifier with 16-bit counters, leaky buckets and common-cause safe state | Built, tested at the top level |
+| APB4 configuration registers with parity and lock | Built, tested at the top level |
+| Error pair, fault-code FIFO and voter self test | Built, tested at the top level |
 | Sequence engine: resynchronization by state copy, with halt, drain, reset, invalidate, copy and release | Built, tested at the top level |
 | Mode and power manager with one Q-Channel controller per core, dual-mode entry and rejoin | Built, tested at the top level |
 | Rollback unit: 32-entry store-hold buffer, read merge, device-read bracket, epoch closes, close watchdog | Built, tested at the top level, store hold and read merge proved in `make formal` |
@@ -72,15 +72,15 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 | `make formal` | SymbiYosys proofs of the store-hold buffer, read merge, absent classifier lane, single-fault masking of the aligner and voter, and single-fault masking of the bus voter |
 | `make model` | rumur protocol models, Debian package `rumur` (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 400 MHz, needs `FLOW_HOME` (outside CI) |
-| `make pnr` | OpenROAD flow layout of the small build's units one at a time, from one configuration and one SDC, timed at the slow and fast corners, needs `FLOW_HOME` (outside CI). The bus voter is laid out as its four lanes plus the logic between them, the rollback unit as its read merge, its store-hold buffer and the rest, and the retire aligner at 8 slots instead of 16; every other unit runs at the size of the build |
+| `make pnr` | OpenROAD flow layout of the small build's units one at a time, from one configuration and one SDC, timed at the slow and fast corners, needs `FLOW_HOME` (outside CI) |
 | `make pnr_synth` | The flow's synthesis step alone for the same units, with the cell count and longest path of each, failing on a unit above 40,000 cells (outside CI) |
 | `make gate_xcheck` | Icarus run of the synthesized builds from an unknown reset, checking that every control output is known (outside CI) |
 | `make gate_test` | The port record of an RTL run of the top-level test `fault_free`, replayed on the netlist of each build under Icarus and compared cycle by cycle (outside CI) |
 | `make power` | OpenSTA `report_power` at the slow corner on the netlists of `make synth`, with the activity of every cell pin dumped by an Icarus replay of the port record of `full_rate` (traffic and idle windows) and `dual_entry` (dual idle window) on the netlist, outputs compared in every cycle, both builds (outside CI) |
 
-`make ci` runs `make test` with lint and elab beside it, then `make coverage`,
-`make mutants` and `make formal` side by side. The test
-binaries carry Verilator's line and cover-property counters, so coverage needs
+`make ci` starts `make formal` at once, beside `make lint`, `make elab` and
+`make test`, which run side by side. Once these three have passed, `make
+coverage` and `make mutants` run side by side. The test binaries carry Verilator's line and cover-property counters, so coverage needs
 no second build. The top-level testbench of each build is converted by Verilator
 and compiled by its own make call with half of the jobs, largest C++ files first,
 while the unit testbenches run on the cores that are left. The top-level run
@@ -95,8 +95,7 @@ fails.
 The build is chosen by the file list, `rtl/opk_large.f` or `rtl/opk_small.f`.
 The register header for software is `sw/opk_tmr_regs.h`.
 
-Spike is not served by any package registry reachable here, so the program
-traces in `dv/tests/cases/traces` were produced by QEMU 10.0.13
+The program traces in `dv/tests/cases/traces` were produced by QEMU 10.0.13
 (`qemu-system-misc`) and converted to the Spike `--log-commits` format by
 `dv/tests/cases/programs/iss2commit.py`.
 
