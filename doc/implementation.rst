@@ -2031,8 +2031,9 @@ meet the limit.
 10.6 Limits
 -----------
 
-The figures are pre-layout, so they include no wire capacitance and no clock
-tree. Both would raise the traffic and the idle figures. Only the slow corner
+The netlists are those of section 3, of the RTL before the lone-wait compare
+change of the bus lanes. The figures are pre-layout, so they include no wire
+capacitance and no clock tree. Both would raise the traffic and the idle figures. Only the slow corner
 is analysed. The idle window keeps the block in TMR mode with every core
 running, and no power state of the mode and power manager is requested.
 

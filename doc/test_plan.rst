@@ -843,6 +843,13 @@ seq_pc1b_s0, seq_pc1b_s3             2,986                3,000
 rollback_watchdog (S = 2), _s0, _s3  399, 397, 400        400
 ===================================  ===================  =====
 
+Over every top-level run of ``make test`` (results ``NAME_recovery``), the
+largest distance of a recovery that did not end in the watchdog was 382 cycles
+for a resynchronization (seq_pc1_s3) and 355 cycles for a rollback
+(dual_kind_late_c1), against bounds of 3,000 and 400 cycles. The entry, rejoin
+and run-state-loss resynchronizations count from the take of their command,
+which the ports do not show, and are not part of this check.
+
 7. Results
 ==========
 
@@ -878,6 +885,11 @@ S      Core to chip     R or B to  Release offset    Input shift       R stall
 2      4                6          2, 4              0                 0
 3      5                8          3, 6              0                 0
 =====  ===============  =========  ================  ================  ===========
+
+The stagger tests also check that core 2 sees every R beat exactly 2S cycles
+after core 0 (the R timeline check), so the leading core saw each beat 2
+cycles after the voted handshake at every S. The figure at core 2 is that
+delay plus its offset of 2S, which is the delay line of the input distributor.
 
 The rollback figures below come from the rollback_latency and
 rollback_latency_no_bp runs of ``make test`` (target ``top_tests``) with seeds
@@ -940,6 +952,14 @@ runs at 20 cycles because at 40 cycles its dual-mode run over the whole trace
 takes more than 65,535 cycles, beyond which the dual-mode harness cannot
 predict the pair bucket.
 
+The high-water mark is 4 held entries of 32, not the 24 of the architecture
+plan, because up to 28 stores can still need an entry between the close
+trigger and the halt (interface specification, sections 9.1 and 15.4, D12).
+On the store trace the mark is still the largest single trigger at no more
+than half of the closes, and dual mode keeps 93% to 98% of the TMR retire
+rate there, so rule 5 of section 4 of the interface specification was not
+tightened.
+
 The self_test_stuck runs gave the figures below. Each run received exactly one
 code, SELF_TEST on the forced lane with the position that the walk held when
 the compare was forced. The delay is counted from the write that restores
@@ -971,6 +991,48 @@ Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 is not listed fails the run. The list is empty in this revision, and every
 result of the 816 top-level runs of ``make test`` passed on both builds,
 the eight trace runs with a fault (trace_NAME_KIND_cN) included.
+
+7.1 Rollback figure changes
+---------------------------
+
+The worst rollback of rollback_latency on the large build was 232 cycles, with
+8 reads in flight at the mismatch, in the revision that added the test. It has
+been 235 cycles (15 reads) since the design change that made every voter lane
+report a slot two cycles after its close, let the bus lanes close a decided
+slot at its window end and decide a slot without majority there. With that
+change the classifier holds each retire report for one cycle before it takes
+it (interface specification, section 5.5). The settled condition of a halt
+step waits for the classifier to be idle (section 16.2), and the rollback
+request of a retire-lane mismatch follows the take of its report, so both come
+one cycle later. In seed 2 the first such step is the dual-mode entry, which
+ends one cycle later, and ``core_w_ready_o`` of core 0 falls in cycle 446
+instead of 445. The memory of the testbench draws its readies and response
+gaps anew in every cycle, so the rest of the run meets other backpressure, and
+the three mismatches find 15, 9 and 15 reads in flight instead of 15, 11 and
+8. The rollback steps and the bound are unchanged.
+
+The move was traced with the input record of seed 2 of the revision that added
+the test, replayed on the large-build RTL through a testbench written by
+``dv/gate/replay_tb.py``. The replay gives every output in every cycle on the
+RTL of that revision and on the RTL after the two merges that preceded the
+report change. It first differs in cycle 445 on the RTL of the report change,
+on its classifier part alone and on the revision that first recorded 235
+cycles. The bus-lane part alone gives no difference. The testbench of the
+earlier revision, on its RTL with only the classifier part added, writes for
+seed 2 the same port record as the revision that first recorded 235 cycles,
+byte for byte.
+
+The later clock-enable changes moved none of these figures, and the port
+records stayed identical byte for byte on both builds. The STATUS polls that
+the testbench added to its dual-mode waits move only the rejoin, by one cycle
+in four of the six mode_rollback_exit runs. Rerun on the RTL of this revision,
+the small build gives 190 cycles (4 reads in flight) with backpressure and 179
+(4) without, and the rollback in the Q-Channel phase takes 113 to 163 cycles
+on the large build and 80 to 83 on the small one, with the rejoin completing
+2,597 to 2,765 cycles after its request (section 11.4). The earlier figures of
+194, 112 and 79 to 82 cycles came from earlier runs. All figures of this
+section are of ``make test`` runs (rollback_latency, rollback_latency_no_bp,
+mode_rollback_exit and pc8b).
 
 8. Limits
 =========
@@ -2020,8 +2082,14 @@ that no slot is open and no copy is held (interface specification, section
 5.1), so every run of every testbench checks the rule at each return, and
 ``mask.return_open_slot`` counts only how close this run comes to a return
 that the assertion would reject. The assertion held in the unit tests of the
-aligner and the bus voter on both builds, and in the top-level runs listed in
-the README under the vote-mask entry. The bus-voter proof task ``mask`` (``make formal``) moves the
+aligner and the bus voter on both builds, and in all 846 top-level runs of
+``make test``. The rule holds because every release that returns a core
+follows a halt or reset of every voting core, and that the mode and power
+manager and the sequence engine keep it is checked only by these simulations.
+A bus-lane window left running after every core had left the vote mask was a
+real fault, since fixed (design review record, section 4). The bus-voter proof
+task ``mask`` (``make formal``) covers the four lanes alone, at the sizes of
+section 9 (8 slots, stagger 1), and moves the
 vote mask under the release rule of section 16.2, modelled as a return only
 after the mask has been empty for the slot depth plus one cycle. It proves to
 depth 16 that no lane has a slot open or a copy held at such a return, and
