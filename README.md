@@ -80,17 +80,17 @@ elaboration, formal proofs, coverage and the mutant run). CI calls it through
 
 `make ci` starts `make formal` at once, beside `make lint`, `make elab` and
 `make test`, which run side by side. Once these three have passed, `make
-coverage` and `make mutants` run side by side. The test binaries carry Verilator's line and cover-property counters, so coverage needs
-no second build. The top-level testbench of each build is converted by Verilator
-and compiled by its own make call with half of the jobs, largest C++ files first,
+coverage` and `make mutants` run side by side. The test binaries carry
+Verilator's line and cover-property counters, so coverage needs no second
+build. The top-level testbench of each build is converted by Verilator and
+compiled by its own make call with half of the jobs, largest C++ files first,
 while the unit testbenches run on the cores that are left. The top-level run
-list starts with its longest groups (dual mode, traces, sequences). A
-top-level mutant copy starts from the object folder of `make test` and
-recompiles only the files of the changed module, and a unit testbench copy
-takes its unchanged objects from the compiler cache. A top-level mutant run
-starts with the tests that caught earlier mutants of the same unit and stops
-at its first unexpected failure, so the whole list runs only when no test
-fails.
+list starts with its longest groups (dual mode, traces, sequences). A top-level
+mutant copy starts from the object folder of `make test` and recompiles only
+the files of the changed module, and a unit testbench copy takes its unchanged
+objects from the compiler cache. A top-level mutant run starts with the tests
+that caught earlier mutants of the same unit and stops at its first unexpected
+failure, so the whole list runs only when no test fails.
 
 The build is chosen by the file list, `rtl/opk_large.f` or `rtl/opk_small.f`.
 The register header for software is `sw/opk_tmr_regs.h`.
@@ -109,29 +109,29 @@ buckets.
 | Figure | Target | Measured | Requirement |
 |---|---|---|---|
 | Added latency, retire, AW, W, AR and interrupt acknowledge, TMR, S = 0, 1, 2, 3 | `make test` | 2, 3, 4, 5 cycles | at most S + 2 |
-| Voted R and B beat to the core with offset 2S, S = 0, 1, 2, 3 | `make test` | 2, 4, 6, 8 cycles | at most S + 2; the specification (section 3.2) bounds it by 2 on the leading core's timeline and by 2 + 2S at this core, which adds the core's offset |
+| Voted R and B beat to the voting cores, S = 0, 1, 2, 3 | `make test` | 2 cycles to the leading core at every S, and 2, 4, 6, 8 cycles to the core with offset 2S (`doc/test_plan.rst` section 7) | 2 to the leading core, within S + 2, and 2 + d to a core with offset d through the stagger delay line, so 2 + 2S at the core with offset 2S |
 | R throughput at S = 3, back-to-back line fills | `make test` | no stall cycle | one beat per cycle |
 | Voted streams with one faulty core, every injection kind on every core, TMR with resynchronization | `make test` | equal to the fault-free trace | equal |
-| Resynchronization, transient fault to three cores voting, large build, 16 transactions outstanding at 40 cycles, without / with memory backpressure | `make test` (`seq_measure`, `seq_measure_bp`) | 192 / 215 cycles | at most 3,000 |
-| The same, small build (4 outstanding) | `make test` (`seq_measure`, `seq_measure_bp`) | 139 / 132 cycles | |
+| Resynchronization, transient fault to three cores voting, large build, 16 transactions outstanding at 40 cycles, without / with memory backpressure | `make test` (`seq_measure`, `seq_measure_bp`) | 192 / 215 cycles. Reads and writes outstanding at the charging slot: count checked in the run (at least 16 reads), figure not recorded | at most 3,000 |
+| The same, small build (4 outstanding) | `make test` (`seq_measure`, `seq_measure_bp`) | 139 / 132 cycles. Reads and writes outstanding at the charging slot: count checked in the run (at least 4 reads), figure not recorded | at most 3,000 |
 | Resynchronization watchdog, a core that never acknowledges, fault at the core ports to `safe_state_o`, S = 2, 0, 3, HANG_TIME 256 | `make test` (`seq_no_ack`, `seq_no_ack_s0`, `seq_no_ack_s3`) | 2,729, 2,730, 2,736 cycles | at most 3,000 |
 | The same after a lone AR at the core port (the hang time is subtracted from the count, specification section 8), S = 0 and 3 | `make test` (`seq_pc1b_s0`, `seq_pc1b_s3`) | 2,986 cycles | at most 3,000 |
 | Rollback watchdog, a pair core that never restores, mismatch at the core ports to `safe_state_o`, S = 2, 0, 3 | `make test` (`rollback_watchdog`, `_s0`, `_s3`) | 399, 397, 400 cycles | at most 400 |
-| Every resynchronization and rollback of every top-level run ends or raises the safe state within its bound, counted from the fault at the core ports | `make test` (results `NAME_recovery`) | checked in every run; largest without the watchdog 382 cycles (resynchronization, `seq_pc1_s3`) and 355 cycles (rollback, `dual_kind_late_c1`); entry, rejoin and run-state-loss resynchronizations count from the take of the command, which the ports do not show, and are not in this check | 3,000 / 400 |
+| Every resynchronization and rollback of every top-level run ends or raises the safe state within its bound, counted from the fault at the core ports | `make test` (results `NAME_recovery`) | checked in every run, largest without the watchdog 382 cycles (resynchronization) and 355 cycles (rollback), runs and exceptions in `doc/test_plan.rst` section 6 | 3,000 / 400 |
 | Added R latency through the rollback unit, TMR and dual mode | `make test` (`unit_rollback`) | 0 cycles | |
 | Added latency in dual mode after a permanent fault, pair re-staggered to 0 and S, retire and normal reads, S = 0, 1, 2, 3, both builds | `make test` (`perm_cN_sS`, `dual_retire_latency`, `dual_ar_latency`) | 2, 3, 4, 5 cycles | at most S + 2 |
 | R beat and interrupt to the pair after a permanent fault, leading / trailing core, S = 0 to 3 | `make test` (`perm_cN_sS`) | R 2 / 2 + S, interrupt 0 / S cycles | |
 | Rollback, mismatch to both cores restarted, 40-cycle memory latency, S = 3, worst of three rollbacks per run and seeds 1 and 2, with / without backpressure, large build | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 235 cycles (15 reads outstanding at the mismatch) / 203 cycles (15) | at most 400 |
 | The same, small build | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 190 cycles (4 reads outstanding) / 179 cycles (4) | at most 400 |
 | Longest epoch counted at the core ports, full retire rate, S = 3, large / small | `make test` (`rollback_latency`) | 233 / 236 retires | at most EPOCH_LEN (256) |
-| Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small: retires per cycle in TMR and dual mode, epochs per 1,000 retires, share of closes by trigger | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | large 0.326 / 0.242 (dual 74 % of TMR), 41.7 epochs, closes 0 % high-water, 44 % device read, 6 % interrupt acknowledge, 51 % device write; small 0.291 / 0.217 (75 %), 44.8 epochs, 0 % / 44 % / 5 % / 51 % | |
-| The same on the store-heavy trace `stress_mem`, 20-cycle memory, replayed to record 1,655 so that the window spans whole rounds of the trace | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | large 0.122 / 0.114 (93 %), 47.3 epochs, closes 50 % high-water, 30 % device read, 20 % device write; small 0.107 / 0.105 (98 %), 37.9 epochs, 50 % / 30 % / 20 % | |
+| Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | dual mode keeps 74 % / 75 % of the TMR retire rate at 41.7 / 44.8 epochs per 1,000 retires (rates and closes by trigger in `doc/test_plan.rst` section 7) | |
+| The same on the store-heavy trace `stress_mem`, 20-cycle memory, replayed to record 1,655 | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | dual mode keeps 93 % / 98 % of the TMR retire rate at 47.3 / 37.9 epochs per 1,000 retires (`doc/test_plan.rst` section 7) | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 113 to 163 / 80 to 83 cycles; the rejoin completes 2,597 to 2,765 cycles after its request | at most 400 |
 | Test results, unit testbenches and 846 top-level runs, both builds | `make test` | 9,332 results passed (5,124 of them top-level), 0 unexpected failures, no failing result listed as known | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.2 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
-| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed; M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds on the RTL of this revision, every partition proved; M09 and M11 waived | every survivor tested or proved, at most two waived |
+| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed by the `make mutants` run of the last clean-clone `.ci/run`, on the revision before the lone-wait compare change of the bus lanes, where rows M01 to M04 sit, and not run again since. M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds, every partition proved, on an earlier revision, before the fault-module split of the mode and power manager and the watchdog changes of the sequence engine, and not proved again since. M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run and `make mutant_proofs` beside it | `.ci/run` | 2,715 s (45 minutes), passed | 30 minutes |
-| Idle dynamic power against full-rate TMR (every retire lane valid in every cycle, AXI reads and writes running), activity from a gate-level replay of the top-level test on the netlist, small / large build | `make power` | 1.50 % (0.061 mW against 4.061 mW) / 0.44 % (0.074 mW against 16.700 mW, of which about 8.07 mW in the register-file macros); dual mode with core 2 powered off 0.081 / 0.094 mW. Flops clocked in the idle window 95 of 30,685 (small), 129 of 52,503 (large) | below 10 % |
+| Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small / large build | `make power` | 1.50 % / 0.44 %, dual mode with core 2 powered off 0.081 / 0.094 mW (windows, power by group and unit in `doc/implementation.rst` sections 10.1 to 10.4) | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +416.0 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into the forward flags of the aligner) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
 | Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | +112.3 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into a clock-gate enable of the aligner) | no negative slack |
@@ -142,13 +142,13 @@ buckets.
 | Cells, flops, clock gates, small build | `make synth` | 184,463, 30,685, 842 | |
 | Cell area, small build | `make synth` | 24,017 um2 | |
 | Flops behind a clock gate, small build | `make synth` | 99.8 % (56 flops ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
-| Layout units after the flow's synthesis, small build. The bus voter runs as its AW, W, AR and IACK lanes plus the logic between them, each at the size of the build, because no reduced slot or outstanding count brings the whole voter below 40,000 cells. The rollback unit runs as its read merge, store-hold buffer and the rest. The retire aligner runs at 8 slots | `make pnr_synth` | bus lanes 26,962 / 32,365 / 26,962 / 5,110 cells, logic between them 651, longest paths 21 / 21 / 21 / 17 / 11 cells. Read merge 24,588, store-hold buffer 21,898, rest of the rollback unit 3,248 cells, longest paths 31 / 24 / 10. Retire aligner at 8 slots 21,928 cells, longest path 25 cells against 28 at 16 slots (43,861 cells) | at most 40,000 cells per unit, logic depth of the shipped build |
-| Routed units of the small build, worst slack at the slow / fast corner, setup / hold, every net routed, 0 DRC violations; the four bus lanes are of the RTL before the hang-count compare change | `make pnr` | mode and power manager +609.1 / +16.9, +823.7 / +22.0 ps; sequence engine +710.3 / +13.7, +868.2 / +17.8 ps; configuration registers +914.9 / +12.3, +1,399.2 / +21.4 ps; error signaling +670.2 / +30.1, +1,229.7 / +21.2 ps; input distributor +230.5 / +29.7, +645.4 / +18.3 ps; shadow state +452.6 / +72.0, +1,201.8 / +38.1 ps; interrupt-acknowledge lane of the bus voter +257.5 / +21.8, +666.6 / +14.8 ps; store-hold buffer +286.5 / +46.5, +860.8 / +18.8 ps; read merge +6.4 / +46.3, +528.4 / +23.0 ps; rest of the rollback unit +397.4 / +27.2, +701.2 / +20.9 ps; AW and AR lanes of the bus voter (each) +13.1 / +48.4, +545.9 / +21.4 ps; logic between the bus-voter lanes +747.7 / +23.1, +883.5 / +20.9 ps; retire aligner at 8 slots +17.8 / +47.5, +546.8 / +20.1 ps; without the hold margin: classifier +106.4 / +10.6, +837.6 / +10.8 ps; writeback voter +4.9 / +7.0, +520.9 / +7.5 ps; W lane of the bus voter (RTL before its lane group gate) +7.0 / +39.7, +544.1 / +6.4 ps | no negative slack |
+| Layout units after the flow's synthesis, small build | `make pnr_synth` | The bus voter runs as its four lanes (largest 32,365 cells) and the logic between them, and the rollback unit as three parts (largest 24,588 cells), with those sizes from an earlier RTL state. The retire aligner runs at 8 slots (21,692 cells), whose longest path of 25 cells is 2 short of the 27 of the shipped 16 slots (`doc/implementation.rst` section 11.2) | at most 40,000 cells per unit, logic depth of the shipped build |
+| Routed units of the small build, every net routed, 0 DRC violations | `make pnr` | All 17 layout units routed, worst setup slack +4.9 ps (writeback voter, slow corner), worst hold slack +6.4 ps (W lane, fast corner). The four bus lanes, the sequence engine and the mode and power manager were laid out from an earlier RTL state (`doc/implementation.rst` section 11.4) | no negative slack |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 296 s of CPU time; progress on 2 entries | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
 | Single-fault masking of the bus voter: voted AW, W, AR and acknowledge streams equal the fault-free stream, every report names only the faulty core, 4-bit records, 8 slots, stagger 1 | `make formal` (`formal_bus_voter`) | bounded proofs, depth 12 (AW, AR), 13 (acknowledge), 10 (AW with W); each of the 18 assertions fails on at least one of 27 planted faults | proof |
-| Vote-mask entry of the bus voter: a core returning after the mask was empty for 9 cycles finds no slot open and no copy held on any lane, and with an empty mask every lane holds no copy, decides nothing and closes one slot per cycle; 4 lanes, 8 slots, stagger 1 | `make formal` (`formal_bus_voter_mask`, `formal_bus_voter_cover_mask`) | bounded proof, depth 16; the cover task reaches a return after a decided slot closed over an empty mask at step 11 | proof |
+| Vote-mask entry of the bus voter: a returning core finds no slot open and no copy held on any lane | `make formal` (`formal_bus_voter_mask`, `formal_bus_voter_cover_mask`) | bounded proof, depth 16 (`doc/test_plan.rst` section 11.8) | proof |
 | Classifier with the absent lane of the small build: counters of RET1 stay zero from reset | `make formal` | full proof (k-induction) | proof |
 | Protocol models, mode and store hold | `make model` | no error, 321 k and 1.54 M states | no deadlock or violation |
 
@@ -165,19 +165,19 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
-| Power from zero-delay activity | Reduced | `make power` takes the activity of every cell pin from an Icarus replay of the port record on the netlist, whose cell models have no delay, so glitches are not counted, and the figures are before layout, without wire capacitance or clock tree (`doc/implementation.rst` section 10.6). The replays of the three windows took 13 to 16 minutes each on the small build and 16 to 27 minutes each on the large build, on a shared machine. The register-file macro view of the platform has no flop model, so OpenSTA would not carry the dumped activity of the macro read data, and `syn/power.tcl` reads a copy of that view with a flop on the read clock added, with the timing and power tables unchanged. The macro power comes from the platform's power tables of that view, which were not checked against another source, and its switching power reads 0. The netlists of `make synth`, `make power` and `make gate_test` are of the RTL before the lone-wait compare of the bus lanes was changed to reach or pass HANG_TIME, which was not synthesized. |
-| Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate (`make gate_count`): the 18 flops of the Q-Channel synchronizer, which must sample every cycle; 32 of the mode and power manager (the QREQn and answer flops of the controllers, and masks, job and fault registers whose next value follows a run-state loss in the same cycle, so that an enable would add loads to the run decode next to the longest path of the large build); the 3-flop quiet count of the sequence engine, whose enable failed the setup of a clock gate; the error pair, which toggles in every healthy cycle; and the voted valid of the writeback voter. The mcycle word of the shadow state steps in every cycle while the cores run and stays SEC-DED coded, so its low 4 bits and check bits load in every cycle and its upper bits once in 16. 90 clock gates take the free-running clock, most of them group gates, which must see the clock to open (`doc/implementation.rst` section 10.2). |
+| Power from zero-delay activity | Reduced | `make power` takes its activity from a zero-delay Icarus replay on netlists before layout, so glitches, wire capacitance and the clock tree are not counted, and the register-file macro power comes from the platform's power tables, which were not checked against another source. The netlists predate the lone-wait compare change of the bus lanes (`doc/implementation.rst` sections 3 and 10.6). |
+| Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate and 90 clock gates take the free-running clock, each group with its reason, such as the Q-Channel synchronizer, which must sample every cycle (`make gate_count`, `doc/implementation.rst` section 10.2). |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
-| Formal proofs of the rollback unit and bus voter | Reduced | The read-merge data check is bounded (depth 6) and checks that bytes come from the read's own snapshot, not that each is the newest entry's. The drain step bound is proved on 2 entries. The bus-voter proof is bounded (depth 10 to 13) at stagger 1 in TMR mode, without vote-mask changes, dual mode or self test, and has no bound on when a beat is voted. Its task `mask` moves the vote mask but checks only the lane state at a return and over an empty mask (depth 16); a full proof with `abc pdr` did not close within 12 minutes. |
+| Formal proofs of the rollback unit and bus voter | Reduced | The read-merge data check and the bus-voter proofs are bounded, the drain step bound is proved on 2 entries, and the bus-voter proofs cover only stagger 1 in TMR mode (`make formal`, `doc/test_plan.rst` sections 9 and 11.8). |
 | Clock gates in the formal proofs | Reduced | The proofs of `make formal` read `opk_clock_gate` with `FORMAL` defined, where it passes the clock on, because the solvers take one global clock. The group and leaf gate enables of the voters and the store-hold buffer are therefore checked by the simulation assertions of each unit (a write only with its group gate open), not by the proofs. |
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
-| High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (specification sections 9.1 and 15.4, D12). On the store-heavy trace `stress_mem` the high-water mark is the largest single close trigger (5 of the 10 closes of each round of the trace, not above half), and dual mode keeps 93 % to 98 % of the TMR retire rate there, so section 4, rule 5 of the specification was not tightened (`make test`, `throughput_dual_stress_mem`). |
+| High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (`make test`, `throughput_dual_stress_mem`, `doc/test_plan.rst` section 7). |
 | CI run time | Missed aim | The last clean-clone `.ci/run` took 2,715 s (45 minutes) on this machine with a layout run and `make mutant_proofs` beside it (load average 13 to 20), against the 30-minute aim. Each top-level run is now limited by its CPU time (600 s), with a wall-clock backstop four times longer, so a loaded machine does not end a run that is in time. The store-hold safety proof runs at 4 entries, the smallest size that keeps a write waiting on every older write, a response passing an open write of the other ID and four distinct pointers (296 s of CPU time). Compiling the two largest testbench files at `-O1` took 5 to 7 times their `-O0` time, so the testbench stays at `-O0`; the run time of the whole regression at `-O1` or `-O2` was not measured. The mode tests with several rounds now generate 3,200 to 4,800 operations instead of 12,000, and the `stress_mem` replays with and without a fault and its throughput runs stop after 1,655 records. On the same binaries and load (load average 16 to 20) these 28 runs took 215 s of CPU time instead of 542 s, and 517 s instead of 1,340 s summed over their wall times, with the same results and test-plan cover points and every figure that a run checks against a bound within it (runner of `make test`, target `top_tests`, on a list of these runs). That saves about 8 % of the 4,225 s of CPU time that the 846 runs of the last full regression summed. The line and branch points of `rtl/` that a shortened run no longer hits (up to 23, in the large `mode_deny_qactive`, where no device read now falls in dual mode) are each hit by at least 29 other runs. The `.ci/run` time after this change was not measured. The 2-core time is estimated at 75 to 110 minutes from CPU totals, not measured. |
-| Rollback and rejoin figures after the clock-enable changes | Changed | The worst rollback of `rollback_latency` on the large build was 232 cycles (8 reads outstanding at the mismatch) in the revision that added the test and is 235 cycles (15) since the design change "Voter reports: every lane reports a slot two cycles after its close; bus lanes close a decided slot at its window end and decide a slot without majority there" (0673014). Its classifier holds each retire report for one cycle before it takes it (specification section 5.5). The settled condition of a halt step waits for the classifier to be idle (section 16.2), and the rollback request of a retire-lane mismatch follows the take of its report, so both come one cycle later. In seed 2 the first such step is the dual-mode entry, which ends one cycle later, and `core_w_ready_o` of core 0 falls in cycle 446 instead of 445. The testbench's memory draws its readies and response gaps anew in every cycle, so the rest of the run meets other backpressure and the three mismatches find 15, 9 and 15 reads in flight instead of 15, 11 and 8. The rollback steps and the bound are unchanged. The input record of seed 2 of the earlier revision, replayed on the large-build RTL through a testbench written by `dv/gate/replay_tb.py`, gives every output in every cycle on the RTL of that revision and on that after the two merges that preceded the change, and first differs in cycle 445 on the RTL of the change, of its classifier part alone and of revision c157821. The bus-lane part alone gives no difference. The testbench of the earlier revision on its RTL with only the classifier part added writes, for seed 2, the port record of revision c157821 byte for byte. The clock-enable changes moved none of these figures (port records identical byte for byte on both builds), and the STATUS polls that the testbench added to its dual-mode waits move only the rejoin, by one cycle in four of the six `mode_rollback_exit` runs. Rerun on this revision, the small build gives 190 cycles (4 reads outstanding) with backpressure and 179 (4) without, and the rollback in the Q-Channel phase takes 113 to 163 cycles on the large build and 80 to 83 on the small one, with the rejoin completing 2,597 to 2,765 cycles after its request. The earlier 194, 112 and 79 to 82 cycles came from earlier runs. All figures are of `make test` runs (`rollback_latency`, `rollback_latency_no_bp`, `mode_rollback_exit`, `pc8b`). |
-| Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Every unit has a routed result with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4), but not all from the RTL of this revision. The four bus lanes were laid out before the lane compared its hang count with HANG_TIME by "reaches or passes" (design-review record, section 5), which adds one 12-bit compare per lane, and the W lane also before its lane group gate and without the hold margin. The classifier and writeback voter meet both corners from layouts without the hold margin. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The logic between the cut sub-instances of the rollback unit and of the bus voter runs on a die sized by its pin count (5,333 and 1,506 pin bits). The large build has no layout result. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
+| Rollback and rejoin figures after the clock-enable changes | Changed | The worst large-build rollback of `rollback_latency` moved from 232 to 235 cycles when the voter lanes were made to report a slot two cycles after its close, a move traced to the retire-report timing of the classifier, and the clock-enable changes moved no figure (`make test`, `doc/test_plan.rst` section 7.1). |
+| Place and route | Partly run | All 17 layout units of the small build are routed without violation, but the retire aligner runs at 8 slots instead of 16, the four bus lanes, the sequence engine and the mode and power manager are of an earlier RTL state, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Lone bus copy behind a waiting slot | Known issue | A bus lane counts the hang time of a lone copy only once the copy's slot is the oldest undecided slot. When an older decided slot waits for the voted master or the outstanding limit, the LONE charge comes that much later than the hang time after the transfer (interface specification, section 5.5). The bus-voter unit case `lone_behind_decision` (`make unit_bus_voter`) fails by 197 cycles on both builds. Section 8 of the specification places such waits outside the sequence bounds, and the lane was not given a hang stamp per slot. |
-| Vote-mask entry with a slot open | Reduced | A core that returned to the vote mask while a slot decided before it left was still open would write its first copy into that slot, whose close compares the other copies with the majority of the stored copies of all three cores, so a correct core could be charged. The specification requires that a core enters only while no slot of the aligner or of a bus lane is open, no copy is held and no bus-lane window runs (interface specification, sections 5.1 and 16.2), which holds because every release that returns a core follows a halt or reset of every voting core. The aligner and every bus lane assert the rule at each entry, and it held in the unit tests and in all 846 top-level runs of `make test`. A window left running after every core had left the mask was a real fault (design-review record, fixed in this revision). That the manager and the sequence engine keep the rule is checked only by these simulations. The bus-voter proof task `mask` (`make formal`) covers the lanes alone, with a return modelled as following an empty mask of 9 cycles, and is bounded at depth 16. `power_loss_open_c2_s3` never returns a core within its bound (cover point `mask.return_open_slot` at 0, test plan section 11.8). |
+| Vote-mask entry with a slot open | Reduced | A core may return to the vote mask only while no aligner or bus-lane slot is open and no copy is held. The lanes assert this at every entry and it held in every run, but that the mode and power manager and the sequence engine keep the rule is checked only by simulation and by a bounded proof of the lanes (`make test`, `make formal`, `doc/test_plan.rst` section 11.8). |
