@@ -37,11 +37,14 @@ $(SYNTH_DIR)/lib/%.lib:
 	  cp $(ASAP7_NLDM)/$*.lib $@; \
 	fi
 
-# abc hangs on a long TMPDIR when TERM is unset
+# abc hangs on a TMPDIR longer than about 40 characters when TERM is unset,
+# so its files go to a short relative folder in the build folder
+SYNTH_TMP := $(SYNTH_DIR)/tmp
+
 $(SYNTH_DIR)/%/netlist.v: rtl/opk_%.f syn/synth.tcl $(SYNTH_LIBS) $(SYNTH_RTL)
-	@mkdir -p $(@D)
+	@mkdir -p $(@D) $(SYNTH_TMP)
 	@echo "synth $*"
-	@TMPDIR=/tmp $(YOSYS) -q -l $(@D)/synth.log -c syn/synth.tcl -- \
+	@TMPDIR=$(SYNTH_TMP) $(YOSYS) -q -l $(@D)/synth.log -c syn/synth.tcl -- \
 	  $< $(@D) $(SYNTH_PERIOD) $(SYNTH_MACRO) $(SYNTH_LIBS)
 
 $(SYNTH_DIR)/%/sta.txt: $(SYNTH_DIR)/%/netlist.v syn/sta.tcl $(SYNTH_SDC)
@@ -79,9 +82,9 @@ gate_count: $(foreach build,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(build)/gate_count.txt
 
 $(SYNTH_DIR)/%/gate_count.txt: rtl/opk_%.f syn/gate_count.tcl syn/gate_count.py $(GATE_COUNT_SEQ) \
                                $(SYNTH_RTL)
-	@mkdir -p $(@D)
+	@mkdir -p $(@D) $(SYNTH_TMP)
 	@echo "gate count $*"
-	@TMPDIR=/tmp $(YOSYS) -q -l $(@D)/gate_count.log -c syn/gate_count.tcl -- \
+	@TMPDIR=$(SYNTH_TMP) $(YOSYS) -q -l $(@D)/gate_count.log -c syn/gate_count.tcl -- \
 	  $< $(@D)/gate_count.json $(GATE_COUNT_SEQ) $(SYNTH_MACRO)
 	@$(PYTHON) syn/gate_count.py $(@D)/gate_count.json --build $* > $@.tmp
 	@mv $@.tmp $@

@@ -18,6 +18,7 @@ import collections
 import pathlib
 import re
 import subprocess
+import tempfile
 
 OPERATORS = [
     ("eq-to-ne", r"==", "!="),
@@ -96,13 +97,12 @@ def shuf_pick(items, count, seed):
     if not items or count == 0:
         return []
     numbered = "\n".join(str(i) for i in range(len(items))) + "\n"
-    source = (seed * 4096).encode()
-    source_path = pathlib.Path("/tmp") / f"opk_shuf_{abs(hash(seed))}.bin"
-    source_path.write_bytes(source)
-    out = subprocess.run(
-        ["shuf", "-n", str(count), f"--random-source={source_path}"],
-        input=numbered, capture_output=True, text=True, check=True)
-    source_path.unlink()
+    with tempfile.NamedTemporaryFile(prefix="opk_shuf_", suffix=".bin") as source:
+        source.write((seed * 4096).encode())
+        source.flush()
+        out = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source.name}"],
+            input=numbered, capture_output=True, text=True, check=True)
     return [items[int(i)] for i in out.stdout.split()]
 
 
