@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# run_mutants.py  Applies each table mutant to a copy and runs its test
+# run_mutants.py  Runs each table mutant on an RTL copy
 # ============================================================================
 """Runs every row of the mutant table against the test named in it.
 
@@ -28,6 +28,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import tempfile
 import time
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
@@ -172,9 +173,11 @@ def simulate(row, work, known_tests, objects):
 
 def run_group(command, cwd, log, seconds):
     """Runs a command in its own process group; returns its exit code or None."""
-    with open(log, "a") as handle:
+    # abc hangs on a long TMPDIR when TERM is unset, so each run gets a short
+    # scratch folder of its own in the system temporary folder
+    with open(log, "a") as handle, tempfile.TemporaryDirectory(prefix="opk_eqy_") as scratch:
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
+                                   start_new_session=True, env=dict(os.environ, TMPDIR=scratch))
         try:
             return process.wait(timeout=max(seconds, 1))
         except subprocess.TimeoutExpired:
