@@ -1,3 +1,6 @@
+// ============================================================================
+// opk_large.f  File list of the large build
+// ============================================================================
 +incdir+rtl
 +define+OPK_BUILD=0
 rtl/opk_pkg.sv

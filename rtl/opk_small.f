@@ -1,3 +1,6 @@
+// ============================================================================
+// opk_small.f  File list of the small build
+// ============================================================================
 +incdir+rtl
 +define+OPK_BUILD=1
 rtl/opk_pkg.sv

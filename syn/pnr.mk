@@ -1,5 +1,5 @@
 # ============================================================================
-# pnr.mk  OpenROAD flow layout of the units, one at a time
+# pnr.mk  OpenROAD flow layout, one unit at a time
 # ============================================================================
 
 OPENROAD_FLOW ?= $(FLOW_HOME)

@@ -1,3 +1,7 @@
+# ============================================================================
+# align_voter.sby  Single-fault masking proof of the aligner and voter
+# ============================================================================
+
 [tasks]
 bmc
 

@@ -1,3 +1,7 @@
+# ============================================================================
+# bus_voter.sby  Single-fault masking and vote-mask proofs of the bus voter
+# ============================================================================
+
 [tasks]
 aw
 ar

@@ -1,3 +1,7 @@
+# ============================================================================
+# fault_class.sby  Absent-lane counter proof of the classifier
+# ============================================================================
+
 [tasks]
 prove
 

@@ -1,3 +1,7 @@
+# ============================================================================
+# read_merge.sby  Snapshot pin and merge proofs of the read merge
+# ============================================================================
+
 [tasks]
 pin
 merge

@@ -1,3 +1,7 @@
+# ============================================================================
+# store_hold.sby  Safety and progress proofs of the store-hold buffer
+# ============================================================================
+
 [tasks]
 safety
 progress

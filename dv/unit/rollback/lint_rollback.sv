@@ -1,5 +1,5 @@
 // ============================================================================
-// lint_rollback.sv  Lint top of the rollback unit with the build's types
+// lint_rollback.sv  Rollback unit lint top with build types
 // ============================================================================
 
 `include "opk_typedef.svh"
