@@ -320,7 +320,6 @@ package opk_pkg;
 
   // --------------------------------------------------------------------------
   // Sequences: command of the mode and power manager to the sequence engine
-  // (specification, section 16)
   // --------------------------------------------------------------------------
 
   typedef enum logic [2:0] {

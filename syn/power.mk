@@ -22,7 +22,7 @@ power: $(foreach build,$(POWER_BUILDS),$(POWER_DIR)/$(build)/summary.txt)
 	@cat $^
 	@! grep -q '^RESULT .* FAIL' $^
 
-# Flop table of section 10 of the implementation notes, per build
+# Flop table per build
 power_table: $(foreach build,$(POWER_BUILDS),$(POWER_DIR)/$(build)/flops.rst)
 	@cat $^
 

@@ -168,7 +168,7 @@
     else if (dual_fault_strict && dual_fault_strict_from < 0) dual_fault_strict_from = obs_verified;
 
     // A pair core whose retire count runs 17 groups past the other's has
-    // presented a group 16 slots past the oldest open slot (section 5.1)
+    // presented a group 16 slots past the oldest open slot
     if (dual_fault_track && in_dual()) begin
       int diff;
       int lead;
@@ -448,7 +448,7 @@
           dual_fault_inject(dual_fault_core, FLT_SPURIOUS_RET, special_op, 0, 1);
           dual_fault_any_kinds = '{OPK_FAULT_LONE};
         end
-        // With two voting cores a slow response take is no fault (section 5.3)
+        // With two voting cores a slow response take is no fault
         "slow_rready": dual_fault_inject(dual_fault_core, FLT_SLOW_RREADY, special_op, 0, 0);
         "slow_bready": dual_fault_inject(dual_fault_core, FLT_SLOW_BREADY, special_op, 0, 0);
         default: fail("setup", "known fault kind", dual_fault_kind);

@@ -10,8 +10,8 @@ package opk_tb_pkg;
   // Records at the widest build
   // ==========================================================================
 
-  // Field order follows the retire lane record of the specification, so a
-  // packed bit index here is the same as in the block for the large build.
+  // Field order follows the retire lane record of the block, so a packed
+  // bit index here is the same as in the block for the large build.
   typedef struct packed {
     logic                  valid;
     logic [63:0]           pc;

@@ -101,9 +101,9 @@
   // STATUS is read back to back from the start. The resynchronization bit
   // must be seen with the faulty core excluded and out of the vote mask,
   // and STATUS must then return to three cores voting. Around the release
-  // the core is voting again while the bit is still set, which the
-  // interface specification leaves open, so only the mode, safe, rollback
-  // and rejoin fields are held in every read with the bit set.
+  // the core may already vote again while the bit is still set, so only the
+  // mode, safe, rollback and rejoin fields are held in every read with the
+  // bit set.
   task automatic resync_status_sequence();
     logic [31:0] status;
     logic [2:0]  others;

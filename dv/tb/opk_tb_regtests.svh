@@ -31,7 +31,7 @@
     else regs_edges <= regs_edges + 1;
   end
 
-  // Configuration flops and parity bits, implementation description section 8
+  // Configuration flops and parity bits
   function automatic tb_cfg_flop_t cfg_flop(int index);
     case (index)
       0:       return '{"mode", RegMode, 116, 2, 0};
@@ -49,7 +49,7 @@
     endcase
   endfunction
 
-  // Width of each lane record, interface specification section 11
+  // Record width of each lane
   function automatic int walk_width(int lane);
     case (lane)
       0, 1:    return (Build == OPK_BUILD_SMALL) ? 124 : 220;
@@ -447,8 +447,8 @@
   endtask
 
   // Clear writes whose access cycle falls before, in and after the cycle
-  // that sets the bit. The cycle is taken from the runs, the outcome of each
-  // write from the specification.
+  // that sets the bit. The cycle is taken from the runs. In the same cycle a
+  // COUNTER_CLEAR wins over the count and a FAULT_STATUS clear loses.
   task automatic same_cycle_sequence(bit counter);
     logic [11:0] read_addr;
     logic [11:0] clear_addr;
@@ -666,8 +666,7 @@
   // Self-test walk
   // ==========================================================================
 
-  // Position held for a count of passed positions, interface specification
-  // section 11
+  // Walk position after a count of passed positions
   function automatic logic [31:0] walk_expected(int lane, int unsigned count);
     int width;
     width = walk_width(lane);
@@ -799,7 +798,7 @@
   // Shadow-state SEC-DED
   // ==========================================================================
 
-  // Code width of one mcycle slot, implementation description section 8.2
+  // Code width of one mcycle slot
   localparam int unsigned EccCodeW = (Xlen == 64) ? 72 : 39;
 
   // Upsets one bit (or two) of the mcycle word in both slots while the cores
@@ -1008,7 +1007,7 @@
   // Fault-code fields
   // ==========================================================================
 
-  // What every code must carry by its kind, interface specification 6.4
+  // Fields of every code by its kind
   function automatic void check_code_fields();
     foreach (codes[i]) begin
       opk_fault_code_t code;

@@ -220,8 +220,8 @@
   endfunction
 
   // A rollback that cannot restart raises the safe state at most 400 cycles
-  // after the wrong copy at the injected core's port. The specification
-  // gives the watchdog no earlier point, so no lower bound is checked.
+  // after the wrong copy at the injected core's port. The ports show no
+  // earlier point of the watchdog, so no lower bound is checked.
   function automatic void rollback_watchdog_check();
     int record;
     int fault;

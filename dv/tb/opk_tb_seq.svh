@@ -713,8 +713,8 @@
   endfunction
 
   // The safe state of a resynchronization that cannot end comes at most
-  // 3,000 cycles after the fault at the core port. The specification
-  // gives the watchdog no earlier point, so no lower bound is checked.
+  // 3,000 cycles after the fault at the core port. The ports show no
+  // earlier point of the watchdog, so no lower bound is checked.
   function automatic void seq_watchdog_check(int charge);
     int fault;
     int value;

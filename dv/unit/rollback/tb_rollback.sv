@@ -29,8 +29,7 @@ module tb_rollback
   localparam int unsigned LineBeats = LineBytes / BusBytes;
   localparam int unsigned Entries = Cfg.hold_entries;
 
-  // Rules of the close triggers (specification, section 9.1, and the margin
-  // of the implementation)
+  // Close trigger rules, epoch margin included
   localparam int unsigned HighWater = Cfg.hold_high_water;
   localparam int unsigned EpochMargin = 16 + 8 * Cfg.ret_lanes;
   localparam int unsigned IdleLimit = 64;
