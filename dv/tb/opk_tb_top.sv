@@ -739,6 +739,8 @@ module opk_tb_top;
     end else if (test == "random_fault") begin
       string kinds[$];
       string kind;
+      int core;
+      int from;
       kinds = '{
           "flip_wb",
           "corrupt_reg",
@@ -751,8 +753,14 @@ module opk_tb_top;
       };
       prog = make_random(length, "", 0);
       kind = kinds[$urandom%kinds.size()];
-      single_fault(kind, int'($urandom % 3),
-                   int'(prog.ops.size() / 4 + $urandom % (prog.ops.size() / 2)));
+
+      // The position is drawn before the core, as the seeds of the run list
+      // expect. A program may have no interrupt point past that op, and the
+      // kind is then drawn again.
+      from = int'(prog.ops.size() / 4 + $urandom % (prog.ops.size() / 2));
+      core = int'($urandom % 3);
+      while (kind == "skip_irq" && find_op(from, 3) < 0) kind = kinds[$urandom%kinds.size()];
+      single_fault(kind, core, from);
       $display("INFO random_fault kind=%s core=%0d op=%0d", kind, faults[0].core, faults[0].at_op);
     end else if (test == "double_word") begin
       int at;
