@@ -216,6 +216,18 @@
         $display("INFO cycle=%0d pair halted at records %0d and %0d, LONE or AHEAD expected", cycle,
                  obs_pos[lead], obs_pos[partner]);
       end
+
+      // A close inside the skipped stall halts the core that runs ahead past
+      // the other, and the hang time then ends its copies as LONE
+      if (dual_fault_kind == "run_ahead" && watch_fired && rollback_resets == 0 &&
+          dual_fault_any_kinds.size() == 1 && core_halted[lead] && core_halted[partner] &&
+          obs_pos[lead] != obs_pos[partner]) begin
+        dual_fault_any_kinds = '{OPK_FAULT_LONE, OPK_FAULT_AHEAD};
+        dm.allow(OPK_FAULT_LONE);
+        hit("dual.kind.ahead_split_halt");
+        $display("INFO cycle=%0d pair halted at records %0d and %0d, LONE or AHEAD expected", cycle,
+                 obs_pos[lead], obs_pos[partner]);
+      end
     end
   endfunction
 

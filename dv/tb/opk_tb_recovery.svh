@@ -272,6 +272,13 @@
     end
   endfunction
 
+  // A voter stream of the pair with copies of one core alone
+  function automatic bit rcv_dual_alone(int lead, int partner);
+    for (int s = RcvRet; s <= RcvIack; s++)
+      if ((rcv_copies[lead][s].size() == 0) != (rcv_copies[partner][s].size() == 0)) return 1;
+    return 0;
+  endfunction
+
   // The pair. Differing copies are a mismatch at the injected core's copy.
   // A copy left alone becomes a mismatch when it outlasts the hang time, or
   // when its core runs the slot depth ahead.
@@ -290,6 +297,11 @@
       rcv_copy_t second;
       first = rcv_copies[lead][stream].pop_front();
       second = rcv_copies[partner][stream].pop_front();
+
+      // Pair cores halted at different records leave copies alone, and the
+      // close compares no resume PC before those copies are decided, so the
+      // lone copy and not the acknowledge gives the mismatch
+      if (stream == RcvAck && rcv_dual_alone(lead, partner)) continue;
       if (first.digest != second.digest) begin
         int at;
         int core;
