@@ -269,6 +269,12 @@ Pair copy alone (dual mode)           Cycle of the mismatch of the interface
                                       slot depth ahead, whichever is earlier
 ====================================  ============================================
 
+Differing halt acknowledges of the pair are a mismatch in the cycle of the
+later one, but only where neither pair core has a copy alone at that point.
+The close compares the resume PCs only once every slot before its boundary is
+decided (interface specification, section 9.1), so a pair halted at different
+records is judged by its copies left alone.
+
 ``NAME_recovery`` fails when neither the end nor the rise of ``safe_state_o``
 comes within the bound, as the table below gives. A recovery still open at the
 end of a run that has not failed otherwise also fails it. A block reset ends a recovery without a verdict,
@@ -334,7 +340,8 @@ are listed below.
 ========
 
 Each test runs on both builds, the tests up to random_fault with seeds 1 and
-2 (random_fault with seeds 1 to 4) and the newer tests with seed 1. The
+2 (random_fault with seeds 1 to 4) and the newer tests with seed 1. Three
+runs at further seeds come from the seed sweep of section 4.2. The
 rready_window tests measure the lag of every R take of core 1 behind the later
 of the other two cores, counted from each core's release, and fail when the lag
 is not the one the test sets. The tests
@@ -637,11 +644,83 @@ hang                AHEAD when the other core runs 16 slots ahead, else LONE
 late                AHEAD and ROLLBACK when the retire counts of the pair part by
                     17 groups at the ports, LONE or AHEAD and ROLLBACK when a close
                     halts the two cores at different records, else no fault
-run_ahead           AHEAD, ROLLBACK
+run_ahead           AHEAD and ROLLBACK, LONE or AHEAD and ROLLBACK when a close
+                    halts the two cores at different records
 lone_ar, lone_ret   LONE, ROLLBACK
 slow_rready,        No fault, because lateness is judged only while three cores
 slow_bready         vote
 ==================  ==============================================================
+
+4.2 Seed sweep
+--------------
+
+The tests whose stimulus depends on the seed were also run at seeds beyond
+those of ``make test``, on both builds, with the binaries of ``make test`` and
+the command line of ``dv/tb/run_top.sh``, four runs at a time. The seed draws
+the program of every test and the response readies of the core models. In
+random_fault it also draws the fault kind, core, position and bit, in
+dual_qch_random the answer delays of the Q-Channel models, and in the dual_kind
+tests it moves the fault against the epoch closes, which decides whether the
+mismatch is a copy left alone or a core ahead. These families change most with
+the seed and were swept widest. The resync and seq tests place their fault by a
+fixed rule, so the seed moves only the program around it, and the trace
+replays keep their trace and change only the readies and the flipped bit.
+
+The runs of the sweep are listed below.
+
+==========================  ================================  ==========  =========  ==============
+Family                      Tests                             Seeds       Runs per   Failing runs
+                                                                          build
+==========================  ================================  ==========  =========  ==============
+random_fault                random_fault                      5 to 60     56         1 (large)
+Dual mode and power         dual_qch_random, mode_round_trip  2 to 12     44         0
+                            and its _s0 and _s3 variants
+Rollback latency            rollback_latency,                 3 to 12     20         0
+                            rollback_latency_no_bp
+dual_kind                   All 18 dual_kind_KIND_cC          2 to 12     198        2 (large)
+Trace replays with a fault  The four trace_NAME_KIND_cN       2 to 12     44         0
+seq                         The 18 ``seq_*`` tests of make    2 to 5      72         0
+                            test
+resync                      resync_KIND_cN of corrupt_reg,    2 to 5      48         0
+                            hang, late and skip_irq
+resync                      resync_KIND_cN of the other       2           27         0
+                            nine kinds
+==========================  ================================  ==========  =========  ==============
+
+Every failure came from the testbench, and no design fault was found. Both
+causes were corrected in the testbench and are listed below.
+
+==========================  ==================================================================
+Run                         Cause and correction
+==========================  ==================================================================
+random_fault, large,        skip_irq was drawn at an op past the last interrupt point of the
+seed 39                     program, and the run ended in its setup without a fault. The kind
+                            is now drawn again in that case, after the core and the position,
+                            so every other seed keeps its fault
+dual_kind_run_ahead_c0 and  An epoch close reached the pair in the cycle in which the faulty
+_c1, large, seed 6          core skipped its stall, so it halted two records past the other
+                            core. The block left those copies alone until the hang time and
+                            then reported LONE and ROLLBACK, with both pair cores released 158
+                            cycles after the mismatch of the lone copy. The testbench took the
+                            differing halt acknowledges as the mismatch (414 cycles, above the
+                            400 of the rollback bound) and expected AHEAD only. It now takes
+                            the lone copy, as in section 3, and accepts LONE or AHEAD after a
+                            split halt, as for late
+==========================  ==================================================================
+
+The three failing runs are added to the run list of ``make test`` in
+``dv/tb/top.mk`` (``TOP_SWEEP_RUNS`` and ``TOP_SWEEP_DUAL_RUNS``), on the large
+build only, where they failed. No other seed reached a new case. With the
+corrected testbench they pass when run alone through ``dv/tb/run_top.sh``, not
+yet in a run of ``make test``. So do random_fault at seeds 1 to 8 (large) and 1
+to 4 (small), which keep their faults, dual_kind_run_ahead_c0 and _c1 at seeds
+1 to 12, every dual_kind test at seed 1 and the resume PC, rollback watchdog
+and pair threshold tests at seed 1 (pc5, pc8, pc8b, dual_resume_pc_c1,
+dual_dev_read_pc, rollback_watchdog, perm_second, dual_pair_threshold), on
+both builds. Every test-plan cover point but ``watchdog.expired`` is already
+hit at the fixed seeds, and no run of the sweep ended on the cycle watchdog.
+The sweep ran the other nine resync kinds at seed 2 only, and the seq tests
+not at seeds 6 to 12.
 
 5. Cover points
 ===============

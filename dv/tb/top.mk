@@ -128,6 +128,11 @@ endef
 TOP_SEEDS        := 1 2
 TOP_RANDOM_SEEDS := 1 2 3 4
 
+# Seeds of the seed sweep that reached a case of their own (test plan,
+# section 4.2), as build:test:seed
+TOP_SWEEP_RUNS      := large:random_fault:39
+TOP_SWEEP_DUAL_RUNS := large:dual_kind_run_ahead_c0:6 large:dual_kind_run_ahead_c1:6
+
 # Dual mode, rejoin, rollback and the protocol cases, seed 1; the cases run
 # at stagger 0 and 3
 TOP_DUAL_LANES_large := ret0 ret1 aw w ar iack
@@ -230,6 +235,9 @@ define top_dual_lines
 	    for lane in $$lanes; do echo "$$build +test=dual_mismatch_c$${core}_$$lane +seed=1" >> $(1); done; \
 	  done; \
 	done
+	for run in $(TOP_SWEEP_DUAL_RUNS); do \
+	  echo "$$run" | awk -F: '{ printf "%s +test=%s +seed=%s\n", $$1, $$2, $$3 }' >> $(1); \
+	done
 endef
 
 # Run order, longest groups first. The dual-mode runs that end on their cycle
@@ -261,6 +269,9 @@ $(BUILD)/top_runs.txt: FORCE
 	  for test in $(TOP_TESTS_ONE_SEED) $(TOP_TESTS_RESYNC); do echo "$$build +test=$$test +seed=1" >> $@; done; \
 	done
 	for test in $(TOP_COVER_TESTS_large); do echo "large +test=$$test +seed=1" >> $@; done
+	for run in $(TOP_SWEEP_RUNS); do \
+	  echo "$$run" | awk -F: '{ printf "%s +test=%s +seed=%s\n", $$1, $$2, $$3 }' >> $@; \
+	done
 	for build in $(TOP_BUILDS); do \
 	  lanes="$(TOP_STUCK_LANES_large)"; \
 	  [ $$build = small ] && lanes="$(TOP_STUCK_LANES_small)"; \
