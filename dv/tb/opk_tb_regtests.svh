@@ -920,13 +920,14 @@
     // Code, safe state and pair
     found = -1;
     start = cycle;
-    while (found < 0 && cycle - start < 2000) begin
+    while (found < 0 && cycle - start < walk_period(int'(OPK_LANE_IACK), 4)) begin
       @(posedge clk);
       #1;
       foreach (codes[i]) if (found < 0 && codes[i].kind == OPK_FAULT_SELF_TEST) found = i;
     end
     if (found < 0) begin
-      fail("after the forced IACK miss", code_text(expected), "no code");
+      fail("after the forced IACK miss", $sformatf("%s within one walk period of %0d cycles",
+           code_text(expected), walk_period(int'(OPK_LANE_IACK), 4)), "no code");
       release dut.u_vote_path.u_bus_voter.u_iack_lane.capture_test_ok_q;
       regs_done = 1;
       return;
