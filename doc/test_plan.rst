@@ -450,16 +450,16 @@ regs_same_*            clear of FAULT_STATUS and of a counter against COUNTER_CL
                        of core 1 has ended and must then read three cores voting
 parity_REG             Upset of a field bit and of the parity bit of each register
 walk_order,            The self-test walk position and pass count of every lane
-walk_traffic           against the order of the interface specification, section 11
+walk_traffic           against the order, rate and walk period of section 4.2
 self_test_stuck_LANE   The self-test compare of LANE (ret0, ret1 in the large build, aw,
                        w, ar and iack) is held failing through its upset point
                        (implementation description, section 8.3). The walk passes 1 to
                        2 W positions under traffic at SELF_TEST_RATE 4 and is held at
                        rate 0, the compare is forced and the rate restored. Exactly one
                        SELF_TEST code with the lane and the held position must follow
-                       within one walk period, then the safe state, FAULT_STATUS with
-                       the SELF_TEST bit alone and the walk held, and the voted streams
-                       are the fault-free ones
+                       within one walk period (section 4.2), then the safe state,
+                       FAULT_STATUS with the SELF_TEST bit alone and the walk held,
+                       and the voted streams are the fault-free ones
 throughput_MODE_NAME   Trace NAME (steering, stress_mem) of the build in TMR mode
                        (MODE tmr) or with a dual-mode entry at record 200 (MODE dual);
                        retire rate and epoch closes, measurement only (section 6).
@@ -642,6 +642,91 @@ lone_ar, lone_ret   LONE, ROLLBACK
 slow_rready,        No fault, because lateness is judged only while three cores
 slow_bready         vote
 ==================  ==============================================================
+
+4.2 Self test
+-------------
+
+Each voter lane walks its 3 W self-test positions in the order of section 11
+of the interface specification, where W is the record width of the lane in
+the build. A monitor of the testbench takes every read of a SELF_TEST register
+from the APB bus, whichever sequence issued it, together with every write of
+SELF_TEST_RATE, ``safe_state_o`` and reset. No bound is taken from the walk
+speed of the design.
+
+The bounds follow from SELF_TEST_RATE (R), W and the report timing. A lane's
+request is raised R cycles after its previous test, and the report of a test
+is taken two cycles after it, as the report of a slot is taken two cycles
+after its close (interface specification, section 5.5). An idle lane therefore
+passes a position at least every R + 2 cycles, and one walk period is
+3 W (R + 2) cycles. At rates 1 and 2 a test may start before the report of
+the previous one has moved the walk, and the repeated test still fits within
+R + 2. The walk period of each lane at the rate of the stuck runs (R = 4) is
+given in the following table.
+
+==========  ==============  ==============
+Lane        Large (cycles)  Small (cycles)
+==========  ==============  ==============
+RET0, RET1  3,960           2,232
+AW, AR      1,242           1,098
+W           2,610           1,314
+IACK        90              90
+==========  ==============  ==============
+
+A stretch of the walk starts at reset, at each write that changes
+SELF_TEST_RATE and in the cycle after ``safe_state_o`` rises. Tests served
+before a rate write still report two cycles later, so the reads of a new
+stretch are judged from the third cycle after the write. A read returns the
+walk of its setup cycle, and L below is the number of cycles between the
+setup cycles of two reads of one lane in one stretch. The checks are listed
+below.
+
+==============  ===================================================  ==========
+Check           Rule                                                 Result
+==============  ===================================================  ==========
+Order           A read with count n shows core floor(n / W) mod 3    NAME_order
+                and bit n mod W, and the count never falls
+Held            At rate 0 and in the safe state every read of a      NAME_order
+                stretch shows the same count
+Rate            At most floor(L / R) + 1 positions pass between two  NAME_order
+                reads
+Period          At least floor(L / (R + 2)) positions pass between   NAME_period
+                two reads
+Stuck report    The SELF_TEST code of a stuck lane is accepted       NAME
+                within one walk period after the last cycle at
+                rate 0, and it names the lane and the held position
+==============  ===================================================  ==========
+
+The period rule assumes a lane with an idle cycle whenever its request is
+raised. Under traffic a request waits for an idle cycle of its lane, which the
+specification does not bound, so the period result of a run with traffic
+fails when the lane is kept busy. Such a failure is listed as a known issue
+with its case and stays in the regression.
+
+The self-test runs are listed in the following table. Each run also has the
+code, counter and stream checks of section 3.
+
+========================  ==========  ====  ==================================================
+Run                       Traffic     R     Reads and checks
+========================  ==========  ====  ==================================================
+walk_order                None        6     Every lane back to back over one walk and a
+                                            step, then held at rate 0 and in the safe
+                                            state of a parity upset
+walk_traffic              Random      1     Every lane in turn until the program ends, then
+                                            held at rate 0
+walk_miss_iack            None        4     IACK compare forced before its first test; the
+                                            SELF_TEST code of position (0, 0) within one
+                                            IACK walk period, held in the safe state
+walk_resync, walk_dual    Random      1     Every lane before and after a resynchronization,
+                                            or around a dual-mode session
+self_test_r1,             Random      1, 4  Every lane in turn until the program ends, and
+self_test_r4                                no SELF_TEST code
+self_test_r1_flip_wb_c1,  Random      1, 4  No SELF_TEST read, because the bus is left to
+self_test_r4_wrong_aw_c2                    the resynchronization; no SELF_TEST code
+self_test_stuck_LANE      Random      4     The lane until 1 to 2 W positions have passed,
+                                            held at rate 0, compare forced and the rate
+                                            restored; the stuck report, the safe state
+                                            and the walk held
+========================  ==========  ====  ==================================================
 
 5. Cover points
 ===============
@@ -942,35 +1027,53 @@ predict the pair bucket.
 
 The self_test_stuck runs gave the figures below. Each run received exactly one
 code, SELF_TEST on the forced lane with the position that the walk held when
-the compare was forced. The delay is counted from the write that restores
-SELF_TEST_RATE to the code on the collection port, and its limit is one walk
-period of 3 W positions at the pace that the run measured before the force.
+the compare was forced. The delay is counted from the last cycle at
+SELF_TEST_RATE 0 to the code on the collection port, and its limit is the walk
+period of section 4.2 at SELF_TEST_RATE 4. The figures were measured by
+``dv/tb/run_top.sh``, the runner of ``make top_tests``, on the self-test runs
+of its list (seed 1, both builds).
 
-=====  =====  ===========  =========  =======
+=====  =====  ===========  =========  ========
 Build  Lane   Position     Delay      Limit
               (core, bit)  (cycles)   (cycles)
-=====  =====  ===========  =========  =======
-large  RET0   0, 193       8          5442
-large  RET1   0, 203       8          4573
-large  AW     2, 62        9          1477
-large  W      1, 129       9          3085
-large  AR     2, 62        9          1518
-large  IACK   2, 4         9          100
+=====  =====  ===========  =========  ========
+large  RET0   0, 193       8          3960
+large  RET1   0, 203       8          3960
+large  AW     2, 62        9          1242
+large  W      1, 129       9          2610
+large  AR     2, 62        9          1242
+large  IACK   2, 4         9          90
 small  RET0   0, 48        181        2232
 small  AW     1, 11        9          1098
-small  W      2, 47        9          1542
-small  AR     1, 10        9          1236
-small  IACK   0, 0         9          98
-=====  =====  ===========  =========  =======
+small  W      2, 47        9          1314
+small  AR     1, 10        9          1098
+small  IACK   0, 0         9          90
+=====  =====  ===========  =========  ========
 
 The RET0 test of the small build waited 172 cycles longer for an idle cycle of
 the retire lane, in which 178 records were voted with the compare forced.
 
+The period results of the self-test runs fail on both builds and are listed
+as known issues. With no traffic (walk_order, SELF_TEST_RATE 6) the retire
+lanes passed a position every 8 cycles on average, which is the walk step of
+section 4.2, while each of the 864 position changes of the bus lanes seen
+in that run on the large build came 9 cycles after the previous one. The bus
+lanes therefore need SELF_TEST_RATE + 3 cycles a position, one cycle more than
+the bound. Under traffic the lanes are slower still. At SELF_TEST_RATE 4 the
+large-build stuck runs measured 7.3 cycles a position on AR (135 positions in
+990 cycles) and 8.2 on RET0 (139 in 1,146), so a full walk of RET0 would take
+about 5,440 cycles against its period of 3,960. At SELF_TEST_RATE 1 the RET0
+walk of walk_dual passed no position in the 58 cycles after the cores were
+released.
+
 Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 ``top_tests`` reports them as KNOWN and does not fail on them. A failure that
-is not listed fails the run. The list is empty in this revision, and every
-result of the 816 top-level runs of ``make test`` passed on both builds,
-the eight trace runs with a fault (trace_NAME_KIND_cN) included.
+is not listed fails the run. The list holds the period results of the
+self-test runs (section 4.2), 12 on the large build and 10 on the small one.
+Before the walk bounds of section 4.2 were added, every result of the 816
+top-level runs of ``make test`` passed on both builds, the eight trace runs
+with a fault (trace_NAME_KIND_cN) included. Since then only the 29 self-test
+runs have been run again.
 
 8. Limits
 =========
