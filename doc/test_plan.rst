@@ -398,7 +398,8 @@ signal_resync_done     flip_wb on core 1 with SIGNAL_MASK holding RESYNC_DONE al
                        holds VALUE, TRANSIENT and RESYNC_DONE
 fcu_overflow           Core 0 hangs and later cores 1 and 2 differ, with the collection
                        unit held off until 100 cycles after the safe state
-self_test_rR           SELF_TEST_RATE R (1 and 4) from the first release, no fault
+self_test_rR           SELF_TEST_RATE R (1 and 4) from the first release, no fault. Every
+                       lane's walk is read until the program ends (section 4.2)
 self_test_rR_KIND_cC   As self_test_rR with one fault (flip_wb on core 1 at rate 1,
                        wrong_aw on core 2 at rate 4)
 safe_state             Cores 0 and 1 flip different bits of one record while the line
