@@ -316,10 +316,13 @@ top_dual_tests: $(foreach build,$(TOP_BUILDS),$(BUILD)/top_$(build)/opk_tb_top) 
 	bash dv/tb/run_top.sh $(BUILD) $(BUILD)/top_dual_runs.txt dv/tb/known_issues.txt $(TOP_JOBS)
 
 
-# The binaries of both builds compile side by side
+# The binaries of the two builds compile one after the other. Each build has
+# two C++ files of over 30 MB, which take up to 4.8 GB each at -O0, and four
+# of them side by side with the rest of make ci ran out of memory on an
+# 8-core machine with 23 GB.
 top_tests:
-	$(MAKE) --no-print-directory -j $(words $(TOP_BUILDS)) \
-	  $(foreach build,$(TOP_BUILDS),$(BUILD)/top_$(build)/opk_tb_top) $(BUILD)/top_runs.txt
+	$(foreach build,$(TOP_BUILDS),$(MAKE) --no-print-directory $(BUILD)/top_$(build)/opk_tb_top &&) \
+	  $(MAKE) --no-print-directory $(BUILD)/top_runs.txt
 	bash dv/tb/run_top.sh $(BUILD) $(BUILD)/top_runs.txt dv/tb/known_issues.txt $(TOP_JOBS)
 
 TOP_TESTS += top_tests
