@@ -908,6 +908,8 @@ module opk_tb_top;
       // Register map sweep
     end else if (cover_setup(test, words)) begin
       // Bus-lane charges, decisions and self test in sequences
+    end else if (lone_wait_setup(test, words)) begin
+      // Lone bus copies behind slots that wait on the master or the limit
     end else begin
       fail("setup", "known test", test);
       prog = new();
@@ -1161,6 +1163,7 @@ module opk_tb_top;
         m_b_resp <= plant.b_beat.data[1:0];
         irq <= {1'b0, plant.irq};
         master_hold_after_plant();
+        lone_wait_after_plant();
       end
       fcu_ready <= !fcu_hold && ($urandom % 100) >= cfg.fcu_ready_off;
       if (fault_inject_cycle < 0)
@@ -2688,6 +2691,7 @@ module opk_tb_top;
     check_code_order();
     check_safe_halts();
     signal_resync_end_checks();
+    lone_wait_end_checks();
 
     // Window and hang expiry seen through the fault codes
     foreach (codes[i]) begin
@@ -2797,5 +2801,6 @@ module opk_tb_top;
 `include "opk_tb_code_order.svh"
 `include "opk_tb_safe_rules.svh"
 `include "opk_tb_signal_resync.svh"
+`include "opk_tb_lone_wait.svh"
 
 endmodule

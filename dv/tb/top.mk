@@ -88,6 +88,11 @@ TOP_TESTS_ONE_SEED += regs_rules regs_same_w1c regs_same_clear walk_order walk_t
 # Error pair driven by the completed resynchronization alone
 TOP_TESTS_ONE_SEED += signal_resync_done
 
+# LONE charge of a lone bus copy behind a slot that waits on the voted master
+# or on the outstanding limit, and with nothing held
+TOP_TB_INCLUDES += dv/tb/opk_tb_lone_wait.svh
+TOP_TESTS_ONE_SEED += lone_wait_free lone_wait_ar lone_wait_aw lone_wait_limit
+
 # Bus-lane charges and decisions on every lane, and the self test through a
 # resynchronization and a dual-mode session; the AHEAD runs on AW, W and AR
 # and the permanent decision on RET1 need the large build
