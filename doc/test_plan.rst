@@ -742,6 +742,70 @@ large build only. A core with an offset below 6 cycles cannot reach it either,
 because the leading ready stops it 10 slots plus its offset past the oldest
 open slot.
 
+5.2 Lone copies behind waiting slots
+------------------------------------
+
+A lone bus copy outlasts the hang time in the (H + 1)-th cycle after its
+transfer at the core port, and its LONE charge is taken three cycles later,
+whatever the older slots of its lane wait for (interface specification,
+sections 5.5 and 8). The tests below place a lone copy of core 1 behind older
+slots that wait on the voted master or on the outstanding limit. After a quiet
+stall of 150 cycles all three cores send the waiting requests, and core 1 then
+sends its lone copy (spurious_ar or spurious_aw) at the start of a stall of 800
+cycles, so the other cores send nothing on that lane while it waits. The
+plant holds the wait for 600 cycles from the cycle in which core 0 reaches the
+first request. Each test runs with seed 1 on both builds.
+
+=================  ==================================================================
+Test               Older slots and what they wait for
+=================  ==================================================================
+lone_wait_ar       Two line fills. ARREADY is held low, so the first voted AR waits
+                   on the master and the second slot waits behind it
+lone_wait_aw       Two stores. AWREADY is held low, so the first voted AW waits on
+                   the master and the second slot waits behind it
+lone_wait_limit    The outstanding limit of line fills (16 large, 4 small) and one
+                   more. The plant returns no read data during the hold, so the
+                   last fill waits for the limit. The core models keep two reads
+                   more in flight than the limit, which the core contract allows
+lone_wait_free     Two line fills and nothing held, as a reference for the timing
+                   reading below
+=================  ==================================================================
+
+The testbench takes the transfer cycle t of the lone copy from the core port
+and expects the take in cycle T = t + H + 4. Every older copy arrives at least
+40 cycles before the hang time ends, and the slot that waits cannot be decided
+before the hold ends, so no close of the lane falls between and delays the
+charge. A run fails its stream result (``NAME``) when the scenario is not set
+up as intended: the copy counts of the three cores, the older copies in time,
+the hold lasting at least 40 cycles past T, and the older slots waiting over
+the whole hang time (the first voted request of the window presented and not
+accepted, or the limit of reads accepted, none completed and the next one not
+presented). The timing result (``NAME_timing``) holds the following checks.
+
+* Both lines of the error pair fall in cycle T + 1 and not before. The LONE
+  charge and the TRANSIENT decision it causes are the first signaled events
+  of the run, and the pair falls in the cycle after the take, as for a safe
+  request made by a take (interface specification, sections 5.5 and 11).
+* The first LONE code at the collection unit names core 1, the lane of the
+  copy and bit 0, comes no earlier than T + 2 and one cycle after the
+  TRANSIENT code, with the collection unit ready in every cycle. Both codes
+  are raised in T + 1 and the decision is passed on first (section 6.4). The
+  specification gives no latency from the code queue to ``fcu_valid_o``, so
+  the code cycle has no upper bound of its own.
+
+The streams, codes, counters (1 on the lane of the copy), bucket (BUCKET_INC)
+and FAULT_STATUS are checked against the reference model as in every run. The
+specification gives no cycle in which a counter or bucket moves, so these are
+read at the end of the run only.
+
+Every run of every test also checks each LONE code that the collection unit
+takes, in its ``NAME_codes`` result: a copy of the named core on that lane (of
+either pair core in dual mode) must have stayed alone for the least HANG_TIME
+of the run, and the code must come no earlier than the cycle after the take
+of that copy (t + H + 5, or t + H + 4 on a retire lane in dual mode). For the
+reasons above, and because the collection unit may hold its ready low, this
+check has no upper bound.
+
 6. Measurements
 ===============
 
