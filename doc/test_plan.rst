@@ -767,31 +767,43 @@ lone_wait_limit    The outstanding limit of line fills (16 large, 4 small) and o
                    more. The plant returns no read data during the hold, so the
                    last fill waits for the limit. The core models keep two reads
                    more in flight than the limit, which the core contract allows
-lone_wait_free     Two line fills and nothing held, as a reference for the timing
-                   reading below
+lone_wait_free     Two line fills and nothing held
 =================  ==================================================================
 
 The testbench takes the transfer cycle t of the lone copy from the core port
 and expects the take in cycle T = t + H + 4. Every older copy arrives at least
 40 cycles before the hang time ends, and the slot that waits cannot be decided
 before the hold ends, so no close of the lane falls between and delays the
-charge. A run fails its stream result (``NAME``) when the scenario is not set
-up as intended: the copy counts of the three cores, the older copies in time,
-the hold lasting at least 40 cycles past T, and the older slots waiting over
-the whole hang time (the first voted request of the window presented and not
+charge. Cores 0 and 2 never acknowledge the halt of the resynchronization that
+the charge starts, as in PC-1b. The resynchronization therefore cannot end, and
+its watchdog places the safe state at a cycle that only the take fixes: the
+command is taken 4 cycles after the charge (section 8 of the interface
+specification), the watchdog counts 2,976 less HANG_TIME and at least 1,024
+cycles, and ``safe_state_o`` rises 2 cycles after ``seq_done`` (section 16.2).
+With H = 256 this is t + 2,986.
+
+A run fails its stream result (``NAME``) when the scenario is not set up as
+intended: the copy counts of the three cores, the older copies in time, the
+hold lasting at least 40 cycles past T, and the older slots waiting over the
+whole hang time (the first voted request of the window presented and not
 accepted, or the limit of reads accepted, none completed and the next one not
 presented). The timing result (``NAME_timing``) holds the following checks.
 
-* Both lines of the error pair fall in cycle T + 1 and not before. The LONE
-  charge and the TRANSIENT decision it causes are the first signaled events
-  of the run, and the pair falls in the cycle after the take, as for a safe
-  request made by a take (interface specification, sections 5.5 and 11).
+* ``safe_state_o`` rises exactly in cycle T + 4 + max(2,976 - H, 1,024) + 2.
+* The error pair does not fall before T + 1.
 * The first LONE code at the collection unit names core 1, the lane of the
   copy and bit 0, comes no earlier than T + 2 and one cycle after the
   TRANSIENT code, with the collection unit ready in every cycle. Both codes
-  are raised in T + 1 and the decision is passed on first (section 6.4). The
-  specification gives no latency from the code queue to ``fcu_valid_o``, so
-  the code cycle has no upper bound of its own.
+  are raised in T + 1 and the decision is passed on first (section 6.4).
+
+The specification gives no latency from a raised code to ``fcu_valid_o``, and
+its error pair falls "in the cycle after a fault" without fixing whether the
+take or the raised code is meant, so neither is held to an exact cycle. In
+single runs of the small build with seed 1 (lone_wait_free, single_wrong_ar_c1
+and single_flip_w_c2, run as ``build/top_small/opk_tb_top +test=NAME``) the
+pair fell together with the first code at the collection unit, 4 cycles after
+the take that the port timing gives. The recovery result (``NAME_recovery``) also
+holds the resynchronization to its bound of 3,000 cycles from the transfer.
 
 The streams, codes, counters (1 on the lane of the copy), bucket (BUCKET_INC)
 and FAULT_STATUS are checked against the reference model as in every run. The

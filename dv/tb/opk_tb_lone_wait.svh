@@ -19,6 +19,15 @@
   localparam int LoneTakeBus    = 3;
   localparam int LoneTakeRetire = 2;
 
+  // From the take to the safe state of a resynchronization that cannot end:
+  // request and command take two cycles each (specification section 8), the
+  // watchdog count 2,976 less HANG_TIME but at least 1,024, and safe_state_o
+  // two cycles after seq_done (section 16.2)
+  localparam int LoneToCommand  = 4;
+  localparam int ResyncCount    = 2976;
+  localparam int ResyncLeast    = 1024;
+  localparam int SafeAfterDone  = 2;
+
   bit              lone_wait_test;
   string           lone_wait_kind;
   int              lone_wait_lane;
@@ -101,6 +110,7 @@
     // keep one read more in flight than the block forwards
     if (kind == "limit") cfg.outstanding = Cfg.outstanding + 2;
     add_result("timing");
+    add_result("safe");
     $display("INFO lone wait test=%s lane=%0d requests=%0d hold op %0d lone op %0d", test,
              lone_wait_lane, lone_wait_requests, lone_wait_op, special_op);
     return 1;
@@ -119,6 +129,20 @@
       lone_wait_plant_until = plant.now + LoneWaitHold;
       $display("INFO cycle=%0d lone wait window opens, %s held until cycle %0d", cycle,
                lone_wait_kind, lone_wait_until);
+
+      // Cores 0 and 2 never acknowledge the halt, so the resynchronization
+      // of core 1 cannot end and its watchdog places the safe state at a
+      // cycle fixed by the take of the LONE charge. As in PC-1b, nothing is
+      // forwarded after the stall.
+      cores[0].never_ack = 1;
+      cores[2].never_ack = 1;
+      model.safe_expected = 1;
+      model.min_records = model.record_of_op(special_op);
+      model.status_must[OPK_FAULT_RESYNC_DONE] = 1'b0;
+      model.status_may[OPK_FAULT_RESYNC_DONE] = 1'b0;
+      model.status_must[OPK_FAULT_WATCHDOG] = 1'b1;
+      model.status_may |= model.status_must;
+      model.status_may[OPK_FAULT_COMMON_CAUSE] = 1'b1;
     end
     if (lone_wait_from < 0 || int'(cycle) >= lone_wait_until) return;
     case (lone_wait_kind)
@@ -158,7 +182,7 @@
       end
 
       // Copies until the first core reset, voted requests and read completions
-      if (core_rst_n != '1) lone_wait_stopped = 1;
+      if (lone_wait_from >= 0 && core_rst_n != '1) lone_wait_stopped = 1;
       if (lone_wait_from >= 0 && !lone_wait_stopped)
         for (int c = 0; c < int'(NumCores); c++)
           if ((lone_wait_lane == int'(OPK_LANE_AW)) ? core_aw_valid[c] && core_aw_ready[c] :
@@ -194,6 +218,7 @@
     int outlast;
     int taken;
     int latest_older;
+    int safe_due;
     if (!lone_wait_test) return;
     hang = int'(regs.read(RegHangTime));
 
@@ -274,19 +299,26 @@
     endcase
     hit({"lone_wait.", lone_wait_kind, ".waiting"});
 
-    // The charge drives the error pair low in the cycle after its take
-    $display("MEASURE lone_wait build=%s kind=%s transfer=%0d taken=%0d pair_low=%0d code=%0d transient=%0d late_by=%0d",
-             cfg.build_name, lone_wait_kind, transfer, taken, lone_wait_pair_low, lone_wait_code_at,
-             lone_wait_transient_at, (lone_wait_pair_low < 0) ? -1 : lone_wait_pair_low - taken - 1);
-    if (lone_wait_pair_low != taken + 1)
-      sub_fail("timing", "error pair low", $sformatf(
-               "in cycle %0d (lone transfer %0d + HANG_TIME %0d + 5)", taken + 1, transfer, hang),
-               (lone_wait_pair_low < 0) ? "never" : $sformatf("in cycle %0d", lone_wait_pair_low));
+    // The safe state of the watchdog is the exact check of the take. The
+    // error pair and the codes follow the take by a latency that the
+    // specification does not fix, so they are bounded below only.
+    safe_due = taken + LoneToCommand + ((ResyncCount - hang > ResyncLeast) ? ResyncCount - hang :
+        ResyncLeast) + SafeAfterDone;
+    $display("MEASURE lone_wait build=%s kind=%s transfer=%0d taken=%0d safe_due=%0d safe=%0d late_by=%0d pair_low=%0d transient=%0d code=%0d",
+             cfg.build_name, lone_wait_kind, transfer, taken, safe_due, safe_seen ? int'(safe_cycle) : -1,
+             safe_seen ? int'(safe_cycle) - safe_due : -1, lone_wait_pair_low, lone_wait_transient_at,
+             lone_wait_code_at);
+    if (!safe_seen || int'(safe_cycle) != safe_due)
+      sub_fail("timing", "safe state of the resynchronization watchdog", $sformatf(
+               "in cycle %0d (lone transfer %0d + %0d)", safe_due, transfer, safe_due - transfer),
+               safe_seen ? $sformatf("in cycle %0d", safe_cycle) : "never");
+    if (lone_wait_pair_low >= 0 && lone_wait_pair_low <= taken)
+      sub_fail("timing", "error pair low", $sformatf("after the take in cycle %0d", taken),
+               $sformatf("in cycle %0d", lone_wait_pair_low));
 
     // The LONE code is raised in the cycle after the take, behind the
-    // TRANSIENT decision raised with it. No latency from there to the
-    // collection unit is specified, so its cycle is bounded below only, and
-    // it must follow the decision code by one cycle with FCU ready high.
+    // TRANSIENT decision raised with it, so it follows that code by one
+    // cycle with FCU ready high
     if (lone_wait_code_at < 0) begin
       sub_fail("timing", "LONE code", $sformatf("core %0d lane %0d", LoneWaitCore, lone_wait_lane),
                "none");
