@@ -1044,9 +1044,11 @@ the retire lane, in which 178 records were voted with the compare forced.
 
 Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 ``top_tests`` reports them as KNOWN and does not fail on them. A failure that
-is not listed fails the run. The list is empty in this revision, and every
-result of the 816 top-level runs of ``make test`` passed on both builds,
-the eight trace runs with a fault (trace_NAME_KIND_cN) included.
+is not listed fails the run. The list holds the timing and recovery results of
+lone_wait_ar, lone_wait_aw and lone_wait_limit on both builds (section 5.2).
+Before these tests were added, every result of the 816 top-level runs of
+``make test`` passed on both builds, the eight trace runs with a fault
+(trace_NAME_KIND_cN) included.
 
 8. Limits
 =========
