@@ -51,7 +51,6 @@
 
   // Least HANG_TIME of the run, for the window of every LONE code
   int              lone_hang_least;
-  int unsigned     lone_codes_checked;
 
   // ==========================================================================
   // Program and setup
@@ -375,7 +374,6 @@
           earliest = at + lone_hang_least + LoneOutlast + take + 1;
       end
     end
-    lone_codes_checked++;
     if (earliest < 0)
       code_fail($sformatf("%s after a copy alone for the hang time", code_text(code)),
                 $sformatf("none at the ports by cycle %0d", cycle));
