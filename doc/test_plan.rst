@@ -907,6 +907,82 @@ large build only. A core with an offset below 6 cycles cannot reach it either,
 because the leading ready stops it 10 slots plus its offset past the oldest
 open slot.
 
+5.2 Lone copies behind waiting slots
+------------------------------------
+
+A lone bus copy outlasts the hang time in the (H + 1)-th cycle after its
+transfer at the core port, and its LONE charge is taken three cycles later,
+whatever the older slots of its lane wait for (interface specification,
+sections 5.5 and 8). The tests below place a lone copy of core 1 behind older
+slots that wait on the voted master or on the outstanding limit. After a quiet
+stall of 150 cycles all three cores send the waiting requests, and core 1 then
+sends its lone copy (spurious_ar or spurious_aw) at the start of a stall of 800
+cycles, so the other cores send nothing on that lane while it waits. The
+plant holds the wait for 600 cycles from the cycle in which core 0 reaches the
+first request. Each test runs with seed 1 on both builds.
+
+=================  ==================================================================
+Test               Older slots and what they wait for
+=================  ==================================================================
+lone_wait_ar       Two line fills. ARREADY is held low, so the first voted AR waits
+                   on the master and the second slot waits behind it
+lone_wait_aw       Two stores. AWREADY is held low, so the first voted AW waits on
+                   the master and the second slot waits behind it
+lone_wait_limit    The outstanding limit of line fills (16 large, 4 small) and one
+                   more. The plant returns no read data during the hold, so the
+                   last fill waits for the limit. The core models keep two reads
+                   more in flight than the limit, which the core contract allows
+lone_wait_free     Two line fills and nothing held
+=================  ==================================================================
+
+The testbench takes the transfer cycle t of the lone copy from the core port
+and expects the take in cycle T = t + H + 4. Every older copy arrives at least
+40 cycles before the hang time ends, and the slot that waits cannot be decided
+before the hold ends, so no close of the lane falls between and delays the
+charge. Cores 0 and 2 never acknowledge the halt of the resynchronization that
+the charge starts, as in PC-1b. The resynchronization therefore cannot end, and
+its watchdog places the safe state at a cycle that only the take fixes: the
+command is taken 4 cycles after the charge (section 8 of the interface
+specification), the watchdog counts 2,976 less HANG_TIME and at least 1,024
+cycles, and ``safe_state_o`` rises 2 cycles after ``seq_done`` (section 16.2).
+With H = 256 this is t + 2,986.
+
+A run fails its stream result (``NAME``) when the scenario is not set up as
+intended: the copy counts of the three cores, the older copies in time, the
+hold lasting at least 40 cycles past T, and the older slots waiting over the
+whole hang time (the first voted request of the window presented and not
+accepted, or the limit of reads accepted, none completed and the next one not
+presented). The timing result (``NAME_timing``) holds the following checks.
+
+* ``safe_state_o`` rises exactly in cycle T + 4 + max(2,976 - H, 1,024) + 2.
+* The error pair does not fall before T + 1.
+* The first LONE code at the collection unit names core 1, the lane of the
+  copy and bit 0, comes no earlier than T + 2 and one cycle after the
+  TRANSIENT code, with the collection unit ready in every cycle. Both codes
+  are raised in T + 1 and the decision is passed on first (section 6.4).
+
+The specification gives no latency from a raised code to ``fcu_valid_o``, and
+its error pair falls "in the cycle after a fault" without fixing whether the
+take or the raised code is meant, so neither is held to an exact cycle. In
+single runs of the small build with seed 1 (lone_wait_free, single_wrong_ar_c1
+and single_flip_w_c2, run as ``build/top_small/opk_tb_top +test=NAME``) the
+pair fell together with the first code at the collection unit, 4 cycles after
+the take that the port timing gives. The recovery result (``NAME_recovery``) also
+holds the resynchronization to its bound of 3,000 cycles from the transfer.
+
+The streams, codes, counters (1 on the lane of the copy), bucket (BUCKET_INC)
+and FAULT_STATUS are checked against the reference model as in every run. The
+specification gives no cycle in which a counter or bucket moves, so these are
+read at the end of the run only.
+
+Every run of every test also checks each LONE code that the collection unit
+takes, in its ``NAME_codes`` result: a copy of the named core on that lane (of
+either pair core in dual mode) must have stayed alone for the least HANG_TIME
+of the run, and the code must come no earlier than the cycle after the take
+of that copy (t + H + 5, or t + H + 4 on a retire lane in dual mode). For the
+reasons above, and because the collection unit may hold its ready low, this
+check has no upper bound.
+
 6. Measurements
 ===============
 
@@ -1169,11 +1245,12 @@ released.
 Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 ``top_tests`` reports them as KNOWN and does not fail on them. A failure that
 is not listed fails the run. The list holds the period results of the
-self-test runs (section 4.3), 12 on the large build and 10 on the small one.
-Before the walk bounds of section 4.3 were added, every result of the 816
-top-level runs of ``make test`` passed on both builds, the eight trace runs
-with a fault (trace_NAME_KIND_cN) included. Since then only the 29 self-test
-runs have been run again.
+self-test runs (section 4.3), 12 on the large build and 10 on the small one,
+and the timing and recovery results of lone_wait_ar, lone_wait_aw and
+lone_wait_limit on both builds (section 5.2). Before the walk bounds and these
+tests were added, every result of the 816 top-level runs of ``make test``
+passed on both builds, the eight trace runs with a fault (trace_NAME_KIND_cN)
+included.
 
 7.1 Rollback figure changes
 ---------------------------
