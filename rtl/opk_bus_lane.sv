@@ -291,25 +291,72 @@ module opk_bus_lane
   end
 
   // ==========================================================================
-  // Hang timer of a lone copy
+  // Hang time of lone copies
   // ==========================================================================
 
-  logic       [HangTimeW-1:0] hang_q;
-  logic                       lone_wait;
-  logic                       lone_go;
-  core_mask_t                 lone_charge;
+  // Every slot keeps the time of the store that found it without a voting
+  // copy, so the hang time of a lone copy runs from its own transfer while
+  // older slots wait for the voted master. A waiting copy is charged before
+  // its age passes HANG_TIME, so one bit above HANG_TIME tells a negative
+  // remainder from a wrapped one.
+  localparam int unsigned TickW = HangTimeW + 1;
 
-  assign lone_wait = decide_exists && !decide_ready && ($countones(decide_present) == 1);
-  assign lone_go = lone_wait && (hang_q >= hang_time_i);
-  assign lone_charge = dual_mode_i ? decide_eligible : decide_present;
+  typedef logic [TickW-1:0] tick_t;
 
+  tick_t                  tick_q;
+  tick_t                  tick_d;
+  tick_t                  hang_limit;
+  tick_t      [Depth-1:0] stamp_q;
+  tick_t      [Depth-1:0] hang_left;
+  logic       [Depth-1:0] stamp_load;
+  logic       [Depth-1:0] lone;
+  logic       [Depth-1:0] lone_go;
+  logic                   lone_any;
+  core_mask_t             lone_charge;
+
+  assign tick_d     = tick_q + 1'b1;
+  assign hang_limit = tick_q - TickW'(hang_time_i);
+
+  always_comb begin
+    lone_charge = '0;
+    for (int i = 0; i < Depth; i++) begin
+      // A slot whose window runs has held two voting copies and is decided at
+      // its window end, so a copy left alone there by a mask change waits
+      hang_left[i] = hang_limit - stamp_q[i];
+      lone[i] = !window_q[i] && ($countones(present[i]) == 1) && ((eligible[i] & ~have_q[i]) != '0);
+      lone_go[i] = lone[i] && !hang_left[i][TickW-1];
+      if (lone_go[i]) begin
+        lone_charge |= dual_mode_i ? eligible[i] : present[i];
+      end
+
+      // A copy that arrives as the lone copy is discarded starts its own time
+      stamp_load[i] = 1'b0;
+      for (int c = 0; c < NumCores; c++) begin
+        if (store[c] && (write_index[c] == SlotIdxW'(i)) && ((present[i] == '0) || lone_go[i])) begin
+          stamp_load[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lone_any = lone_go != '0;
+
+  // Runs whenever a slot holds a copy, which the lane gate covers
   always_ff @(posedge lane_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      hang_q <= '0;
-    end else if (lone_wait && !lone_go) begin
-      hang_q <= hang_q + 1'b1;
-    end else if (hang_q != '0) begin
-      hang_q <= '0;
+      tick_q <= '0;
+    end else begin
+      tick_q <= tick_d;
+    end
+  end
+
+  // Taken with the tick of the next cycle, so the age is zero in the cycle
+  // after the transfer
+  always_ff @(posedge payload_clk) begin
+    for (int i = 0; i < Depth; i++) begin
+      if (stamp_load[i]) begin
+        stamp_q[i] <= tick_d;
+      end
     end
   end
 
@@ -352,8 +399,8 @@ module opk_bus_lane
       // Only an open window, a new copy, a mask change, a lone drop or the
       // close changes a slot, so a closed slot keeps its clock gated
       slot_load[i] = window_q[i] || two_of_three(present[i]) ||
-          (((have_q[i] | lost_q[i]) & ~vote_mask_i) != '0) ||
-          (lone_go && (decide_index == SlotIdxW'(i))) || (close_go && (head_index == SlotIdxW'(i)));
+          (((have_q[i] | lost_q[i]) & ~vote_mask_i) != '0) || lone_go[i] ||
+          (close_go && (head_index == SlotIdxW'(i)));
 
       // A core outside the vote mask drops its copies and its late or lone
       // marks, because it restarts at the oldest open slot when it returns
@@ -376,8 +423,8 @@ module opk_bus_lane
         lost_d[i] = lost_q[i] | (eligible[i] & ~have_q[i]);
       end
 
-      if (lone_go && (decide_index == SlotIdxW'(i))) begin
-        lost_d[i] = lost_q[i] | decide_present;
+      if (lone_go[i]) begin
+        lost_d[i] = lost_q[i] | present[i];
       end
 
       // With no core voting every copy is gone, and so is the window that
@@ -692,10 +739,10 @@ module opk_bus_lane
   assign ahead_new = ahead | (runs_ahead & ~runs_ahead_q);
   assign ahead_charge = (dual_mode_i && (ahead_new != '0)) ? vote_mask_i : ahead_new;
 
-  assign lone_pending_d = (event_take ? '0 : lone_pending_q) | (lone_go ? lone_charge : '0);
+  assign lone_pending_d = (event_take ? '0 : lone_pending_q) | lone_charge;
   assign ahead_pending_d = (event_take ? '0 : ahead_pending_q) | ahead_charge;
 
-  assign control_load = event_take || lone_go || (ahead != '0) || (runs_ahead != runs_ahead_q)
+  assign control_load = event_take || lone_any || (ahead != '0) || (runs_ahead != runs_ahead_q)
                      || capture_valid_d || capture_valid_q || report_valid_q
                      || (out_valid_d != out_valid_q) || load_out;
 
@@ -754,7 +801,7 @@ module opk_bus_lane
     end
   end
 
-  assign lane_clk_en = slot_clk_en || count_off_head || (hang_q != '0) || event_pending
+  assign lane_clk_en = slot_clk_en || count_off_head || event_pending
                     || (runs_ahead_q != '0) || capture_valid_q || report_valid_q || out_valid_q
                     || st_req_i.valid;
 
@@ -840,9 +887,15 @@ module opk_bus_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni) decide_go |-> !test_go)
   else $error("opk_bus_lane: decision in a self-test cycle");
 
-  // The hang count of a lone copy restarts at zero for the next one
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !lone_wait |=> hang_q == '0)
-  else $error("opk_bus_lane: hang count kept after the lone wait");
+  // The age of a waiting lone copy stays below the extra stamp bit
+  for (genvar i = 0; i < Depth; i++) begin : g_stamp_assert
+    tick_t age;
+
+    assign age = tick_q - stamp_q[i];
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lone[i] |-> !age[TickW-1])
+    else $error("opk_bus_lane: lone copy in slot %0d past the stamp range", i);
+  end
 
   // The slot gate opens for every slot write. Its enable relies on a closed
   // slot holding no copy, mark or window.
@@ -852,8 +905,7 @@ module opk_bus_lane
   // The lane gate opens for every write of a lane register
   logic lane_write;
 
-  assign lane_write = close_go || decide_go || (count_load != '0) || (lone_wait && !lone_go)
-                   || (hang_q != '0) || capture_load || event_take || control_load
+  assign lane_write = close_go || decide_go || (count_load != '0) || lone_any || capture_load || event_take || control_load
                    || capture_valid_q;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_write |-> lane_clk_en)

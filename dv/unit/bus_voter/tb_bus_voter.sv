@@ -1248,41 +1248,53 @@ module tb_bus_voter
     finish_case();
   endtask
 
-  // All three cores send two reads while the chip holds ARREADY low for 200
-  // cycles, so the first read waits in the voted output and the second is
-  // decided but waits behind it. Core 1 sends a third read that the others
-  // never send. Its copy must be charged LONE within the hang time of its
-  // transfer and the report delay, whatever the older slots wait for.
-  task automatic run_lone_behind();
+  // Core 1 sends reads that the other cores never send, behind older slots
+  // that wait. Each such copy must be charged LONE in the (H + 1)-th cycle
+  // after its own transfer, and the report is taken 3 cycles later, since no
+  // slot of the lane closes meanwhile. LoneHoldReady: the chip holds ARREADY
+  // low for 200 cycles, so the first of two voted reads waits in the voted
+  // output and the second behind it. LoneOutstanding: the responses come 200
+  // cycles after each voted read, so the read past the outstanding limit
+  // waits. LoneTwice: two lone copies in consecutive slots, the first of
+  // which stays open for the other cores after its charge.
+  typedef enum {
+    LoneHoldReady,
+    LoneOutstanding,
+    LoneTwice
+  } lone_variant_e;
+
+  task automatic run_lone_behind(input lone_variant_e variant);
     localparam int HoldUntil = 200;
     localparam int HangTime = 40;
-    int lone_at;
-    int lone_sent;
+    int extra;
+    int lone_at[$];
     stagger = 1;
     hang_time = 12'(HangTime);
     num_bursts = 0;
-    num_reads = 2;
+    num_reads = (variant == LoneOutstanding) ? Cfg.outstanding + 1 : 2;
     num_iacks = 0;
+    response_base = (variant == LoneOutstanding) ? HoldUntil : 2;
+    response_spread = 1;
+    extra = (variant == LoneTwice) ? 2 : 1;
     compute_offsets();
     generate_traffic();
     apply_faults();
     clear_logs();
     apply_reset();
     intent_percent = '{0, 0, 100, 0};
-    core_queue[1][LaneAr].push_back(random_vec(AxW));
-    lone_at = -1;
-    for (int i = 0; i < 400; i++) begin
+    for (int n = 0; n < extra; n++) core_queue[1][LaneAr].push_back(random_vec(AxW));
+    for (int i = 0; i < 2 * HoldUntil; i++) begin
       @(posedge clk_i);
       #1;
       drive_cycle(1'b1);
-      m_ar_ready = cycle >= HoldUntil;
+      m_ar_ready = (variant != LoneHoldReady) || (cycle >= HoldUntil);
       @(negedge clk_i);
       sample_cycle();
       if (rpt[LaneAr].valid && !rpt[LaneAr].self_test && rpt[LaneAr].dis != '0) begin
-        if (rpt[LaneAr].kind == OPK_FAULT_LONE && rpt[LaneAr].dis == 3'b010 && lone_at < 0) begin
-          lone_at = cycle;
+        if (rpt[LaneAr].kind == OPK_FAULT_LONE && rpt[LaneAr].dis == 3'b010) begin
+          lone_at.push_back(cycle);
         end else begin
-          fail(cycle, "only a lone charge of core 1", rpt_text(
+          fail(cycle, "only lone charges of core 1", rpt_text(
                rpt[LaneAr].forward,
                rpt[LaneAr].dis,
                rpt[LaneAr].kind,
@@ -1293,17 +1305,30 @@ module tb_bus_voter
       end
       cycle++;
     end
-    lone_sent = (accepted[LaneAr][1].size() == 3) ? accepted[LaneAr][1][2].cycle : -1;
-    if (lone_sent < 0 || lone_sent + HangTime + 1 + 3 >= HoldUntil) begin
-      fail(cycle, "third read of core 1 taken well before the chip takes a read", $sformatf(
-           "%0d reads, last at %0d", accepted[LaneAr][1].size(), lone_sent));
+    if (accepted[LaneAr][1].size() != num_reads + extra) begin
+      fail(cycle, $sformatf("%0d reads of core 1", num_reads + extra), $sformatf(
+           "%0d", accepted[LaneAr][1].size()));
+    end else begin
+      for (int n = 0; n < extra; n++) begin
+        int sent;
+        int due;
+        sent = accepted[LaneAr][1][num_reads+n].cycle;
+        due  = sent + HangTime + 1 + 3;
+        if (variant != LoneTwice && due >= HoldUntil) begin
+          fail(cycle, "lone read of core 1 taken well before the older slot is decided",
+               $sformatf("taken at %0d", sent));
+        end
+        if (n >= lone_at.size() || lone_at[n] != due) begin
+          fail(cycle, $sformatf("lone charge %0d of core 1 in cycle %0d", n, due), (n < lone_at.size()
+               ) ? $sformatf("cycle %0d", lone_at[n]) : "none");
+        end
+      end
     end
-    if (lone_at < 0 || lone_at > lone_sent + HangTime + 1 + 3) begin
-      fail(cycle, $sformatf("lone charge of core 1 by cycle %0d", lone_sent + HangTime + 1 + 3),
-           $sformatf("cycle %0d", lone_at));
+    if (lone_at.size() != extra) begin
+      fail(cycle, $sformatf("%0d lone charges of core 1", extra), $sformatf("%0d", lone_at.size()));
     end
-    if (port[LaneAr].size() != 2) begin
-      fail(cycle, "2 voted reads", $sformatf("%0d", port[LaneAr].size()));
+    if (port[LaneAr].size() != num_reads) begin
+      fail(cycle, $sformatf("%0d voted reads", num_reads), $sformatf("%0d", port[LaneAr].size()));
     end
     finish_case();
   endtask
@@ -1527,7 +1552,9 @@ module tb_bus_voter
     RunAheadDual,
     RunMaskDrop,
     RunHangLowered,
-    RunLoneBehind
+    RunLoneBehind,
+    RunLoneOutstanding,
+    RunLoneTwice
   } run_kind_e;
 
   // Sets up case number index and returns how it runs
@@ -1701,6 +1728,14 @@ module tb_bus_voter
         default_case("lone_behind_decision");
         return RunLoneBehind;
       end
+      28: begin
+        default_case("lone_behind_outstanding");
+        return RunLoneOutstanding;
+      end
+      29: begin
+        default_case("lone_behind_lone");
+        return RunLoneTwice;
+      end
       default: begin
         default_case("random_long");
         stagger = 3;
@@ -1772,7 +1807,9 @@ module tb_bus_voter
         RunAheadDual: run_ahead(1'b1);
         RunMaskDrop: run_mask_drop();
         RunHangLowered: run_hang_lowered();
-        RunLoneBehind: run_lone_behind();
+        RunLoneBehind: run_lone_behind(LoneHoldReady);
+        RunLoneOutstanding: run_lone_behind(LoneOutstanding);
+        RunLoneTwice: run_lone_behind(LoneTwice);
         RunLoneReturn: run_lone_return();
         RunWAheadRollback: run_w_ahead_rollback();
         RunAwDroppedRollback: run_aw_dropped_rollback();
