@@ -427,6 +427,15 @@ output of its channel is empty or taken by the chip. A slot without a
 majority is decided at the end of its window (section 5.5), or as soon as its
 last voting copy has arrived.
 
+These waits hold back the decisions of the waiting slot and of the slots
+behind it, but not the hang time. A lone copy is timed from its own transfer
+in whichever slot it waits, so a lone copy behind a slot that waits for the
+chip's ready, the outstanding limit or its missing copies is charged in the
+cycle that section 5.5 gives. A copy that arrives in a slot whose earlier lone
+copy was discarded is timed from its own transfer as well. A slot in which two
+voting copies have met is decided by its window end, and a copy left alone
+there because a core left the vote mask is not charged LONE.
+
 A no-majority AW or AR slot is dropped and never reaches the voted master. If
 the W burst of a dropped AW is already open on the voted master, it is completed
 with beats whose strobes are all zero up to its WLAST. Then a rollback (dual
@@ -512,7 +521,10 @@ RET0 (section 5.1).
 A bus lane takes an AHEAD or LONE charge into its report stage only in a cycle
 without a slot close of that lane, so each close of that lane from the cycle
 after the event until the charge is taken delays the charge by one cycle.
-A retire charge of this kind joins the RET0 report of the same cycle instead.
+Charges of one bus lane that wait together, and lone copies of that lane that
+outlast the hang time in the same cycle, are taken in one report, which names
+each charged core once. A retire charge of this kind joins the RET0 report of
+the same cycle instead.
 A store whose retire record and W beat are both decided in cycle t with all
 copies in, for example, closes both slots in cycle t + 1, and the two reports
 meet in the classifier in cycle t + 3.
@@ -850,7 +862,8 @@ sooner, as the following list gives for S = 3:
 
 Two waits are outside the bound. A bus slot is decided only while the voted
 master can take it (section 5.2), so a slot that waits for the chip's ready or
-for the outstanding limit is charged that much later. A bus lane also delays an
+for the outstanding limit is charged that much later. A lone copy in a later
+slot is not held back by that wait (section 5.2). A bus lane also delays an
 AHEAD charge by one cycle for each close of that lane before the charge is
 taken (section 5.5). A resynchronization after a run-state loss (section 10.1)
 has no voter fault, and its safe state is asserted 2,978 cycles less HANG_TIME
