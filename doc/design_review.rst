@@ -572,4 +572,38 @@ following table lists the cases that failed.
        A hang stamp per slot, as in the retire aligner, would close the case.
      - Bus-voter unit case ``lone_behind_decision`` (two agreed reads wait
        200 cycles for ARREADY, a third read of core 1 alone, hang time 40).
-     - Exists, fails, listed as a known issue
+     - Exists, passes since the hang stamps of the next row
+   * - A lone bus copy waited behind an older slot that was decided but held
+       by the voted master or the outstanding limit, or behind an open slot
+       whose own lone copy had been discarded. The lane timed the hang only
+       at the oldest undecided slot, so the LONE charge came as late as the
+       wait, or not before the other cores filled the older slot, where
+       sections 5.2 and 5.5 time it from the copy's own transfer.
+     - Medium
+     - Each slot of a bus lane keeps a 13-bit stamp of a lane tick, taken by
+       the store that finds the slot without a voting copy or in the cycle
+       its lone copy is discarded. A slot with one voting copy, a missing
+       voting copy and no window running is charged once its age reaches
+       HANG_TIME, so a lowered value still takes effect at once. Lone copies
+       that outlast the hang time in one cycle share one report (section 5.5).
+     - Bus-voter unit cases ``lone_behind_decision``,
+       ``lone_behind_outstanding`` (the read past the outstanding limit waits
+       200 cycles for a response) and ``lone_behind_lone`` (two lone reads of
+       core 1 in consecutive slots), each charge checked for the exact cycle
+       L + 3. Against the previous lane the charge came 197 cycles late in
+       the first case on both builds, 186 (large) and 198 (small) cycles late
+       in the second, and the third got no second charge. The bounded proof ``formal_bus_voter_ar`` caught
+       an earlier form of the stamp that a copy arriving in the cycle of a
+       lone charge did not restart.
+     - Fixed, passes
+   * - With seed 5 on the small build, the bus-voter unit case
+       ``flip_w_core1`` flips bit 0 (WLAST) of one W beat of core 1 and ends
+       on its cycle watchdog without draining, with the lane before and after
+       the hang stamps. The testbench's core model gates its W beats on the
+       bursts it has ended, counted from the flipped WLAST, which is the
+       likely cause, not traced further. ``make unit_bus_voter`` runs seed 1
+       only.
+     - Low
+     - None yet
+     - Bus-voter unit test, seed 5, small build
+     - Exists, fails, not in the seeds that are run

@@ -160,8 +160,7 @@ The flop table per unit, the timing checks and the power breakdown are in
 
 Each line names a missed target, a reduced check or a limit, with its reason.
 A failing test stays in the suite and is listed in `dv/known_issues.txt` or
-`dv/tb/known_issues.txt`. The first lists the bus-voter unit case
-`lone_behind_decision` on both builds, and the second is empty.
+`dv/tb/known_issues.txt`. Both lists are empty.
 
 | Item | Kind | Reason |
 |---|---|---|
@@ -180,5 +179,4 @@ A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 | Rollback and rejoin figures after the clock-enable changes | Changed | The worst rollback of `rollback_latency` on the large build was 232 cycles (8 reads outstanding at the mismatch) in the revision that added the test and is 235 cycles (15) since the design change "Voter reports: every lane reports a slot two cycles after its close; bus lanes close a decided slot at its window end and decide a slot without majority there" (0673014). Its classifier holds each retire report for one cycle before it takes it (specification section 5.5). The settled condition of a halt step waits for the classifier to be idle (section 16.2), and the rollback request of a retire-lane mismatch follows the take of its report, so both come one cycle later. In seed 2 the first such step is the dual-mode entry, which ends one cycle later, and `core_w_ready_o` of core 0 falls in cycle 446 instead of 445. The testbench's memory draws its readies and response gaps anew in every cycle, so the rest of the run meets other backpressure and the three mismatches find 15, 9 and 15 reads in flight instead of 15, 11 and 8. The rollback steps and the bound are unchanged. The input record of seed 2 of the earlier revision, replayed on the large-build RTL through a testbench written by `dv/gate/replay_tb.py`, gives every output in every cycle on the RTL of that revision and on that after the two merges that preceded the change, and first differs in cycle 445 on the RTL of the change, of its classifier part alone and of revision c157821. The bus-lane part alone gives no difference. The testbench of the earlier revision on its RTL with only the classifier part added writes, for seed 2, the port record of revision c157821 byte for byte. The clock-enable changes moved none of these figures (port records identical byte for byte on both builds), and the STATUS polls that the testbench added to its dual-mode waits move only the rejoin, by one cycle in four of the six `mode_rollback_exit` runs. Rerun on this revision, the small build gives 190 cycles (4 reads outstanding) with backpressure and 179 (4) without, and the rollback in the Q-Channel phase takes 113 to 163 cycles on the large build and 80 to 83 on the small one, with the rejoin completing 2,597 to 2,765 cycles after its request. The earlier 194, 112 and 79 to 82 cycles came from earlier runs. All figures are of `make test` runs (`rollback_latency`, `rollback_latency_no_bp`, `mode_rollback_exit`, `pc8b`). |
 | Place and route | Partly run | `make pnr` lays out the units of the small build one at a time from one configuration and SDC, 17 layout units in all (the bus voter as its four lanes and the logic between them, the rollback unit as its read merge, store-hold buffer and the rest). Every unit has a routed result with every net routed, no DRC violation and no negative setup or hold slack at either corner (`doc/implementation.rst` section 11.4), but not all from the RTL of this revision. The four bus lanes were laid out before the lane compared its hang count with HANG_TIME by "reaches or passes" (design-review record, section 5), which adds one 12-bit compare per lane, and the W lane also before its lane group gate and without the hold margin. The classifier and writeback voter meet both corners from layouts without the hold margin. The retire aligner runs at 8 slots because at 16 the flow's netlist has 44,339 cells, above the 40,000-cell limit, and its longest path is then 25 cells against 27 at the shipped size. The logic between the cut sub-instances of the rollback unit and of the bus voter runs on a die sized by its pin count (5,333 and 1,506 pin bits). The large build has no layout result. The flow's synthesis has no clock-gating step, so the layouts keep a hold multiplexer on every enabled flop where `make synth` places a clock gate. Paths that cross layout units without a flop are timed only before layout by `make synth`. |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
-| Lone bus copy behind a waiting slot | Known issue | A bus lane counts the hang time of a lone copy only once the copy's slot is the oldest undecided slot. When an older decided slot waits for the voted master or the outstanding limit, the LONE charge comes that much later than the hang time after the transfer (interface specification, section 5.5). The bus-voter unit case `lone_behind_decision` (`make unit_bus_voter`) fails by 197 cycles on both builds. Section 8 of the specification places such waits outside the sequence bounds, and the lane was not given a hang stamp per slot. |
 | Vote-mask entry with a slot open | Reduced | A core that returned to the vote mask while a slot decided before it left was still open would write its first copy into that slot, whose close compares the other copies with the majority of the stored copies of all three cores, so a correct core could be charged. The specification requires that a core enters only while no slot of the aligner or of a bus lane is open, no copy is held and no bus-lane window runs (interface specification, sections 5.1 and 16.2), which holds because every release that returns a core follows a halt or reset of every voting core. The aligner and every bus lane assert the rule at each entry, and it held in the unit tests and in all 846 top-level runs of `make test`. A window left running after every core had left the mask was a real fault (design-review record, fixed in this revision). That the manager and the sequence engine keep the rule is checked only by these simulations. The bus-voter proof task `mask` (`make formal`) covers the lanes alone, with a return modelled as following an empty mask of 9 cycles, and is bounded at depth 16. `power_loss_open_c2_s3` never returns a core within its bound (cover point `mask.return_open_slot` at 0, test plan section 11.8). |
