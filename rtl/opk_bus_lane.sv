@@ -351,11 +351,15 @@ module opk_bus_lane
   end
 
   // Taken with the tick of the next cycle, so the age is zero in the cycle
-  // after the transfer
-  always_ff @(posedge payload_clk) begin
-    for (int i = 0; i < Depth; i++) begin
-      if (stamp_load[i]) begin
-        stamp_q[i] <= tick_d;
+  // after the transfer. The reset keeps the compare known in a gate-level run.
+  always_ff @(posedge payload_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if (stamp_load[i]) begin
+          stamp_q[i] <= tick_d;
+        end
       end
     end
   end
@@ -905,8 +909,8 @@ module opk_bus_lane
   // The lane gate opens for every write of a lane register
   logic lane_write;
 
-  assign lane_write = close_go || decide_go || (count_load != '0) || lone_any || capture_load || event_take || control_load
-                   || capture_valid_q;
+  assign lane_write = close_go || decide_go || (count_load != '0) || lone_any || capture_load
+                   || event_take || control_load || capture_valid_q;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_write |-> lane_clk_en)
   else $error("opk_bus_lane: lane register written with its group gate closed");
