@@ -586,6 +586,9 @@ following table lists the cases that failed.
        voting copy and no window running is charged once its age reaches
        HANG_TIME, so a lowered value still takes effect at once. Lone copies
        that outlast the hang time in one cycle share one report (section 5.5).
+       In the flow's synthesis of the small build (``make pnr_synth``) the W
+       lane grows from 32,303 to 34,926 cells and the AW lane from 27,012 to
+       29,831, with longest paths of 21 and 22 cells against 20 and 21.
      - Bus-voter unit cases ``lone_behind_decision``,
        ``lone_behind_outstanding`` (the read past the outstanding limit waits
        200 cycles for a response) and ``lone_behind_lone`` (two lone reads of
