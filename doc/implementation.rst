@@ -2572,27 +2572,27 @@ margin of section 11.1 was set.
      - Run time
      - Threads
    * - ``u_mode_pwr``
-     - before the fault-module split
-     - 1,357
-     - 162.5
-     - 58.9%
-     - +609.1 / +16.9
-     - +823.7 / +22.0
+     - current
+     - 1,409
+     - 167.9
+     - 58.8%
+     - +572.0 / +12.1
+     - +810.9 / +23.5
      - 0
      - all
-     - 5 min
-     - 4
+     - 6 min
+     - 2
    * - ``u_resync``
-     - before the watchdog count change
-     - 2,298
-     - 264.8
-     - 64.2%
-     - +710.3 / +13.7
-     - +868.2 / +17.8
+     - current
+     - 2,404
+     - 274.7
+     - 63.2%
+     - +666.4 / +11.9
+     - +848.2 / +15.9
      - 0
      - all
-     - 5 min
-     - 4
+     - 7 min
+     - 2
    * - ``u_cfg_regs``
      - current
      - 3,310
@@ -2726,16 +2726,16 @@ margin of section 11.1 was set.
      - 45 min
      - 4
    * - ``u_fault_class``
-     - current, no hold margin
-     - 9,269
-     - 1,118.5
-     - 55.9%
-     - +106.4 / +10.6
-     - +837.6 / +10.8
+     - current
+     - 9,474
+     - 1,133.4
+     - 56.7%
+     - +106.0 / +36.7
+     - +825.3 / +23.3
      - 0
      - all
-     - 26 min
-     - 3
+     - 24 min
+     - 2
    * - ``u_wb_voter``
      - current, no hold margin
      - 8,374
@@ -2763,14 +2763,9 @@ Every unit in the table has every net routed, no violation in the router's
 DRC report and no negative slack at either corner, recovery and removal on
 ``rst_ni`` included. The first seven units and the aligner at 8 slots were laid
 out with the hold margin of section 11.1 (6 ps for ``u_resync``, 15 ps for the
-others). Of these, the mode and power manager was laid out before its TMR
-faults, jobs, safe-state request and fault codes moved into a module of their
-own (``opk_mode_fault``), a split that was checked equivalent with Yosys
-(section 4). The sequence engine was laid out before its watchdogs were
-changed to count their bounds from the fault at the core ports and before its
-resynchronization count was shortened by the hang time, which changes its
-watchdog logic, and it was not laid out again after these changes. The other
-five were laid out from the RTL of this revision. The error signaling had failed hold
+others), and all seven were laid out from the RTL of this revision. The mode
+and power manager and the sequence engine were laid out again after the
+fault-module split and the watchdog count changes. The error signaling had failed hold
 at the slow corner by 2.5 ps without the margin, on a path from the input
 ``st_rpt_i[7]`` straight into a ``passed_q`` flop of the self test, because
 the flow repaired hold on estimated parasitics and extraction took 3.4 ps
@@ -2790,12 +2785,12 @@ below.
      - Start
      - End
    * - ``u_mode_pwr``
-     - +609.1 ps
+     - +572.0 ps
      - ``qacceptn_i[1]``
      - ``seq_hold_o[1]`` (no flop between)
    * - ``u_resync``
-     - +710.3 ps
-     - ``seq_cmd_i[33]``
+     - +666.4 ps
+     - ``seq_cmd_i[34]``
      - ``seq_ready_o`` (no flop between)
    * - ``u_cfg_regs``
      - +914.9 ps
@@ -2822,7 +2817,7 @@ below.
      - ``vote_mask_i[1]``
      - ``dec_complete_o`` (no flop between)
    * - ``u_fault_class``
-     - +106.4 ps
+     - +106.0 ps
      - ``leak_period_i[2]``
      - ``stage_q[155]`` flop
    * - ``u_wb_voter``
