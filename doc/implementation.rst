@@ -173,9 +173,12 @@ load enables and group gates of section 10.2. A cell
 count includes flops, clock gates and macros. Area is the Liberty cell area
 reported by Yosys ``stat``, macros included. Recovery and removal are not
 checked before placement (section 2). The netlists of this section and of
-sections 4 to 6, 9.5, 10 and 11.5 are of the RTL before the lone-wait compare
-of the bus lanes was changed to end the wait once the hang count reaches or
-passes HANG_TIME. That change was not synthesized.
+sections 4 to 6, 9.5, 10 and 11.5 are of the RTL before two changes of the bus
+lanes, which were not synthesized: the lone wait ending once the hang count
+reaches or passes HANG_TIME, and the hang stamp per slot that replaced the
+hang count. The stamps add about 2,600 cells to the W lane and 2,800 to each
+of the AW and AR lanes in the flow's synthesis of the small build (section
+11.2).
 
 .. list-table::
    :header-rows: 1
@@ -2031,8 +2034,8 @@ meet the limit.
 10.6 Limits
 -----------
 
-The netlists are those of section 3, of the RTL before the lone-wait compare
-change of the bus lanes. The figures are pre-layout, so they include no wire
+The netlists are those of section 3, of the RTL before the hang-count compare
+change and the hang stamps of the bus lanes. The figures are pre-layout, so they include no wire
 capacitance and no clock tree. Both would raise the traffic and the idle figures. Only the slow corner
 is analysed. The idle window keeps the block in TMR mode with every core
 running, and no power state of the mode and power manager is requested.
@@ -2220,7 +2223,12 @@ are listed below.
 These lane sizes were measured before the bus lanes took their group gates
 and before the later bus-lane changes named in section 11.4 (a forwarded slot
 compared with the stored copies of every core, slot windows closed while no
-core votes, and the lone-wait compare), and were not measured again.
+core votes, the lone-wait compare and the hang stamps). With the hang stamps,
+``make pnr_synth`` gives 34,926 cells and a longest path of 21 cells for the W
+lane and 29,831 cells and 22 for the AW lane, against 32,303 and 20 and 27,012
+and 21 on the RTL just before them. The depth moved by up to two cells between
+runs of the same RTL. The AR and interrupt-acknowledge lanes were not measured
+again.
 
 Every lane unit has the parameters of the small build. The voter's tie-offs
 and unused lane outputs (the constant readies of the IACK lane, the decision
@@ -2682,7 +2690,7 @@ margin of section 11.1 was set.
      - 11 min
      - 5
    * - ``u_bus_voter.u_aw_lane``
-     - before the hang-count compare
+     - before the hang-count compare and the hang stamps
      - 29,047
      - 3,672.2
      - 48.2%
@@ -2693,7 +2701,7 @@ margin of section 11.1 was set.
      - 85 min
      - 5
    * - ``u_bus_voter.u_ar_lane``
-     - before the hang-count compare
+     - before the hang-count compare and the hang stamps
      - 29,047
      - 3,672.2
      - 48.2%
@@ -2704,7 +2712,7 @@ margin of section 11.1 was set.
      - 33 min
      - 5
    * - ``u_bus_voter.u_iack_lane``
-     - before the hang-count compare
+     - before the hang-count compare and the hang stamps
      - 5,387
      - 655.1
      - 53.6%
@@ -2748,15 +2756,15 @@ margin of section 11.1 was set.
      - 98 min
      - 2
    * - ``u_bus_voter.u_w_lane``
-     - before the lane group gate, no hold margin
-     - 34,670
-     - 4,366.5
-     - 48.8%
-     - +7.0 / +39.7
-     - +544.1 / +6.4
+     - before the hang stamps
+     - 34,774
+     - 4,377.1
+     - 48.6%
+     - +0.8 / +50.4
+     - +541.7 / +22.6
      - 0
      - all
-     - 122 min
+     - 45 min
      - 4
 
 Every unit in the table has every net routed, no violation in the router's
@@ -2771,9 +2779,7 @@ at the slow corner by 2.5 ps without the margin, on a path from the input
 the flow repaired hold on estimated parasitics and extraction took 3.4 ps
 off the slack after routing. With a 15 ps margin the sequence engine stopped
 in clock-tree synthesis at the buffer limit of the repair (416 hold buffers),
-so its margin is 6 ps. The classifier, the writeback voter and the W lane of
-the bus voter were laid out without the margin, the W lane also from the RTL
-before its lane group gate (section 10.2). The worst setup paths are listed
+so its margin is 6 ps. The writeback voter was laid out without the margin. The worst setup paths are listed
 below.
 
 .. list-table::
@@ -2825,11 +2831,11 @@ below.
      - ``charge_lone_i[0]``
      - ``dec_forward_o`` (no flop between)
    * - ``u_bus_voter.u_w_lane``
-     - +7.0 ps
-     - ``st_req_i[8]``
-     - ``dec_valid_o`` (no flop between)
+     - +0.8 ps
+     - ``st_req_i[4]``
+     - ``dec_forward_o`` (no flop between)
 
-The aligner, the writeback voter and the W lane meet setup by 4.9 ps to
+The aligner, the writeback voter and the W lane meet setup by 0.8 ps to
 17.8 ps on paths from an input to an output with no flop between, whose
 budget is set by the port delays of section 11.3. These are the pieces of
 the worst path of the large build (section 6), which only ``make synth``
@@ -2857,12 +2863,16 @@ with the same parameters on the small build, so the flow produced the same
 netlist and the same figures for both, in two separate runs. Their worst
 setup path runs from ``st_req_i[6]`` to ``dec_valid_o`` with no flop between.
 
-The four bus lanes were laid out from the RTL before the bus lane compared
-its hang count with HANG_TIME by "reaches or passes" instead of "equals"
-(design-review record, section 5). That change adds one 12-bit compare on a
-path from the hang-count flops into the lone charge of each lane, and the
-lanes were not laid out again after it. The W lane has no layout of the RTL
-of this revision.
+The AW, AR and interrupt-acknowledge lanes were laid out from the RTL before
+the bus lane compared its hang count with HANG_TIME by "reaches or passes"
+instead of "equals" (design-review record, section 5), and the W lane after
+that change. All four predate the hang stamp per slot, which replaced the
+single hang count of each lane with a 13-bit stamp per slot and a compare of
+each slot's age against HANG_TIME. In the flow's synthesis the stamps take the
+W lane from 32,303 to 34,926 cells and the AW lane from 27,012 to 29,831, with
+longest paths of 21 and 22 cells (section 11.2). The lanes were not laid out
+again after it, and the W lane, which met setup by 0.8 ps before it, has the
+least margin to lose.
 
 11.5 Netlist checks
 -------------------
@@ -2871,7 +2881,8 @@ Two checks run on the netlists of ``make synth``, for the builds named by
 ``GATE_BUILDS`` (both by default), with the cell functions of the Liberty
 views and ``syn/power_cells.v`` for the clock gate and ``fakeregfile_128x64``.
 Both are outside ``make ci``. Their results on the netlists of section 3,
-which predate the lone-wait compare change of the bus lanes, are listed
+which predate the hang-count compare change and the hang stamps of the bus
+lanes, are listed
 below.
 
 .. list-table::
@@ -2966,15 +2977,14 @@ The following items are open.
        which was not measured per unit.
    * - Units not laid out
      - Every layout unit of the small build has a routed result (section
-       11.4). The four bus lanes are of the RTL before the hang-count compare
-       change, and the W lane is also of the RTL before its lane group gate.
-       The sequence engine is of the RTL before its watchdog count change, and
-       the mode and power manager of the RTL before its fault-module split.
+       11.4). The four bus lanes are of the RTL before the hang stamps, and
+       the AW, AR and interrupt-acknowledge lanes also before the hang-count
+       compare change.
        ``make pnr`` with its default unit list runs all seventeen layout
        units in turn, which takes many hours on a shared machine.
    * - Hold margin
-     - The classifier, the writeback voter and the W lane were laid out
-       before the hold margin of section 11.1 was set.
+     - The writeback voter was laid out before the hold margin of section
+       11.1 was set.
    * - Paths between units
      - Each unit is timed against the port budget of section 11.3. A path
        that crosses more than one unit boundary without a flop, such as the
