@@ -54,14 +54,19 @@ $(PNR_DIR)/%/flow.done: $(PNR_DIR)/%/cells.txt
 # Summary
 # ----------------------------------------------------------------------------
 
+# The DRC count is the router's own summary in its log, because the report
+# lists the violations without a total. The reader checks the report against
+# that count.
 $(PNR_DIR)/%/summary.txt: $(PNR_DIR)/%/flow.done syn/pnr/summary.tcl syn/pnr/result.awk
 	@$(PNR_FLOW) $(PNR_RESULTS)/6_final.sdc run RUN_SCRIPT=$(abspath syn/pnr/summary.tcl) RUN_LOG_NAME_STEM=summary \
 	  > $(@D)/summary.log 2>&1 || { grep -v WARNING $(@D)/summary.log | tail -10; exit 1; }
 	@test -f $(PNR_REPORTS)/5_route_drc.rpt || { echo "no DRC report for $*"; exit 1; }
+	@test -f $(PNR_LOGS)/5_2_route.log || { echo "no detailed-route log for $*"; exit 1; }
 	@{ cat $(@D)/flow.done; \
 	   grep -E '^(cells|area|core_area|utilization|unrouted|setup_|hold_)' $(@D)/summary.log; \
-	   echo "drc $$(grep -c 'violation type' $(PNR_REPORTS)/5_route_drc.rpt)"; \
-	} | awk -v unit=$* -v build=$(PNR_BUILD) -f syn/pnr/result.awk > $@.tmp
+	} | awk -v unit=$* -v build=$(PNR_BUILD) -v route_log=$(PNR_LOGS)/5_2_route.log \
+	  -v drc_report=$(PNR_REPORTS)/5_route_drc.rpt -f syn/pnr/result.awk \
+	  - $(PNR_LOGS)/5_2_route.log $(PNR_REPORTS)/5_route_drc.rpt > $@.tmp
 	@mv $@.tmp $@
 
 # ----------------------------------------------------------------------------
