@@ -181,4 +181,5 @@ top-level lone-wait tests, written before the hang stamp of the bus lanes.
 | Place and route | Partly run | All 17 layout units of the small build are routed without violation, but the retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
+| Writes outstanding in dual mode | Known issue | The specification limits outstanding transactions per direction on the voted master to 16 (large) and 4 (small) (section 1.1), but in dual mode the store-hold buffer drains released writes to the master without counting them against that limit, which section 5.2 applies only to bus-lane decisions. A concurrent assertion of the write limit at the top level fired in 16 dual-mode runs of the small build (`dual_mismatch_*`, `dual_kind_run_ahead_*`, `dual_kind_slow_rready_*`, `dual_store_dev_read`, `dual_w_dev_read_s3`) in a trial of the top-level run list that was stopped after 102 runs. Neither the assertion nor a cap on the drain is in the RTL yet. |
 | Vote-mask entry with a slot open | Reduced | A core may return to the vote mask only while no aligner or bus-lane slot is open and no copy is held. The lanes assert this at every entry and it held in every run, but that the mode and power manager and the sequence engine keep the rule is checked only by simulation and by a bounded proof of the lanes (`make test`, `make formal`, `doc/test_plan.rst` section 11.8). |
