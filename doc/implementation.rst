@@ -2745,15 +2745,15 @@ margin of section 11.1 was set.
      - 24 min
      - 2
    * - ``u_wb_voter``
-     - current, no hold margin
-     - 8,374
-     - 835.1
-     - 55.0%
-     - +4.9 / +7.0
-     - +520.9 / +7.5
+     - current
+     - 8,591
+     - 850.9
+     - 56.1%
+     - +11.3 / +29.2
+     - +524.3 / +18.4
      - 0
      - all
-     - 98 min
+     - 31 min
      - 2
    * - ``u_bus_voter.u_w_lane``
      - before the hang stamps
@@ -2769,17 +2769,17 @@ margin of section 11.1 was set.
 
 Every unit in the table has every net routed, no violation in the router's
 DRC report and no negative slack at either corner, recovery and removal on
-``rst_ni`` included. The first seven units and the aligner at 8 slots were laid
-out with the hold margin of section 11.1 (6 ps for ``u_resync``, 15 ps for the
-others), and all seven were laid out from the RTL of this revision. The mode
-and power manager and the sequence engine were laid out again after the
-fault-module split and the watchdog count changes. The error signaling had failed hold
+``rst_ni`` included. Every unit was laid out with the hold margin of section
+11.1 (6 ps for ``u_resync``, 15 ps for the others). The mode and power
+manager, the sequence engine, the classifier and the writeback voter were laid
+out again on the RTL of this revision, after the fault-module split, the
+watchdog count changes and the margin. The error signaling had failed hold
 at the slow corner by 2.5 ps without the margin, on a path from the input
 ``st_rpt_i[7]`` straight into a ``passed_q`` flop of the self test, because
 the flow repaired hold on estimated parasitics and extraction took 3.4 ps
 off the slack after routing. With a 15 ps margin the sequence engine stopped
 in clock-tree synthesis at the buffer limit of the repair (416 hold buffers),
-so its margin is 6 ps. The writeback voter was laid out without the margin. The worst setup paths are listed
+so its margin is 6 ps. The worst setup paths are listed
 below.
 
 .. list-table::
@@ -2827,8 +2827,8 @@ below.
      - ``leak_period_i[2]``
      - ``stage_q[155]`` flop
    * - ``u_wb_voter``
-     - +4.9 ps
-     - ``charge_lone_i[0]``
+     - +11.3 ps
+     - ``charge_ahead_i[0]``
      - ``dec_forward_o`` (no flop between)
    * - ``u_bus_voter.u_w_lane``
      - +0.8 ps
@@ -2982,9 +2982,6 @@ The following items are open.
        compare change.
        ``make pnr`` with its default unit list runs all seventeen layout
        units in turn, which takes many hours on a shared machine.
-   * - Hold margin
-     - The writeback voter was laid out before the hold margin of section
-       11.1 was set.
    * - Paths between units
      - Each unit is timed against the port budget of section 11.3. A path
        that crosses more than one unit boundary without a flop, such as the

@@ -143,7 +143,7 @@ buckets.
 | Cell area, small build | `make synth` | 24,017 um2 | |
 | Flops behind a clock gate, small build | `make synth` | 99.8 % (56 flops ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
 | Layout units after the flow's synthesis, small build | `make pnr_synth` | The bus voter runs as its four lanes (largest, the W lane, 34,926 cells with the hang stamps) and the logic between them, and the rollback unit as three parts (largest 24,588 cells, from an earlier RTL state). The retire aligner runs at 8 slots (21,692 cells), whose longest path of 25 cells is 2 short of the 27 of the shipped 16 slots (`doc/implementation.rst` section 11.2) | at most 40,000 cells per unit, logic depth of the shipped build |
-| Routed units of the small build, every net routed, 0 DRC violations | `make pnr` | All 17 layout units routed, worst setup slack +0.8 ps (W lane, slow corner), worst hold slack +7.0 ps (writeback voter, slow corner). The four bus lanes were laid out before their hang stamps (`doc/implementation.rst` section 11.4) | no negative slack |
+| Routed units of the small build, every net routed, 0 DRC violations | `make pnr` | All 17 layout units routed, worst setup slack +0.8 ps (W lane, slow corner), worst hold slack +11.9 ps (sequence engine, slow corner). The four bus lanes were laid out before their hang stamps (`doc/implementation.rst` section 11.4) | no negative slack |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 296 s of CPU time; progress on 2 entries | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
