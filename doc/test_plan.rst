@@ -1245,12 +1245,10 @@ released.
 Failing results are listed with their reasons in ``dv/tb/known_issues.txt``.
 ``top_tests`` reports them as KNOWN and does not fail on them. A failure that
 is not listed fails the run. The list holds the period results of the
-self-test runs (section 4.3), 12 on the large build and 10 on the small one,
-and the timing and recovery results of lone_wait_ar, lone_wait_aw and
-lone_wait_limit on both builds (section 5.2). Before the walk bounds and these
-tests were added, every result of the 816 top-level runs of ``make test``
-passed on both builds, the eight trace runs with a fault (trace_NAME_KIND_cN)
-included.
+self-test runs (section 4.3), 12 on the large build and 10 on the small one.
+Every other result of the 859 top-level runs of ``make test`` passed on both
+builds, the lone-wait tests of section 5.2 included, which failed before the
+hang stamps of the bus lanes.
 
 7.1 Rollback figure changes
 ---------------------------

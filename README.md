@@ -160,8 +160,7 @@ The flop table per unit, the timing checks and the power breakdown are in
 Each line names a missed target, a reduced check or a limit, with its reason.
 A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 `dv/tb/known_issues.txt`. The first is empty, and the second lists the
-walk-period results of the self-test runs and the timing results of the
-top-level lone-wait tests, written before the hang stamp of the bus lanes.
+walk-period results of the self-test runs.
 
 | Item | Kind | Reason |
 |---|---|---|
