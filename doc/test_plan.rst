@@ -2340,7 +2340,7 @@ that no slot is open and no copy is held (interface specification, section
 5.1), so every run of every testbench checks the rule at each return, and
 ``mask.return_open_slot`` counts only how close this run comes to a return
 that the assertion would reject. The assertion held in the unit tests of the
-aligner and the bus voter on both builds, and in all 846 top-level runs of
+aligner and the bus voter on both builds, and in all 859 top-level runs of
 ``make test``. The rule holds because every release that returns a core
 follows a halt or reset of every voting core, and that the mode and power
 manager and the sequence engine keep it is checked only by these simulations.
@@ -2404,7 +2404,7 @@ folder) gives the figures per file, the largest uncovered regions and the
 branch arms never taken. The merged data is also written as an lcov file.
 
 The figures below were measured by ``make coverage`` on the data of a
-``make test`` run with 816 top-level runs and the seven unit testbenches, after
+``make test`` run with 859 top-level runs and the seven unit testbenches, after
 the 7 exclusions of ``dv/coverage/exclusions.tsv``, in a clean-clone run of
 ``.ci/run``. The one cover point
 never hit, ``watchdog.expired``, is listed with its reason in
@@ -2414,9 +2414,9 @@ watchdog can hit it.
 =========================  ==============  ========
 Figure                     Covered         Limit
 =========================  ==============  ========
-Lines                      2,824 of 2,845   90 %
+Lines                      2,866 of 2,886   90 %
                            (99.3 %)
-Branch arms                1,003 of 1,011   90 %
-                           (99.2 %)
+Branch arms                1,027 of 1,033   90 %
+                           (99.4 %)
 Test-plan cover points     121 of 122      122
 =========================  ==============  ========

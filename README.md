@@ -127,8 +127,8 @@ buckets.
 | Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | dual mode keeps 74 % / 75 % of the TMR retire rate at 41.7 / 44.8 epochs per 1,000 retires (rates and closes by trigger in `doc/test_plan.rst` section 7) | |
 | The same on the store-heavy trace `stress_mem`, 20-cycle memory, replayed to record 1,655 | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | dual mode keeps 93 % / 98 % of the TMR retire rate at 47.3 / 37.9 epochs per 1,000 retires (`doc/test_plan.rst` section 7) | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 113 to 163 / 80 to 83 cycles; the rejoin completes 2,597 to 2,765 cycles after its request | at most 400 |
-| Test results, unit testbenches and 846 top-level runs, both builds | `make test` | 9,332 results passed (5,124 of them top-level), 0 unexpected failures, no failing result listed as known | |
-| Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.2 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
+| Test results, unit testbenches and 859 top-level runs, both builds | `make test` | 9,580 results passed (5,364 of them top-level), 0 unexpected failures; 22 failing top-level results listed as known, all of them walk-period results of the self-test runs | |
+| Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.4 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed by the `make mutants` run of the last clean-clone `.ci/run`, on the revision before the lone-wait compare change of the bus lanes, where rows M01 to M04 sit, and not run again since. M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds, every partition proved, on an earlier revision, before the fault-module split of the mode and power manager and the watchdog changes of the sequence engine, and not proved again since. M09 and M11 waived | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run and `make mutant_proofs` beside it | `.ci/run` | 2,715 s (45 minutes), passed | 30 minutes |
 | Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small / large build | `make power` | 1.50 % / 0.44 %, dual mode with core 2 powered off 0.081 / 0.094 mW (windows, power by group and unit in `doc/implementation.rst` sections 10.1 to 10.4) | below 10 % |
