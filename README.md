@@ -129,8 +129,8 @@ buckets.
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 113 to 163 / 80 to 83 cycles; the rejoin completes 2,597 to 2,765 cycles after its request | at most 400 |
 | Test results, unit testbenches and 859 top-level runs, both builds | `make test` | 9,580 results passed (5,364 of them top-level), 0 unexpected failures; 22 failing top-level results listed as known, all of them walk-period results of the self-test runs | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.4 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
-| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 32 killed by the `make mutants` run of the last clean-clone `.ci/run`, on the revision before the lone-wait compare change of the bus lanes, where rows M01 to M04 sit, and not run again since. M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds, every partition proved, on an earlier revision, before the fault-module split of the mode and power manager and the watchdog changes of the sequence engine, and not proved again since. M09 and M11 waived | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run and `make mutant_proofs` beside it | `.ci/run` | 2,715 s (45 minutes), passed | 30 minutes |
+| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 33 killed by the `make mutants` run of this revision's clean-clone `.ci/run` (M11 by a design assertion); M09 waived. M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds, every partition proved, on an earlier revision, before the fault-module split of the mode and power manager and the watchdog changes of the sequence engine, and not proved again since | every survivor tested or proved, at most two waived |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run beside it | `.ci/run` | 3,404 s (57 minutes), passed; the CI service passed the revision before the last one in 1,520 s (25 minutes) | 30 minutes |
 | Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small / large build | `make power` | 1.50 % / 0.44 %, dual mode with core 2 powered off 0.081 / 0.094 mW (windows, power by group and unit in `doc/implementation.rst` sections 10.1 to 10.4) | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +416.0 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into the forward flags of the aligner) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
@@ -175,7 +175,7 @@ walk-period results of the self-test runs.
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (`make test`, `throughput_dual_stress_mem`, `doc/test_plan.rst` section 7). |
-| CI run time | Missed aim | The last clean-clone `.ci/run` took 2,715 s (45 minutes) on this machine with a layout run and `make mutant_proofs` beside it (load average 13 to 20), against the 30-minute aim. Each top-level run is now limited by its CPU time (600 s), with a wall-clock backstop four times longer, so a loaded machine does not end a run that is in time. The store-hold safety proof runs at 4 entries, the smallest size that keeps a write waiting on every older write, a response passing an open write of the other ID and four distinct pointers (296 s of CPU time). Compiling the two largest testbench files at `-O1` took 5 to 7 times their `-O0` time, so the testbench stays at `-O0`; the run time of the whole regression at `-O1` or `-O2` was not measured. The mode tests with several rounds now generate 3,200 to 4,800 operations instead of 12,000, and the `stress_mem` replays with and without a fault and its throughput runs stop after 1,655 records. On the same binaries and load (load average 16 to 20) these 28 runs took 215 s of CPU time instead of 542 s, and 517 s instead of 1,340 s summed over their wall times, with the same results and test-plan cover points and every figure that a run checks against a bound within it (runner of `make test`, target `top_tests`, on a list of these runs). That saves about 8 % of the 4,225 s of CPU time that the 846 runs of the last full regression summed. The line and branch points of `rtl/` that a shortened run no longer hits (up to 23, in the large `mode_deny_qactive`, where no device read now falls in dual mode) are each hit by at least 29 other runs. The `.ci/run` time after this change was not measured. The 2-core time is estimated at 75 to 110 minutes from CPU totals, not measured. |
+| CI run time | Missed aim | The clean-clone `.ci/run` of this revision took 3,404 s (57 minutes) on 8 cores with a layout run beside it (load average 10 to 15), against the 30-minute aim. The top-level runs take about four times the CPU time of their compile (4,976 s against 1,207 s for 848 runs at -O0, `make top_tests`), and the two builds compile one after the other, because four of their largest C++ files (33 to 35 MB, up to 4.8 GB each) compiling side by side with the rest of `make ci` most likely ran out of memory on a 23 GB machine. Compiling the testbench with its shared tasks out of line shrinks its largest file to 2.7 MB, and the RTL model at -O2 cut the run CPU time of a sample by 57 %, but neither was run over the whole list, so neither is in the build. Each run is limited to 600 s of CPU time, the mode rounds and `stress_mem` replays were shortened (28 runs from 542 s to 215 s of CPU time), and the store-hold safety proof runs at 4 entries. The 2-core time was not measured. |
 | Rollback and rejoin figures after the clock-enable changes | Changed | The worst large-build rollback of `rollback_latency` moved from 232 to 235 cycles when the voter lanes were made to report a slot two cycles after its close, a move traced to the retire-report timing of the classifier, and the clock-enable changes moved no figure (`make test`, `doc/test_plan.rst` section 7.1). |
 | Place and route | Partly run | All 17 layout units of the small build are routed without violation, but the retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
