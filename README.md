@@ -130,7 +130,7 @@ buckets.
 | Test results, unit testbenches and 859 top-level runs, both builds | `make test` | 9,580 results passed (5,364 of them top-level), 0 unexpected failures; 22 failing top-level results listed as known, all of them walk-period results of the self-test runs | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.4 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 33 killed by the `make mutants` run of this revision's clean-clone `.ci/run` (M11 by a design assertion); M09 waived. M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds, every partition proved, on an earlier revision, before the fault-module split of the mode and power manager and the watchdog changes of the sequence engine, and not proved again since | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run beside it | `.ci/run` | 3,404 s (57 minutes), passed; the CI service passed the revision before the last one in 1,520 s (25 minutes) | 30 minutes |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run beside it | `.ci/run` | 3,404 s (57 minutes), passed; the CI service passed an earlier revision in 1,520 s (25 minutes) | 30 minutes |
 | Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small / large build | `make power` | 1.50 % / 0.44 %, dual mode with core 2 powered off 0.081 / 0.094 mW (windows, power by group and unit in `doc/implementation.rst` sections 10.1 to 10.4) | below 10 % |
 | Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +416.0 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into the forward flags of the aligner) | no negative slack |
 | Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
