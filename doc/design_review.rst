@@ -610,3 +610,18 @@ following table lists the cases that failed.
      - None yet
      - Bus-voter unit test, seed 5, small build
      - Exists, fails, not in the seeds that are run
+   * - Large build, dual mode, S = 3, both retire lanes full. The length
+       close is requested when the epoch count plus a margin of 32 reaches
+       EPOCH_LEN, and the two lanes can take the count from one below that
+       threshold to one above it in one cycle. With 8 further cycles of two
+       retires before the halt reaches the leading core and 16 instructions
+       after it, an epoch can count EPOCH_LEN + 1 retires at the ports.
+     - Low
+     - The margin adds the retire lanes less one, so it is 33 in the large
+       build and stays 24 in the small build. Specification section 9.1
+       gives the margin, the smallest EPOCH_LEN that bounds the epoch and the
+       most retires of an epoch below it.
+     - Top-level ``rollback_latency`` checks every epoch against EPOCH_LEN at
+       full rate (results ``NAME_epoch``). No run reaches the one-retire
+       overshoot, which was found by reading the close request.
+     - Fixed, not reached by a test

@@ -1105,8 +1105,8 @@ request stays high until the close or a rollback.
    * - Epoch length
      - The retires of the leading core in this epoch, including this cycle,
        plus a margin reach EPOCH_LEN. The margin is 16 retires (what a halt
-       lets complete) plus 8 cycles at every retire lane, 32 in the large
-       build and 24 in the small build.
+       lets complete) plus 8 cycles at every retire lane plus the lanes less
+       one, 33 in the large build and 24 in the small build.
    * - High-water mark
      - 4 or more held writes. Up to 28 further stores can arrive before the
        halt is acknowledged (interface specification, section 9.1), which

@@ -222,6 +222,8 @@ When the cores are released, the voting cores are given offsets by rank: 0, S
 and 2S in TMR mode, and 0 and S in dual mode, where S is the configured stagger
 (0 to 3 cycles). The core with the lowest index in the vote mask leads. Offsets
 change only at a release, and a release happens only at a quiesced boundary.
+A core lost after a command was issued keeps its rank, so the other cores are
+released with the offsets of the command.
 
 Every input that the block delivers to a core is the leading timeline's value
 delayed by exactly that core's offset. This covers read and write response
@@ -275,7 +277,8 @@ and the core models of the testbench follow them.
    load has returned its last beat. A normal read is issued only once the
    address and data of every older write have been accepted.
 4. A device-region read (ARCACHE[1] low) is issued only when every older
-   instruction has retired and every older write has been accepted.
+   instruction has retired and every older write has been accepted. A device
+   write has AWCACHE[1] low.
 5. A halt takes effect at the next retire boundary. Requests that were accepted
    complete and their instructions retire first, at most 16 instructions. A
    read request that was not accepted is abandoned and re-executed after
@@ -286,7 +289,9 @@ and the core models of the testbench follow them.
    halt acknowledge (``core_halted_i`` high) carries the resume PC and
    privilege and is given only once every write of the core has been accepted
    and its write response received. The cycle and retire counters do not
-   advance while halted.
+   advance while halted. mcycle advances in every cycle in which the core
+   runs, from the first cycle with ``core_rst_no`` high, or the cycle after a
+   resume command, to the cycle before ``core_halted_i`` rises.
 6. State-port writes are accepted one per cycle while the core is halted or
    held in reset. The L1 invalidate completes within 128 cycles and may overlap
    register writes. A resume command restarts the core at the PC last written,
@@ -403,10 +408,13 @@ lane compares as all zeros.
 The AW, W and AR channels and the interrupt acknowledge are voted with the same
 rules, each with its own slot counter. Slot n of a channel holds the n-th beat
 that each core transferred on that channel, counted from the core's last return
-to the vote mask, which realigns the count as for retire slots (section 5.1). The beat record is the full
-payload: for AW and AR the ID, address, length, size, burst, lock, cache,
-protection and QoS, for W the data, strobes and last flag, and for the
-acknowledge the cause. IDs, attributes and order on the voted master are those
+to the vote mask, which realigns the count as for retire slots (section 5.1).
+The beat record is the full payload: for AW and AR the ID, address, length,
+size, burst, lock, cache, protection and QoS, for W the data, strobes and last
+flag, and for the acknowledge the cause. Each record is packed as listed, the
+first field at the most significant end, as the retire record of section 5.1:
+QoS at bit 0 for AW and AR, and last at bit 0, then the strobes, then the data
+for W. IDs, attributes and order on the voted master are those
 of the vote, so AXI ordering is that of each core.
 
 The core-side AW, W and AR readies are the free-slot condition of the channel
@@ -610,7 +618,9 @@ including a core charged in the previous cycle and, in dual mode, a mismatch
 during an open rollback. A report that names no core in the vote mask, a slot
 without a majority included, charges nothing and queues no code. Neither does
 a slot without a majority while fewer than two cores are in the vote mask,
-because a single voting copy has nothing to agree with. Late pulses are charged the same way. The buckets
+because a single voting copy has nothing to agree with. With fewer than two
+cores in the vote mask, a lone copy is not charged. Late pulses are charged
+the same way. The buckets
 follow the rules of the last mode before the safe state, so the core buckets
 are charged after TMR mode and the pair bucket after dual mode. No TRANSIENT,
 PERMANENT or ROLLBACK decision follows a report taken after the safe request.
@@ -876,9 +886,9 @@ has no voter fault, and its safe state is asserted 2,978 cycles less HANG_TIME
 ----------
 
 In dual mode an epoch runs from one checkpoint to the next. It closes before the
-cores' ports count EPOCH_LEN retires, at the store-hold high-water mark (4 held
-entries of 32), on a device write or interrupt acknowledge, after 64 idle retire
-cycles with anything held, and after every device read. A close halts both
+cores' ports count more than EPOCH_LEN retires, at the store-hold high-water
+mark (4 held entries of 32), on a device write or interrupt acknowledge, after
+64 idle retire cycles with anything held, and after every device read. A close halts both
 cores at one retire boundary. The close of a device read is requested when the
 read reaches the rollback unit, while the leading core still waits for its data,
 and the read is issued on the voted master only after the halt of that close
@@ -891,6 +901,17 @@ mismatch and rolls back to the previous checkpoint, except after an issued
 device read (section 9.3). The close then flips the shadow flags, takes the
 checkpoint PC, marks the held writes and acknowledges released and resumes both
 cores.
+
+The length close is requested once the epoch's voted retires plus a margin
+reach EPOCH_LEN, and never before the epoch's first retire. The margin covers
+the retires that can still follow the request: 8 cycles of retires on every
+lane until the halt reaches the leading core, the 16 instructions that a halt
+lets complete (section 4, rule 5) and, in the large build, one retire more,
+because its two lanes can step past the threshold in one cycle. It is 24
+retires in the small build and 33 in the large build. EPOCH_LEN therefore
+bounds the epoch for values of at least 25 (small) or 34 (large). With a
+smaller value the close is requested at the epoch's first retire, and an epoch
+can count up to 25 (small) or 34 (large) retires at the cores' ports.
 
 A close watchdog starts when a halt is sent to the pair and stops when the
 epoch is released at the checkpoint, discarded by a rollback or the pair is
@@ -1053,7 +1074,8 @@ dropped core (core 2, or the permanently faulty core) leaves the mask, the other
 two are released with offsets 0 and S, and quiescence is requested on the
 dropped core. A deny leaves it powered, held in reset and clock-gated, sets its
 deny status bit and is reported as QCH_DENY. QREQn then stays low, so the
-channel stays in its denied state until a rejoin raises QREQn.
+channel stays in its denied state until a rejoin raises QREQn. A deny bit stays
+set until a rejoin of its core completes.
 
 The dropped core is fixed when the entry command is issued to the sequence
 engine. In an entry requested by a MODE write, a TMR decision that arrives
@@ -1216,7 +1238,9 @@ Field                             Value in the safe state
 Mode [1:0]                        2 (safe)
 Vote mask [4:2]                   The vote mask of the last cycle before ``safe_state_o``
                                   rose, less every core whose Q-Channel is not in its run
-                                  state or has left it since (section 10.1)
+                                  state or has left it since (section 10.1). The cores
+                                  charged by the reports that requested the safe state are
+                                  no longer in it.
 Q-Channel run [7:5]               Follows the channels
 Excluded [10:8], permanent        Classifier state (section 6)
 [13:11]
@@ -1228,7 +1252,8 @@ Lock [21]                         Unchanged
 ================================  ==========================================================
 
 The voters use the same vote mask, so the W beats that are still forwarded are
-voted by the cores that voted when the safe state started.
+voted by the cores that voted when the safe state started. With fewer than two
+cores in the vote mask, such a beat is forwarded with all strobes low.
 
 11. Error signaling and self test
 =================================
@@ -1285,8 +1310,8 @@ A lane's request for its current position is raised SELF_TEST_RATE cycles
 after its previous test and held until the voter serves it in an idle cycle
 with a passing report for that position. The walk then moves to the next
 position and the lane's count of passed positions increases by one, so after n
-passed positions a lane stands at core floor(n / W) mod 3 and bit n mod W. Further
-reports of a position already passed are checked like any other report but do
+passed positions a lane stands at core floor(n / W) mod 3 and bit n mod W. n
+counts every passed position and does not wrap. Further reports of a position already passed are checked like any other report but do
 not move the walk. With SELF_TEST_RATE at zero or in the safe state the walk
 holds its position. The next position and the count are read in the SELF_TEST
 registers (section 12). A miss requests the safe state and is reported as
@@ -1319,7 +1344,9 @@ MODE and EPOCH_LEN are judged on the whole written word, so a value that only
 fits once its upper bits are dropped is refused. LOCK is set by writing 1 and
 cleared only by reset, and writing 0 to it has no effect. A read of
 COUNTER_CLEAR returns zero. A FAULT_STATUS bit set in the same cycle as its
-clear stays set. The stagger takes effect at the next release.
+clear stays set. The stagger takes effect at the next release of a start,
+resynchronization, dual-mode entry, rollback or rejoin. An epoch close resumes
+the pair with its offsets.
 
 Each read-write register (MODE to LOCK) has one odd-parity bit over its field,
 written with the register and checked every cycle. A parity error requests the
@@ -1364,8 +1391,8 @@ Offset  Name                 Type  Reset       Fields
                                                0x100 + 32 c + 4 l
 ======  ===================  ====  ==========  ==============================================
 
-STATUS is zero in reset and then follows the block state. The SELF_TEST and COUNTER registers of lane 1 read zero in the
-small build, and the addresses of lanes 6 and 7 and of core 3 are unmapped.
+STATUS is zero in reset and then follows the block state. The SELF_TEST and
+COUNTER registers of lane 1 read zero in the small build, and the addresses of lanes 6 and 7 and of core 3 are unmapped.
 COUNTER_CLEAR clears the disagreement counters only, not the buckets or the
 SELF_TEST counts.
 
@@ -1397,9 +1424,11 @@ cores are still held in reset.
 There is one clock domain. A reset of the block alone, while the chip keeps
 running, abandons every outstanding voted transaction, and the voted master
 drops its valids. The AXI4 rules reset both ends of an interface together, so
-the chip-side slave must be reset with the block. A response that still arrives
-while the cores are held in reset is accepted and discarded (section 5.3), and
-the outstanding counts stay at zero.
+the chip-side slave must be reset with the block. The device side of each
+Q-Channel must be reset with the block, because the reset raises QREQn whatever
+the state of its channel. A response that still arrives while the cores are
+held in reset is accepted and discarded (section 5.3), and the outstanding
+counts stay at zero.
 
 13.2 Core and power-domain resets
 ---------------------------------

@@ -221,9 +221,9 @@ module opk_control
   logic [NumCores-1:0] qdeny_sync;
   logic [NumCores-1:0] qactive_sync;
 
-  // The Q-Channel inputs are the only asynchronous inputs. Reset values are
-  // those of a running domain, so nothing is released before the inputs
-  // have been sampled twice.
+  // The Q-Channel inputs are the only asynchronous inputs. The synchronizer
+  // resets to zero, which with QREQn high decodes as a domain that is not
+  // running, so nothing is released before the inputs have been sampled twice.
   opk_sync #(
       .Width     (3 * NumCores),
       .ResetValue('0)

@@ -54,9 +54,11 @@ module opk_epoch
   localparam int unsigned HaltRetires = 16;
 
   // Retires that can still follow a close request: the 16 instructions plus
-  // every lane for 8 cycles, twice the halt latency
+  // every lane for 8 cycles, twice the halt latency. The lanes less one are
+  // added because two lanes can step past the threshold in one cycle.
   localparam int unsigned RequestCycles = 8;
-  localparam int unsigned EpochMargin = HaltRetires + RequestCycles * Cfg.ret_lanes;
+  localparam int unsigned EpochMargin = HaltRetires + RequestCycles * Cfg.ret_lanes
+                                      + Cfg.ret_lanes - 1;
   localparam int unsigned IdleLimit = 64;
 
   // Cycles from the halt of a close to its checkpoint. A device-read bracket

@@ -174,7 +174,7 @@
           lanes = 0;
           for (int l = 0; l < int'(Lanes); l++) if (core_ret_valid[lead][l]) lanes++;
           tp_epoch_retires += lanes;
-          if (tp_epoch_retires + 16 + 8 * Lanes >= regs.read(RegEpochLen)) tp_note(TP_EPOCH_LEN);
+          if (tp_epoch_retires + 16 + 8 * Lanes + Lanes - 1 >= regs.read(RegEpochLen)) tp_note(TP_EPOCH_LEN);
 
           // Writes and acknowledges held in this epoch
           if (core_aw_valid[lead] && core_aw_ready[lead]) begin
