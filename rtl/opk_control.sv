@@ -132,6 +132,7 @@ module opk_control
   logic                                                               seq_rel;
   logic              [     NumCores-1:0]                              seq_out_mask;
   logic              [     NumCores-1:0]                              seq_hold;
+  logic              [     NumCores-1:0]                              seq_lost;
   logic                                                               hold_release;
   logic                                                               hold_discard;
   logic                                                               stop_aw;
@@ -266,6 +267,7 @@ module opk_control
       .seq_rel_i          (seq_rel),
       .seq_out_mask_i     (seq_out_mask),
       .seq_hold_o         (seq_hold),
+      .seq_lost_o         (seq_lost),
       .mode_o             (mode),
       .dual_mode_o        (dual_mode),
       .vote_mask_o        (vote_mask),
@@ -356,6 +358,7 @@ module opk_control
       .run_o             (seq_run),
       .out_mask_o        (seq_out_mask),
       .hold_i            (seq_hold),
+      .lost_i            (seq_lost),
       .core_halted_i     (core_halted_i),
       .core_resume_pc_i  (core_resume_pc_i),
       .core_resume_priv_i(core_resume_priv_i),

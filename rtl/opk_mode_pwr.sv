@@ -52,6 +52,7 @@ module opk_mode_pwr
     input  logic                           seq_rel_i,
     input  logic            [NumCores-1:0] seq_out_mask_i,
     output logic            [NumCores-1:0] seq_hold_o,
+    output logic            [NumCores-1:0] seq_lost_o,
 
     // ------------------------------------------------------------------------
     // Mode, masks and status
@@ -301,6 +302,7 @@ module opk_mode_pwr
   end
 
   assign seq_hold_o = held_d;
+  assign seq_lost_o = stale_d;
 
   // ==========================================================================
   // Faults, jobs and sequence fault codes

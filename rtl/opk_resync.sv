@@ -48,6 +48,7 @@ module opk_resync
     output logic [NumCores-1:0] run_o,
     output logic [NumCores-1:0] out_mask_o,
     input  logic [NumCores-1:0] hold_i,
+    input  logic [NumCores-1:0] lost_i,
 
     // ------------------------------------------------------------------------
     // Core state ports
@@ -471,6 +472,7 @@ module opk_resync
       .resume_set_i    (resume_set),
       .settle_i        (state_q == StSettle),
       .hold_i          (hold_i),
+      .lost_i          (lost_i),
       .copy_step_i     (state_q == StCopy),
       .halt_o          (halt_o),
       .resume_o        (resume_o),

@@ -31,6 +31,7 @@ module opk_resync_cores
     input logic                        settle_i,
     input logic                        copy_step_i,
     input logic         [NumCores-1:0] hold_i,
+    input logic         [NumCores-1:0] lost_i,
 
     // ------------------------------------------------------------------------
     // Core commands and state
@@ -48,6 +49,8 @@ module opk_resync_cores
 );
 
   localparam int unsigned MaxOffset = 2 * MaxStagger;
+  localparam int unsigned InvAnswerTime = 128;
+  localparam int unsigned InvAgeW = $clog2(InvAnswerTime + 1);
 
   typedef logic [NumCores-1:0] cores_t;
 
@@ -138,20 +141,36 @@ module opk_resync_cores
   // Invalidate
   // ==========================================================================
 
-  cores_t inv_q;
-  logic   inv_sent_q;
-  cores_t inv_wait_q;
-  logic   inv_send;
-  cores_t inv_d;
-  logic   inv_sent_d;
-  cores_t inv_wait_d;
+  cores_t               inv_q;
+  logic                 inv_sent_q;
+  cores_t               inv_wait_q;
+  cores_t               inv_owed_q;
+  logic   [InvAgeW-1:0] inv_age_q;
+  logic                 inv_send;
+  cores_t               inv_answer;
+  cores_t               inv_d;
+  logic                 inv_sent_d;
+  cores_t               inv_wait_d;
+  cores_t               inv_owed_d;
+  logic   [InvAgeW-1:0] inv_age_d;
 
-  assign inv_send = !take_i && advance_i && copy_step_i && (count_i == CountW'(ResetHold - 1));
-  assign inv_d = inv_send ? cmd_i.restore_set : '0;
+  // A core that left its run state after the take may have lost its power,
+  // so it gets no invalidate and none is awaited from it. Its own
+  // resynchronization invalidates it later.
+  assign inv_answer = core_inv_done_i & ~inv_q;
+  assign inv_send = !take_i && advance_i && copy_step_i && !inv_sent_q && (inv_owed_q == '0)
+                 && (count_i >= CountW'(ResetHold - 1));
+  assign inv_d = inv_send ? cmd_i.restore_set & ~lost_i : '0;
   assign inv_sent_d = !take_i && (inv_send || inv_sent_q);
   assign inv_wait_d = take_i   ? '0
-                    : inv_send ? cmd_i.restore_set
-                               : inv_wait_q & ~(core_inv_done_i & ~inv_q);
+                    : inv_send ? cmd_i.restore_set & ~lost_i
+                               : inv_wait_q & ~inv_answer & ~lost_i;
+
+  // A core dropped from the wait after its invalidate was sent can still
+  // answer up to InvAnswerTime cycles later. The next invalidate waits for
+  // that answer or that time, so the late answer is never taken for its own.
+  assign inv_age_d = (inv_d != '0) ? '0 : inv_age_q + InvAgeW'(inv_age_q != InvAgeW'(InvAnswerTime));
+  assign inv_owed_d = (inv_age_d == InvAgeW'(InvAnswerTime)) ? '0 : inv_d | (inv_owed_q & ~inv_answer);
 
   assign core_inv_o = inv_q;
   assign inv_done_o = inv_sent_q && (inv_wait_q == '0);
@@ -165,7 +184,8 @@ module opk_resync_cores
 
   assign core_load = (run_d != run_q) || (halt_sent_d != halt_sent_q) || (halt_d != halt_q)
                   || (resume_d != resume_q) || (safe_i != safe_seen_q) || (out_d != out_q)
-                  || (inv_d != inv_q) || (inv_sent_d != inv_sent_q) || (inv_wait_d != inv_wait_q);
+                  || (inv_d != inv_q) || (inv_sent_d != inv_sent_q) || (inv_wait_d != inv_wait_q)
+                  || (inv_owed_d != inv_owed_q) || (inv_age_d != inv_age_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,6 +198,8 @@ module opk_resync_cores
       inv_q       <= '0;
       inv_sent_q  <= 1'b0;
       inv_wait_q  <= '0;
+      inv_owed_q  <= '0;
+      inv_age_q   <= InvAgeW'(InvAnswerTime);
     end else if (core_load) begin
       run_q       <= run_d;
       halt_sent_q <= halt_sent_d;
@@ -188,6 +210,8 @@ module opk_resync_cores
       inv_q       <= inv_d;
       inv_sent_q  <= inv_sent_d;
       inv_wait_q  <= inv_wait_d;
+      inv_owed_q  <= inv_owed_d;
+      inv_age_q   <= inv_age_d;
     end
   end
 

@@ -20,6 +20,7 @@ module tb_resync
   localparam int InvLatencyMax = 128;
   localparam int CaseCycles = 60000;
   localparam int StartRelease = 4;
+  localparam int ResetHold = LineDepth + 1;
   localparam int Never = -(1 << 30);
 
   typedef logic [63:0] word_t;
@@ -82,6 +83,7 @@ module tb_resync
   cores_t                             run;
   cores_t                             out_mask;
   cores_t                             hold;
+  cores_t                             lost_since_take;
   cores_t                             core_halted;
   logic   [NumCores-1:0][    Xlen-1:0] core_resume_pc;
   cores_t                             core_resume_priv;
@@ -136,6 +138,7 @@ module tb_resync
       .run_o             (run),
       .out_mask_o        (out_mask),
       .hold_i            (hold),
+      .lost_i            (lost_since_take),
       .core_halted_i     (core_halted),
       .core_resume_pc_i  (core_resume_pc),
       .core_resume_priv_i(core_resume_priv),
@@ -207,6 +210,8 @@ module tb_resync
   bit          settled_hist   [$];
   bit          drained_hist   [$];
   bit          outstanding_hist[$];
+  cores_t      hold_hist      [$];
+  cores_t      lost_hist      [$];
   int          off_hist       [NumCores][$];
   int          offset_now     [NumCores];
   cores_t      mask_now;
@@ -223,6 +228,7 @@ module tb_resync
   bit          inv_complete   [NumCores];
   int          inv_due        [NumCores];
   bit          inv_never      [NumCores];
+  int          inv_latency    [NumCores];
   int          inv_latency_max;
   bit          rst_seen       [NumCores];
   int          ack_cycle      [NumCores];
@@ -230,6 +236,17 @@ module tb_resync
   int          run_cycles     [NumCores];
   int          count_since    [NumCores];
   int          count_total;
+
+  // Run-state losses as the manager reports them. A lost core is held until
+  // the release of a command taken after its loss. A powered-off core drops
+  // every invalidate, also one it had already taken.
+  int          loss_at        [NumCores];
+  int          write_take     [NumCores];
+  int          loss_take      [NumCores];
+  cores_t      lost;
+  cores_t      stale;
+  bit          powered_off    [NumCores];
+  bit          loss_off       [NumCores];
 
   // Shadow restore model, index 0 the live copy and 1 the verified copy
   word_t       sh_int         [2][32];
@@ -406,6 +423,8 @@ module tb_resync
     settled_hist.delete();
     drained_hist.delete();
     outstanding_hist.delete();
+    hold_hist.delete();
+    lost_hist.delete();
     for (int c = 0; c < NumCores; c++) begin
       off_hist[c].delete();
       offset_now[c]   = 0;
@@ -420,6 +439,12 @@ module tb_resync
       inv_complete[c] = 1'b0;
       inv_due[c]      = Never;
       inv_never[c]    = 1'b0;
+      inv_latency[c]  = Never;
+      loss_at[c]      = Never;
+      write_take[c]   = Never;
+      loss_take[c]    = Never;
+      powered_off[c]  = 1'b0;
+      loss_off[c]     = 1'b0;
       rst_seen[c]     = 1'b0;
       ack_cycle[c]    = Never;
       run_start[c]    = Never;
@@ -428,6 +453,8 @@ module tb_resync
     end
     count_total = 0;
     mask_now = '0;
+    lost     = '0;
+    stale    = '0;
     rs_due_valid.delete();
     rs_due_data.delete();
     rs_due_priv.delete();
@@ -466,7 +493,17 @@ module tb_resync
     t = cycle;
     seq_valid = mgr_valid;
     seq_cmd   = mgr_cmd;
-    hold      = '0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (t == loss_at[c]) begin
+        lost[c]        = 1'b1;
+        stale[c]       = 1'b1;
+        loss_take[c]   = ctx.take;
+        powered_off[c] = loss_off[c];
+      end
+      if (lost[c] && rel && t > loss_at[c] && ctx.take > loss_at[c]) lost[c] = 1'b0;
+    end
+    hold      = lost;
+    lost_since_take = stale;
     safe      = (safe_at != Never) && (t >= safe_at);
     settled   = (t > settled_until) && !chance(2);
     wr_outstanding = (wr_due.size() != 0);
@@ -535,6 +572,14 @@ module tb_resync
     return (t >= 0 && t < halted_hist.size()) ? halted_hist[t] : '0;
   endfunction
 
+  function automatic cores_t hold_at(input int t);
+    return (t >= 0 && t < hold_hist.size()) ? hold_hist[t] : '0;
+  endfunction
+
+  function automatic cores_t lost_at(input int t);
+    return (t >= 0 && t < lost_hist.size()) ? lost_hist[t] : '0;
+  endfunction
+
   function automatic bit safe_by(input int t);
     return (safe_at != Never) && (t >= safe_at);
   endfunction
@@ -559,6 +604,8 @@ module tb_resync
     settled_hist.push_back(settled);
     drained_hist.push_back(!wr_outstanding && !rd_outstanding && resp_idle);
     outstanding_hist.push_back(wr_outstanding || rd_outstanding);
+    hold_hist.push_back(hold);
+    lost_hist.push_back(lost_since_take);
 
     // Offsets in force, checked against a quiet delay line when they move
     offsets_change = 1'b0;
@@ -604,7 +651,10 @@ module tb_resync
     cores_t running_prev;
     cores_t fall;
     cores_t resume_exp;
-    running_prev = run_prev & ~halt_open;
+    cores_t held_prev;
+    cores_t fall_cmd;
+    held_prev    = hold_at(t - 1);
+    running_prev = run_prev & ~halt_open & ~held_prev;
 
     // Results, which belong to the command before a take in the same cycle
     if (seq_done) begin
@@ -646,6 +696,7 @@ module tb_resync
       ctx.take     = t;
       ctx.read     = 1'b0;
       if (seq_cmd.wait_set != '0) mask_now &= seq_cmd.wait_set;
+      stale &= ~seq_cmd.restore_set;
       ctx.halt_expected = ((seq_cmd.halt_set & running_prev) != '0);
       if (seq_cmd.checkpoint && chance(hold_chance)) begin
         hold_pending  = 1'b1;
@@ -743,14 +794,19 @@ module tb_resync
       ctx.discard = t;
     end
 
-    // Reset
-    fall = run_prev & ~run;
-    if (fall != '0) begin
+    // Reset, of a held core at once and of the others in the reset step
+    fall     = run_prev & ~run;
+    fall_cmd = fall & ~held_prev;
+    if ((run & held_prev) != '0) fail("held core in reset", $sformatf("run %b", run));
+    if ((out_mask & held_prev) != held_prev) begin
+      fail("held core out of the vote", $sformatf("out_mask %b", out_mask));
+    end
+    if (fall_cmd != '0) begin
       if (!ctx_running(t) || ctx.reset != Never) begin
         fail("reset once inside a command", $sformatf("reset %b", fall));
       end else begin
         ctx.reset = t;
-        if (fall != (run_prev & (ctx.cmd.restore_set | ctx.cmd.reset_set))) begin
+        if (fall_cmd != (run_prev & ~held_prev & (ctx.cmd.restore_set | ctx.cmd.reset_set))) begin
           fail($sformatf("reset %b", ctx.cmd.restore_set | ctx.cmd.reset_set), $sformatf(
                "%b", fall));
         end
@@ -771,9 +827,10 @@ module tb_resync
     // Invalidate and state writes
     if (core_inv != '0) begin
       if (safe_by(t - 1)) fail("no invalidate in the safe state", "invalidate");
-      if (!ctx_running(t) || ctx.inv != Never || core_inv != ctx.cmd.restore_set || ctx.reset == Never) begin
-        fail($sformatf("one invalidate %b after the reset", ctx.cmd.restore_set), $sformatf(
-             "%b", core_inv));
+      if (!ctx_running(t) || ctx.inv != Never || ctx.reset == Never
+          || core_inv != (ctx.cmd.restore_set & ~lost_at(t - 1))) begin
+        fail($sformatf("one invalidate %b after the reset", ctx.cmd.restore_set & ~lost_at(t - 1)),
+             $sformatf("%b", core_inv));
       end
       ctx.inv = t;
     end
@@ -805,7 +862,7 @@ module tb_resync
                  "%0d", ctx.writes));
           end
           for (int c = 0; c < NumCores; c++) begin
-            if (ctx.cmd.restore_set[c] && !inv_complete[c]) begin
+            if (ctx.cmd.restore_set[c] && !lost_since_take[c] && !inv_complete[c]) begin
               fail("invalidate complete before the release", $sformatf("core %0d pending", c));
             end
           end
@@ -826,9 +883,10 @@ module tb_resync
     // Run and resume only in the cycle after rel
     resume_exp = '0;
     if (ctx.active && ctx.rel == t - 1) begin
-      resume_exp = ctx.cmd.release_set & run_prev & halt_open;
-      if (run != (run_prev | ctx.cmd.release_set)) begin
-        fail($sformatf("run %b after rel", run_prev | ctx.cmd.release_set), $sformatf("%b", run));
+      resume_exp = ctx.cmd.release_set & run_prev & halt_open & ~held_prev;
+      if (run != ((run_prev | ctx.cmd.release_set) & ~held_prev)) begin
+        fail($sformatf("run %b after rel", (run_prev | ctx.cmd.release_set) & ~held_prev),
+             $sformatf("%b", run));
       end
     end else if ((run & ~run_prev) != '0) begin
       fail("run raised only after rel", $sformatf("%b", run));
@@ -923,21 +981,39 @@ module tb_resync
         run_start[c] = t;
       end
 
+      // A core without power keeps no state and answers nothing
+      if (powered_off[c]) begin
+        wlog[c].delete();
+        inv_pending[c]  = 1'b0;
+        inv_complete[c] = 1'b0;
+        inv_due[c]      = Never;
+      end
+
       // State port
       if (core_sw_valid[c]) begin
         if (!(cst[c] inside {CoreHeld, CoreHalted})) begin
           fail($sformatf("state write to core %0d halted or held", c), cst[c].name());
         end
-        wlog[c].push_back('{int'(core_sw_target[c]), int'(core_sw_index[c]),
-                            word_t'(core_sw_value[c]), core_sw_priv[c]});
+        // The writes of one command form one restore
+        if (write_take[c] != ctx.take) wlog[c].delete();
+        write_take[c] = ctx.take;
+        if (!powered_off[c]) begin
+          wlog[c].push_back('{int'(core_sw_target[c]), int'(core_sw_index[c]),
+                              word_t'(core_sw_value[c]), core_sw_priv[c]});
+        end
       end
       if (core_inv[c]) begin
         if (!(cst[c] inside {CoreHeld, CoreHalted})) begin
           fail($sformatf("invalidate of core %0d halted or held", c), cst[c].name());
         end
         if (inv_pending[c]) fail("one invalidate at a time", "second invalidate");
-        inv_pending[c] = 1'b1;
-        inv_due[c] = inv_never[c] ? Never : t + rand_range(1, inv_latency_max);
+        if (!powered_off[c]) begin
+          inv_pending[c]  = 1'b1;
+          inv_complete[c] = 1'b0;
+          if (inv_never[c]) inv_due[c] = Never;
+          else if (inv_latency[c] != Never) inv_due[c] = t + inv_latency[c];
+          else inv_due[c] = t + rand_range(1, inv_latency_max);
+        end
       end
       if (inv_due[c] == t) begin
         inv_pending[c]  = 1'b0;
@@ -1115,8 +1191,14 @@ module tb_resync
     lead = release_lead();
     in_release = ctx.active && ctx.rel != Never && t >= ctx.rel && lead != Never
               && (ctx.done == Never || t <= ctx.done) && !safe_by(t);
-    lead_running = in_release && (run_start[lead] != Never) && (run_start[lead] > ctx.rel)
-                && (t >= run_start[lead]);
+    // A held leading core stays in reset, and the release still reaches its
+    // timeline its offset plus two cycles after rel
+    if (in_release && hold_at(ctx.rel)[lead]) begin
+      lead_running = (t >= ctx.rel + 2 + int'(ctx.cmd.offset[lead]));
+    end else begin
+      lead_running = in_release && (run_start[lead] != Never) && (run_start[lead] > ctx.rel)
+                  && (t >= run_start[lead]);
+    end
     for (int c = 0; c < NumCores; c++) begin
       // A lagging core of a release votes from the leading core's start
       if (mask_now[c] && !out_mask[c] && !rst_seen[c] && !(lead_running && ctx.cmd.release_set[c]))
@@ -1124,7 +1206,8 @@ module tb_resync
         fail($sformatf("core %0d out of the vote while in reset", c), "voting");
       end
       if (!run[c] && !out_mask[c]) fail($sformatf("core %0d out of the vote when reset", c), "in");
-      if (in_release && ctx.cmd.release_set[c] && (out_mask[c] == lead_running)) begin
+      if (in_release && ctx.cmd.release_set[c] && !hold_at(t - 1)[c]
+          && (out_mask[c] == lead_running)) begin
         fail($sformatf("core %0d back in the vote exactly when core %0d of the release runs", c,
                        lead), $sformatf("out_mask %0d", out_mask[c]));
       end
@@ -1623,6 +1706,101 @@ module tb_resync
     end_case();
   endtask
 
+  // Run-state loss of the core that the command restores but does not
+  // await, core m of a resynchronization or the dropped core of a rejoin.
+  // The command completes with that core held, and a resynchronization
+  // taken after the loss releases it.
+  task automatic case_loss(input string op, input string step_name);
+    int d;
+    int m;
+    cores_t pair;
+    bit keep_power;
+    begin_case($sformatf("loss_%s_%s", op, step_name));
+    start_all();
+    cores_setup(1'b0);
+    keep_power = (step_name inside {"answer", "stale"});
+    if (op == "rejoin") begin
+      d    = rand_range(0, NumCores - 1);
+      pair = 3'b111 & ~(3'b001 << d);
+      enter_dual(d);
+      cores_setup(1'b0);
+      shadow_retire(1'b1);
+      m = d;
+      present(cmd_rejoin(pair));
+    end else begin
+      m = rand_range(0, NumCores - 1);
+      shadow_retire(1'b0);
+      present(cmd_resync(m));
+    end
+    loss_off[m] = !keep_power;
+    if (step_name == "stale") begin
+      bus_rate        = 0;
+      settle_tail     = 0;
+      hold_chance     = 0;
+      inv_latency[m]  = InvLatencyMax;
+      for (int c = 0; c < NumCores; c++) halt_delay[c] = 0;
+    end
+    case (step_name)
+      "stop": loss_at[m] = cycle + 1;
+      "halt": begin
+        while (ctx.halt == Never && ctx.done == Never && !case_failed) step();
+        loss_at[m] = cycle + rand_range(1, 4);
+      end
+      "send": begin
+        while (ctx.reset == Never && ctx.done == Never && !case_failed) step();
+        loss_at[m] = ctx.reset + ResetHold - 1;
+      end
+      "answer": begin
+        inv_latency[m] = rand_range(2, 40);
+        while (ctx.inv == Never && ctx.done == Never && !case_failed) step();
+        loss_at[m] = ctx.inv + inv_latency[m];
+      end
+      "release": begin
+        while (ctx.writes == 0 && ctx.done == Never && !case_failed) step();
+        while (ctx.last_write == cycle && !case_failed) step();
+        loss_at[m] = cycle + rand_range(1, LineDepth + 2);
+      end
+      default: begin
+        if (step_name != "stale") inv_latency[m] = rand_range(20, InvLatencyMax);
+        while (ctx.inv == Never && ctx.done == Never && !case_failed) step();
+        loss_at[m] = cycle + rand_range(1, 8);
+        if (step_name == "return") begin
+          while (cycle < loss_at[m] + 3 && ctx.done == Never && !case_failed) step();
+          powered_off[m] = 1'b0;
+        end
+      end
+    endcase
+    await_done(5000);
+    if (!case_failed && ctx.result != OPK_SEQ_OK) begin
+      fail($sformatf("%s ends OK", ctx.cmd.op.name()), ctx.result.name());
+    end
+    if (!case_failed && loss_at[m] > ctx.done) fail("loss inside the command", "after the result");
+    if (!case_failed && step_name == "send" && ctx.inv != loss_at[m] + 1) begin
+      fail("invalidate in the cycle after the loss", $sformatf("%0d cycles after",
+                                                               ctx.inv - loss_at[m]));
+    end
+    if (!case_failed && step_name == "answer" && inv_due[m] != loss_at[m]) begin
+      fail("answer in the cycle of the loss", "moved");
+    end
+    cycles(rand_range(2, 12));
+    if (!case_failed && (!lost[m] || run[m] || !out_mask[m])) begin
+      fail($sformatf("core %0d held and out of the vote after the release", m), $sformatf(
+           "run %b out_mask %b", run, out_mask));
+    end
+
+    // The domain runs again and the core is resynchronized at once
+    powered_off[m] = 1'b0;
+    if (step_name != "stale") cores_setup(1'b0);
+    shadow_retire(1'b0);
+    run_cmd(cmd_resync(m), OPK_SEQ_OK);
+    if (!case_failed && (lost[m] || !run[m])) begin
+      fail($sformatf("core %0d released by its own resynchronization", m), $sformatf(
+           "run %b", run));
+    end
+    cycles(rand_range(20, 60));
+    end_case();
+  endtask
+
   // Copy phase with fast invalidate and settle, measured per sequence
   task automatic case_measure();
     int d;
@@ -1748,6 +1926,10 @@ module tb_resync
   // Main
   // ==========================================================================
 
+  localparam string LossSteps[8] = '{
+      "stop", "halt", "send", "copy", "answer", "return", "release", "stale"
+  };
+
   initial begin
     int min_phase;
     int max_phase;
@@ -1799,6 +1981,8 @@ module tb_resync
     end
     case_start_quiet();
     case_close_single();
+    foreach (LossSteps[i]) case_loss("resync", LossSteps[i]);
+    foreach (LossSteps[i]) case_loss("rejoin", LossSteps[i]);
 
     $display("SUMMARY %s failures %0d", BuildName, failures);
     if (failures != 0) $fatal(1, "sequence engine unit test failed");
