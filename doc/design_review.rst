@@ -610,3 +610,28 @@ following table lists the cases that failed.
      - None yet
      - Bus-voter unit test, seed 5, small build
      - Exists, fails, not in the seeds that are run
+   * - In TMR mode, a bit flip in a retire record of core m starts its
+       resynchronization. While all three cores are held in reset for the
+       copy step, the domain of core m leaves its run state (QACCEPTn falls
+       with QREQn high) and powers off, so core m never answers its L1
+       invalidate. The engine waited for that answer, and the sequence
+       watchdog ended the resynchronization with a WATCHDOG code and the safe
+       state. The copy step of a rejoin waited in the same way for a dropped
+       core lost after the issue.
+     - High
+     - The manager reports the cores lost since the take of the command
+       (``seq_lost_o``), and the engine sends them no invalidate and does not
+       wait for them. An invalidate that is no longer awaited can still be
+       answered late, so the next invalidate waits for that answer or for
+       128 cycles (sections 8, 10.1 and 10.2).
+     - Engine unit cases ``loss_resync_*`` and ``loss_rejoin_*``, a loss at
+       the stop, halt, invalidate and copy steps, in the cycle of the
+       invalidate and of its answer, with the domain back before the release,
+       around the release, and with a late answer, each followed by the
+       resynchronization that releases the core. Before the fix 10 cases
+       failed on the large build and 12 on the small one, the cases with a
+       loss after the invalidate with TIMEOUT and the earlier ones on an
+       invalidate sent to the lost core. Without the wait for a late answer
+       ``loss_resync_stale`` fails on the small build. The top-level test
+       of this case is written separately.
+     - Fixed, passes in the unit test

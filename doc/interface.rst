@@ -807,6 +807,10 @@ A transient fault of core m in TMR mode starts the following sequence.
 5. All three are released with offsets 0, S and 2S, and core m rejoins the vote
    mask. RESYNC_DONE is reported.
 
+A loss of the run state of core m after the command was issued does not stop
+the sequence. Core m is then not invalidated, no answer of it is awaited, and
+it stays in reset and outside the vote mask at the release (section 10.1).
+
 A fault in a voting core during the sequence is a second fault and requests
 the safe state. A further fault on core m is ignored. Differing resume PCs of
 the two voting cores request the safe state.
@@ -1102,7 +1106,9 @@ the core, because the state written to it before the loss may be gone:
   command was issued, lets the sequence complete with RESYNC_DONE. Core m
   stays in reset and outside the vote mask after the release, and a second
   resynchronization with its own RESYNC_DONE follows once its domain runs
-  again. A loss before the issue only delays the issue.
+  again. This holds whether or not the domain lost its power, and also when
+  the domain runs again before the release. A loss before the issue only
+  delays the issue.
 * A loss of the dropped core after its rejoin command was issued is handled
   as section 10.2 gives, with REJOIN_DONE and then RESYNC_DONE.
 * A loss of any core between the issue of the start command after reset and
@@ -1111,6 +1117,13 @@ the core, because the state written to it before the loss may be gone:
   domain runs.
 * A pair core that loses its run state in dual mode requests the safe state
   and is held in reset and outside the vote mask from then on.
+
+No step of a sequence waits for an answer of a core whose run state was lost
+after the command was issued. Such a core gets no invalidate, and an
+invalidate that it received before the loss is no longer awaited. A core
+still powered can answer that invalidate up to 128 cycles after it, so the
+next invalidate of the engine is sent only once every such answer has come or
+128 cycles have passed.
 
 In TMR mode the resynchronization bit of STATUS is set while a core waits for
 its domain and while its resynchronization runs. It reads 0 for one cycle
@@ -1166,7 +1179,9 @@ channel no longer stops the rejoin, because the command already holds the core
 in its reset, restore and release sets. A loss during the stop, halt or copy
 step, or after the release, lets the rejoin complete with REJOIN_DONE, and the
 block enters TMR mode with that core in reset and outside the vote mask. This
-holds also when the domain is back in its run state before the release,
+holds whether or not the domain lost its power, because the copy step does
+not wait for the invalidate of that core (section 10.1). It holds also when
+the domain is back in its run state before the release,
 because the copy written to the core may be gone. The core is then handled as a domain that
 left its run state in TMR mode (section 10.1), so it is resynchronized and
 RESYNC_DONE is reported once the domain runs again. It is never in the vote
@@ -1174,12 +1189,6 @@ mask from the cycle of the loss until the release of that resynchronization,
 and it is not charged by the voters in that time. A rollback that preempts the
 rejoin's halt returns it to waiting for the issue, and these rules apply again
 from there.
-
-The copy step of the rejoin still waits for the dropped core's invalidate,
-which a core held in reset answers while its domain is powered (section 4,
-rule 6). A domain that has really powered off without a request cannot answer,
-and the rejoin then ends by its watchdog in the safe state with a WATCHDOG
-code.
 
 For a test the two cases are told apart as follows. A loss before the channel
 has reached its run state, or while a rollback or close keeps the engine busy,
@@ -1531,7 +1540,9 @@ Resynchronization of core m runs in this order:
    abandoned and re-executed after release.
 4. When every voting core has acknowledged with an equal resume PC and
    the writes accepted in step 3 have completed, all three cores are
-   reset and restored from the live shadow copy.
+   reset and restored from the live shadow copy. Core m is not
+   invalidated and its invalidate is not awaited when its domain left
+   its run state after the command was issued.
 5. All three cores are released and core m returns to the vote mask,
    unless its domain left its run state after the command was issued
    (section 10.1).
@@ -1950,7 +1961,8 @@ set or flag is empty.
    invalidated, and every integer register, FP register (large build),
    tracked CSR, mcycle, minstret and the PC with privilege are written from
    the shadow copy ``copy``, one state write per cycle, to every core of the
-   set in parallel. The engine waits for every ``core_inv_done_i`` of the set.
+   set in parallel. The engine waits for every ``core_inv_done_i`` of the set,
+   apart from the cores of ``lost_i``, which get no invalidate.
    In a rollback the shadow flags flip back (``rollback``) when the command
    is taken and again at ``rel``, because retire records of the discarded
    epoch can still reach the shadow state after the take. The unreleased
@@ -2046,6 +2058,9 @@ out_mask_o[3]        out   Cores that are halted at the boundary, reset or held
 hold_i[3]            in    Cores held after a run-state loss (manager). Such a core
                            is reset at once, gets no halt or resume, and its run
                            bit stays low at a release while the bit is set
+lost_i[3]            in    Cores whose run state was lost since the take of the
+                           running command (manager). Such a core gets no
+                           invalidate and none is awaited from it
 core_halted_i        in    Per core, from the ports
 core_resume_pc_i,    in    Per core, from the ports
 core_resume_priv_i
@@ -2104,6 +2119,8 @@ seq_out_mask_i
 seq_hold_o              out   Cores held in reset after a run-state loss (engine
                               ``hold_i``), cleared in the cycle of the ``rel`` that
                               readmits them
+seq_lost_o              out   Cores whose run state was lost since the take of the
+                              last command restoring them (engine ``lost_i``)
 mode_o                  out   ``opk_mode_e``
 dual_mode_o             out   Dual mode (also during rejoin)
 vote_mask_o             out   Vote mask, less cores held out after a run-state loss
