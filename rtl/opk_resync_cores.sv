@@ -234,7 +234,17 @@ module opk_resync_cores
 
     a_reset_out_of_vote :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !run_q[c] |-> out_mask_o[c]);
+
+    a_no_inv_after_loss :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lost_i[c] |=> !inv_q[c]);
+
+    a_no_wait_after_loss :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lost_i[c] && !take_i |=> !inv_wait_q[c]);
   end
+
+  // No invalidate while an earlier one can still be answered
+  a_inv_after_answers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_d != '0 |-> inv_owed_q == '0);
 
   // The whole release set returns to the vote in one cycle, on the leading
   // timeline, while the lagging cores are still held. Cores that the
