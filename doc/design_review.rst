@@ -610,3 +610,42 @@ following table lists the cases that failed.
      - None yet
      - Bus-voter unit test, seed 5, small build
      - Exists, fails, not in the seeds that are run
+   * - Dual mode, a normal line fill waits in the rollback unit behind an
+       open device-read bracket or a pending write, and the safe state rises
+       before it is presented. The fill, and a released write that waits for
+       the response of an older write to its word, reached the voted master
+       after ``safe_state_o`` rose.
+     - High
+     - The normal read, the device read and the store-hold drain present no
+       new address from the cycle in which the safe state is high. An address
+       already presented stays until its handshake and its W beat is still
+       sent (specification sections 9.3 and 10.3).
+     - Rollback unit cases ``safe_read`` and ``safe_write`` of
+       ``tb_rollback_rules``, proof ``formal_store_hold_safety``. Against the
+       previous unit both cases failed on both builds.
+     - Fixed, passes
+   * - Dual mode, the IACK lane mismatches while an interrupt stays pending.
+       Acknowledges of the discarded epoch that arrived after the discard
+       were released with the replay, and at a high interrupt rate the
+       four-entry acknowledge queue overflowed (``a_ack_no_overflow``), also
+       in an epoch without a mismatch.
+     - High
+     - Acknowledges are dropped from the mismatch until the pair votes again
+       after its reset. The queue has 32 entries against the 27 that can
+       arrive before the halt of the close (specification sections 9.3 and
+       9.4), asserted by ``a_ack_bound``.
+     - Rollback unit cases ``ack_discard``, ``ack_overflow`` and
+       ``ack_burst`` (24 acknowledges on consecutive cycles). Against the
+       previous unit all three failed on both builds.
+     - Fixed, passes
+   * - Dual mode, small build, 40 % stores with write responses 30 to 40
+       cycles after the W beat. The drain of released writes kept 13 writes
+       in flight on the voted master against a limit of 4.
+     - High
+     - The rollback unit counts writes and reads in flight on the voted
+       master in every mode, and the drain issues a released write only below
+       the limit (specification sections 5.2 and 9.2). The limit is asserted
+       on both counts (``a_master_wr_limit``, ``a_master_rd_limit``).
+     - Rollback unit case ``write_limit`` (30 released writes). Against the
+       previous unit it failed on both builds.
+     - Fixed, passes

@@ -40,7 +40,7 @@ Shadow registers                      32 int, 32   32 int
                                       FP
 AXI address, data, ID width (bits)    40, 128, 4   32, 64, 4
 Outstanding transactions per          16           4
-direction
+direction on the voted master
 Aligner and bus slot depth            16           16
 Response buffer entries (R and B)     12           12
 Store-hold entries                    32           32
@@ -422,7 +422,11 @@ voted master follows the voted AWLEN. The latency bound of section 3.2 holds
 for W when the AW of a burst is accepted no later than its first W beat. An AW
 or AR is decided only while fewer than the outstanding limit of voted
 transactions are in flight in its direction, and never in the safe state
-(section 10). A bus slot is also decided only in a cycle in which the voted
+(section 10). In dual mode a held write is in flight for this count only
+until its early response, and the limit on the voted master is kept by the
+drain of the store-hold buffer (section 9.2). A write on the voted master is
+in flight from its AW handshake to its B handshake, and a read from its AR
+handshake to its last R beat. A bus slot is also decided only in a cycle in which the voted
 output of its channel is empty or taken by the chip. A slot without a
 majority is decided at the end of its window (section 5.5), or as soon as its
 last voting copy has arrived.
@@ -922,7 +926,9 @@ voted master, and the buffer returns an OKAY write response once a write is
 held, in order per ID. Released entries drain to the voted master in program
 order with their own IDs. A released write waits for the responses of older
 writes to the same word, and a device write waits for the responses of all
-older writes. Entries are freed in order from the head, and never while an
+older writes. A released write is also issued only while fewer than the
+outstanding limit of writes are in flight on the voted master, and never in
+the safe state. Entries are freed in order from the head, and never while an
 outstanding read's snapshot refers to them. An error response on a released
 write is reported as BUS_ERROR.
 
@@ -938,7 +944,10 @@ one word.
 
 Device writes and the voted interrupt acknowledge are held like writes and
 released with their epoch, so a rollback discards them and the replay issues
-them again. A device read cannot be replayed. It is held until every slot
+them again. Each acknowledge requests a close. The acknowledge lane has no
+ready, so the acknowledge queue has 32 entries, which is more than the 27
+acknowledges that can arrive at one per cycle from the one that requests the
+close until the halt stops the leading core (section 9.1). A device read cannot be replayed. It is held until every slot
 before it is decided without mismatch. The older held writes and acknowledges
 are then released and written, without a close, and the read is issued after
 their write responses. The close is requested when the read enters this
@@ -957,7 +966,10 @@ read cannot be replayed. The rollback unit reports it with a COMMON_CAUSE code
 with its ROLLBACK code, and the safe state ends the rollback that the mismatch
 starts before anything is discarded. A device read that is still held when the
 safe state starts is never issued, because the safe state starts no new voted
-transaction (section 10).
+transaction (section 10). The same holds for a normal read that waits behind
+the bracket or behind a write and for a released write that waits in the
+store-hold buffer. An address that the voted master already presents stays
+until its handshake.
 
 9.4 Rollback
 ------------
@@ -981,7 +993,10 @@ every such burst still open is removed, one per cycle, because the beats that a
 reset core never sent would otherwise be taken from the replayed write and leave
 its address without data. Every unreleased entry and acknowledge is then
 discarded, both cores are reset and invalidated, and their registers, tracked
-CSRs, counters and PC are written from the verified copy. The shadow flags are
+CSRs, counters and PC are written from the verified copy. A voted acknowledge
+that arrives from the mismatch until the pair votes again after its reset
+belongs to the discarded epoch and is dropped, because the pair keeps running
+until its reset and can take an interrupt again. The shadow flags are
 flipped back when the rollback starts and again at the release, because retire
 records of the discarded epoch that arrive during the drain must not reach the
 next verified copy. Both cores are then released. Released entries keep

@@ -281,8 +281,13 @@ module opk_epoch
   // The read goes out only once the halt of its close has been sent. Its data
   // then reaches each core after the halt, so the halt lands at the read's
   // retire boundary whenever the close command was taken. The halt of the
-  // safe state opens no read, because that state starts no new transaction.
-  assign dev_issue_o = (dev_state_q == DevIssue) && halt_open_q && !safe_i;
+  // safe state opens no read, because that state starts no new transaction,
+  // but a read already shown on the master stays until it is taken.
+  logic dev_shown_q;
+  logic dev_shown_d;
+
+  assign dev_issue_o = (dev_state_q == DevIssue) && (dev_shown_q || (halt_open_q && !safe_i));
+  assign dev_shown_d = dev_issue_o && !dev_take_i;
   assign dev_busy_o = (dev_state_q != DevIdle) && (dev_state_q != DevClose);
 
   // From the release to the close the read cannot be replayed
@@ -299,9 +304,11 @@ module opk_epoch
     if (!rst_ni) begin
       safe_sent_q <= 1'b0;
       safe_req_o  <= 1'b0;
+      dev_shown_q <= 1'b0;
     end else if (flag_load) begin
       safe_req_o  <= safe_req_d;
       safe_sent_q <= safe_sent_d;
+      dev_shown_q <= dev_shown_d;
     end
   end
 
@@ -390,7 +397,8 @@ module opk_epoch
                   || (mismatch_i != mismatch_q) || (lost_d != lost_q)
                   || (dev_state_d != dev_state_q) || (safe_req_d != safe_req_o)
                   || (safe_sent_d != safe_sent_q) || (close_req_d != close_req_o)
-                  || (watch_expired != watchdog_o) || (watch_fired_d != watch_fired_q);
+                  || (watch_expired != watchdog_o) || (watch_fired_d != watch_fired_q)
+                  || (dev_shown_d != dev_shown_q);
 
   // ==========================================================================
   // Assertions

@@ -18,6 +18,7 @@ module opk_rollback
     input logic                     dual_mode_i,
     input logic [    EpochLenW-1:0] epoch_len_i,
     input logic [Cfg.ret_lanes-1:0] lead_ret_i,
+    input logic                     voting_i,
 
     // ------------------------------------------------------------------------
     // Voted requests from the bus voter
@@ -105,7 +106,20 @@ module opk_rollback
   localparam int unsigned HeldW = IdxW + 1;
   localparam int unsigned WordW = Cfg.xlen;
   localparam int unsigned WordBytes = Cfg.xlen / 8;
-  localparam int unsigned AckEntries = 4;
+  localparam int unsigned OutstandingW = $clog2(Cfg.outstanding + 1);
+  localparam logic [OutstandingW-1:0] OutstandingMax = OutstandingW'(Cfg.outstanding);
+
+  // The acknowledge lane has no ready, so the queue covers every
+  // acknowledge that can arrive from the one that requests the close until
+  // the halt stops the leading core, at one per cycle: the first, those
+  // handed over from S + 2 cycles before it until the halt 4 cycles after
+  // it, and the 16 instructions the halt lets complete
+  localparam int unsigned HaltCycles = 4;
+  localparam int unsigned VoterCycles = 2;
+  localparam int unsigned HaltRetires = 16;
+  localparam int unsigned AcksPerEpoch = 1 + MaxStagger + VoterCycles + HaltCycles + 1
+                                       + HaltRetires;
+  localparam int unsigned AckEntries = 32;
   localparam int unsigned AckIdxW = $clog2(AckEntries);
 
   // ==========================================================================
@@ -160,6 +174,7 @@ module opk_rollback
 
   logic            bus_err_valid;
   opk_fault_code_t bus_err_code;
+  logic            drain_allow;
 
   opk_store_hold #(
       .Cfg (Cfg),
@@ -174,6 +189,8 @@ module opk_rollback
       .full_o             (hold_full),
       .alloc_device_o     (device_write),
       .release_i          (hold_release),
+      .issue_allow_i      (drain_allow),
+      .safe_i             (safe_i),
       .discard_i          (hold_discard_i),
       .pin_i              (pin),
       .okay_valid_o       (okay_valid),
@@ -249,8 +266,9 @@ module opk_rollback
   logic merge_idle;
 
   assign ar_device = !s_ar_i.cache[1];
+  // The safe state presents no new address, but one already shown stays
   assign normal_valid = dual_mode_i && s_ar_valid_i && !ar_device && !dev_busy
-                     && (ar_shown_q || (!write_pending && (!ar_hit || ar_merge_ready)));
+                     && (ar_shown_q || (!safe_i && !write_pending && (!ar_hit || ar_merge_ready)));
   assign dev_request = dual_mode_i && s_ar_valid_i && ar_device && !write_pending;
 
   assign m_ar_valid_o = dual_mode_i ? (normal_valid || dev_issue) : s_ar_valid_i;
@@ -316,6 +334,40 @@ module opk_rollback
   end
 
   // ==========================================================================
+  // Voted master in flight
+  // ==========================================================================
+
+  // Both directions are counted at the master in every mode. The bus voter
+  // counts a held write as done at its early response, so the drain of
+  // released writes keeps to the limit with this count instead.
+  logic [OutstandingW-1:0] m_wr_count_q;
+  logic [OutstandingW-1:0] m_rd_count_q;
+  logic                    m_wr_up;
+  logic                    m_wr_down;
+  logic                    m_rd_up;
+  logic                    m_rd_down;
+
+  // A response to a transaction abandoned by a block reset only leaves the
+  // count at zero
+  assign m_wr_up   = m_aw_valid_o && m_aw_ready_i;
+  assign m_wr_down = m_b_valid_i && m_b_ready_o && (m_wr_count_q != '0);
+  assign m_rd_up   = m_ar_valid_o && m_ar_ready_i;
+  assign m_rd_down = m_r_valid_i && m_r_ready_o && m_r_i.last && (m_rd_count_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_wr_count_q <= '0;
+      m_rd_count_q <= '0;
+    end else if (m_wr_up || m_wr_down || m_rd_up || m_rd_down) begin
+      m_wr_count_q <= m_wr_count_q + OutstandingW'(m_wr_up) - OutstandingW'(m_wr_down);
+      m_rd_count_q <= m_rd_count_q + OutstandingW'(m_rd_up) - OutstandingW'(m_rd_down);
+    end
+  end
+
+  // A released write starts only below the limit
+  assign drain_allow = (m_wr_count_q + OutstandingW'(hold_aw_valid)) < OutstandingMax;
+
+  // ==========================================================================
   // Epoch triggers and device-read bracket
   // ==========================================================================
 
@@ -359,9 +411,22 @@ module opk_rollback
   // ==========================================================================
 
   // Acknowledges are held in their own queue with the same release and
-  // discard points as the writes. Each one starts a close, so a few entries
-  // cover every acknowledge that can still arrive before the halt.
+  // discard points as the writes. Each one starts a close.
   typedef logic [AckIdxW:0] ack_ptr_t;
+
+  // Acknowledges of a lost epoch are dropped from the mismatch until the
+  // pair votes again after its reset. The discard comes before the reset
+  // reaches the cores, so acknowledges of that epoch still arrive after it,
+  // and the voters drop every copy while no core votes.
+  logic ack_lost;
+  logic ack_lost_q;
+  logic ack_lost_d;
+  logic pair_out_q;
+  logic pair_out_d;
+
+  assign ack_lost   = (mismatch_i && dual_mode_i) || (ack_lost_q && !(pair_out_q && voting_i));
+  assign ack_lost_d = dual_mode_i && ack_lost;
+  assign pair_out_d = ack_lost_d && (pair_out_q || !voting_i);
 
   logic     [AckEntries-1:0][IrqCauseW-1:0] ack_q;
   ack_ptr_t                                 ack_head_q;
@@ -372,7 +437,7 @@ module opk_rollback
   logic                                     ack_pop;
   logic                                     ack_full;
 
-  assign ack_enter = dual_mode_i && s_iack_valid_i;
+  assign ack_enter = dual_mode_i && s_iack_valid_i && !ack_lost;
   assign ack_pop   = ack_head_q != ack_rel_q;
   assign ack_full  = (ack_tail_q - ack_head_q) == ack_ptr_t'(AckEntries);
   assign ack_idle  = (ack_head_q == ack_tail_q) && !ack_out_valid_q;
@@ -455,9 +520,13 @@ module opk_rollback
     if (!rst_ni) begin
       safe_code_q <= 1'b0;
       safe_kind_q <= OPK_FAULT_COMMON_CAUSE;
+      ack_lost_q  <= 1'b0;
+      pair_out_q  <= 1'b0;
     end else if (flag_load) begin
       safe_code_q <= safe_code_d;
       safe_kind_q <= safe_kind_d;
+      ack_lost_q  <= ack_lost_d;
+      pair_out_q  <= pair_out_d;
     end
   end
 
@@ -465,7 +534,8 @@ module opk_rollback
   // one of them changes, so that they sit behind one clock gate
   assign flag_load = (ar_shown_d != ar_shown_q) || (drop_owed_d != drop_owed_q)
                   || (ack_pop != ack_out_valid_q) || (safe_code_d != safe_code_q)
-                  || (safe_kind_d != safe_kind_q);
+                  || (safe_kind_d != safe_kind_q) || (ack_lost_d != ack_lost_q)
+                  || (pair_out_d != pair_out_q);
 
   assign safe_req_o = bracket_safe || close_watchdog;
 
@@ -494,6 +564,10 @@ module opk_rollback
   /* verilator lint_off SYNCASYNCNET */
   a_ack_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_enter |-> !ack_full);
+
+  a_ack_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_ptr_t'(ack_tail_q - ack_rel_q) <= ack_ptr_t'(AcksPerEpoch));
 
   a_ack_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -542,6 +616,28 @@ module opk_rollback
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c_b_valid_o && !c_b_ready_i && hold_route && !hold_discard_i |=> c_b_valid_o && $stable(
       c_b_o
+  ));
+
+  // Outstanding limit per direction on the voted master
+  a_master_wr_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_wr_count_q <= OutstandingMax);
+
+  a_master_rd_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_rd_count_q <= OutstandingMax);
+
+  // The safe state raises no new address on the voted master
+  a_safe_no_new_ar :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_i && dual_mode_i && $past(
+      dual_mode_i
+  ) && m_ar_valid_o |-> $past(
+      m_ar_valid_o && !m_ar_ready_i
+  ));
+
+  a_safe_no_new_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_i && hold_route && $past(
+      hold_route
+  ) && m_aw_valid_o |-> $past(
+      m_aw_valid_o && !m_aw_ready_i
   ));
 
   a_drop_single :

@@ -31,6 +31,10 @@ module opk_store_hold
     input logic release_i,
     input logic discard_i,
 
+    // Drain gates: below the outstanding limit, and the safe state
+    input logic issue_allow_i,
+    input logic safe_i,
+
     // Entries under a read snapshot
     input logic [Entries-1:0] pin_i,
 
@@ -288,6 +292,9 @@ module opk_store_hold
   logic               out_valid_q;
   logic               out_aw_q;
   logic               out_w_q;
+  logic               out_shown_q;
+  logic               out_show;
+  logic               safe_q;
   logic [   IdxW-1:0] out_idx_q;
   logic               out_aw_fire;
   logic               out_w_fire;
@@ -311,25 +318,38 @@ module opk_store_hold
   assign out_aw_fire = m_aw_valid_o && m_aw_ready_i;
   assign out_w_fire = m_w_valid_o && m_w_ready_i;
   assign out_free = !out_valid_q || ((!out_aw_q || out_aw_fire) && (!out_w_q || out_w_fire));
-  assign out_load = next_eligible && out_free;
+  assign out_load = next_eligible && out_free && issue_allow_i && !safe_q;
+
+  // The safe state shows no write that the master has not seen yet. A write
+  // already shown keeps its AW and W until they are taken. The load stops a
+  // cycle later on the registered safe state, and a write loaded in that
+  // cycle stays hidden.
+  assign out_show = out_valid_q && (out_shown_q || !safe_i);
 
   logic out_valid_d;
   logic out_aw_d;
   logic out_w_d;
 
+  logic out_shown_d;
+
   assign out_valid_d = out_load || (out_valid_q && !out_free);
   assign out_aw_d    = out_load || (out_aw_q && !out_aw_fire);
   assign out_w_d     = out_load || (out_w_q && !out_w_fire);
+  assign out_shown_d = !out_load && out_valid_d && (out_shown_q || out_show);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_aw_q    <= 1'b0;
       out_w_q     <= 1'b0;
+      out_shown_q <= 1'b0;
+      safe_q      <= 1'b0;
     end else if (flag_load) begin
       out_valid_q <= out_valid_d;
       out_aw_q    <= out_aw_d;
       out_w_q     <= out_w_d;
+      out_shown_q <= out_shown_d;
+      safe_q      <= safe_i;
     end
   end
 
@@ -368,8 +388,8 @@ module opk_store_hold
     m_w_o.last = 1'b1;
   end
 
-  assign m_aw_valid_o = out_valid_q && out_aw_q;
-  assign m_w_valid_o  = out_valid_q && out_w_q;
+  assign m_aw_valid_o = out_show && out_aw_q;
+  assign m_w_valid_o  = out_show && out_w_q;
 
   // ==========================================================================
   // Early responses toward the cores
@@ -491,6 +511,7 @@ module opk_store_hold
   // enable, high only when one of them changes
   assign flag_load = (m_b_valid_i != b_valid_q) || (out_valid_d != out_valid_q)
                   || (out_aw_d != out_aw_q) || (out_w_d != out_w_q)
+                  || (out_shown_d != out_shown_q) || (safe_i != safe_q)
                   || ((b_hit_any && b_err_q) != bus_err_valid_o);
 
   always_comb begin
@@ -620,7 +641,18 @@ module opk_store_hold
 
   a_drain_unblocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      next_valid && open_writes == '0 && out_free |-> out_load);
+      next_valid && open_writes == '0 && out_free && issue_allow_i && !safe_q |-> out_load);
+
+  // Nothing new is shown from the first cycle of the safe state
+  a_safe_no_new_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_i && m_aw_valid_o |-> $past(
+      m_aw_valid_o && !m_aw_ready_i
+  ));
+
+  a_safe_no_new_w :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_i && m_w_valid_o |-> $past(
+      out_show
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

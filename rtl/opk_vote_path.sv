@@ -536,6 +536,7 @@ module opk_vote_path
       .dual_mode_i        (dual_mode_i),
       .epoch_len_i        (epoch_len_i),
       .lead_ret_i         (lead_ret),
+      .voting_i           (|vote_mask_i),
       .s_aw_valid_i       (vote_aw_valid),
       .s_aw_i             (vote_aw),
       .s_aw_ready_o       (vote_aw_ready),

@@ -13,7 +13,10 @@ module opk_sh_formal
     parameter int unsigned RespWait  = 3,
 
     // Cycles the drain may go without a handshake while a write is open
-    parameter int unsigned StepBound = 5
+    parameter int unsigned StepBound = 5,
+
+    // Writes the rollback unit lets the drain keep in flight on the master
+    parameter int unsigned DrainLimit = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,6 +29,8 @@ module opk_sh_formal
     input logic [        1:0] alloc_strb_i,
     input logic               release_i,
     input logic               discard_i,
+    input logic               issue_allow_i,
+    input logic               safe_i,
     input logic [Entries-1:0] pin_i,
     input logic               okay_ready_i,
     input logic               owed_take_i,
@@ -134,6 +139,8 @@ module opk_sh_formal
       .alloc_device_o     (alloc_device),
       .release_i          (release_i),
       .discard_i          (discard_i),
+      .issue_allow_i      (issue_allow_i),
+      .safe_i             (safe_i),
       .pin_i              (pin_i),
       .okay_valid_o       (okay_valid),
       .okay_id_o          (okay_id),
@@ -302,6 +309,35 @@ module opk_sh_formal
     end
   end
 
+  // Writes in flight on the master, from the AW handshake to the response
+  logic [IdxW:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (age(idx_t'(e), head) < span(head, tail_q) && aw_done_q[e] && !b_done_q[e]) begin
+        in_flight += (IdxW + 1)'(1);
+      end
+    end
+  end
+
+  // Handshakes waiting in the previous cycle and the sticky safe state
+  logic aw_wait_prev_q;
+  logic w_wait_prev_q;
+  logic safe_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_wait_prev_q <= 1'b0;
+      w_wait_prev_q  <= 1'b0;
+      safe_prev_q    <= 1'b0;
+    end else begin
+      aw_wait_prev_q <= m_aw_valid && !aw_ready_i;
+      w_wait_prev_q  <= m_w_valid && !w_ready_i;
+      safe_prev_q    <= safe_i;
+    end
+  end
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -317,6 +353,15 @@ module opk_sh_formal
       assume (alloc_addr_i[0] ? alloc_strb_i == 2'b10 : alloc_strb_i == 2'b01);
     end
     assume (!(discard_i && (alloc_i || release_i)));
+
+    // The rollback unit allows a drain load only below its limit, counting
+    // a write that waits for its AW handshake, and the safe state is sticky
+    if (issue_allow_i) begin
+      assume ((in_flight + (IdxW + 1)'(m_aw_valid)) < (IdxW + 1)'(DrainLimit));
+    end
+    if (safe_prev_q) begin
+      assume (safe_i);
+    end
     if (owed_take_i) begin
       assume (okay_owed);
     end
@@ -345,7 +390,10 @@ module opk_sh_formal
     end
   end
 
+  // The limit is the only hold on the drain, and the safe state never comes
   always_comb begin
+    assume (issue_allow_i == ((in_flight + (IdxW + 1)'(m_aw_valid)) < (IdxW + 1)'(DrainLimit)));
+    assume (!safe_i);
     if (aw_wait_q >= 4'(ReadyWait)) begin
       assume (aw_ready_i);
     end
@@ -404,6 +452,19 @@ module opk_sh_formal
         assert (m_w.data[SeqW-1:0] == issue_w_q);
       end
 
+      // The drain keeps to the limit of writes in flight on the master
+      assert (in_flight <= (IdxW + 1)'(DrainLimit));
+
+      // From the first cycle of the safe state no address is shown that was
+      // not shown and waiting before, and only the W of such a write or of
+      // a write whose AW was taken is still sent
+      if (safe_i && m_aw_valid) begin
+        assert (aw_wait_prev_q);
+      end
+      if (safe_i && m_w_valid) begin
+        assert (aw_wait_prev_q || w_wait_prev_q || span(head, issue_w_q) < span(head, issue_aw_q));
+      end
+
       // A free, a head held by a snapshot, a full buffer, a discard of
       // held entries and two open writes of one ID
       cover (freed);
@@ -417,6 +478,8 @@ module opk_sh_formal
       cover (full);
       cover (discard_i && release_q != tail_q);
       cover (b_valid_i && b_ready != (Entries)'(1) << b_pick_i);
+      cover (safe_i && m_w_valid && !m_aw_valid);
+      cover (in_flight == (IdxW + 1)'(DrainLimit) && span(head, issue_aw_q) < span(head, release_q));
 
       // Early responses leave in allocation order with the entry's ID
       assert (okay_valid == (answer_q != tail_q));

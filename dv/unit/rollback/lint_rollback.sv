@@ -20,6 +20,7 @@ module lint_rollback
     input logic                     dual_mode_i,
     input logic [    EpochLenW-1:0] epoch_len_i,
     input logic [Cfg.ret_lanes-1:0] lead_ret_i,
+    input logic                     voting_i,
 
     input logic s_aw_valid_i,
     input logic [AxW-1:0] s_aw_i,
@@ -102,6 +103,7 @@ module lint_rollback
       .dual_mode_i        (dual_mode_i),
       .epoch_len_i        (epoch_len_i),
       .lead_ret_i         (lead_ret_i),
+      .voting_i           (voting_i),
       .s_aw_valid_i       (s_aw_valid_i),
       .s_aw_i             (opk_ax_t'(s_aw_i)),
       .s_aw_ready_o       (s_aw_ready_o),

@@ -75,6 +75,7 @@ module tb_rollback
   logic dual_mode_i;
   logic [EpochLenW-1:0] epoch_len_i;
   logic [Cfg.ret_lanes-1:0] lead_ret_i;
+  logic voting_i;
   logic s_aw_valid_i, s_aw_ready_o, s_w_valid_i, s_w_ready_o, s_ar_valid_i, s_ar_ready_o;
   opk_ax_t s_aw_i, s_ar_i, m_aw_o, m_ar_o;
   opk_w_t s_w_i, m_w_o;
@@ -105,6 +106,7 @@ module tb_rollback
       .dual_mode_i        (dual_mode_i),
       .epoch_len_i        (epoch_len_i),
       .lead_ret_i         (lead_ret_i),
+      .voting_i           (voting_i),
       .s_aw_valid_i       (s_aw_valid_i),
       .s_aw_i             (s_aw_i),
       .s_aw_ready_o       (s_aw_ready_o),
@@ -578,6 +580,8 @@ module tb_rollback
 
     settled_i = settled_low == 0;
     mismatch_i = want_mismatch;
+    // The pair leaves the vote from the mismatch through the discard
+    voting_i = !(want_mismatch || m_lost || want_hold_discard);
     hold_release_i = want_hold_release;
     hold_discard_i = want_hold_discard;
     halt_i = want_halt;
@@ -594,6 +598,13 @@ module tb_rollback
   function automatic bit slave_has_pending();
     foreach (slave_pending[id]) if (slave_pending[id].size() != 0) return 1'b1;
     return b_present || slave_aw_q.size() != 0 || slave_w_q.size() != 0;
+  endfunction
+
+  function automatic int master_writes();
+    int open;
+    open = slave_aw_q.size() + int'(b_present);
+    foreach (slave_pending[id]) open += slave_pending[id].size();
+    return open;
   endfunction
 
   function automatic bit slave_word_pending(longint word, bit any);
@@ -1022,6 +1033,8 @@ module tb_rollback
     // The cores halt after a device read retires, so nothing follows before the close
     if (epoch_dev_read) return;
     if (tmr_phase && slave_has_pending() && chance(300)) return;
+    // In TMR mode the bus voter keeps to the outstanding limit
+    if (tmr_phase && master_writes() >= int'(Cfg.outstanding)) return;
     pick = rand_range(0, 999);
     if (pick < 380) begin
       // Stores issue only after every older load returned

@@ -1,0 +1,715 @@
+// ============================================================================
+// tb_rollback_rules.sv  Safe-state, acknowledge and limit cases of the rollback
+// ============================================================================
+
+`include "opk_typedef.svh"
+
+module tb_rollback_rules
+  import opk_pkg::*;
+#(
+    parameter bit Small = 1'b0
+);
+
+  // ==========================================================================
+  // Build and record types
+  // ==========================================================================
+
+  localparam opk_cfg_t Cfg = Small ? OpkCfgSmall : OpkCfgLarge;
+  localparam string BuildName = Small ? "small" : "large";
+
+  `OPK_TYPEDEF_ALL(Cfg)
+
+  localparam int unsigned IdW = Cfg.axi_id_w;
+  localparam int unsigned DataW = Cfg.axi_data_w;
+  localparam int unsigned BusBytes = DataW / 8;
+  localparam int unsigned WordBytes = Cfg.xlen / 8;
+  localparam int unsigned Limit = Cfg.outstanding;
+  localparam int unsigned LineBeats = 64 / BusBytes;
+
+  localparam longint NormalBase = 64'h8000_0000;
+  localparam longint DeviceBase = 64'h4000_0000;
+  localparam logic [AxiCacheW-1:0] CacheNormal = 4'b0011;
+  localparam logic [AxiCacheW-1:0] CacheDevice = 4'b0000;
+
+  // Unreleased acknowledges that one epoch can hold before its halt lands
+  localparam int unsigned AckBurst = 24;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+
+  logic dual_mode_i;
+  logic [EpochLenW-1:0] epoch_len_i;
+  logic [Cfg.ret_lanes-1:0] lead_ret_i;
+  logic voting_i;
+  logic s_aw_valid_i, s_aw_ready_o, s_w_valid_i, s_w_ready_o, s_ar_valid_i, s_ar_ready_o;
+  opk_ax_t s_aw_i, s_ar_i, m_aw_o, m_ar_o;
+  opk_w_t s_w_i, m_w_o;
+  logic s_iack_valid_i;
+  opk_iack_t s_iack_i;
+  logic s_b_done_o, s_r_done_o;
+  logic m_aw_valid_o, m_aw_ready_i, m_w_valid_o, m_w_ready_i, m_ar_valid_o, m_ar_ready_i;
+  logic m_r_valid_i, m_r_ready_o, m_b_valid_i, m_b_ready_o;
+  opk_r_t m_r_i, c_r_o;
+  opk_b_t m_b_i, c_b_o;
+  logic irq_ack_valid_o;
+  logic [IrqCauseW-1:0] irq_ack_cause_o;
+  logic c_r_valid_o, c_r_ready_i, c_b_valid_o, c_b_ready_i;
+  logic hold_release_i, hold_discard_i, settled_i, mismatch_i, halt_i, resume_i, safe_i;
+  logic close_req_o, hold_empty_o, drain_outstanding_o, safe_req_o, code_valid_o;
+  opk_fault_code_t code_o;
+
+  opk_rollback #(
+      .Cfg   (Cfg),
+      .ax_t  (opk_ax_t),
+      .w_t   (opk_w_t),
+      .r_t   (opk_r_t),
+      .b_t   (opk_b_t),
+      .iack_t(opk_iack_t)
+  ) dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .dual_mode_i        (dual_mode_i),
+      .epoch_len_i        (epoch_len_i),
+      .lead_ret_i         (lead_ret_i),
+      .voting_i           (voting_i),
+      .s_aw_valid_i       (s_aw_valid_i),
+      .s_aw_i             (s_aw_i),
+      .s_aw_ready_o       (s_aw_ready_o),
+      .s_w_valid_i        (s_w_valid_i),
+      .s_w_i              (s_w_i),
+      .s_w_ready_o        (s_w_ready_o),
+      .s_ar_valid_i       (s_ar_valid_i),
+      .s_ar_i             (s_ar_i),
+      .s_ar_ready_o       (s_ar_ready_o),
+      .s_iack_valid_i     (s_iack_valid_i),
+      .s_iack_i           (s_iack_i),
+      .s_b_done_o         (s_b_done_o),
+      .s_r_done_o         (s_r_done_o),
+      .m_aw_valid_o       (m_aw_valid_o),
+      .m_aw_o             (m_aw_o),
+      .m_aw_ready_i       (m_aw_ready_i),
+      .m_w_valid_o        (m_w_valid_o),
+      .m_w_o              (m_w_o),
+      .m_w_ready_i        (m_w_ready_i),
+      .m_ar_valid_o       (m_ar_valid_o),
+      .m_ar_o             (m_ar_o),
+      .m_ar_ready_i       (m_ar_ready_i),
+      .m_r_valid_i        (m_r_valid_i),
+      .m_r_i              (m_r_i),
+      .m_r_ready_o        (m_r_ready_o),
+      .m_b_valid_i        (m_b_valid_i),
+      .m_b_i              (m_b_i),
+      .m_b_ready_o        (m_b_ready_o),
+      .irq_ack_valid_o    (irq_ack_valid_o),
+      .irq_ack_cause_o    (irq_ack_cause_o),
+      .c_r_valid_o        (c_r_valid_o),
+      .c_r_o              (c_r_o),
+      .c_r_ready_i        (c_r_ready_i),
+      .c_b_valid_o        (c_b_valid_o),
+      .c_b_o              (c_b_o),
+      .c_b_ready_i        (c_b_ready_i),
+      .hold_release_i     (hold_release_i),
+      .hold_discard_i     (hold_discard_i),
+      .settled_i          (settled_i),
+      .mismatch_i         (mismatch_i),
+      .halt_i             (halt_i),
+      .resume_i           (resume_i),
+      .safe_i             (safe_i),
+      .close_req_o        (close_req_o),
+      .hold_empty_o       (hold_empty_o),
+      .drain_outstanding_o(drain_outstanding_o),
+      .safe_req_o         (safe_req_o),
+      .code_valid_o       (code_valid_o),
+      .code_o             (code_o)
+  );
+
+  always #5 clk_i = ~clk_i;
+
+  // ==========================================================================
+  // Check bookkeeping
+  // ==========================================================================
+
+  typedef enum int {
+    ChkSafeRead,
+    ChkSafeWrite,
+    ChkAckDiscard,
+    ChkAckOverflow,
+    ChkAckBurst,
+    ChkWriteLimit,
+    ChkReadLimit,
+    ChkHandshake,
+    NumChecks
+  } check_e;
+
+  string check_name[NumChecks] = '{
+      "safe_no_new_read",
+      "safe_no_new_write",
+      "ack_discard",
+      "ack_no_overflow",
+      "ack_burst",
+      "write_limit",
+      "read_limit",
+      "master_handshake"
+  };
+
+  int checks[NumChecks];
+  int fails[NumChecks];
+  int unsigned seed;
+  int cycle;
+
+  function automatic void expect_that(check_e kind, bit ok, string what);
+    checks[kind]++;
+    if (!ok) begin
+      fails[kind]++;
+      if (fails[kind] <= 5) begin
+        $display("ERROR rules_%s_%s cycle %0d: %s", check_name[kind], BuildName, cycle, what);
+      end
+    end
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // ==========================================================================
+  // Slave model
+  // ==========================================================================
+
+  typedef struct {
+    int id;
+    int due;
+  } b_job_t;
+
+  typedef struct {
+    int id;
+    int beats;
+    int due;
+  } r_job_t;
+
+  int     b_lat_min;
+  int     b_lat_max;
+  int     r_lat;
+  int     aw_ready_pct;
+  int     w_ready_pct;
+  int     ar_ready_pct;
+  int     aw_no_w;
+  int     w_no_aw;
+  int     aw_ids    [$];
+  b_job_t b_jobs    [$];
+  r_job_t r_jobs    [$];
+  int     r_sent;
+  bit     r_hold;
+
+  // Master counts from the handshakes, independent of the design
+  int     wr_open;
+  int     rd_open;
+  int     b_count;
+  int     aw_fires;
+  int     ar_fires;
+  int     acks_out  [$];
+
+  // Handshakes waiting at the end of the previous cycle
+  bit aw_wait_prev, w_wait_prev, ar_wait_prev;
+  opk_ax_t aw_prev, ar_prev;
+  opk_w_t  w_prev;
+
+  // Core-side handshakes of this cycle
+  bit s_aw_fire, s_ar_fire;
+
+  function automatic void sample();
+    bit aw_fire, w_fire, ar_fire, b_fire, r_fire;
+    if (!rst_ni) begin
+      aw_wait_prev = 1'b0;
+      w_wait_prev  = 1'b0;
+      ar_wait_prev = 1'b0;
+      s_aw_fire    = 1'b0;
+      s_ar_fire    = 1'b0;
+      return;
+    end
+    aw_fire = m_aw_valid_o && m_aw_ready_i;
+    w_fire = m_w_valid_o && m_w_ready_i;
+    ar_fire = m_ar_valid_o && m_ar_ready_i;
+    b_fire = m_b_valid_i && m_b_ready_o;
+    r_fire = m_r_valid_i && m_r_ready_o;
+    s_aw_fire = s_aw_valid_i && s_aw_ready_o;
+    s_ar_fire = s_ar_valid_i && s_ar_ready_o;
+
+    // A valid stays with its payload until taken
+    if (aw_wait_prev) begin
+      expect_that(ChkHandshake, m_aw_valid_o && m_aw_o == aw_prev, "AW dropped or changed");
+    end
+    if (w_wait_prev) begin
+      expect_that(ChkHandshake, m_w_valid_o && m_w_o == w_prev, "W dropped or changed");
+    end
+    if (ar_wait_prev) begin
+      expect_that(ChkHandshake, m_ar_valid_o && m_ar_o == ar_prev, "AR dropped or changed");
+    end
+
+    // In the safe state nothing new is shown: an address only if it waited,
+    // a W beat only for an address already shown
+    if (safe_i) begin
+      expect_that(ChkSafeRead, !m_ar_valid_o || ar_wait_prev, $sformatf(
+                  "new AR in the safe state, ID %0d address %h", m_ar_o.id, m_ar_o.addr));
+      expect_that(ChkSafeWrite, !m_aw_valid_o || aw_wait_prev, $sformatf(
+                  "new AW in the safe state, ID %0d address %h", m_aw_o.id, m_aw_o.addr));
+      expect_that(ChkSafeWrite, !m_w_valid_o || w_wait_prev || aw_wait_prev || aw_no_w > 0,
+                  "W beat without a shown AW in the safe state");
+    end
+
+    // Outstanding counts at the master
+    if (aw_fire) begin
+      wr_open++;
+      aw_fires++;
+      aw_ids.push_back(int'(m_aw_o.id));
+    end
+    if (ar_fire) begin
+      rd_open++;
+      ar_fires++;
+      r_jobs.push_back('{id: int'(m_ar_o.id), beats: int'(m_ar_o.len) + 1, due: cycle + r_lat});
+    end
+    expect_that(ChkWriteLimit, wr_open <= int'(Limit), $sformatf(
+                "%0d writes in flight on the master, limit %0d", wr_open, Limit));
+    expect_that(ChkReadLimit, rd_open <= int'(Limit), $sformatf(
+                "%0d reads in flight on the master, limit %0d", rd_open, Limit));
+
+    // Single-beat writes: a response is due once both halves have arrived
+    if (aw_fire) aw_no_w++;
+    if (w_fire) w_no_aw++;
+    while (aw_no_w > 0 && w_no_aw > 0) begin
+      aw_no_w--;
+      w_no_aw--;
+      b_jobs.push_back('{id: aw_ids.pop_front(), due: cycle + rand_range(b_lat_min, b_lat_max)});
+    end
+    if (b_fire) begin
+      wr_open--;
+      b_count++;
+      void'(b_jobs.pop_front());
+    end
+    if (r_fire) begin
+      r_sent++;
+      if (r_sent == r_jobs[0].beats) begin
+        r_sent = 0;
+        rd_open--;
+        void'(r_jobs.pop_front());
+      end
+    end
+    if (irq_ack_valid_o) acks_out.push_back(int'(irq_ack_cause_o));
+
+    aw_wait_prev = m_aw_valid_o && !m_aw_ready_i;
+    w_wait_prev  = m_w_valid_o && !m_w_ready_i;
+    ar_wait_prev = m_ar_valid_o && !m_ar_ready_i;
+    aw_prev      = m_aw_o;
+    w_prev       = m_w_o;
+    ar_prev      = m_ar_o;
+  endfunction
+
+  function automatic void drive_slave();
+    m_aw_ready_i = rand_range(0, 99) < aw_ready_pct;
+    m_w_ready_i  = rand_range(0, 99) < w_ready_pct;
+    m_ar_ready_i = rand_range(0, 99) < ar_ready_pct;
+    m_b_valid_i  = b_jobs.size() != 0 && b_jobs[0].due <= cycle;
+    m_b_i        = '0;
+    if (m_b_valid_i) m_b_i.id = IdW'(b_jobs[0].id);
+    m_r_valid_i = !r_hold && r_jobs.size() != 0 && r_jobs[0].due <= cycle;
+    m_r_i = '0;
+    if (m_r_valid_i) begin
+      m_r_i.id   = IdW'(r_jobs[0].id);
+      m_r_i.data = {(DataW / 32) {32'h1234_5678}};
+      m_r_i.last = r_sent == r_jobs[0].beats - 1;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Cycle loop
+  // ==========================================================================
+
+  event cycle_done;
+
+  // The cases change their inputs at the falling edge, and the slave and the
+  // monitors follow once those have settled, before the next rising edge
+  always begin
+    @(negedge clk_i);
+    ->cycle_done;
+    #1;
+    cycle++;
+    drive_slave();
+    #1;
+    sample();
+  end
+
+  task automatic step(int count = 1);
+    repeat (count) @(cycle_done);
+  endtask
+
+  task automatic reset_unit();
+    rst_ni         = 1'b0;
+    dual_mode_i    = 1'b0;
+    epoch_len_i    = EpochLenW'(256);
+    lead_ret_i     = '0;
+    voting_i       = 1'b1;
+    s_aw_valid_i   = 1'b0;
+    s_w_valid_i    = 1'b0;
+    s_ar_valid_i   = 1'b0;
+    s_aw_i         = '0;
+    s_w_i          = '0;
+    s_ar_i         = '0;
+    s_iack_valid_i = 1'b0;
+    s_iack_i       = '0;
+    c_r_ready_i    = 1'b1;
+    c_b_ready_i    = 1'b1;
+    hold_release_i = 1'b0;
+    hold_discard_i = 1'b0;
+    settled_i      = 1'b1;
+    mismatch_i     = 1'b0;
+    halt_i         = 1'b0;
+    resume_i       = 1'b0;
+    safe_i         = 1'b0;
+    b_lat_min      = 4;
+    b_lat_max      = 12;
+    r_lat          = 4;
+    aw_ready_pct   = 100;
+    w_ready_pct    = 100;
+    ar_ready_pct   = 100;
+    r_hold         = 1'b0;
+    step(3);
+    b_jobs.delete();
+    r_jobs.delete();
+    aw_ids.delete();
+    acks_out.delete();
+    aw_no_w = 0;
+    w_no_aw = 0;
+    r_sent = 0;
+    wr_open = 0;
+    rd_open = 0;
+    b_count = 0;
+    aw_fires = 0;
+    ar_fires = 0;
+    rst_ni = 1'b1;
+    step(2);
+    dual_mode_i = 1'b1;
+    step(2);
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  function automatic opk_ax_t make_write_aw(longint addr, int id);
+    opk_ax_t aw;
+    aw       = '0;
+    aw.id    = IdW'(id);
+    aw.addr  = Cfg.axi_addr_w'(addr);
+    aw.size  = AxiSizeW'($clog2(WordBytes));
+    aw.burst = AxiBurstIncr;
+    aw.cache = CacheNormal;
+    return aw;
+  endfunction
+
+  task automatic hold_write(longint addr, int id);
+    int lane;
+    s_aw_i = make_write_aw(addr, id);
+    lane = int'((addr % BusBytes) / WordBytes);
+    s_w_i = '0;
+    s_w_i.data = {(DataW / 32) {$urandom}};
+    s_w_i.strb = BusBytes'({WordBytes{1'b1}}) << (lane * WordBytes);
+    s_w_i.last = 1'b1;
+    s_aw_valid_i = 1'b1;
+    s_w_valid_i = 1'b1;
+    do step(); while (!s_aw_fire);
+    s_aw_valid_i = 1'b0;
+    s_w_valid_i  = 1'b0;
+  endtask
+
+  task automatic show_read(bit device, longint addr, int id, int len);
+    s_ar_i       = '0;
+    s_ar_i.id    = IdW'(id);
+    s_ar_i.addr  = Cfg.axi_addr_w'(addr);
+    s_ar_i.len   = AxiLenW'(len);
+    s_ar_i.size  = AxiSizeW'(device ? $clog2(WordBytes) : $clog2(BusBytes));
+    s_ar_i.burst = AxiBurstIncr;
+    s_ar_i.cache = device ? CacheDevice : CacheNormal;
+    s_ar_valid_i = 1'b1;
+  endtask
+
+  task automatic pulse_ack(int cause);
+    s_iack_valid_i = 1'b1;
+    s_iack_i.cause = IrqCauseW'(cause);
+    step();
+    s_iack_valid_i = 1'b0;
+  endtask
+
+  task automatic pulse_release();
+    hold_release_i = 1'b1;
+    step();
+    hold_release_i = 1'b0;
+  endtask
+
+  task automatic pulse_discard();
+    hold_discard_i = 1'b1;
+    step();
+    hold_discard_i = 1'b0;
+  endtask
+
+  task automatic pulse_mismatch();
+    mismatch_i = 1'b1;
+    step();
+    mismatch_i = 1'b0;
+  endtask
+
+  // Steps until the given cycle, counted from a start cycle
+  task automatic step_to(int start, int offset);
+    while (cycle < start + offset) step();
+  endtask
+
+  task automatic expect_acks(check_e kind, int want[$]);
+    string got;
+    got = "";
+    foreach (acks_out[i]) got = {got, $sformatf(" %0d", acks_out[i])};
+    expect_that(kind, acks_out == want, $sformatf(
+                "%0d acknowledges left (%s), %0d expected", acks_out.size(), got, want.size()));
+  endtask
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+
+  task automatic case_safe_read();
+    // A normal line fill waits behind a device read whose bracket is open.
+    // The safe state rises before the device read returns, so the fill must
+    // never reach the master.
+    int waited;
+    int fires_at_safe;
+    reset_unit();
+    r_hold = 1'b1;
+    show_read(1'b1, DeviceBase, 1, 0);
+    step(8);
+    halt_i = 1'b1;
+    step();
+    halt_i  = 1'b0;
+    waited = 0;
+    while (!s_ar_fire && waited < 200) begin
+      step();
+      waited++;
+    end
+    expect_that(ChkSafeRead, s_ar_fire, "device read not issued after the halt");
+    show_read(1'b0, NormalBase, 4, LineBeats - 1);
+    step(4);
+    safe_i = 1'b1;
+    fires_at_safe = ar_fires;
+    step(3);
+    r_hold = 1'b0;
+    step(60);
+    expect_that(ChkSafeRead, ar_fires == fires_at_safe, $sformatf(
+                "%0d reads issued after the safe state rose", ar_fires - fires_at_safe));
+
+    // A read shown before the rise stays until it is taken
+    reset_unit();
+    ar_ready_pct = 0;
+    show_read(1'b0, NormalBase + 64, 2, 0);
+    step(3);
+    safe_i = 1'b1;
+    fires_at_safe = ar_fires;
+    step(3);
+    ar_ready_pct = 100;
+    step(4);
+    expect_that(ChkSafeRead, ar_fires == fires_at_safe + 1, "shown read not kept to its handshake");
+  endtask
+
+  task automatic case_safe_write();
+    // Two released writes to one word: the second waits for the response of
+    // the first, which comes after the safe state rose
+    int fires_at_safe;
+    reset_unit();
+    b_lat_min = 30;
+    b_lat_max = 30;
+    hold_write(NormalBase, 1);
+    hold_write(NormalBase, 2);
+    hold_write(NormalBase + 8 * WordBytes, 3);
+    pulse_release();
+    while (aw_fires == 0) step();
+    step(2);
+    safe_i = 1'b1;
+    fires_at_safe = aw_fires;
+    step(80);
+    expect_that(ChkSafeWrite, aw_fires == fires_at_safe, $sformatf(
+                "%0d writes issued after the safe state rose", aw_fires - fires_at_safe));
+    expect_that(ChkSafeWrite, wr_open == 0, "response of a write issued before the rise not taken");
+
+    // An address shown before the rise stays, and its W beat is sent
+    reset_unit();
+    aw_ready_pct = 0;
+    w_ready_pct  = 0;
+    hold_write(NormalBase, 5);
+    pulse_release();
+    step(4);
+    safe_i = 1'b1;
+    fires_at_safe = aw_fires;
+    step(3);
+    aw_ready_pct = 100;
+    w_ready_pct  = 100;
+    step(20);
+    expect_that(ChkSafeWrite, aw_fires == fires_at_safe + 1 && b_count == 1,
+                "shown write not kept to its handshake and response");
+  endtask
+
+  task automatic case_ack_discard();
+    // The IACK lane mismatches at t. Acknowledges of the lost epoch keep
+    // arriving until the pair votes again, and the replay takes the
+    // interrupt once.
+    int t;
+    int want[$];
+    reset_unit();
+    pulse_ack(20);
+    step(4);
+    t = cycle;
+    pulse_mismatch();
+    step_to(t, 10);
+    pulse_ack(21);
+    step_to(t, 24);
+    pulse_ack(22);
+    step_to(t, 37);
+    pulse_discard();
+    pulse_ack(23);
+    step_to(t, 40);
+    voting_i = 1'b0;
+    step_to(t, 52);
+    pulse_ack(24);
+    step_to(t, 198);
+    pulse_ack(25);
+    voting_i = 1'b1;
+    step_to(t, 206);
+    pulse_ack(26);
+    step_to(t, 214);
+    pulse_release();
+    step(20);
+    want = '{26};
+    expect_acks(ChkAckDiscard, want);
+  endtask
+
+  task automatic case_ack_overflow();
+    // Two acknowledges wait unreleased at a mismatch and three more follow
+    // 4, 8 and 12 cycles after it
+    int t;
+    int want[$];
+    reset_unit();
+    pulse_ack(1);
+    step(3);
+    pulse_ack(2);
+    step(3);
+    t = cycle;
+    pulse_mismatch();
+    for (int k = 1; k <= 3; k++) begin
+      step_to(t, 4 * k);
+      pulse_ack(2 + k);
+    end
+    step_to(t, 20);
+    pulse_discard();
+    voting_i = 1'b0;
+    step(30);
+    voting_i = 1'b1;
+    step(10);
+    pulse_ack(9);
+    step(5);
+    pulse_release();
+    step(20);
+    want = '{9};
+    expect_acks(ChkAckOverflow, want);
+  endtask
+
+  task automatic case_ack_burst();
+    // One acknowledge a cycle in a normal epoch, before its halt lands
+    int want[$];
+    reset_unit();
+    for (int k = 0; k < int'(AckBurst); k++) begin
+      s_iack_valid_i = 1'b1;
+      s_iack_i.cause = IrqCauseW'(k);
+      want.push_back(k);
+      step();
+    end
+    s_iack_valid_i = 1'b0;
+    step(3);
+    pulse_release();
+    step(AckBurst + 10);
+    expect_acks(ChkAckBurst, want);
+  endtask
+
+  task automatic case_write_limit();
+    // A full release of writes to distinct words, answered 30 to 40 cycles
+    // after the W beat
+    int waited;
+    reset_unit();
+    b_lat_min = 30;
+    b_lat_max = 40;
+    aw_ready_pct = 80;
+    w_ready_pct = 70;
+    for (int k = 0; k < 30; k++) hold_write(NormalBase + longint'(k) * WordBytes, rand_range(0, 15));
+    pulse_release();
+    waited = 0;
+    while (!(hold_empty_o && wr_open == 0) && waited < 5000) begin
+      step();
+      waited++;
+    end
+    expect_that(ChkWriteLimit, b_count == 30 && hold_empty_o, $sformatf(
+                "%0d of 30 released writes answered", b_count));
+  endtask
+
+  task automatic case_read_limit();
+    // Reads in dual mode reach the master at once; the bus voter keeps to
+    // the limit, so the count at the master never passes it either
+    int issued;
+    reset_unit();
+    r_lat = 40;
+    issued = 0;
+    while (issued < 3 * int'(Limit)) begin
+      if (rd_open < int'(Limit) && !s_ar_valid_i) begin
+        show_read(1'b0, NormalBase + longint'(issued) * 64, issued % 4, 0);
+        issued++;
+      end
+      step();
+      if (s_ar_fire) s_ar_valid_i = 1'b0;
+    end
+    step(200);
+    expect_that(ChkReadLimit, rd_open == 0, "reads left unanswered");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    int    failed;
+    string only;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    // One case alone with +case=NAME, every case by default
+    if (!$value$plusargs("case=%s", only)) only = "";
+    reset_unit();
+    if (only inside {"", "safe_read"}) case_safe_read();
+    if (only inside {"", "safe_write"}) case_safe_write();
+    if (only inside {"", "ack_discard"}) case_ack_discard();
+    if (only inside {"", "ack_overflow"}) case_ack_overflow();
+    if (only inside {"", "ack_burst"}) case_ack_burst();
+    if (only inside {"", "write_limit"}) case_write_limit();
+    if (only inside {"", "read_limit"}) case_read_limit();
+
+    failed = 0;
+    for (int k = 0; k < NumChecks; k++) begin
+      if (only != "" && checks[k] == 0) continue;
+      if (fails[k] != 0 || checks[k] == 0) begin
+        failed++;
+        $display("RESULT rollback_rules_%s_%s FAIL %0d failed %0d of %0d checks", check_name[k],
+                 BuildName, seed, fails[k], checks[k]);
+      end else begin
+        $display("RESULT rollback_rules_%s_%s PASS %0d checks", check_name[k], BuildName,
+                 checks[k]);
+      end
+    end
+    if (failed != 0) $fatal(1, "rollback rule cases failed");
+    $finish;
+  end
+
+endmodule
