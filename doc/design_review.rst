@@ -610,3 +610,58 @@ following table lists the cases that failed.
      - None yet
      - Bus-voter unit test, seed 5, small build
      - Exists, fails, not in the seeds that are run
+
+6. Findings of the dual-mode rollback runs
+==========================================
+
+Two top-level cases of dual mode failed in the classifier and the mode and
+power manager. The following table lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 30 24 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - Dual mode, large build, S = 0 or 1. A retire-record mismatch starts a
+       rollback, and the first record that pair core 0 retires after the
+       release differs in one bit. Its report reaches the classifier one
+       cycle before the engine ends the rollback, while the classifier still
+       ignores the mismatches of the discarded epoch, and the manager drops
+       every request while a rollback runs. Nothing is charged, no rollback
+       follows and the record never reaches the monitor port, so the shadow
+       state lacks it. At S = 2 and 3 the report comes after the end and the
+       fault is rolled back.
+     - High
+     - The classifier ends the ignored mismatches of a rollback at the
+       readmission that its release gives, and the manager no longer reports
+       the end of a rollback. The manager keeps a request that arrives after
+       the release of the running rollback and presents it once the engine
+       ends that rollback, so it starts the next rollback within the bound
+       of section 9.4 (specification sections 6.3 and 9.4).
+     - Classifier unit case ``dual_mismatch_after_release`` (a mismatch 1 to
+       8 cycles after the readmission, on a random lane or as differing
+       resume PCs) and manager unit case ``mismatch_after_rollback_release``
+       (a request 1 to 3 cycles after the release, four times). Both fail
+       against the previous RTL, the classifier case with the end of the
+       rollback modelled 8 cycles after the readmission.
+     - Fixed, passes
+   * - Dual mode at S = 2. STAGGER is written with 3, and 100 to 300 cycles
+       later a retire-record mismatch starts a rollback. The rollback command
+       carries the offsets that the pair already has, so core 1 leaves reset
+       2 cycles after core 0 instead of 3.
+     - Medium
+     - The rollback command takes the offsets by rank from the vote mask and
+       the current stagger, like the start, resynchronization, entry and
+       rejoin commands. The epoch close keeps the offsets it has. After a
+       permanent fault the pair is the two remaining cores, so it gets 0 and
+       S in index order (specification sections 3.1 and 9.4).
+     - Manager unit cases ``rollback_stagger_drop0``, ``_drop1`` and
+       ``_drop2`` (entry by a permanent decision on core 0 or 1, or by a MODE
+       write, then four rounds of a STAGGER change, a close that must keep
+       the offsets and a rollback that must take the new ones). Case
+       ``rollback_stagger_drop0`` fails against the previous RTL.
+     - Fixed, passes

@@ -644,11 +644,16 @@ close or at the close of a rejoin (section 9.1) are a mismatch too. The mode
 and power manager reports them to the classifier in the cycle of the close
 result, and they charge the pair bucket like a mismatch of a voter lane but
 move no counter (section 6.2). Mismatches that arrive after the one that
-started a rollback are not charged and queue no code until that rollback
-completes, unless they are taken after the safe request (section 6.2). The
-mismatch that takes the pair bucket to PAIR_THRESHOLD still requests its
-rollback, so it queues a COMMON_CAUSE code and a ROLLBACK code. After the safe
-request the pair bucket is charged once in each cycle with a mismatch.
+started a rollback belong to the epoch that the rollback discards. They are not
+charged and queue no code until the rollback releases the pair, unless they are
+taken after the safe request (section 6.2). A mismatch of the resumed pair after
+that release starts a rollback like any other, even while the engine still
+settles the first one. A rejoin past its checkpoint drops the rollback
+(section 10.1), and the ignored mismatches then end with the release of the
+rejoin. The mismatch that takes the pair bucket to PAIR_THRESHOLD still
+requests its rollback, so it queues a COMMON_CAUSE code and a ROLLBACK code.
+After the safe request the pair bucket is charged once in each cycle with a
+mismatch.
 
 The classifier still checks the reports it takes after the safe request
 against these cases. A cycle whose reports meet one of the first four cases,
@@ -984,8 +989,10 @@ discarded, both cores are reset and invalidated, and their registers, tracked
 CSRs, counters and PC are written from the verified copy. The shadow flags are
 flipped back when the rollback starts and again at the release, because retire
 records of the discarded epoch that arrive during the drain must not reach the
-next verified copy. Both cores are then released. Released entries keep
-draining, because they belong to verified epochs. ROLLBACK is reported.
+next verified copy. Both cores are then released with offsets 0 and S of the
+current stagger (section 3.1), whereas an epoch close resumes the pair with the
+offsets it has. Released entries keep draining, because they belong to verified
+epochs. ROLLBACK is reported.
 
 A rollback ends no later than 400 cycles after the mismatch, either with the
 resets of both cores released (``core_rst_no``) or with ``safe_state_o``
@@ -1028,10 +1035,13 @@ copy, rollback request 2 cycles later, taken at once), a lone copy 6 cycles
 after the end of its hang time and an AHEAD charge 5 cycles. A close or rejoin
 in its halt step is preempted at once, and a rejoin past its checkpoint drops
 the request (section 10.1). A close or entry that settles after its release
-frees the engine 9 cycles after the release starts. The first records of the
-resumed pair can raise a rollback request S + 8 cycles after that start, so at
-S = 0 the request waits one cycle. The lead is then 7 cycles and the tail 2, and
-the bound holds. The waits of section 8 for the voted master and for closes ahead of an AHEAD
+frees the engine 9 cycles after the release starts, and so does a rollback.
+The first records of the resumed pair can raise a rollback request S + 8 cycles
+after that start, so at S = 0 the request waits one cycle. The manager keeps a
+request that arrives between the release of a rollback and its end, and that
+request starts the next rollback once the engine is free. The lead is then 7
+cycles and the tail 2, and the bound holds from the mismatch of the resumed
+pair. The waits of section 8 for the voted master and for closes ahead of an AHEAD
 charge are outside the bound here too.
 
 10. Modes and power
@@ -2109,8 +2119,8 @@ dual_mode_o             out   Dual mode (also during rejoin)
 vote_mask_o             out   Vote mask, less cores held out after a run-state loss
 run_mask_o              out   Q-Channels in run state
 offset_o                out   Per-core offset
-readmit_o               out   Clear exclusion of the cores (classifier)
-rollback_done_o         out   Rollback completed (classifier)
+readmit_o               out   Clear exclusion of the cores, and end of the ignored
+                              mismatches of a rollback at its release (classifier)
 pc_mismatch_o           out   Resume PCs of a close or rejoin close differ, with the
                               result pulse of the engine (classifier, not registered)
 deny_o                  out   Deny status per core

@@ -112,7 +112,6 @@ module opk_control
   logic                                                               dual_mode;
   logic              [     NumCores-1:0][  OffsetW-1:0]               offset;
   logic              [     NumCores-1:0]                              readmit;
-  logic                                                               rollback_done;
   logic                                                               pc_mismatch;
   logic              [     NumCores-1:0]                              deny;
   logic                                                               resync_active;
@@ -272,7 +271,6 @@ module opk_control
       .run_mask_o         (run_mask),
       .offset_o           (offset),
       .readmit_o          (readmit),
-      .rollback_done_o    (rollback_done),
       .pc_mismatch_o      (pc_mismatch),
       .deny_o             (deny),
       .resync_active_o    (resync_active),
@@ -427,7 +425,6 @@ module opk_control
       .pair_threshold_i  (ctrl.pair_threshold),
       .cnt_clear_i       (counter_clear),
       .readmit_i         (readmit),
-      .rollback_done_i   (rollback_done),
       .excluded_o        (excluded),
       .permanent_o       (permanent),
       .resync_req_o      (resync_req),

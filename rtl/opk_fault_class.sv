@@ -36,7 +36,6 @@ module opk_fault_class
     input logic [    BucketW-1:0] pair_threshold_i,
     input logic                   cnt_clear_i,
     input logic [   NumCores-1:0] readmit_i,
-    input logic                   rollback_done_i,
 
     // ------------------------------------------------------------------------
     // Decisions
@@ -488,10 +487,13 @@ module opk_fault_class
     end
   end
 
+  // The window of a rollback ends when its release readmits the pair, because
+  // the discarded epoch can report nothing after it. The first records of the
+  // resumed pair can mismatch before the engine reports the rollback done.
   logic rollback_pending_next;
 
   assign rollback_pending_next = rollback
-                              || (rollback_pending_q && !(rollback_done_i || mode_i != OPK_MODE_DUAL));
+                              || (rollback_pending_q && !((readmit_i != '0) || mode_i != OPK_MODE_DUAL));
 
   // ==========================================================================
   // Stage 2: safe state

@@ -129,7 +129,7 @@ module opk_mode_cmd
     return cmd;
   endfunction
 
-  function automatic opk_seq_cmd_t cmd_rollback(core_mask_t keep, offsets_t offsets);
+  function automatic opk_seq_cmd_t cmd_rollback(core_mask_t keep, logic [StaggerW-1:0] stagger);
     opk_seq_cmd_t cmd;
     cmd             = '0;
     cmd.op          = OPK_SEQ_ROLLBACK;
@@ -139,7 +139,7 @@ module opk_mode_cmd
     cmd.copy        = OPK_COPY_VERIFIED;
     cmd.release_set = keep;
     cmd.mask        = keep;
-    cmd.offset      = offsets;
+    cmd.offset      = rank_offsets(keep, stagger);
     return cmd;
   endfunction
 
@@ -194,6 +194,8 @@ module opk_mode_cmd
     end
   end
 
-  assign rollback_cmd_o = cmd_rollback(mask_i, offset_i);
+  // A rollback resets the pair, so it takes the stagger like a rejoin. Only a
+  // close resumes the pair with the offsets it has.
+  assign rollback_cmd_o = cmd_rollback(mask_i, stagger_i);
 
 endmodule

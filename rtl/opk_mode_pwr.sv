@@ -62,7 +62,6 @@ module opk_mode_pwr
     output logic            [NumCores-1:0]              run_mask_o,
     output logic            [NumCores-1:0][OffsetW-1:0] offset_o,
     output logic            [NumCores-1:0]              readmit_o,
-    output logic                                        rollback_done_o,
     output logic                                        pc_mismatch_o,
     output logic            [NumCores-1:0]              deny_o,
     output logic                                        resync_active_o,
@@ -138,6 +137,7 @@ module opk_mode_pwr
   logic                        done;
   opk_seq_op_e                 done_op;
   logic                        rb_running;
+  logic                        rb_open;
   logic                        rb_want;
   logic                        rb_present;
   logic                        rb_held;
@@ -152,7 +152,6 @@ module opk_mode_pwr
   logic                        close_busy;
   logic                        safe_set;
   logic                        safe_watchdog;
-  logic                        rollback_ok;
   logic                        resync_ok;
   logic                        rejoin_ok;
   logic                        pc_mismatch;
@@ -223,8 +222,13 @@ module opk_mode_pwr
   // The mismatch pulse itself raises the request, so the engine sees it in
   // the cycle the classifier reports it and cannot pass a close checkpoint
   // over it. A rollback not taken at once is held in the command register
-  // like any other. Mismatches during a rollback are ignored.
+  // like any other. Mismatches of the discarded epoch are ignored. A request
+  // after the release comes from the resumed pair, so it is kept and taken
+  // once the engine reports the running rollback done.
+  logic rb_released_q;
+
   assign rb_running = run_q && (run_cmd_q.op == OPK_SEQ_ROLLBACK);
+  assign rb_open = rb_running && !rb_released_q;
   assign rb_held = valid_q && (cmd_q.op == OPK_SEQ_ROLLBACK);
 
   // A rejoin past its checkpoint copies all three cores and ends in TMR mode,
@@ -359,7 +363,6 @@ module opk_mode_pwr
     rollback_pend_d = rollback_pend_q;
     safe_set        = 1'b0;
     safe_watchdog   = 1'b0;
-    rollback_ok     = 1'b0;
     resync_ok       = 1'b0;
     rejoin_ok       = 1'b0;
     pc_mismatch     = 1'b0;
@@ -420,14 +423,13 @@ module opk_mode_pwr
       case (seq_result_i)
         OPK_SEQ_OK: begin
           case (done_op)
-            OPK_SEQ_START:    started_d = 1'b1;
-            OPK_SEQ_RESYNC:   resync_ok = 1'b1;
-            OPK_SEQ_ENTRY:    entry_ok = 1'b1;
-            OPK_SEQ_ROLLBACK: rollback_ok = 1'b1;
+            OPK_SEQ_START:  started_d = 1'b1;
+            OPK_SEQ_RESYNC: resync_ok = 1'b1;
+            OPK_SEQ_ENTRY:  entry_ok = 1'b1;
             OPK_SEQ_REJOIN: begin
               rejoin_ok = 1'b1;
             end
-            default:          ;
+            default:        ;
           endcase
         end
         OPK_SEQ_PC_DIFF: begin
@@ -497,7 +499,7 @@ module opk_mode_pwr
     // Epoch close and rollback requests
     // ------------------------------------------------------------------------
     if (active && dual_q) begin
-      if (rollback_req_i && !rb_running && !rb_held && !rb_present) begin
+      if (rollback_req_i && !rb_open && !rb_held && !rb_present) begin
         rollback_pend_d = 1'b1;
       end
     end
@@ -555,7 +557,6 @@ module opk_mode_pwr
 
   logic       [NumCores-1:0] readmit_q;
   logic       [NumCores-1:0] readmit_d;
-  logic                      rollback_done_q;
   core_mask_t                vote_base;
   core_mask_t                vote_live;
   core_mask_t                safe_mask_q;
@@ -585,7 +586,6 @@ module opk_mode_pwr
   // rollback that the difference starts
   assign pc_mismatch_o     = pc_mismatch;
   assign readmit_o         = readmit_q;
-  assign rollback_done_o   = rollback_done_q;
   assign mode_o            = safe_i ? OPK_MODE_SAFE : (dual_q ? OPK_MODE_DUAL : OPK_MODE_TMR);
   assign dual_mode_o       = dual_q;
   assign run_mask_o        = run;
@@ -633,6 +633,7 @@ module opk_mode_pwr
   logic valid_next;
   logic mode_pend_next;
   logic close_pend_next;
+  logic rb_released_d;
 
   // Next values
   assign valid_next = issue || (!take && (valid_q || rb_present));
@@ -642,6 +643,7 @@ module opk_mode_pwr
   assign close_set = active && dual_q && close_req_i && !close_busy;
   assign close_pend_next  = ((close_pend_q && !close_clear) || close_set) && dual_d && !safe_i
                          && !safe_req;
+  assign rb_released_d = (rb_released_q || (seq_rel_i && rb_running)) && !take && !seq_done_i;
 
   // Terms free of the run state
   assign issue_may = cmd_free && (!started_q || resync_due || entry_due ||
@@ -651,7 +653,7 @@ module opk_mode_pwr
   assign flag_change = (started_d != started_q) || (dual_d != dual_q) || (dropped_d != dropped_q)
                     || (mask_d != mask_q) || (run_d != run_q)
                     || (rollback_pend_d != rollback_pend_q) || (mode_val_d != mode_val_q)
-                    || (readmit_d != readmit_q) || (rollback_ok != rollback_done_q);
+                    || (readmit_d != readmit_q) || (rb_released_d != rb_released_q);
   assign flag_may = take || rb_present || issue_may || mode_wr_i || mode_pend_q || close_pend_q
                  || (active && dual_q && close_req_i) || safe_may || code_busy
                  || (deny_event != '0);
@@ -670,7 +672,7 @@ module opk_mode_pwr
       rollback_pend_q <= 1'b0;
       close_pend_q    <= 1'b0;
       readmit_q       <= '0;
-      rollback_done_q <= 1'b0;
+      rb_released_q   <= 1'b0;
     end else if (flag_load) begin
       started_q       <= started_d;
       dual_q          <= dual_d;
@@ -683,7 +685,7 @@ module opk_mode_pwr
       rollback_pend_q <= rollback_pend_d;
       close_pend_q    <= close_pend_next;
       readmit_q       <= readmit_d;
-      rollback_done_q <= rollback_ok;
+      rb_released_q   <= rb_released_d;
     end
   end
 
@@ -743,6 +745,10 @@ module opk_mode_pwr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       safe_i |-> !resync_active_o && !rollback_active_o && !rejoin_active_o)
   else $error("opk_mode_pwr: sequence status set in the safe state");
+
+  // The release flag of a rollback lasts until the engine ends it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rb_released_q |-> rb_running)
+  else $error("opk_mode_pwr: rollback release flag without a running rollback");
 
   // Dual mode runs a pair
   assert property (@(posedge clk_i) disable iff (!rst_ni) dual_q && !seq_rel_i |-> mask_q == pair)

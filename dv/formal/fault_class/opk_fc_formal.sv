@@ -27,8 +27,7 @@ module opk_fc_formal
     input logic            [    BucketW-1:0] bucket_threshold_i,
     input logic            [    BucketW-1:0] pair_threshold_i,
     input logic                              cnt_clear_i,
-    input logic            [   NumCores-1:0] readmit_i,
-    input logic                              rollback_done_i
+    input logic            [   NumCores-1:0] readmit_i
 );
 
   logic            [NumCores-1:0]                             excluded;
@@ -70,7 +69,6 @@ module opk_fc_formal
       .pair_threshold_i  (pair_threshold_i),
       .cnt_clear_i       (cnt_clear_i),
       .readmit_i         (readmit_i),
-      .rollback_done_i   (rollback_done_i),
       .excluded_o        (excluded),
       .permanent_o       (permanent),
       .resync_req_o      (resync_req),

@@ -69,7 +69,6 @@ module tb_fault_class
     logic [15:0]     pair_threshold;
     bit              clear;
     cores_t          readmit;
-    bit              rollback_done;
   } stim_t;
 
   // Reference state after one cycle, with the requests that cycle raised
@@ -128,7 +127,6 @@ module tb_fault_class
   logic            [BucketW-1:0]             pair_threshold;
   logic                                      cnt_clear;
   cores_t                                    readmit;
-  logic                                      rollback_done;
   cores_t                                    excluded;
   cores_t                                    permanent;
   logic                                      resync_req;
@@ -168,7 +166,6 @@ module tb_fault_class
       .pair_threshold_i  (pair_threshold),
       .cnt_clear_i       (cnt_clear),
       .readmit_i         (readmit),
-      .rollback_done_i   (rollback_done),
       .excluded_o        (excluded),
       .permanent_o       (permanent),
       .resync_req_o      (resync_req),
@@ -545,9 +542,9 @@ module tb_fault_class
     if (st.seq_valid) push_code(st.seq_code, SrcSeq);
     if (st.bus_valid) push_code(st.bus_code, SrcBus);
 
-    // Readmission and rollback completion
+    // Readmission, which is also the release of a rollback
     model.excluded &= ~st.readmit;
-    if (st.rollback_done) rollback_open = 0;
+    if (st.readmit != '0) rollback_open = 0;
 
     ring[step_no % RingDepth] = model;
   endfunction
@@ -666,7 +663,6 @@ module tb_fault_class
     if (st.late_r != '0) line = {line, $sformatf(" late_r %b", st.late_r)};
     if (st.late_b != '0) line = {line, $sformatf(" late_b %b", st.late_b)};
     if (st.pc_mismatch) line = {line, " pc_mismatch"};
-    if (st.rollback_done) line = {line, " rollback_done"};
     if (st.readmit != '0) line = {line, $sformatf(" readmit %b", st.readmit)};
     if (st.ecc_corr || st.ecc_uncorr) line = {line, $sformatf(" ecc %0b%0b", st.ecc_uncorr, st.ecc_corr)};
     if (st.seq_valid) line = {line, " seq ", code_text(st.seq_code)};
@@ -699,7 +695,6 @@ module tb_fault_class
     st.pc_mismatch = 0;
     st.clear = 0;
     st.readmit = '0;
-    st.rollback_done = 0;
   endfunction
 
   function automatic void clear_next();
@@ -728,12 +723,11 @@ module tb_fault_class
     pair_threshold = st.pair_threshold;
     cnt_clear = st.clear;
     readmit = st.readmit;
-    rollback_done = st.rollback_done;
   endfunction
 
   function automatic bit has_event();
     if (st.late_r != '0 || st.late_b != '0 || st.ecc_corr || st.ecc_uncorr || st.seq_valid) return 1;
-    if (st.bus_valid || st.pc_mismatch || st.clear || st.readmit != '0 || st.rollback_done) return 1;
+    if (st.bus_valid || st.pc_mismatch || st.clear || st.readmit != '0) return 1;
     foreach (st.rpt[l]) if (st.rpt[l].valid) return 1;
     return 0;
   endfunction
@@ -1189,7 +1183,7 @@ module tb_fault_class
     st.inc = 16'd5;
     charge(OPK_LANE_W, 3'b011, OPK_FAULT_NO_MAJORITY);
     advance();
-    st.rollback_done = 1;
+    st.readmit = st.mask;
     watch_drain(1, 0, 9, 5, 5);
     end_case();
   endtask
@@ -1197,6 +1191,7 @@ module tb_fault_class
   // Dual-mode mismatch, rollback, pair bucket and threshold
   task automatic case_dual(int unsigned case_seed);
     int lanes[$];
+    int rollbacks;
     present_lanes(lanes);
     start_case("dual_mismatch", case_seed);
     auto_mask = 0;
@@ -1210,20 +1205,51 @@ module tb_fault_class
       charge(lanes[$urandom_range(lanes.size() - 1)], 3'b011, OPK_FAULT_NO_MAJORITY);
       advance();
       advance(3);
-      st.rollback_done = 1;
+      st.readmit = st.mask;
       advance(6);
     end
     st.pc_mismatch = 1;
     advance();
     advance(4);
-    st.rollback_done = 1;
+    st.readmit = st.mask;
     advance(4);
     charge(OPK_LANE_IACK, 3'b011, OPK_FAULT_NO_MAJORITY);
     charge(lanes[lanes.size() - 2], 3'b011, OPK_FAULT_NO_MAJORITY);
     advance();
     advance(4);
-    st.rollback_done = 1;
+    st.readmit = st.mask;
     advance(4);
+    end_case();
+
+    // The release of a rollback readmits the pair and ends its window. A
+    // mismatch of the first records after it, on any lane, starts the next
+    // rollback, while one taken with the release is still of the discarded
+    // epoch. The engine ends the rollback later, which the unit never sees.
+    start_case("dual_mismatch_after_release", case_seed + 2);
+    auto_mask = 0;
+    st.mode = OPK_MODE_DUAL;
+    st.mask = 3'b011;
+    st.pair_threshold = 16'hFFFF;
+    rollbacks = seen_rollback;
+    for (int delay = 0; delay < 8; delay++) begin
+      int lane;
+      lane = lanes[$urandom_range(lanes.size() - 1)];
+      charge(lane, 3'b011, OPK_FAULT_NO_MAJORITY);
+      advance();
+      advance(4);
+      st.readmit = st.mask;
+      if (delay > 0) advance(delay);
+      lane = lanes[$urandom_range(lanes.size() - 1)];
+      if (delay == 7) st.pc_mismatch = 1;
+      else charge(lane, 3'b011, ($urandom_range(1)) ? OPK_FAULT_NO_MAJORITY : OPK_FAULT_VALUE);
+      advance();
+      advance(4);
+      st.readmit = st.mask;
+      advance();
+      advance(6);
+    end
+    if (seen_rollback - rollbacks < 15)
+      fail("rollbacks of the reference", "at least 15", $sformatf("%0d", seen_rollback - rollbacks));
     end_case();
 
     // Dual mode after a permanent decision: the excluded core stays out and a
@@ -1238,7 +1264,7 @@ module tb_fault_class
     advance(3);
     charge(OPK_LANE_RET0, 3'b011, OPK_FAULT_NO_MAJORITY);
     advance(6);
-    st.rollback_done = 1;
+    st.readmit = st.mask;
     advance(3);
     end_case();
 
@@ -1255,7 +1281,7 @@ module tb_fault_class
         advance();
         advance(4);
         if (k < n - 1) begin
-          st.rollback_done = 1;
+          st.readmit = st.mask;
           advance(3);
         end
       end
@@ -1442,7 +1468,7 @@ module tb_fault_class
         endcase
       end
       if (rollback_at >= 0 && step_no >= rollback_at) begin
-        st.rollback_done = 1;
+        st.readmit = st.mask;
         rollback_at = -1;
         gap = 3;
       end else if (gap > 0) begin

@@ -63,7 +63,6 @@ module tb_mode_pwr
   logic            [NumCores-1:0] run_mask;
   offsets_t                       offset;
   logic            [NumCores-1:0] readmit;
-  logic                           rollback_done;
   logic                           pc_mismatch;
   logic            [NumCores-1:0] deny;
   logic                           resync_active;
@@ -111,7 +110,6 @@ module tb_mode_pwr
       .run_mask_o         (run_mask),
       .offset_o           (offset),
       .readmit_o          (readmit),
-      .rollback_done_o    (rollback_done),
       .pc_mismatch_o      (pc_mismatch),
       .deny_o             (deny),
       .resync_active_o    (resync_active),
@@ -529,6 +527,7 @@ module tb_mode_pwr
     bit           mode_pend;
     opk_mode_e    mode_val;
     bit           rb_pend;
+    bit           rb_released;
     bit           close_pend;
     m_rejoin_e    rejoin;
     int           rejoin_since;
@@ -546,7 +545,6 @@ module tb_mode_pwr
   opk_fault_code_t code_expect          [$];
   int              code_due             [$];
   mask_t           readmit_expect;
-  bit              rollback_done_expect;
   bit              pc_mismatch_expect;
   bit              stop_stimulus;
 
@@ -567,6 +565,7 @@ module tb_mode_pwr
     m.mode_pend = 0;
     m.mode_val = OPK_MODE_TMR;
     m.rb_pend = 0;
+    m.rb_released = 0;
     m.close_pend = 0;
     m.rejoin = M_REJOIN_IDLE;
     m.rejoin_since = 0;
@@ -579,6 +578,17 @@ module tb_mode_pwr
 
   function automatic mask_t bit_of(int c);
     return mask_t'(1) << c;
+  endfunction
+
+  // Index of the rank-th core of a mask
+  function automatic int lowest_of(mask_t mask, int rank);
+    for (int c = 0; c < NumCores; c++) begin
+      if (mask[c]) begin
+        if (rank == 0) return c;
+        rank--;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic offsets_t ranks(mask_t lead, logic [StaggerW-1:0] s);
@@ -638,7 +648,7 @@ module tb_mode_pwr
       cmd.copy = OPK_COPY_VERIFIED;
       cmd.release_set = m.mask;
       cmd.mask = m.mask;
-      cmd.offset = m.offset;
+      cmd.offset = ranks(m.mask, stagger);
       return 1;
     end
     if (m.running) return 0;
@@ -825,12 +835,17 @@ module tb_mode_pwr
     end
     m.running = 1;
     m.run_cmd = cmd;
+    m.rb_released = 0;
   endfunction
 
   function automatic void model_rel();
     if (!m.running) begin
       fail("release", "a running command", "none");
       return;
+    end
+    if (m.run_cmd.op == OPK_SEQ_ROLLBACK) begin
+      m.rb_released = 1;
+      if (m.offset != m.run_cmd.offset) hit("rollback_new_offsets");
     end
     m.mask   = m.run_cmd.mask;
     m.offset = m.run_cmd.offset;
@@ -848,6 +863,7 @@ module tb_mode_pwr
 
   function automatic void model_done(opk_seq_result_e result);
     opk_seq_op_e op;
+    m.rb_released = 0;
     if (result == OPK_SEQ_ABORTED) return;
     op = m.run_cmd.op;
     m.running = 0;
@@ -868,7 +884,6 @@ module tb_mode_pwr
             m.drop_done = cycle;
             m.quiesce_expected = (m.rejoin == M_REJOIN_IDLE);
           end
-          OPK_SEQ_ROLLBACK: rollback_done_expect = 1;
           OPK_SEQ_REJOIN: begin
             expect_code(OPK_FAULT_REJOIN_DONE, m.dropped);
             m.rejoin = M_REJOIN_IDLE;
@@ -949,9 +964,6 @@ module tb_mode_pwr
         fail("safe request", $sformatf("%b", m.safe_req), $sformatf("%b", seq_safe));
       if (readmit != readmit_expect)
         fail("readmit", $sformatf("%b", readmit_expect), $sformatf("%b", readmit));
-      if (rollback_done != rollback_done_expect)
-        fail("rollback done", $sformatf("%b", rollback_done_expect), $sformatf("%b", rollback_done
-             ));
       // Status bits follow requests that the manager registers first
       if (cycle - last_event >= 3 && !safe && !m.safe_req) begin
         if (deny != m.deny) fail("deny status", $sformatf("%b", m.deny), $sformatf("%b", deny));
@@ -976,7 +988,6 @@ module tb_mode_pwr
         fail("clock enable", "on for voting cores", $sformatf("%b", clk_en));
       if ((clk_en & ~run) != '0) fail("clock enable", "off outside run", $sformatf("%b", clk_en));
       readmit_expect = '0;
-      rollback_done_expect = 0;
 
       // Quiescence only of the dropped core, its clock gated
       for (int c = 0; c < NumCores; c++) begin
@@ -1056,9 +1067,12 @@ module tb_mode_pwr
       // Events of this cycle: stimulus first, then the engine
       if (resync_req) model_fault(int'(resync_core), 0);
       if (perm_req) model_fault(int'(perm_core), 1);
+      // Requests of the discarded epoch are ignored, those of the resumed
+      // pair after the release are kept
       if (rollback_in && m.dual && !m.safe_req && !safe &&
-          !(m.running && m.run_cmd.op == OPK_SEQ_ROLLBACK)) begin
+          !(m.running && m.run_cmd.op == OPK_SEQ_ROLLBACK && !m.rb_released)) begin
         set_rollback();
+        if (m.running && m.rb_released) hit("mismatch_after_rollback_release");
         if (m.rejoin == M_REJOIN_QCH) hit("mismatch_in_rejoin_qch");
         if (m.running) hit($sformatf("mismatch_during_%s", m.run_cmd.op.name()));
         // The mismatch pulse presents its rollback in the same cycle, and a
@@ -1343,7 +1357,6 @@ module tb_mode_pwr
     code_expect.delete();
     code_due.delete();
     readmit_expect = '0;
-    rollback_done_expect = 0;
     pc_mismatch_expect = 0;
     run_prev = '0;
     drop_stopped_at = 0;
@@ -1572,6 +1585,63 @@ module tb_mode_pwr
     wait_until("dual idle", 3000, flag_dual_idle);
     end_case('{"pc_mismatch_OPK_SEQ_CLOSE", "mismatch_during_OPK_SEQ_CLOSE",
                "done_OPK_SEQ_ROLLBACK_OPK_SEQ_OK"});
+  endtask
+
+  // A mismatch of the resumed pair between the release of a rollback and its
+  // end starts a second rollback once the engine is free
+  task automatic case_mismatch_after_release(int unsigned case_seed);
+    int takes;
+    start_case("mismatch_after_rollback_release", case_seed);
+    mode_write(OPK_MODE_DUAL);
+    wait_until("entry", 2000, flag_dual);
+    for (int i = 0; i < 4; i++) begin
+      mismatch();
+      while (!(eng_phase == ENG_RELEASED && eng_cmd.op == OPK_SEQ_ROLLBACK)) step(1);
+      step(1 + int'($urandom_range(Gap - 3)));
+      rollback_req <= 1'b1;
+      step(1);
+      rollback_req <= 1'b0;
+      wait_until("dual idle", 3000, flag_dual_idle);
+    end
+    takes = hits.exists("take_OPK_SEQ_ROLLBACK") ? hits["take_OPK_SEQ_ROLLBACK"] : 0;
+    if (takes != 8) fail("rollbacks taken", "8", $sformatf("%0d", takes));
+    end_case('{"mismatch_after_rollback_release"});
+  endtask
+
+  // A rollback releases the pair with the offsets of the stagger written
+  // since the last release, and a close keeps the offsets it has. Entry by a
+  // MODE write drops core 2, a permanent decision on core 0 drops core 0.
+  task automatic case_rollback_stagger(int drop, int unsigned case_seed);
+    logic [StaggerW-1:0] previous;
+    logic [StaggerW-1:0] next;
+    int                  lead;
+    int                  second;
+    start_case($sformatf("rollback_stagger_drop%0d", drop), case_seed);
+    if (drop == NumCores - 1) mode_write(OPK_MODE_DUAL);
+    else decision(drop, 1);
+    wait_until("entry", 2000, flag_dual);
+    lead = lowest_of(~bit_of(drop), 0);
+    second = lowest_of(~bit_of(drop), 1);
+    previous = stagger;
+    for (int i = 0; i < 4; i++) begin
+      next = StaggerW'((int'(previous) + 1 + $urandom_range(MaxStagger - 1)) % (MaxStagger + 1));
+      stagger = next;
+      step(int'($urandom_range(Gap, 30)));
+      close_request();
+      while (!(m.running && m.run_cmd.op == OPK_SEQ_CLOSE)) step(1);
+      wait_until("dual idle", 3000, flag_dual_idle);
+      if (offset[lead] != '0 || offset[second] != OffsetW'(previous))
+        fail("offsets after a close", $sformatf("0 and %0d", previous), $sformatf(
+             "%0d and %0d", offset[lead], offset[second]));
+      mismatch();
+      while (!(m.running && m.run_cmd.op == OPK_SEQ_ROLLBACK)) step(1);
+      wait_until("dual idle", 3000, flag_dual_idle);
+      if (offset[lead] != '0 || offset[second] != OffsetW'(next))
+        fail("offsets after a rollback", $sformatf("0 and %0d", next), $sformatf(
+             "%0d and %0d", offset[lead], offset[second]));
+      previous = next;
+    end
+    end_case('{"rollback_new_offsets", "take_OPK_SEQ_CLOSE", "done_OPK_SEQ_ROLLBACK_OPK_SEQ_OK"});
   endtask
 
   task automatic case_forbidden(int unsigned case_seed);
@@ -1859,6 +1929,8 @@ module tb_mode_pwr
     case_pc_diff(base + 75);
     for (int i = 0; i < 12; i++) case_random(i, base + 100 + i);
     case_pc_diff_mismatch(base + 76);
+    case_mismatch_after_release(base + 77);
+    for (int c = 0; c < NumCores; c++) case_rollback_stagger(c, base + 140 + c);
     case_deny_after_accept(0, base + 80);
     case_deny_after_accept(1, base + 81);
     case_accept_after_deny(base + 82);
