@@ -111,13 +111,13 @@ module opk_read_merge
   // ==========================================================================
 
   // Every register of the merge loads on a read taken, a read beat or a
-  // beat of the fill engine, so one gate ahead of their gates stops them
+  // beat of a fill engine, so one gate ahead of their gates stops them
   // while no read is in flight
-  logic fill_busy_q;
-  logic merge_clk_en;
-  logic merge_clk;
+  logic [Slots-1:0] fill_busy_q;
+  logic             merge_clk_en;
+  logic             merge_clk;
 
-  assign merge_clk_en = ar_take_i || r_fire_i || fill_busy_q;
+  assign merge_clk_en = ar_take_i || r_fire_i || (fill_busy_q != '0);
 
   opk_clock_gate u_merge_clock_gate (
       .clk_i    (clk_i),
@@ -196,130 +196,140 @@ module opk_read_merge
   end
 
   // ==========================================================================
-  // Fill engine
+  // Fill engines
   // ==========================================================================
 
-  // One beat per cycle: beat 0 in the cycle the read is taken, beat j in the
-  // j-th cycle after. Beat j cannot return before the cycle after that.
-  logic [  SlotW-1:0] fill_slot_q;
-  logic [  BeatW-1:0] fill_beat_q;
-  logic [AxiLenW-1:0] fill_left_q;
-  off_t               fill_off_q;
-  off_t               fill_keep_q;
-  logic               fill_fixed_q;
+  // Beat 0 of a read is computed in the cycle the read is taken. Each slot
+  // then has its own engine for beat j in the j-th cycle after, before the
+  // beat can return. Reads that hit held entries are therefore taken every
+  // cycle while a slot is free.
+  localparam int unsigned Sources = Slots + 1;
+  localparam int unsigned TakeSource = Slots;
 
-  assign ar_merge_ready_o = !fill_busy_q && (slot_active_q != '1);
+  logic [Slots-1:0][BeatW-1:0] fill_beat_q;
+  logic [Slots-1:0][BeatW-1:0] fill_last_q;
+  off_t [Slots-1:0]            fill_off_q;
+  off_t [Slots-1:0]            fill_keep_q;
+  logic [Slots-1:0]            fill_fixed_q;
+  logic [Slots-1:0]            fill_busy_d;
+  logic [Slots-1:0]            slot_take;
+
+  assign ar_merge_ready_o = slot_active_q != '1;
   assign alloc            = ar_take_i && ar_hit_o;
+  assign slot_take        = alloc ? slot_free_first : '0;
 
-  mask_t                src_snap;
-  logic     [ IdxW-1:0] src_tail;
-  off_t                 src_off;
-  logic     [SlotW-1:0] src_slot;
-  logic     [BeatW-1:0] src_beat;
-  logic                 src_valid;
-  overlay_t             src_overlay;
+  mask_t    [Sources-1:0]           src_snap;
+  logic     [Sources-1:0][IdxW-1:0] src_tail;
+  off_t     [Sources-1:0]           src_off;
+  overlay_t [Sources-1:0]           src_overlay;
 
-  always_comb begin
-    if (fill_busy_q) begin
-      src_snap  = slot_snap_q[fill_slot_q];
-      src_tail  = slot_tail_q[fill_slot_q];
-      src_off   = fill_off_q;
-      src_slot  = fill_slot_q;
-      src_beat  = fill_beat_q;
-      src_valid = 1'b1;
-    end else begin
-      src_snap  = ar_snap;
-      src_tail  = tail_idx_i;
-      src_off   = ar_first;
-      src_slot  = alloc_slot;
-      src_beat  = '0;
-      src_valid = alloc;
-    end
+  for (genvar s = 0; s < Slots; s++) begin : g_engine_source
+    assign src_snap[s] = slot_snap_q[s];
+    assign src_tail[s] = slot_tail_q[s];
+    assign src_off[s]  = fill_off_q[s];
   end
+
+  assign src_snap[TakeSource] = ar_snap;
+  assign src_tail[TakeSource] = tail_idx_i;
+  assign src_off[TakeSource]  = ar_first;
 
   // Newest snapshot entry per byte of the beat
-  for (genvar l = 0; l < Lanes; l++) begin : g_fill_lane
-    mask_t word_match;
+  for (genvar k = 0; k < Sources; k++) begin : g_source
+    for (genvar l = 0; l < Lanes; l++) begin : g_fill_lane
+      mask_t word_match;
 
-    for (genvar e = 0; e < Entries; e++) begin : g_match
-      assign word_match[e] = src_snap[e] && (page_word(entry_addr_i[e]) == (src_off | off_t'(l)));
-    end
-
-    for (genvar b = 0; b < WordBytes; b++) begin : g_byte
-      mask_t byte_match;
-      mask_t byte_pick;
-      logic [7:0] byte_data;
-
-      for (genvar e = 0; e < Entries; e++) begin : g_col
-        assign byte_match[e] = word_match[e] && entry_strb_i[e][b];
+      for (genvar e = 0; e < Entries; e++) begin : g_match
+        assign word_match[e] = src_snap[k][e] && (page_word(
+            entry_addr_i[e]
+        ) == (src_off[k] | off_t'(l)));
       end
 
-      assign byte_pick = newest_before(byte_match, src_tail);
+      for (genvar b = 0; b < WordBytes; b++) begin : g_byte
+        mask_t       byte_match;
+        mask_t       byte_pick;
+        logic  [7:0] byte_data;
 
-      always_comb begin
-        byte_data = '0;
-        for (int e = 0; e < Entries; e++) begin
-          byte_data |= {8{byte_pick[e]}} & entry_data_i[e][b*8+:8];
+        for (genvar e = 0; e < Entries; e++) begin : g_col
+          assign byte_match[e] = word_match[e] && entry_strb_i[e][b];
         end
-      end
 
-      assign src_overlay.valid[l*WordBytes+b]       = byte_match != '0;
-      assign src_overlay.data[(l*WordBytes+b)*8+:8] = byte_data;
+        assign byte_pick = newest_before(byte_match, src_tail[k]);
+
+        always_comb begin
+          byte_data = '0;
+          for (int e = 0; e < Entries; e++) begin
+            byte_data |= {8{byte_pick[e]}} & entry_data_i[e][b*8+:8];
+          end
+        end
+
+        assign src_overlay[k].valid[l*WordBytes+b]       = byte_match != '0;
+        assign src_overlay[k].data[(l*WordBytes+b)*8+:8] = byte_data;
+      end
     end
   end
 
-  off_t fill_next_off;
+  // Offset of beat 1 of the read being taken
+  off_t take_next_off;
 
   always_comb begin
-    if (fill_busy_q) begin
-      if (fill_fixed_q) begin
-        fill_next_off = fill_off_q;
-      end else begin
-        fill_next_off = (fill_off_q & fill_keep_q) | ((fill_off_q + off_t'(Lanes)) & ~fill_keep_q);
-      end
+    if (ar_i.burst == AxiBurstFixed) begin
+      take_next_off = ar_first;
+    end else if (ar_i.burst == AxiBurstWrap) begin
+      take_next_off = (ar_first & ar_wrap_keep) | ((ar_first + off_t'(Lanes)) & ~ar_wrap_keep);
     end else begin
-      if (ar_i.burst == AxiBurstFixed) begin
-        fill_next_off = ar_first;
-      end else if (ar_i.burst == AxiBurstWrap) begin
-        fill_next_off = (ar_first & ar_wrap_keep) | ((ar_first + off_t'(Lanes)) & ~ar_wrap_keep);
+      take_next_off = ar_first + off_t'(Lanes);
+    end
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_engine
+    off_t next_off;
+
+    always_comb begin
+      if (fill_fixed_q[s]) begin
+        next_off = fill_off_q[s];
       end else begin
-        fill_next_off = ar_first + off_t'(Lanes);
+        next_off = (fill_off_q[s] & fill_keep_q[s])
+                 | ((fill_off_q[s] + off_t'(Lanes)) & ~fill_keep_q[s]);
+      end
+    end
+
+    assign fill_busy_d[s] = slot_take[s] ? ar_wide
+                          : fill_busy_q[s] && (fill_beat_q[s] != fill_last_q[s]);
+
+    always_ff @(posedge merge_clk) begin
+      if (slot_take[s]) begin
+        fill_beat_q[s]  <= BeatW'(1);
+        fill_last_q[s]  <= BeatW'(ar_i.len);
+        fill_off_q[s]   <= take_next_off;
+        fill_keep_q[s]  <= (ar_i.burst == AxiBurstWrap) ? ar_wrap_keep : '0;
+        fill_fixed_q[s] <= ar_i.burst == AxiBurstFixed;
+      end else if (fill_busy_q[s]) begin
+        fill_beat_q[s] <= fill_beat_q[s] + 1'b1;
+        fill_off_q[s]  <= next_off;
+      end
+    end
+
+    // Beat 0 comes from the read being taken, later beats from the engine
+    always_ff @(posedge merge_clk) begin
+      if (slot_take[s]) begin
+        slot_overlay_q[s][0] <= src_overlay[TakeSource];
+      end
+    end
+
+    for (genvar j = 1; j < MergeBeats; j++) begin : g_beat
+      always_ff @(posedge merge_clk) begin
+        if (fill_busy_q[s] && (fill_beat_q[s] == BeatW'(j))) begin
+          slot_overlay_q[s][j] <= src_overlay[s];
+        end
       end
     end
   end
 
   always_ff @(posedge merge_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_busy_q <= 1'b0;
-    end else if (fill_busy_q) begin
-      fill_busy_q <= fill_left_q != AxiLenW'(1);
-    end else if (alloc && ar_wide) begin
-      fill_busy_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge merge_clk) begin
-    if (fill_busy_q) begin
-      fill_beat_q <= fill_beat_q + 1'b1;
-      fill_left_q <= fill_left_q - 1'b1;
-      fill_off_q  <= fill_next_off;
-    end else if (alloc) begin
-      fill_slot_q  <= alloc_slot;
-      fill_beat_q  <= BeatW'(1);
-      fill_left_q  <= ar_i.len;
-      fill_off_q   <= fill_next_off;
-      fill_keep_q  <= (ar_i.burst == AxiBurstWrap) ? ar_wrap_keep : '0;
-      fill_fixed_q <= ar_i.burst == AxiBurstFixed;
-    end
-  end
-
-  for (genvar s = 0; s < Slots; s++) begin : g_overlay
-    for (genvar j = 0; j < MergeBeats; j++) begin : g_beat
-      always_ff @(posedge merge_clk) begin
-        if (src_valid && (src_slot == SlotW'(s)) && (src_beat == BeatW'(j))) begin
-          slot_overlay_q[s][j] <= src_overlay;
-        end
-      end
+      fill_busy_q <= '0;
+    end else begin
+      fill_busy_q <= fill_busy_d;
     end
   end
 
@@ -432,7 +442,7 @@ module opk_read_merge
     logic ends;
     logic older_ends;
 
-    assign take = alloc && slot_free_first[s];
+    assign take = slot_take[s];
     assign ends = r_last_fire && slot_select[s];
     assign older_ends = r_last_fire && slot_active_q[s] && (slot_id_q[s] == r_id)
                      && (slot_skip_q[s] != '0);
@@ -497,7 +507,7 @@ module opk_read_merge
     end
   end
 
-  assign idle_o = (slot_active_q == '0) && !fill_busy_q && !dev_active_q;
+  assign idle_o = (slot_active_q == '0) && (fill_busy_q == '0) && !dev_active_q;
 
   // ==========================================================================
   // Assertions
@@ -512,13 +522,17 @@ module opk_read_merge
   end
 
   // A merged read fits one slot, is full width when it has several beats and
-  // finds the engine free
+  // finds a free slot
   a_merge_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc |-> int'(ar_i.len) < MergeBeats
       && (!ar_wide || int'(ar_i.size) == $clog2(
       BusBytes
   )) && ar_merge_ready_o);
+
+  // A slot is taken only once its engine has finished
+  a_engine_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_take & fill_busy_q) == '0);
 
   // At most one slot answers a beat
   a_one_slot :
@@ -534,10 +548,12 @@ module opk_read_merge
     end
   end
 
-  // A beat is never merged before the engine wrote its overlay
-  a_overlay_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r_fire_i && fill_busy_q && slot_select[fill_slot_q] |-> slot_beat_q[fill_slot_q] < fill_beat_q);
+  // A beat is never merged before its engine wrote its overlay
+  for (genvar s = 0; s < Slots; s++) begin : g_overlay_ready
+    a_overlay_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        r_fire_i && fill_busy_q[s] && slot_select[s] |-> slot_beat_q[s] < fill_beat_q[s]);
+  end
 
   // Reads in flight never exceed the outstanding limit
   for (genvar i = 0; i < NumIds; i++) begin : g_count_range
@@ -554,7 +570,7 @@ module opk_read_merge
   // The group gate is open for every register write
   a_merge_gate_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      src_valid || fill_busy_q || alloc || ar_take_i || r_fire_i || r_last_counted || dev_take
+      (fill_busy_q != '0) || alloc || ar_take_i || r_fire_i || r_last_counted || dev_take
       || dev_match |-> merge_clk_en);
 
   c_stale_beat :

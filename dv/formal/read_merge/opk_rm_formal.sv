@@ -314,6 +314,7 @@ module opk_rm_formal
   // ==========================================================================
 
   logic                     dual_q;
+  logic                     burst_hit_q;
   logic [Entries-1:0]       pin_ref_q;
   logic [Entries-1:0][13:0] addr_q;
   logic [Entries-1:0][ 1:0] strb_q;
@@ -321,7 +322,7 @@ module opk_rm_formal
   always_comb begin
     assume (init_q == !rst_ni);
 
-    // The rollback unit takes a merged read only when the engine is free,
+    // The rollback unit takes a merged read only when a slot is free,
     // and keeps the outstanding limit per ID. Reads are at most one line,
     // INCR bursts stay in their page and WRAP bursts are 2, 4 or 8 beats.
     if (ar_take_i) begin
@@ -362,10 +363,11 @@ module opk_rm_formal
   end
 
   always_ff @(posedge clk_i) begin
-    dual_q    <= dual_mode_i;
-    pin_ref_q <= ref_pin | (ar_take_i ? ar_snap : '0);
-    addr_q    <= entry_addr;
-    strb_q    <= entry_strb_i;
+    dual_q      <= dual_mode_i;
+    burst_hit_q <= !init_q && ar_take_i && ar_hit && ar_len_i != '0;
+    pin_ref_q   <= ref_pin | (ar_take_i ? ar_snap : '0);
+    addr_q      <= entry_addr;
+    strb_q      <= entry_strb_i;
   end
 
   // ==========================================================================
@@ -383,6 +385,10 @@ module opk_rm_formal
       cover (r_valid_i && beat_read.behind && c_r.data != r_data);
       cover (r_valid_i && !r_last && c_r.data != r_data);
       cover (ar_take_i && ar_hit && ar_burst_i == 2'b10);
+
+      // A merged read taken in the cycle after a merged burst, while that
+      // burst's engine still writes its overlay
+      cover (ar_take_i && ar_hit && burst_hit_q);
 
       // Each beat is merged from the snapshot of its own read only
       if (r_valid_i) begin
