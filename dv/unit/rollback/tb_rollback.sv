@@ -220,6 +220,8 @@ module tb_rollback
     ChkDevHalt,
     ChkBracketSafe,
     ChkCloseWatchdog,
+    ChkMergeIssue,
+    ChkMergeData,
     NumChecks
   } check_e;
 
@@ -243,7 +245,9 @@ module tb_rollback
       "close_fill",
       "device_read_after_halt",
       "bracket_safe_code",
-      "close_watchdog"
+      "close_watchdog",
+      "merge_issue_cycle",
+      "merge_read_complete"
   };
 
   int checks[NumChecks];
@@ -372,6 +376,7 @@ module tb_rollback
   opk_fault_code_t                 safe_codes        [$];
   logic            [EpochLenW-1:0] want_epoch_len;
   bit                              dev_read_started;
+  bit                              chip_ready;
   int                              drain_check_timer;
 
   // Close trigger mirror
@@ -520,7 +525,7 @@ module tb_rollback
 
     m_aw_ready_i   = full_rate || chance(700);
     m_w_ready_i    = full_rate || chance(700);
-    m_ar_ready_i   = full_rate || chance(650);
+    m_ar_ready_i   = full_rate || chip_ready || chance(650);
     c_r_ready_i    = full_rate || chance(800);
     c_b_ready_i    = chance(750);
 
@@ -1514,6 +1519,105 @@ module tb_rollback
     end
   endtask
 
+  // ==========================================================================
+  // Back-to-back merged reads
+  // ==========================================================================
+
+  // The bus voter spends the whole S + 2 cycles of the AR bound, so the unit
+  // must pass a normal read to the master in the cycle it is shown, also
+  // when the read's snapshot hits held entries. Each round shows one line
+  // read per merge slot, one per cycle, with the chip always ready.
+  localparam int unsigned MergeSlots = 4;
+  localparam int unsigned MergeBlocks = 24;
+  localparam int unsigned MergeRounds = 8;
+  localparam logic [1:0] BurstWrap = 2'b10;
+
+  function automatic read_rec make_line_read(longint line, bit wrap);
+    read_rec rd;
+    longint  addr;
+    rd          = new();
+    rd.device   = 1'b0;
+    rd.serial   = serial++;
+    rd.ar       = '0;
+    rd.ar.id    = IdW'(rand_range(0, ReadIds - 1));
+    rd.ar.cache = CacheNormal;
+    rd.ar.burst = wrap ? BurstWrap : AxiBurstIncr;
+    rd.ar.len   = AxiLenW'(LineBeats - 1);
+    rd.ar.size  = AxiSizeW'($clog2(BusBytes));
+    addr        = line;
+    if (wrap) addr += longint'(rand_range(0, LineBeats - 1)) * BusBytes;
+    rd.ar.addr   = Cfg.axi_addr_w'(addr);
+    rd.beats     = LineBeats;
+    rd.next_beat = 0;
+
+    // Expected beats from the sequential reference
+    for (int j = 0; j < rd.beats; j++) begin
+      longint base;
+      data_t  data;
+      base = beat_addr(rd.ar, j);
+      for (int l = 0; l < Lanes; l++) data[l*WordW+:WordW] = ref_word(base / WordBytes + l);
+      rd.expect_data.push_back(data);
+      rd.expect_mask.push_back('1);
+    end
+    return rd;
+  endfunction
+
+  task automatic directed_merge_back_to_back();
+    for (int block = 0; block < MergeBlocks; block++) begin
+      wait_quiet(20000);
+      engine = EngDirected;
+      chip_ready = 1'b1;
+      hold_writes(rand_range(2, 8));
+
+      for (int round = 0; round < MergeRounds; round++) begin
+        read_rec shown  [$];
+        int      waited;
+
+        // One read per cycle, each to a line with a held write
+        for (int i = 0; i < MergeSlots; i++) begin
+          write_rec wr;
+          int late;
+          wr = held_writes[rand_range(0, held_writes.size()-1)];
+          cur_read = make_line_read((wr.word * WordBytes) & ~longint'(LineBytes - 1), chance(500));
+          shown.push_back(cur_read);
+          ar_present = 1'b1;
+          late = -1;
+          while (ar_present && late < 200) begin
+            step();
+            late++;
+          end
+          expect_that(ChkMergeIssue, late == 0, $sformatf(
+                      "read %0d id %0d at %h (%0d of the round) reached the master %0d cycles late",
+                      cur_read.serial,
+                      cur_read.ar.id,
+                      cur_read.ar.addr,
+                      i,
+                      late
+                      ));
+        end
+
+        // Every beat is checked against the reference as it returns
+        waited = 0;
+        while (reads_out != 0 && waited < 500) begin
+          step();
+          waited++;
+        end
+        foreach (shown[i]) begin
+          expect_that(ChkMergeData, shown[i].next_beat == shown[i].beats, $sformatf(
+                      "read %0d returned %0d of %0d beats",
+                      shown[i].serial,
+                      shown[i].next_beat,
+                      shown[i].beats
+                      ));
+        end
+      end
+
+      chip_ready = 1'b0;
+      engine = EngRun;
+    end
+    wait_quiet(20000);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1563,6 +1667,7 @@ module tb_rollback
     directed_close_fill();
     directed_close_watchdog();
     directed_bracket_close_safe();
+    directed_merge_back_to_back();
 
     // Every completion reported to the bus voter
     wait_quiet(20000);
