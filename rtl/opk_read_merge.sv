@@ -67,8 +67,11 @@ module opk_read_merge
   localparam int unsigned OffW = PageW - WordOffW;
   localparam int unsigned SpanW = OffW + 1;
   localparam int unsigned ReadCountW = $clog2(Cfg.outstanding + 1);
+  localparam int unsigned LineWords = MergeBytes / WordBytes;
+  localparam int unsigned LineOffW = $clog2(LineWords);
 
   typedef logic [OffW-1:0] off_t;
+  typedef logic [LineOffW-1:0] line_off_t;
   typedef logic [SpanW-1:0] span_t;
   typedef logic [ReadCountW-1:0] count_t;
   typedef logic [Entries-1:0] mask_t;
@@ -86,6 +89,10 @@ module opk_read_merge
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic off_t page_word(logic [AddrW-1:0] addr);
     return addr[PageW-1:WordOffW];
+  endfunction
+
+  function automatic line_off_t line_word(logic [AddrW-1:0] addr);
+    return addr[WordOffW+:LineOffW];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -203,25 +210,29 @@ module opk_read_merge
   // then has its own engine for beat j in the j-th cycle after, before the
   // beat can return. Reads that hit held entries are therefore taken every
   // cycle while a slot is free.
+  //
+  // A snapshot holds only entries inside the read's words, at most one line
+  // of consecutive words, so the engines compare only the word offset
+  // within a line to save area.
   localparam int unsigned Sources = Slots + 1;
   localparam int unsigned TakeSource = Slots;
 
-  logic [Slots-1:0][BeatW-1:0] fill_beat_q;
-  logic [Slots-1:0][BeatW-1:0] fill_last_q;
-  off_t [Slots-1:0]            fill_off_q;
-  off_t [Slots-1:0]            fill_keep_q;
-  logic [Slots-1:0]            fill_fixed_q;
-  logic [Slots-1:0]            fill_busy_d;
-  logic [Slots-1:0]            slot_take;
+  logic      [Slots-1:0][BeatW-1:0] fill_beat_q;
+  logic      [Slots-1:0][BeatW-1:0] fill_last_q;
+  line_off_t [Slots-1:0]            fill_off_q;
+  line_off_t [Slots-1:0]            fill_keep_q;
+  logic      [Slots-1:0]            fill_fixed_q;
+  logic      [Slots-1:0]            fill_busy_d;
+  logic      [Slots-1:0]            slot_take;
 
   assign ar_merge_ready_o = slot_active_q != '1;
   assign alloc            = ar_take_i && ar_hit_o;
   assign slot_take        = alloc ? slot_free_first : '0;
 
-  mask_t    [Sources-1:0]           src_snap;
-  logic     [Sources-1:0][IdxW-1:0] src_tail;
-  off_t     [Sources-1:0]           src_off;
-  overlay_t [Sources-1:0]           src_overlay;
+  mask_t     [Sources-1:0]           src_snap;
+  logic      [Sources-1:0][IdxW-1:0] src_tail;
+  line_off_t [Sources-1:0]           src_off;
+  overlay_t  [Sources-1:0]           src_overlay;
 
   for (genvar s = 0; s < Slots; s++) begin : g_engine_source
     assign src_snap[s] = slot_snap_q[s];
@@ -231,7 +242,7 @@ module opk_read_merge
 
   assign src_snap[TakeSource] = ar_snap;
   assign src_tail[TakeSource] = tail_idx_i;
-  assign src_off[TakeSource]  = ar_first;
+  assign src_off[TakeSource]  = line_off_t'(ar_first);
 
   // Newest snapshot entry per byte of the beat
   for (genvar k = 0; k < Sources; k++) begin : g_source
@@ -239,9 +250,9 @@ module opk_read_merge
       mask_t word_match;
 
       for (genvar e = 0; e < Entries; e++) begin : g_match
-        assign word_match[e] = src_snap[k][e] && (page_word(
+        assign word_match[e] = src_snap[k][e] && (line_word(
             entry_addr_i[e]
-        ) == (src_off[k] | off_t'(l)));
+        ) == (src_off[k] | line_off_t'(l)));
       end
 
       for (genvar b = 0; b < WordBytes; b++) begin : g_byte
@@ -269,27 +280,30 @@ module opk_read_merge
   end
 
   // Offset of beat 1 of the read being taken
-  off_t take_next_off;
+  line_off_t take_first;
+  line_off_t take_keep;
+  line_off_t take_next_off;
+
+  assign take_first = line_off_t'(ar_first);
+  assign take_keep  = (ar_i.burst == AxiBurstWrap) ? line_off_t'(ar_wrap_keep) : '0;
 
   always_comb begin
     if (ar_i.burst == AxiBurstFixed) begin
-      take_next_off = ar_first;
-    end else if (ar_i.burst == AxiBurstWrap) begin
-      take_next_off = (ar_first & ar_wrap_keep) | ((ar_first + off_t'(Lanes)) & ~ar_wrap_keep);
+      take_next_off = take_first;
     end else begin
-      take_next_off = ar_first + off_t'(Lanes);
+      take_next_off = (take_first & take_keep) | ((take_first + line_off_t'(Lanes)) & ~take_keep);
     end
   end
 
   for (genvar s = 0; s < Slots; s++) begin : g_engine
-    off_t next_off;
+    line_off_t next_off;
 
     always_comb begin
       if (fill_fixed_q[s]) begin
         next_off = fill_off_q[s];
       end else begin
         next_off = (fill_off_q[s] & fill_keep_q[s])
-                 | ((fill_off_q[s] + off_t'(Lanes)) & ~fill_keep_q[s]);
+                 | ((fill_off_q[s] + line_off_t'(Lanes)) & ~fill_keep_q[s]);
       end
     end
 
@@ -301,7 +315,7 @@ module opk_read_merge
         fill_beat_q[s]  <= BeatW'(1);
         fill_last_q[s]  <= BeatW'(ar_i.len);
         fill_off_q[s]   <= take_next_off;
-        fill_keep_q[s]  <= (ar_i.burst == AxiBurstWrap) ? ar_wrap_keep : '0;
+        fill_keep_q[s]  <= take_keep;
         fill_fixed_q[s] <= ar_i.burst == AxiBurstFixed;
       end else if (fill_busy_q[s]) begin
         fill_beat_q[s] <= fill_beat_q[s] + 1'b1;
