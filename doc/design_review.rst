@@ -610,3 +610,26 @@ following table lists the cases that failed.
      - None yet
      - Bus-voter unit test, seed 5, small build
      - Exists, fails, not in the seeds that are run
+   * - Dual mode, S = 0, chip always ready. Both pair cores hand over a
+       4-beat line fill (ID 5) that covers held writes, and a second read of
+       that line (ID 11) in the next cycle. ID 11 reached the voted master 5
+       cycles after its handshake instead of S + 2. The read merge had one fill
+       engine, which wrote the overlay of a burst one beat per cycle, and the
+       rollback unit held the next read with a snapshot until it was done.
+     - Medium
+     - Every merge slot has its own fill engine, and beat 0 of a read is still
+       formed in the cycle of its acceptance, so a read with a snapshot is
+       held only while all four slots are taken (specification sections 9.2
+       and 15.3.2). A fifth such read in flight, possible in the large build
+       with 16 reads outstanding, still waits for a slot past S + 2. This was
+       found by reading and has no test yet.
+     - Rollback unit case ``merge_issue_cycle`` (rounds of four full-line
+       reads, INCR or WRAP, one per cycle, to lines with held writes, master
+       ready, memory latency 1 to 10 cycles), checked for the cycle each read
+       reaches the master and, with ``merge_read_complete``, for every beat
+       against the sequential reference. Against the previous merge 576 of
+       768 reads came late on each build, the five reported ones each by 3
+       cycles (large) or 7 (small). The cover task of
+       ``formal_read_merge`` reaches a merged read taken right after a merged
+       burst, which the previous merge could not.
+     - Fixed, passes

@@ -1035,13 +1035,24 @@ The read merge (``opk_read_merge``) has four slots. A normal read whose words
 meet a held or released entry takes a slot when it is accepted on the voted
 master. The slot keeps the snapshot as an entry mask and the overlay of every
 beat: a byte mask and the bytes of the newest snapshot entry that covers each
-byte. One fill engine computes beat 0 in the cycle of the acceptance and one
-further beat per cycle, which is always before that beat can return. On
-return the beat's ID selects the slot, and a byte multiplexer replaces the
-covered bytes, so read data reaches the input distributor in the cycle it
-arrives. A read with a snapshot may be at most 64 bytes long. It waits while
-the fill engine is busy or all four slots are taken, and reads without a
-snapshot are never held. Reads in flight are counted per ID in both modes. A
+byte. Beat 0 is computed from the snapshot being taken, in the cycle of the
+acceptance. Each slot has its own fill engine, which computes one further beat
+per cycle from the slot's entry mask, so beat j is written j cycles after the
+acceptance, always before it can return. The five beat computations work
+independently, so a read with a snapshot is accepted in the cycle after
+another one. On return the beat's ID selects the slot, and a byte multiplexer
+replaces the covered bytes, so read data reaches the input distributor in the
+cycle it arrives. A read with a snapshot may be at most 64 bytes long. It
+waits only while all four slots are taken, and reads without a snapshot are
+never held. The large build allows 16 reads in flight, so a fifth read with a
+snapshot can wait for a slot past the bound of specification section 3.2.
+
+A snapshot holds only entries inside its read's words, which are at most one
+line of consecutive words, so the beat computations compare only the word
+offset within the line. In the flow's synthesis of the small build (``make
+pnr_synth``) the engines take the unit from 25,097 to 37,402 cells against the
+limit of 40,000, and its longest path from 29 to 30 cells. The layout and the
+path timing below were not run again after this change. Reads in flight are counted per ID in both modes. A
 beat whose ID has no read in flight can only be the response of a read
 abandoned by a block reset, so it passes unmerged and the counts stay at zero.
 
@@ -1547,8 +1558,8 @@ only. The following table lists the group gates of one instance.
      - Core resets (3 flops)
      - A core reset about to change
    * - ``u_read_merge``
-     - Every register, 42 leaf gates and the fill flag
-     - Read taken, read beat or fill engine busy
+     - Every register, its leaf gates and the fill flags
+     - Read taken, read beat or a fill engine busy
    * - ``u_shadow_state``
      - Stage, read and pulse registers, 11 leaf gates on the small build
      - A stage flag or strobe change, a record writing a register, CSR or

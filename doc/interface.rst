@@ -931,7 +931,8 @@ snapshots every held entry, released or not, whose word falls in the read's
 beats. When the data returns, each byte covered by a snapshot entry is replaced
 by the newest such entry's byte. A read therefore returns the value that
 sequential execution would read, whatever the order of held writes and reads to
-one word.
+one word. A read with a snapshot is accepted in the cycle after another such
+read, as any normal read, and keeps the latency bound of section 3.2.
 
 9.3 Device accesses and interrupt acknowledges
 ----------------------------------------------
@@ -1674,7 +1675,11 @@ word falls in its beats is snapshotted, held or released. When the data
 returns, each byte covered by the snapshot is replaced by the newest
 snapshotted entry's byte. Memory may serve the read before older
 released writes reach it, so the snapshot must include released and
-issued entries, not only held ones. A normal read is accepted only once
+issued entries, not only held ones. The merge data of a read's first beat
+is formed in the cycle of its acceptance and that of each later beat one
+cycle after the one before, always before the beat can return. Because
+this runs separately for every read in flight, reads with snapshots are
+accepted one per cycle. A normal read is accepted only once
 every older write of the core is accepted, because a write still inside
 the core is in no snapshot.
 
