@@ -105,6 +105,7 @@ module tb_mode_pwr
       .seq_rel_i          (seq_rel),
       .seq_out_mask_i     (seq_out_mask),
       .seq_hold_o         (seq_hold),
+      .seq_lost_o         (),
       .mode_o             (mode),
       .dual_mode_o        (dual_mode),
       .vote_mask_o        (vote_mask),
