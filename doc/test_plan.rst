@@ -119,13 +119,15 @@ valid output must be low, the cores must be held in reset and the safe state
 must be low. The safe state must be requested exactly when the model predicts
 common cause and must stay asserted.
 
-A run reports up to seven results. ``NAME`` holds the stream checks above,
+A run reports up to eight results. ``NAME`` holds the stream checks above,
 ``NAME_codes`` the fault codes, ``NAME_signal`` the error pair and the code
 handshake, ``NAME_recovery`` the bounds of the recovery sequences (below),
-``NAME_counters`` the counter readout, ``NAME_safe`` the safe state and
-``NAME_safe_rules`` the safe-state rules of section 3.1. ``NAME_counters`` and
-``NAME_safe`` are reported only where the model predicts them, and
-``NAME_safe_rules`` only in a run that reaches the safe state.
+``NAME_counters`` the counter readout, ``NAME_safe`` the safe state,
+``NAME_safe_rules`` the safe-state rules of section 3.1 and
+``NAME_outstanding`` the outstanding limit of section 3.1. ``NAME_counters``
+and ``NAME_safe`` are reported only where the model predicts them,
+``NAME_safe_rules`` only in a run that reaches the safe state and
+``NAME_outstanding`` in every run with a transfer on the voted master.
 
 Fault codes are checked in ``NAME_codes``. A
 fault-free run must produce no code. In a single-fault run the first
@@ -239,8 +241,8 @@ skip_irq
 ==================  =====================  ==================================
 
 In a run that reaches the safe state, ``mode_o`` must read 2 and the error pair
-must be low while ``safe_state_o`` is high. No AW or AR may newly appear on the
-voted master later than the cycle after ``safe_state_o`` rises. At the end STATUS
+must be low while ``safe_state_o`` is high, and the voted master is held to
+the address rule of section 3.1. At the end STATUS
 must show mode 2 and the safe bit, every accepted read and write must have
 completed at the plant and the voted master must be idle.
 
@@ -327,14 +329,28 @@ are listed below.
 
 * The error pair is low in every cycle in which ``safe_state_o`` is high, and
   ``mode_o`` reads 2 exactly in those cycles.
-* Where the safe state is entered from TMR mode, no voted AW or AR is presented
-  from the cycle after ``safe_state_o`` rises unless it was presented and
-  waiting in the cycle before.
+* In every mode, a voted AW or AR valid after the cycle in which
+  ``safe_state_o`` rises must be one that was already high in that cycle and
+  has waited for its handshake ever since. Section 10.3 of the interface
+  specification stops the decisions from the rise cycle on and excludes only
+  an address that the voted master "did not already present in that cycle".
+  An address raised in the rise cycle itself comes from a decision in an
+  earlier cycle, because a bus slot is decided into an empty or taken voted
+  output (section 5.2), so it is allowed and may stay until its handshake.
 * No core leaves reset and no resume is sent later than 2S + 1 cycles after
   ``safe_state_o`` rises, taken at S = 3, which is the latest a release pulsed
   before the safe state reaches its last core.
 * At the end of the run no core is out of reset and still in its run state,
   because the safe state sends halt to every running core.
+
+The outstanding limit of the interface specification (section 1.1) is checked
+in every cycle of every run and reported in ``NAME_outstanding``. At most 16
+writes and 16 reads (large build) or 4 and 4 (small build) may be in flight on
+the voted master. A write is in flight from its AW handshake to its B
+handshake and a read from its AR handshake to its last R beat. A transaction
+no longer counts in the cycle in which it ends, and a response with no open
+transaction of its ID, such as a beat left over from before a block reset, is
+not counted.
 
 4. Tests
 ========
@@ -623,6 +639,21 @@ list of ``top_dual_tests`` run on both builds.
      - ``rollback_latency``, ``rollback_latency_no_bp`` (seeds 1 and 2) and
        every measured rollback
      - Pass on both builds, figures in section 7
+   * - Safe state requested by the loss of a pair core's run state while the
+       block holds requests. In ``_ar`` a line fill waits on m_ar (ARREADY
+       held low) with a further fill of the pair behind it. In ``_dev`` a
+       device read waits in its bracket while the writes it released wait
+       behind m_aw (AWREADY held low). The holds end 24 cycles after the
+       rise, and no further AW or AR may then appear (result ``NAME_held``
+       and the rule of section 3.1)
+     - ``safe_dual_held_ar_s0``, ``safe_dual_held_ar_s3``,
+       ``safe_dual_held_dev_s0``, ``safe_dual_held_dev_s3``
+     - STATUS_HELD
+   * - At most the outstanding limit of writes in flight on the voted master
+       in dual mode, with about 40 % stores and write responses 30 to 40
+       cycles after the W beat. The run must reach the limit.
+     - ``dual_write_limit``
+     - STATUS_LIMIT
    * - Protocol cases on store hold and rollback (PC-4, PC-5, PC-8, PC-8b,
        PC-9 to PC-14, PC-12b)
      - ``pcN_s0`` and ``pcN_s3``, with ``dual_read_unanswered`` and
@@ -1324,8 +1355,16 @@ while the walk is held at SELF_TEST_RATE 0, so a miss of a test already in
 flight is not exercised. The bucket leak is exercised at the top level by
 bucket_leak only, because LEAK_PERIOD is raised in every other faulty run. The
 error pair is checked against the first signaled code offered to the
-collection unit, not against the cycle of the fault inside the block,
-and a voted AW or AR is accepted up to the cycle after ``safe_state_o`` rises.
+collection unit, not against the cycle of the fault inside the block.
+
+The core models wait for the data of every load, and the close of a
+device-read bracket halts them right after that load retires, so no normal
+read of the pair follows a device read into the block while the read is held.
+``safe_dual_held_ar`` therefore holds a line fill behind another fill that
+the chip holds on m_ar, and ``safe_dual_held_dev`` holds a device read in its
+bracket behind released writes that the chip holds on m_aw. These tests find
+the held state at the ports and must see it in the rise cycle, or they fail
+with a setup error.
 In reset_mid the plant is reset together with the block, and only reset_stale
 keeps a response of the plant across a block reset.
 

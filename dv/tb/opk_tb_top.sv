@@ -908,6 +908,8 @@ module opk_tb_top;
       // Resynchronization tests
     end else if (leak_setup(test, words)) begin
       // Bucket drain between two transient faults
+    end else if (safe_dual_setup(test, words)) begin
+      // Dual-mode safe state with held requests, and the write limit
     end else if (dual_setup(test, words)) begin
       // Dual-mode, rollback and rejoin tests
     end else if (regs_setup(test, words)) begin
@@ -1172,6 +1174,7 @@ module opk_tb_top;
         irq <= {1'b0, plant.irq};
         master_hold_after_plant();
         lone_wait_after_plant();
+        safe_dual_after_plant();
       end
       fcu_ready <= !fcu_hold && ($urandom % 100) >= cfg.fcu_ready_off;
       if (fault_inject_cycle < 0)
@@ -1651,8 +1654,6 @@ module opk_tb_top;
   int          signaled_code_cycle;
   logic        fcu_stall;
   logic [FaultCodeW-1:0] fcu_previous;
-  logic        aw_busy;
-  logic        ar_busy;
 
   // Kinds the run is expected to raise, and whether any of them drives the pair
   function automatic logic [31:0] signal_mask();
@@ -1681,8 +1682,6 @@ module opk_tb_top;
       pair_low_cycle <= -1;
       pair_samples <= 0;
       fcu_stall <= 0;
-      aw_busy <= 0;
-      ar_busy <= 0;
     end else if (running) begin
       // Pair toggles complementary, or is low on both lines and stays low
       if (pair_low_seen) begin
@@ -1723,24 +1722,17 @@ module opk_tb_top;
       fcu_stall <= fcu_valid && !fcu_ready;
       fcu_previous <= fcu_code;
 
-      // Safe state mode, and no voted AW or AR issued after the request
+      // Safe state mode. The addresses after the rise are judged in every
+      // run by the safe-state rules.
       if (model.safe_expected) begin
         if (safe_state && mode != OPK_MODE_SAFE)
           sub_fail("safe", "mode_o in safe state", "2", $sformatf("%0d", mode));
         if (safe_seen && safe_state && (err_p || err_n))
           sub_fail("safe", "error pair in safe state", "both low", $sformatf(
                    "p %b n %b", err_p, err_n));
-        if (safe_seen && int'(cycle) > int'(safe_cycle) + 1) begin
-          if (m_aw_valid && !aw_busy)
-            sub_fail("safe", "voted AW after the safe state", "none new", hex_ax(voted_aw()));
-          if (m_ar_valid && !ar_busy)
-            sub_fail("safe", "voted AR after the safe state", "none new", hex_ax(voted_ar()));
-        end
       end
       if (!safe_state && mode != OPK_MODE_TMR && !dual_active())
         sub_fail("signal", "mode_o without safe state", "0", $sformatf("%0d", mode));
-      aw_busy <= m_aw_valid && !m_aw_ready;
-      ar_busy <= m_ar_valid && !m_ar_ready;
     end
   end
 
@@ -2527,7 +2519,11 @@ module opk_tb_top;
       fork
         leak_poll();
       join_none
-    if (dual_active()) begin
+    if (safe_dual_active()) begin
+      fork
+        safe_dual_sequence();
+      join_none
+    end else if (dual_active()) begin
       fork
         dual_sequence();
       join_none
@@ -2700,6 +2696,7 @@ module opk_tb_top;
     check_safe_halts();
     signal_resync_end_checks();
     lone_wait_end_checks();
+    safe_dual_end_checks();
 
     // Window and hang expiry seen through the fault codes
     foreach (codes[i]) begin
@@ -2810,5 +2807,6 @@ module opk_tb_top;
 `include "opk_tb_safe_rules.svh"
 `include "opk_tb_signal_resync.svh"
 `include "opk_tb_lone_wait.svh"
+`include "opk_tb_safe_dual.svh"
 
 endmodule

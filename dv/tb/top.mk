@@ -190,6 +190,14 @@ TOP_POWER_TESTS := $(foreach core,0 1 2,power_loss_c$(core) power_loss_deny_c$(c
   power_loss_second_c2 power_loss_in_resync_c0 power_loss_in_resync_c1 \
   power_loss_reset_c1 power_loss_reset_copy_c2 power_loss_open_c2_s3
 TOP_DUAL_TESTS += $(TOP_POWER_TESTS)
+
+# Safe state in dual mode while a read or released writes wait in the block,
+# and the outstanding limit of writes under slow write responses
+TOP_TB_INCLUDES += dv/tb/opk_tb_safe_dual.svh
+TOP_SAFE_DUAL_TESTS := safe_dual_held_ar_s0 safe_dual_held_ar_s3 safe_dual_held_dev_s0 \
+  safe_dual_held_dev_s3 dual_write_limit
+TOP_DUAL_TESTS += $(TOP_SAFE_DUAL_TESTS)
+
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
