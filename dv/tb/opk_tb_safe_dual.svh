@@ -332,7 +332,10 @@
           ok = 0;
         end
       end
-      if (ok) power_drop(safe_dual_core, 0, power_length);
+      if (ok) begin
+        mark_event();
+        power_drop(safe_dual_core, 0, power_length);
+      end
       if (ok) power_wait_safe(300, "loss of a pair core", ok);
       if (ok) begin
         mode_test_wait_cycles(SafeDualHoldAfter + 40);
