@@ -648,12 +648,18 @@ list of ``top_dual_tests`` run on both builds.
        and the rule of section 3.1)
      - ``safe_dual_held_ar_s0``, ``safe_dual_held_ar_s3``,
        ``safe_dual_held_dev_s0``, ``safe_dual_held_dev_s3``
-     - STATUS_HELD
+     - ``_ar``: the held state is reached on both builds (three fills behind
+       the held one in the large build, one in the small build) and no
+       further AR appears. ``_dev``: fails on both builds, listed in
+       ``dv/tb/known_issues.txt``. A released write that waited behind the
+       held AW is presented 26 cycles after the rise.
    * - At most the outstanding limit of writes in flight on the voted master
        in dual mode, with about 40 % stores and write responses 30 to 40
        cycles after the W beat. The run must reach the limit.
      - ``dual_write_limit``
-     - STATUS_LIMIT
+     - Pass on the large build (16 writes in flight at most). Fails on the
+       small build, listed in ``dv/tb/known_issues.txt``, with 5 writes in
+       flight in cycle 2309 and 14 at most.
    * - Protocol cases on store hold and rollback (PC-4, PC-5, PC-8, PC-8b,
        PC-9 to PC-14, PC-12b)
      - ``pcN_s0`` and ``pcN_s3``, with ``dual_read_unanswered`` and
