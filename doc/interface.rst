@@ -989,10 +989,9 @@ discarded, both cores are reset and invalidated, and their registers, tracked
 CSRs, counters and PC are written from the verified copy. The shadow flags are
 flipped back when the rollback starts and again at the release, because retire
 records of the discarded epoch that arrive during the drain must not reach the
-next verified copy. Both cores are then released with offsets 0 and S of the
-current stagger (section 3.1), whereas an epoch close resumes the pair with the
-offsets it has. Released entries keep draining, because they belong to verified
-epochs. ROLLBACK is reported.
+next verified copy. Both cores are then released with the offsets that
+section 3.1 gives for the current stagger. Released entries keep draining,
+because they belong to verified epochs. ROLLBACK is reported.
 
 A rollback ends no later than 400 cycles after the mismatch, either with the
 resets of both cores released (``core_rst_no``) or with ``safe_state_o``
