@@ -983,6 +983,85 @@ of that copy (t + H + 5, or t + H + 4 on a retire lane in dual mode). For the
 reasons above, and because the collection unit may hold its ready low, this
 check has no upper bound.
 
+5.3 Dual-mode acknowledges, fill latency and stagger changes
+------------------------------------------------------------
+
+The tests below hold three rules of the interface specification to exact
+figures that the dual-mode runs of section 4.1 leave open: acknowledges of a
+discarded epoch (sections 9.3 and 9.4), the read latency of section 3.2 behind
+line fills over held writes, and the offsets of a release after a STAGGER
+write (sections 3.1 and 12). Each test runs with seed 1 on both builds. Dual
+mode is entered by a MODE write after 150 records, and the scoreboards, epoch
+rules, codes and counters of section 4.1 apply as in every dual-mode run.
+
+The scenario of each test is listed below.
+
+========================  ==========================================================
+Test                      Scenario
+========================  ==========================================================
+dual_iack_retake          Memory latency 40. After the entry the program takes 36
+                          interrupts one after the other, each with a handler of 4
+                          to 11 instructions and no device access. The chip holds
+                          the interrupt level high from the entry on. The
+                          acknowledge cause of core 0 is flipped at the sixth of
+                          these interrupts, so the IACK lane mismatches
+dual_iack_storm           As dual_iack_retake with handlers of 3 to 6
+                          instructions. The level falls for one cycle after every
+                          voted acknowledge and rises again. A retire record of
+                          core 1 is flipped after the sixth interrupt
+dual_fill_latency_s0,     Memory latency of 2 to 10 cycles drawn from the seed, the
+dual_fill_latency_s3      chip always ready. In each of 12 rounds two stores go to
+                          each of two lines, and then each line is filled with a
+                          second read of the line in the cycle after the fill
+dual_stagger_rollback     S = 2 and EPOCH_LEN 48. STAGGER is written with 3, and
+                          100 to 300 cycles later a retire record of core 1 is
+                          flipped
+========================  ==========================================================
+
+The core models normally take an interrupt once per rise of the level. The two
+acknowledge tests set ``irq_level`` in the testbench configuration, so that a
+core takes the interrupt at every interrupt point while the level is high, as
+a core does after an MRET with the request still pending. The pair therefore
+keeps taking interrupts while a rollback drains. The core models read line 0
+only, so the level is driven on both lines of ``irq_i``.
+
+The checks of each test are listed below. A failed setup fails the stream
+result (``NAME``) as well.
+
+========================  ==========================================================
+Test                      Check
+========================  ==========================================================
+dual_iack_retake,         At every acknowledge on ``irq_ack_valid_o`` the count of
+dual_iack_storm           acknowledges so far must not exceed the interrupt records
+                          of the reference stream below the verified record (the
+                          last passed close, a device-read bracket, or both pair
+                          cores halted at one boundary). At the end of a run that
+                          reached its end the count must equal the interrupt
+                          records of the program. Setup: the leading core takes at
+                          least one interrupt between the mismatch and the
+                          rollback reset
+dual_fill_latency_s0,     Every voted AR is paired with the leading core's
+dual_fill_latency_s3      handshake of the same ID and address. A normal read handed
+                          over in dual mode, from 8 cycles after the entry, must be
+                          valid on ``m_ar_valid_o`` by t + S + 2. A read is excused
+                          when, in any cycle from t to its issue, the voted reads in
+                          flight (AR handshakes less last R beats on the master)
+                          reach the outstanding limit or a voted AR waits on
+                          ``m_ar_ready_i``. Setup: at least 12 reads of the directed
+                          lines are checked without excuse
+dual_stagger_rollback     Core 1 leaves reset exactly 3 cycles after core 0 at the
+                          rollback release. At every close before the rollback the
+                          resume of core 1 follows that of core 0 by 2 cycles, and
+                          by 3 at every close after it. Setup: at least one close
+                          before and one after the rollback
+========================  ==========================================================
+
+A design assertion stops a run without a RESULT line, which ``run_top.sh``
+reports as a failure. The stagger rule follows the wording of specification
+section 12 together with the clarification that the stagger takes effect at
+the next release of a start, resynchronization, dual-mode entry, rollback or
+rejoin, and that an epoch close resumes the pair with its offsets.
+
 6. Measurements
 ===============
 

@@ -175,6 +175,10 @@ package opk_tb_pkg;
     // prefetcher does, instead of taking a retire slot of their own
     bit          fill_beside_retire;
 
+    // Interrupts taken at every interrupt point while the level is high, as
+    // after an MRET with the request still pending, instead of once per rise
+    bit          irq_level;
+
     function new(opk_build_e build_sel);
       opk_cfg_t cfg;
       cfg = opk_cfg_of(build_sel);
@@ -1558,7 +1562,7 @@ package opk_tb_pkg;
         end
 
         OP_IRQ: begin
-          if (lane != 0 || !irq_armed || !cur_irq) return 0;
+          if (lane != 0 || !(irq_armed || cfg.irq_level) || !cur_irq) return 0;
           if (fault_at(FLT_SKIP_IRQ, op_index, fault)) begin
             irq_armed = 0;
             op_index  = (op.skip_to > 0) ? op.skip_to : op_index + 1;

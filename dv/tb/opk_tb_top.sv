@@ -908,6 +908,8 @@ module opk_tb_top;
       // Resynchronization tests
     end else if (leak_setup(test, words)) begin
       // Bucket drain between two transient faults
+    end else if (dual_defect_setup(test, words)) begin
+      // Dual-mode acknowledges, fill latency and stagger changes
     end else if (dual_setup(test, words)) begin
       // Dual-mode, rollback and rejoin tests
     end else if (regs_setup(test, words)) begin
@@ -1172,6 +1174,7 @@ module opk_tb_top;
         irq <= {1'b0, plant.irq};
         master_hold_after_plant();
         lone_wait_after_plant();
+        dual_defect_after_plant();
       end
       fcu_ready <= !fcu_hold && ($urandom % 100) >= cfg.fcu_ready_off;
       if (fault_inject_cycle < 0)
@@ -2527,7 +2530,11 @@ module opk_tb_top;
       fork
         leak_poll();
       join_none
-    if (dual_active()) begin
+    if (dual_defect_active()) begin
+      fork
+        dual_defect_sequence();
+      join_none
+    end else if (dual_active()) begin
       fork
         dual_sequence();
       join_none
@@ -2700,6 +2707,7 @@ module opk_tb_top;
     check_safe_halts();
     signal_resync_end_checks();
     lone_wait_end_checks();
+    dual_defect_end_checks();
 
     // Window and hang expiry seen through the fault codes
     foreach (codes[i]) begin
@@ -2810,5 +2818,6 @@ module opk_tb_top;
 `include "opk_tb_safe_rules.svh"
 `include "opk_tb_signal_resync.svh"
 `include "opk_tb_lone_wait.svh"
+`include "opk_tb_dual_defects.svh"
 
 endmodule

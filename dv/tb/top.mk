@@ -190,6 +190,14 @@ TOP_POWER_TESTS := $(foreach core,0 1 2,power_loss_c$(core) power_loss_deny_c$(c
   power_loss_second_c2 power_loss_in_resync_c0 power_loss_in_resync_c1 \
   power_loss_reset_c1 power_loss_reset_copy_c2 power_loss_open_c2_s3
 TOP_DUAL_TESTS += $(TOP_POWER_TESTS)
+
+# Acknowledges of a discarded epoch under a pending interrupt level, read
+# latency behind line fills over held writes at stagger 0 and 3, and the
+# offsets of a rollback release after a STAGGER write
+TOP_TB_INCLUDES += dv/tb/opk_tb_dual_defects.svh
+TOP_DUAL_DEFECT_TESTS := dual_iack_retake dual_iack_storm dual_fill_latency_s0 dual_fill_latency_s3 \
+  dual_stagger_rollback
+TOP_DUAL_TESTS += $(TOP_DUAL_DEFECT_TESTS)
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))

@@ -1,0 +1,554 @@
+// ============================================================================
+// opk_tb_dual_defects.svh  Dual-mode acknowledges, fill latency and stagger
+// ============================================================================
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+
+  localparam int          StormRounds      = 36;
+  localparam int          StormFaultRound  = 6;
+  localparam int          FillRounds       = 12;
+  localparam logic [63:0] FillLineBase     = DirectedBase + 64'h2000;
+  localparam int          EntrySettle      = 8;
+  localparam int          StaggerWritten   = 3;
+  localparam int          StaggerEpochLen  = 48;
+
+  bit          defect_on;
+  string       defect_kind;
+  bit          defect_setup_done;
+
+  // Interrupt storm: the chip level and what reached the chip
+  bit          defect_level_on;
+  bit          defect_level_drop;
+  int          defect_handler_low;
+  int          defect_handler_high;
+  int          defect_storm_first;
+  int          defect_storm_last;
+  int          defect_irq_records [$];
+  int unsigned defect_acks;
+  int unsigned defect_drain_acks;
+  int          defect_entry_cycle;
+
+  // Fill latency: leading core handshakes against the voted master
+  typedef struct {
+    int          at;
+    logic [3:0]  id;
+    logic [63:0] addr;
+    bit          check;
+  } defect_read_t;
+
+  defect_read_t defect_reads [$];
+  bit          defect_ar_shown;
+  int          defect_in_flight;
+  bit          defect_hold_at [int];
+  int          defect_fill_first;
+  int          defect_checked;
+  int          defect_checked_directed;
+  int          defect_excused;
+  int          defect_latency_max;
+  int          defect_directed_max;
+
+  // Stagger change: resumes and releases of the pair
+  int          defect_write_cycle;
+  bit          defect_switched;
+  int          defect_resume_at   [NumCores];
+  int          defect_release_at  [NumCores];
+  bit          defect_rst_prev    [NumCores];
+  int          defect_closes_before;
+  int          defect_closes_after;
+  int          defect_release_checked;
+
+  function automatic bit dual_defect_active();
+    return defect_on;
+  endfunction
+
+  // ==========================================================================
+  // Programs
+  // ==========================================================================
+
+  // Back-to-back interrupts of one pending level, each with a short handler
+  // and no device access, so that several can be taken in one epoch
+  function automatic tb_program defect_storm_program(int length);
+    tb_gen gen;
+    void'($urandom(cfg.seed));
+    gen = new(cfg);
+    gen.prologue();
+    gen.random_body(length / 3, 1);
+    gen.alu_burst(8);
+    defect_storm_first = gen.prog.ops.size();
+    for (int round = 0; round < StormRounds; round++) begin
+      logic [63:0] epc;
+      tb_op_t trap;
+      int trap_index;
+      gen.alu_burst(gen.rand_range(1, 3));
+      epc = gen.pc;
+      trap = gen.trap_op(1, TimerCause, epc);
+      trap_index = gen.prog.ops.size();
+      gen.pc = RamBase + 64'h100;
+      gen.prog.add(trap);
+      gen.alu_burst(gen.rand_range(defect_handler_low, defect_handler_high));
+      gen.mret_op(epc);
+      gen.prog.ops[trap_index].skip_to = gen.prog.ops.size();
+    end
+    defect_storm_last = gen.prog.ops.size() - 1;
+    gen.random_body(length, 0);
+    gen.end_op();
+    gen.prog.name = "dual_iack_storm";
+    return gen.prog;
+  endfunction
+
+  function automatic void defect_fill(tb_gen gen, logic [63:0] line);
+    tb_op_t op;
+    op = op_blank();
+    op.kind = OP_FILL;
+    op.addr = line;
+    op.id = 1 + int'(gen.fill_count % ((gen.cfg.outstanding < 15) ? gen.cfg.outstanding : 15));
+    gen.fill_count++;
+    gen.open_fills.push_back(gen.prog.ops.size());
+    gen.prog.add(op);
+  endfunction
+
+  // Use of the oldest open fill. The line holds the stores that precede the
+  // fill in program order, which the generator's own use does not model.
+  function automatic void defect_use(tb_gen gen);
+    tb_op_t op;
+    tb_op_t fill;
+    logic [127:0] beats[$];
+    fill = gen.prog.ops[gen.open_fills[0]];
+    op = gen.base_op();
+    op.kind = OP_USE;
+    op.fill = gen.open_fills.pop_front();
+    for (int i = 0; i < int'(LineBytes / gen.cfg.bus_bytes); i++) begin
+      logic [127:0] beat;
+      logic [63:0] base;
+      beat = '0;
+      base = fill.addr + 64'(i * gen.cfg.bus_bytes);
+      for (int b = 0; b < int'(gen.cfg.bus_bytes); b++)
+        beat[8*b+:8] = ref_byte(gen.prog, base + 64'(b), op.fill);
+      beats.push_back(beat);
+    end
+    gen.write_x(op, gen.rand_range(1, 31), fold_line(gen.cfg, beats));
+    gen.prog.add(op);
+  endfunction
+
+  // Per round two lines: stores to each, then for each line a fill and a
+  // second read of the line right behind it, while the stores are held
+  function automatic tb_program defect_fill_program(int length);
+    tb_gen gen;
+    int full;
+    void'($urandom(cfg.seed));
+    gen = new(cfg);
+    full = int'(Xlen / 8);
+    gen.prologue();
+    gen.random_body(length / 3, 1);
+    defect_fill_first = gen.prog.ops.size();
+    for (int round = 0; round < FillRounds; round++) begin
+      logic [63:0] lines[2];
+      lines[0] = FillLineBase + 64'(2 * round * LineBytes);
+      lines[1] = lines[0] + 64'(LineBytes);
+      foreach (lines[k]) begin
+        value_store(gen, lines[k] + 64'(full), full, mix(lines[k], 64'h3C, round));
+        value_store(gen, lines[k] + 64'(3 * full), full / 2, mix(lines[k], 64'h4D, round));
+      end
+      foreach (lines[k]) begin
+        defect_fill(gen, lines[k]);
+        ref_load(gen, lines[k] + 64'(((round + k) % 2 == 0) ? full : 2 * full), full);
+      end
+      gen.alu_burst(gen.rand_range(2, 6));
+      defect_use(gen);
+      defect_use(gen);
+      gen.alu_burst(gen.rand_range(10, 30));
+    end
+    gen.random_body(length, 1);
+    gen.end_op();
+    gen.prog.name = "dual_fill_latency";
+    return gen.prog;
+  endfunction
+
+  // ==========================================================================
+  // Setup
+  // ==========================================================================
+
+  // dual_iack_retake: level held high, handlers of 4 to 11 instructions,
+  //   acknowledge cause of core 0 flipped, memory latency 40
+  // dual_iack_storm: level raised again after every voted acknowledge,
+  //   handlers of 3 to 6 instructions, retire record of core 1 flipped
+  // dual_fill_latency_sS: line fills over held writes, read behind each
+  // dual_stagger_rollback: STAGGER 2 written with 3, then a rollback
+  function automatic bit dual_defect_setup(string test, string words[$]);
+    string kind;
+    if (!(test inside {"dual_iack_retake", "dual_iack_storm", "dual_fill_latency_s0",
+                       "dual_fill_latency_s3", "dual_stagger_rollback"}))
+      return 0;
+    kind = words[1];
+    defect_on = 1;
+    defect_kind = kind;
+    defect_setup_done = 0;
+    defect_level_on = 0;
+    defect_level_drop = test == "dual_iack_storm";
+    defect_storm_first = -1;
+    defect_storm_last = -1;
+    defect_fill_first = -1;
+    defect_write_cycle = -1;
+    defect_switched = 0;
+    if (test == "dual_iack_retake") cfg.latency = 40;
+    if (kind == "fill") begin
+      cfg.latency = 2 + $urandom % 9;
+      cfg.mem_ready_off = 0;
+      cfg.mem_resp_gap = 0;
+    end
+
+    dual_defaults();
+    cfg.max_cycles = 60000;
+    dual_s = stagger_of(words);
+    dual_test = test;
+    dm = new(dual_s);
+    dm.bucket_inc = 16;
+    dm.pair_threshold = 256;
+    if (dual_s != 2) begin
+      cfg.stagger = dual_s;
+      prologue(RegStagger, dual_s);
+      hold_domains(40, 55, 47);
+    end
+    prologue(RegLeakPeriod, 32'hFFFF);
+    prologue(RegPairThreshold, 32'h100);
+
+    case (kind)
+      "iack": begin
+        // The core models take an interrupt again while its level stays high
+        cfg.irq_level = 1;
+        defect_handler_low = (test == "dual_iack_retake") ? 2 : 1;
+        defect_handler_high = (test == "dual_iack_retake") ? 9 : 4;
+        prog = defect_storm_program(2000);
+        special_op = defect_storm_first;
+      end
+      "fill": begin
+        prog = defect_fill_program(2000);
+        special_op = defect_fill_first;
+      end
+      default: begin
+        prologue(RegEpochLen, StaggerEpochLen);
+        prog = make_random(2000, "", 0);
+        special_op = -1;
+      end
+    endcase
+    dual_counters = 1;
+    add_result("counters");
+    add_result("epoch");
+    $display("INFO dual defect test=%s S=%0d latency=%0d piece op %0d", test, dual_s, cfg.latency,
+             special_op);
+    return 1;
+  endfunction
+
+  function automatic void dual_defect_start_run();
+    defect_acks = 0;
+    defect_drain_acks = 0;
+    defect_entry_cycle = -1;
+    defect_irq_records.delete();
+    foreach (prog.ops[i]) if (prog.ops[i].kind == OP_IRQ) defect_irq_records.push_back(model.record_of_op(i));
+    defect_reads.delete();
+    defect_ar_shown = 0;
+    defect_in_flight = 0;
+    defect_hold_at.delete();
+    defect_checked = 0;
+    defect_checked_directed = 0;
+    defect_excused = 0;
+    defect_latency_max = -1;
+    defect_directed_max = -1;
+    defect_closes_before = 0;
+    defect_closes_after = 0;
+    defect_release_checked = 0;
+    for (int c = 0; c < int'(NumCores); c++) begin
+      defect_resume_at[c] = -1000;
+      defect_release_at[c] = -1000;
+      defect_rst_prev[c] = 0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  task automatic defect_wait_op(int op, int limit, output bit ok);
+    int start;
+    start = cycle;
+    ok = 1;
+    while (cores[dm.lead()].op_index < op) begin
+      @(posedge clk);
+      if (int'(cycle) - start > limit || dual_stop()) begin
+        if (fail_count == 0)
+          fail("setup", $sformatf("leading core at op %0d within %0d cycles", op, limit), $sformatf(
+               "op %0d", cores[dm.lead()].op_index));
+        ok = 0;
+        return;
+      end
+    end
+  endtask
+
+  task automatic dual_defect_sequence();
+    bit ok;
+    dual_defect_start_run();
+    dual_seq_busy = 1;
+    while (prologue_busy) @(posedge clk);
+    set_policy(2, PolicyAccept, 30, 10);
+    enter_by_register(150, ok);
+    if (ok && special_op >= 0 && int'(mon_count) > model.record_of_op(special_op)) begin
+      fail("setup", "dual mode before the directed part", $sformatf("entered at record %0d",
+           mon_count));
+      ok = 0;
+    end
+    defect_setup_done = ok;
+
+    case (defect_kind)
+      "iack": begin
+        int round_op;
+        round_op = defect_storm_first;
+        for (int k = 0; k < StormFaultRound && round_op >= 0; k++)
+          round_op = first_kind_op(round_op + 1, OP_IRQ);
+        if (ok) defect_wait_op(round_op, 40000, ok);
+        if (ok) begin
+          if (dual_test == "dual_iack_retake") inject_mismatch(0, "iack", 0, ok);
+          else inject_mismatch(1, "ret0", 2, ok);
+        end
+        if (ok) wait_rollback(40000, ok);
+      end
+      "stagger": begin
+        if (ok) wait_records(int'(mon_count) + 200, 40000, ok);
+        if (ok) begin
+          reg_write(RegStagger, StaggerWritten);
+          defect_write_cycle = cycle;
+          $display("INFO cycle=%0d STAGGER written %0d", cycle, StaggerWritten);
+          wait_cycles(100 + int'($urandom % 201));
+          inject_mismatch(1, "ret0", 2, ok);
+        end
+        if (ok) wait_rollback(40000, ok);
+        if (ok) wait_records(int'(mon_count) + 300, 40000, ok);
+      end
+      default: ;
+    endcase
+
+    if (ok && !dm.safe) check_dropped_held("at the end of the sequence");
+    dual_seq_busy = 0;
+  endtask
+
+  // ==========================================================================
+  // Chip interrupt level
+  // ==========================================================================
+
+  // Runs after the plant has chosen its outputs. The core models take
+  // interrupts from line 0, so both lines carry the level.
+  function automatic void dual_defect_after_plant();
+    if (!defect_on || !defect_level_on) return;
+    plant.irq = !(defect_level_drop && irq_ack_valid);
+    irq <= {NumIrq{plant.irq}};
+  endfunction
+
+  // ==========================================================================
+  // Port checks
+  // ==========================================================================
+
+  function automatic int defect_irqs_below(int position);
+    int count;
+    count = 0;
+    foreach (defect_irq_records[i]) if (defect_irq_records[i] < position) count++;
+    return count;
+  endfunction
+
+  // Every acknowledge on the chip side belongs to an interrupt record of a
+  // verified epoch, once
+  function automatic void defect_ack_observe();
+    int bound;
+    int lead;
+    lead = dm.lead();
+    if (!defect_level_on && in_dual()) begin
+      defect_level_on = 1;
+      defect_entry_cycle = cycle;
+      $display("INFO cycle=%0d interrupt level on", cycle);
+    end
+    if (mismatch_pending && mismatch_cycle >= 0 && int'(cycle) >= mismatch_cycle &&
+        rollback_resets == 0 && core_rst_n[lead] && core_iack_valid[lead])
+      defect_drain_acks++;
+    if (!irq_ack_valid) return;
+    defect_acks++;
+    if (!in_dual()) return;
+    bound = dual_fault_allowed();
+    if (int'(defect_acks) > defect_irqs_below(bound))
+      fail($sformatf("acknowledge %0d on irq_ack_valid_o", defect_acks - 1), $sformatf(
+           "at most %0d, one per interrupt record below the verified record %0d",
+           defect_irqs_below(bound), bound), $sformatf("%0d", defect_acks));
+  endfunction
+
+  function automatic bit defect_directed(logic [63:0] addr);
+    return addr >= FillLineBase && addr < FillLineBase + 64'(2 * FillRounds * LineBytes);
+  endfunction
+
+  // Voted reads in order of the leading core's handshakes. A read is due at
+  // t + S + 2 and excused when the outstanding limit or a waiting voted AR
+  // holds the lane in any cycle up to its issue.
+  function automatic void defect_read_observe();
+    int lead;
+    lead = dm.lead();
+    defect_hold_at[int'(cycle)] = defect_in_flight >= int'(Cfg.outstanding) || (m_ar_valid && !m_ar_ready);
+
+    if (core_rst_n[lead] && core_ar_valid[lead] && core_ar_ready[lead]) begin
+      defect_read_t item;
+      item.at = cycle;
+      item.id = 4'(core_ar_id[lead]);
+      item.addr = 64'(core_ar_addr[lead]);
+      item.check = in_dual() && defect_entry_cycle >= 0 && int'(cycle) >= defect_entry_cycle + EntrySettle &&
+          !mismatch_pending && !is_device(item.addr);
+      defect_reads.push_back(item);
+    end
+
+    if (m_ar_valid && !defect_ar_shown) begin
+      int found;
+      defect_ar_shown = 1;
+      found = -1;
+      foreach (defect_reads[i])
+        if (found < 0 && defect_reads[i].id == 4'(m_ar_id) && defect_reads[i].addr == 64'(m_ar_addr))
+          found = i;
+      if (found >= 0) begin
+        defect_read_t item;
+        item = defect_reads[found];
+        defect_reads.delete(found);
+        if (item.check) begin
+          bit held;
+          int latency;
+          held = 0;
+          for (int at = item.at; at < int'(cycle); at++)
+            if (defect_hold_at.exists(at) && defect_hold_at[at]) held = 1;
+          latency = int'(cycle) - item.at;
+          if (held) defect_excused++;
+          else begin
+            defect_checked++;
+            if (latency > defect_latency_max) defect_latency_max = latency;
+            if (defect_directed(item.addr)) begin
+              defect_checked_directed++;
+              if (latency > defect_directed_max) defect_directed_max = latency;
+            end
+            if (latency > dual_s + 2)
+              fail($sformatf("voted AR ID %0d address %h of the leading core's handshake in cycle %0d",
+                   item.id, item.addr, item.at), $sformatf("on m_ar by cycle %0d (t + S + 2, S = %0d)",
+                   item.at + dual_s + 2, dual_s), $sformatf(
+                   "cycle %0d with %0d reads in flight and m_ar_ready_i high", cycle, defect_in_flight));
+          end
+        end
+      end
+    end
+    if (m_ar_valid && m_ar_ready) begin
+      defect_ar_shown = 0;
+      defect_in_flight++;
+    end
+    if (m_r_valid && m_r_ready && m_r_last) defect_in_flight--;
+  endfunction
+
+  // Resume offsets of the pair at every close and reset-release offsets at
+  // the rollback. A STAGGER write takes effect at the next release, which
+  // here is the rollback; the closes before it keep the old offsets.
+  function automatic void defect_stagger_observe();
+    int lead;
+    int partner;
+    int expected;
+    lead = dm.lead();
+    partner = dm.partner();
+    if (dm.mode != OPK_MODE_DUAL) begin
+      for (int c = 0; c < int'(NumCores); c++) defect_rst_prev[c] = core_rst_n[c];
+      return;
+    end
+
+    // The pair reset of the rollback; the release that follows is the next
+    if (defect_write_cycle >= 0 && !defect_switched && mismatch_pending && !core_rst_n[lead] &&
+        !core_rst_n[partner]) begin
+      defect_switched = 1;
+      dm.stagger = StaggerWritten;
+      dual_s = StaggerWritten;
+      cfg.stagger = StaggerWritten;
+      $display("INFO cycle=%0d pair reset by the rollback, offsets 0 and %0d expected at its release",
+               cycle, StaggerWritten);
+    end
+    expected = dm.offset(partner);
+
+    if (core_resume[lead] && core_rst_n[lead]) defect_resume_at[lead] = cycle;
+    if (core_resume[partner] && core_rst_n[partner]) begin
+      int offset;
+      offset = int'(cycle) - defect_resume_at[lead];
+      if (offset <= 2 * StaggerWritten + 2 && defect_setup_done) begin
+        if (defect_write_cycle >= 0 && !defect_switched) defect_closes_before++;
+        if (defect_switched) defect_closes_after++;
+        if (offset != expected)
+          fail($sformatf("core %0d resume after the close (lead resumed in cycle %0d)", partner,
+               defect_resume_at[lead]), $sformatf("%0d cycles after the leading core", expected),
+               $sformatf("%0d", offset));
+      end
+    end
+
+    if (!defect_rst_prev[lead] && core_rst_n[lead]) defect_release_at[lead] = cycle;
+    if (!defect_rst_prev[partner] && core_rst_n[partner] && defect_switched &&
+        int'(cycle) - defect_release_at[lead] <= 2 * StaggerWritten + 2) begin
+      int offset;
+      offset = int'(cycle) - defect_release_at[lead];
+      defect_release_checked++;
+      $display("INFO cycle=%0d core %0d released %0d cycles after core %0d", cycle, partner, offset,
+               lead);
+      if (offset != StaggerWritten)
+        fail($sformatf("core %0d reset release at the rollback after STAGGER was written %0d", partner,
+             StaggerWritten), $sformatf("%0d cycles after core %0d", StaggerWritten, lead),
+             $sformatf("%0d", offset));
+    end
+    for (int c = 0; c < int'(NumCores); c++) defect_rst_prev[c] = core_rst_n[c];
+  endfunction
+
+  always @(posedge clk) begin
+    if (defect_on && running && rst_n && dm != null && !obs_frozen) begin
+      if (defect_kind == "iack") defect_ack_observe();
+      if (defect_kind == "stagger") defect_stagger_observe();
+      if (defect_kind == "fill") begin
+        if (defect_entry_cycle < 0 && in_dual()) defect_entry_cycle = cycle;
+        defect_read_observe();
+      end
+    end
+  end
+
+  // ==========================================================================
+  // End of run
+  // ==========================================================================
+
+  function automatic void dual_defect_end_checks();
+    if (!defect_on) return;
+    case (defect_kind)
+      "iack": begin
+        $display("MEASURE dual_iack build=%s test=%s acks=%0d expected=%0d drain_acks=%0d rollbacks=%0d",
+                 cfg.build_name, dual_test, defect_acks, model.exp_iack.size(), defect_drain_acks,
+                 dm.rollbacks);
+        if (defect_setup_done && defect_drain_acks == 0)
+          fail("setup", "an interrupt taken by the leading core between the mismatch and the rollback reset",
+               "none");
+        if (stream_done() && defect_acks != model.exp_iack.size())
+          fail("acknowledges on irq_ack_valid_o at the end", $sformatf(
+               "%0d, one per interrupt of the verified stream", model.exp_iack.size()), $sformatf(
+               "%0d", defect_acks));
+        if (defect_drain_acks > 0) hit("dual_defect.iack_in_drain");
+      end
+      "fill": begin
+        $display("MEASURE dual_fill_latency build=%s S=%0d latency=%0d checked=%0d directed=%0d excused=%0d max=%0d directed_max=%0d bound=%0d",
+                 cfg.build_name, dual_s, cfg.latency, defect_checked, defect_checked_directed,
+                 defect_excused, defect_latency_max, defect_directed_max, dual_s + 2);
+        if (defect_checked_directed < FillRounds)
+          fail("setup", $sformatf("at least %0d reads of the filled lines checked", FillRounds),
+               $sformatf("%0d, %0d excused", defect_checked_directed, defect_excused));
+      end
+      default: begin
+        $display("MEASURE dual_stagger build=%s closes_before=%0d closes_after=%0d releases=%0d",
+                 cfg.build_name, defect_closes_before, defect_closes_after, defect_release_checked);
+        if (defect_setup_done && fail_count == 0) begin
+          if (defect_closes_before == 0)
+            fail("setup", "an epoch close between the STAGGER write and the mismatch", "none");
+          if (defect_release_checked == 0)
+            fail("rollback release", "both pair cores released after the STAGGER write", "none");
+          if (defect_closes_after == 0)
+            fail("setup", "an epoch close after the rollback", "none");
+        end
+      end
+    endcase
+  endfunction
