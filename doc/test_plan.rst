@@ -1001,14 +1001,15 @@ Test                      Scenario
 ========================  ==========================================================
 dual_iack_retake          Memory latency 40. After the entry the program takes 36
                           interrupts one after the other, each with a handler of 4
-                          to 11 instructions and no device access. The chip holds
-                          the interrupt level high from the entry on. The
-                          acknowledge cause of core 0 is flipped at the sixth of
-                          these interrupts, so the IACK lane mismatches
+                          to 11 instructions and no device access. Before the
+                          seventh, a line fill and 16 instructions open a gap. The
+                          chip holds the interrupt level high from the entry on.
+                          The acknowledge cause of core 0 is flipped at the
+                          interrupt after the gap, so the IACK lane mismatches
 dual_iack_storm           As dual_iack_retake with handlers of 3 to 6
                           instructions. The level falls for one cycle after every
                           voted acknowledge and rises again. A retire record of
-                          core 1 is flipped after the sixth interrupt
+                          core 1 early in the gap is flipped
 dual_fill_latency_s0,     Memory latency of 2 to 10 cycles drawn from the seed, the
 dual_fill_latency_s3      chip always ready. In each of 12 rounds two stores go to
                           each of two lines, and then each line is filled with a
@@ -1018,7 +1019,12 @@ dual_stagger_rollback     S = 2 and EPOCH_LEN 48. STAGGER is written with 3, and
                           flipped
 ========================  ==========================================================
 
-The core models normally take an interrupt once per rise of the level. The two
+Every acknowledge requests an epoch close, and the halt of that close holds
+the pair through the drain of a rollback that meets it. The gap lets the record
+mismatch of dual_iack_storm be found before the next close, and the line fill
+keeps the drain open for about the memory latency, during which the pair runs
+on and takes further interrupts. The core models normally take an interrupt
+once per rise of the level. The two
 acknowledge tests set ``irq_level`` in the testbench configuration, so that a
 core takes the interrupt at every interrupt point while the level is high, as
 a core does after an MRET with the request still pending. The pair therefore
@@ -1037,9 +1043,9 @@ dual_iack_storm           acknowledges so far must not exceed the interrupt reco
                           last passed close, a device-read bracket, or both pair
                           cores halted at one boundary). At the end of a run that
                           reached its end the count must equal the interrupt
-                          records of the program. Setup: the leading core takes at
-                          least one interrupt between the mismatch and the
-                          rollback reset
+                          records of the program. Setup (dual_iack_storm): the
+                          leading core takes at least one interrupt between the
+                          mismatch and the rollback reset
 dual_fill_latency_s0,     Every voted AR is paired with the leading core's
 dual_fill_latency_s3      handshake of the same ID and address. A normal read handed
                           over in dual mode, from 8 cycles after the entry, must be

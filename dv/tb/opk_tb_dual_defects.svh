@@ -8,6 +8,7 @@
 
   localparam int          StormRounds      = 36;
   localparam int          StormFaultRound  = 6;
+  localparam int          StormGap         = 16;
   localparam int          FillRounds       = 12;
   localparam logic [63:0] FillLineBase     = DirectedBase + 64'h2000;
   localparam int          EntrySettle      = 8;
@@ -25,6 +26,7 @@
   int          defect_handler_high;
   int          defect_storm_first;
   int          defect_storm_last;
+  int          defect_gap_op;
   int          defect_irq_records [$];
   int unsigned defect_acks;
   int unsigned defect_drain_acks;
@@ -81,7 +83,15 @@
       logic [63:0] epc;
       tb_op_t trap;
       int trap_index;
-      gen.alu_burst(gen.rand_range(1, 3));
+      // A line fill keeps the drain of a rollback open for the memory
+      // latency, and the gap lets a mismatch be found before the next close
+      if (round == StormFaultRound) begin
+        gen.fill_op();
+        defect_gap_op = gen.prog.ops.size();
+        gen.alu_burst(StormGap);
+      end else begin
+        gen.alu_burst(gen.rand_range(1, 3));
+      end
       epc = gen.pc;
       trap = gen.trap_op(1, TimerCause, epc);
       trap_index = gen.prog.ops.size();
@@ -92,6 +102,7 @@
       gen.prog.ops[trap_index].skip_to = gen.prog.ops.size();
     end
     defect_storm_last = gen.prog.ops.size() - 1;
+    while (gen.open_fills.size() > 0) gen.use_op();
     gen.random_body(length, 0);
     gen.end_op();
     gen.prog.name = "dual_iack_storm";
@@ -189,6 +200,7 @@
     defect_level_drop = test == "dual_iack_storm";
     defect_storm_first = -1;
     defect_storm_last = -1;
+    defect_gap_op = -1;
     defect_fill_first = -1;
     defect_write_cycle = -1;
     defect_switched = 0;
@@ -286,6 +298,39 @@
     end
   endtask
 
+  // Retire-record mismatch of one pair core at the first plain record from
+  // the given op, as inject does for the lane sweep
+  task automatic defect_flip_record(int core, int from, output bit ok);
+    tb_fault_t fault;
+    int at;
+    at = from;
+    while (at < prog.ops.size() && !(prog.ops[at].kind == OP_REC && prog.ops[at].mem == MEM_NONE &&
+                                     prog.ops[at].rec.rd_valid && !prog.ops[at].rec.trap_valid))
+      at++;
+    ok = at < prog.ops.size() && cores[core].op_index < at;
+    if (!ok) begin
+      fail("setup", $sformatf("a plain record of core %0d from op %0d", core, from), $sformatf(
+           "core at op %0d", cores[core].op_index));
+      return;
+    end
+    fault.core = core;
+    fault.kind = FLT_FLIP_WB;
+    fault.at_op = at;
+    fault.bit_index = int'($urandom % Xlen);
+    fault.reg_index = 0;
+    fault.delay = 20;
+    cores[core].faults.push_back(fault);
+    watch_core = core;
+    watch_count = cores[core].fault_done.size();
+    watch_op = at;
+    watch_fault = fault;
+    watch_mismatch = 1;
+    watch_fired = 0;
+    watch_on_record = 1;
+    dm.mismatch(fault, 1);
+    $display("INFO cycle=%0d record of op %0d flipped on core %0d", cycle, at, core);
+  endtask
+
   task automatic dual_defect_sequence();
     bit ok;
     dual_defect_start_run();
@@ -301,15 +346,15 @@
     defect_setup_done = ok;
 
     case (defect_kind)
+      // The acknowledge flip takes the interrupt right after the gap, the
+      // record flip a record early in the gap
       "iack": begin
-        int round_op;
-        round_op = defect_storm_first;
-        for (int k = 0; k < StormFaultRound && round_op >= 0; k++)
-          round_op = first_kind_op(round_op + 1, OP_IRQ);
-        if (ok) defect_wait_op(round_op, 40000, ok);
-        if (ok) begin
-          if (dual_test == "dual_iack_retake") inject_mismatch(0, "iack", 0, ok);
-          else inject_mismatch(1, "ret0", 2, ok);
+        if (ok && dual_test == "dual_iack_retake") begin
+          defect_wait_op(defect_gap_op, 40000, ok);
+          if (ok) inject_mismatch(0, "iack", 0, ok);
+        end else if (ok) begin
+          defect_wait_op(defect_gap_op - 4, 40000, ok);
+          if (ok) defect_flip_record(1, defect_gap_op + 2, ok);
         end
         if (ok) wait_rollback(40000, ok);
       end
@@ -521,7 +566,7 @@
         $display("MEASURE dual_iack build=%s test=%s acks=%0d expected=%0d drain_acks=%0d rollbacks=%0d",
                  cfg.build_name, dual_test, defect_acks, model.exp_iack.size(), defect_drain_acks,
                  dm.rollbacks);
-        if (defect_setup_done && defect_drain_acks == 0)
+        if (defect_setup_done && fail_count == 0 && defect_level_drop && defect_drain_acks == 0)
           fail("setup", "an interrupt taken by the leading core between the mismatch and the rollback reset",
                "none");
         if (stream_done() && defect_acks != model.exp_iack.size())
@@ -534,7 +579,7 @@
         $display("MEASURE dual_fill_latency build=%s S=%0d latency=%0d checked=%0d directed=%0d excused=%0d max=%0d directed_max=%0d bound=%0d",
                  cfg.build_name, dual_s, cfg.latency, defect_checked, defect_checked_directed,
                  defect_excused, defect_latency_max, defect_directed_max, dual_s + 2);
-        if (defect_checked_directed < FillRounds)
+        if (fail_count == 0 && defect_checked_directed < FillRounds)
           fail("setup", $sformatf("at least %0d reads of the filled lines checked", FillRounds),
                $sformatf("%0d, %0d excused", defect_checked_directed, defect_excused));
       end
