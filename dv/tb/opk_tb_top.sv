@@ -910,6 +910,8 @@ module opk_tb_top;
       // Bucket drain between two transient faults
     end else if (safe_dual_setup(test, words)) begin
       // Dual-mode safe state with held requests, and the write limit
+    end else if (dual_defect_setup(test, words)) begin
+      // Dual-mode acknowledges, fill latency and stagger changes
     end else if (dual_setup(test, words)) begin
       // Dual-mode, rollback and rejoin tests
     end else if (regs_setup(test, words)) begin
@@ -1175,6 +1177,7 @@ module opk_tb_top;
         master_hold_after_plant();
         lone_wait_after_plant();
         safe_dual_after_plant();
+        dual_defect_after_plant();
       end
       fcu_ready <= !fcu_hold && ($urandom % 100) >= cfg.fcu_ready_off;
       if (fault_inject_cycle < 0)
@@ -2523,6 +2526,10 @@ module opk_tb_top;
       fork
         safe_dual_sequence();
       join_none
+    end else if (dual_defect_active()) begin
+      fork
+        dual_defect_sequence();
+      join_none
     end else if (dual_active()) begin
       fork
         dual_sequence();
@@ -2697,6 +2704,7 @@ module opk_tb_top;
     signal_resync_end_checks();
     lone_wait_end_checks();
     safe_dual_end_checks();
+    dual_defect_end_checks();
 
     // Window and hang expiry seen through the fault codes
     foreach (codes[i]) begin
@@ -2808,5 +2816,6 @@ module opk_tb_top;
 `include "opk_tb_signal_resync.svh"
 `include "opk_tb_lone_wait.svh"
 `include "opk_tb_safe_dual.svh"
+`include "opk_tb_dual_defects.svh"
 
 endmodule

@@ -198,6 +198,13 @@ TOP_SAFE_DUAL_TESTS := safe_dual_held_ar_s0 safe_dual_held_ar_s3 safe_dual_held_
   safe_dual_held_dev_s3 dual_write_limit
 TOP_DUAL_TESTS += $(TOP_SAFE_DUAL_TESTS)
 
+# Acknowledges of a discarded epoch under a pending interrupt level, read
+# latency behind line fills over held writes at stagger 0 and 3, and the
+# offsets of a rollback release after a STAGGER write
+TOP_TB_INCLUDES += dv/tb/opk_tb_dual_defects.svh
+TOP_DUAL_DEFECT_TESTS := dual_iack_retake dual_iack_storm dual_fill_latency_s0 dual_fill_latency_s3 \
+  dual_stagger_rollback
+TOP_DUAL_TESTS += $(TOP_DUAL_DEFECT_TESTS)
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
