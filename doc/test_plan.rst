@@ -2357,6 +2357,71 @@ over an empty mask at step 11, so at depth 16 only a few slots can be open at
 a leave, and the proof does not reach the ring full of decided slots that the
 gap of 9 cycles covers.
 
+11.9 Faults and losses at the end of a recovery
+-----------------------------------------------
+
+The tests of this section place a second event where a recovery ends or
+where its sequence has already committed to releasing a core. They run with
+seed 1 on both builds as part of the ``top_dual_tests`` list and are listed
+below.
+
+==============================  ==============================================================
+Test                            Purpose
+==============================  ==============================================================
+resumed_mismatch_cC_rN_sS       Dual mode at stagger S. A write-back flip on pair core 1
+                                starts a rollback. While both pair cores are held in reset
+                                by it, record N after the restart record (0 is the first)
+                                is armed with a second flip on pair core C, on the
+                                write-back value when the record writes a register and on
+                                the PC otherwise.
+minority_loss_cM_STEP_sS        TMR mode at stagger S. A write-back flip on core m starts
+                                its resynchronization. In the halt, invalidate or copy step
+                                (the first halt to any core, the first invalidate or the
+                                first state write to core m) QACCEPTn of core m falls with
+                                QREQn high for 1,500 cycles and the domain powers off.
+rejoin_loss_STEP_sS             Dual mode with core 2 dropped, then a rejoin by a MODE
+                                write. In the invalidate or copy step of the rejoin, with
+                                the pair in reset and core 2 in run, QACCEPTn of core 2
+                                falls with QREQn high for 1,500 cycles.
+==============================  ==============================================================
+
+The run list holds resumed_mismatch_c0_r0 at S = 0 to 3, c0_r1 at S = 0 and 1,
+c0_r2 at S = 0, c1_r0 at S = 0 and 1 and c1_r2 at S = 3, minority_loss_cM_copy
+for every core at S = 0 and 3, minority_loss_c1 in the halt and invalidate
+steps at S = 0 and 3, minority_loss_c0_halt_s0 and minority_loss_c2_inv_s3,
+and rejoin_loss in both steps at S = 0 and 3.
+
+Section 9.4 of the interface specification lets the first records of the
+resumed pair raise a rollback request S + 8 cycles after the release starts,
+and section 6.3 ignores only the mismatches that arrive while the discarded
+epoch can still report. The second flip is therefore a mismatch like any
+other. The reference model expects a second ROLLBACK and NO_MAJORITY code,
+two pair-bucket increments and the pair charged twice. The restart of each
+rollback must come within 400 cycles of its mismatch at the core ports, and
+the run ends with exactly two such restarts. The slot of the flipped record
+is never forwarded (section 5.1). The testbench follows the voted retire
+stream against the trace from the first restart on: a record that is passed
+over opens a gap, which only a later restart at or before it closes, so a
+gap still open at the end of the run fails it. A flip on the first record
+after the restart moves the monitor's rewind point to the next record,
+because that record's slot is the one that is not forwarded.
+
+Sections 10.1 and 10.2 let a sequence that has issued its command complete
+when the core it is to release loses its domain. The loss tests expect the
+sequence to end with RESYNC_DONE or REJOIN_DONE and the other cores released,
+STATUS 30 cycles later to give TMR mode with the lost core outside the vote
+mask and its run bit low, and the lost core held in reset. Its reset must not
+be released before all three cores have been reset after the domain runs
+again, and that release must come within 3,000 cycles of the return. The
+model then expects three voting cores, RESYNC_DONE naming the core twice in
+the minority tests (once in the rejoin tests), no WATCHDOG or COMMON_CAUSE code
+and no safe state. A powered-off core answers no invalidate in these tests,
+also one that it started before the power went. The rule of section 11.7 that
+a powered-off core receives no command more than two cycles after QACCEPTn
+falls holds here too. The section 10.2 paragraph that ends a rejoin in the
+safe state when a dropped core really powered off in the copy step is not
+followed, because it is being removed from the specification.
+
 12. Code coverage
 =================
 

@@ -918,6 +918,8 @@ module opk_tb_top;
       // Bus-lane charges, decisions and self test in sequences
     end else if (lone_wait_setup(test, words)) begin
       // Lone bus copies behind slots that wait on the master or the limit
+    end else if (recovery_defects_setup(test, words)) begin
+      // Second faults and domain losses at the end of a recovery
     end else begin
       fail("setup", "known test", test);
       prog = new();
@@ -1101,7 +1103,7 @@ module opk_tb_top;
         core_halted[c] <= core.halted;
         core_resume_pc[c] <= Xlen'(core.resume_pc ^ dual_resume_pc_flip(c));
         core_resume_priv[c] <= core.resume_priv;
-        core_inv_done[c] <= core.inv_done;
+        core_inv_done[c] <= core.inv_done && !recovery_inv_muted(c);
         for (int l = 0; l < int'(Lanes); l++) begin
           core_ret_valid[c][l] <= core.ret[l].valid;
           core_ret_pc[c][l] <= Xlen'(core.ret[l].pc);
@@ -2527,11 +2529,15 @@ module opk_tb_top;
       fork
         leak_poll();
       join_none
-    if (dual_active()) begin
+    if (dual_active() && !recovery_defects_active()) begin
       fork
         dual_sequence();
       join_none
     end
+    if (recovery_defects_active())
+      fork
+        recovery_defects_sequence();
+      join_none
     if (regs_forks()) begin
       register_busy = 1;
       fork
@@ -2700,6 +2706,7 @@ module opk_tb_top;
     check_safe_halts();
     signal_resync_end_checks();
     lone_wait_end_checks();
+    recovery_defects_end_checks();
 
     // Window and hang expiry seen through the fault codes
     foreach (codes[i]) begin
@@ -2810,5 +2817,6 @@ module opk_tb_top;
 `include "opk_tb_safe_rules.svh"
 `include "opk_tb_signal_resync.svh"
 `include "opk_tb_lone_wait.svh"
+`include "opk_tb_recovery_defects.svh"
 
 endmodule

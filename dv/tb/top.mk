@@ -190,6 +190,18 @@ TOP_POWER_TESTS := $(foreach core,0 1 2,power_loss_c$(core) power_loss_deny_c$(c
   power_loss_second_c2 power_loss_in_resync_c0 power_loss_in_resync_c1 \
   power_loss_reset_c1 power_loss_reset_copy_c2 power_loss_open_c2_s3
 TOP_DUAL_TESTS += $(TOP_POWER_TESTS)
+
+# Second flip on the first records after a rollback's release, and a domain
+# powered off in the resynchronization or rejoin that is to release its core
+TOP_TB_INCLUDES += dv/tb/opk_tb_recovery_defects.svh
+TOP_RECOVERY_TESTS := $(foreach stagger,0 1 2 3,resumed_mismatch_c0_r0_s$(stagger)) \
+  resumed_mismatch_c0_r1_s0 resumed_mismatch_c0_r2_s0 resumed_mismatch_c0_r1_s1 \
+  resumed_mismatch_c1_r0_s0 resumed_mismatch_c1_r0_s1 resumed_mismatch_c1_r2_s3 \
+  $(foreach core,0 1 2,$(foreach stagger,0 3,minority_loss_c$(core)_copy_s$(stagger))) \
+  $(foreach step,halt inv,$(foreach stagger,0 3,minority_loss_c1_$(step)_s$(stagger))) \
+  minority_loss_c0_halt_s0 minority_loss_c2_inv_s3 \
+  $(foreach step,inv copy,$(foreach stagger,0 3,rejoin_loss_$(step)_s$(stagger)))
+TOP_DUAL_TESTS += $(TOP_RECOVERY_TESTS)
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
