@@ -205,6 +205,18 @@ TOP_TB_INCLUDES += dv/tb/opk_tb_dual_defects.svh
 TOP_DUAL_DEFECT_TESTS := dual_iack_retake dual_iack_storm dual_fill_latency_s0 dual_fill_latency_s3 \
   dual_stagger_rollback
 TOP_DUAL_TESTS += $(TOP_DUAL_DEFECT_TESTS)
+
+# Second flip on the first records after a rollback's release, and a domain
+# powered off in the resynchronization or rejoin that is to release its core
+TOP_TB_INCLUDES += dv/tb/opk_tb_recovery_defects.svh
+TOP_RECOVERY_TESTS := $(foreach stagger,0 1 2 3,resumed_mismatch_c0_r0_s$(stagger)) \
+  resumed_mismatch_c0_r1_s0 resumed_mismatch_c0_r2_s0 resumed_mismatch_c0_r1_s1 \
+  resumed_mismatch_c1_r0_s0 resumed_mismatch_c1_r0_s1 resumed_mismatch_c1_r2_s3 \
+  $(foreach core,0 1 2,$(foreach stagger,0 3,minority_loss_c$(core)_copy_s$(stagger))) \
+  $(foreach step,halt inv,$(foreach stagger,0 3,minority_loss_c1_$(step)_s$(stagger))) \
+  minority_loss_c0_halt_s0 minority_loss_c2_inv_s3 \
+  $(foreach step,inv copy,$(foreach stagger,0 3,rejoin_loss_$(step)_s$(stagger)))
+TOP_DUAL_TESTS += $(TOP_RECOVERY_TESTS)
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
