@@ -31,7 +31,7 @@ module tb_rollback
 
   // Close trigger rules, epoch margin included
   localparam int unsigned HighWater = Cfg.hold_high_water;
-  localparam int unsigned EpochMargin = 16 + 8 * Cfg.ret_lanes;
+  localparam int unsigned EpochMargin = 16 + 8 * Cfg.ret_lanes + Cfg.ret_lanes - 1;
   localparam int unsigned IdleLimit = 64;
   localparam int unsigned CloseWatchdog = 3000;
 
