@@ -2422,6 +2422,10 @@ falls holds here too. The section 10.2 paragraph that ends a rejoin in the
 safe state when a dropped core really powered off in the copy step is not
 followed, because it is being removed from the specification.
 
+No result of these runs is recorded here yet. The tests have not been compiled
+or run with this revision of the testbench, so none of them is listed in the
+known issues.
+
 12. Code coverage
 =================
 
