@@ -1718,7 +1718,9 @@ Writes from agreed slots are held and answered at once with OKAY. An
 epoch close releases every held entry. Released entries drain in
 program order. A released write waits for the responses of older writes
 to the same word, and a device write waits for the responses of every
-older write. Entries are freed in order from the head, only after their
+older write. A released write also starts only while fewer writes than the
+outstanding limit are in flight on the voted master, and never from the
+cycle in which the safe state is requested (section 10.3). Entries are freed in order from the head, only after their
 write response, and never while the snapshot of an outstanding read
 refers to them. A rollback discards every unreleased entry. Unreleased
 entries are always younger than released ones, so the discard cuts the
