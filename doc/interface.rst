@@ -1719,7 +1719,7 @@ epoch close releases every held entry. Released entries drain in
 program order. A released write waits for the responses of older writes
 to the same word, and a device write waits for the responses of every
 older write. A released write also starts only while fewer writes than the
-outstanding limit are in flight on the voted master, and never from the
+outstanding limit are in flight on the voted master, and none is shown from
 cycle in which the safe state is requested (section 10.3). Entries are freed in order from the head, only after their
 write response, and never while the snapshot of an outstanding read
 refers to them. A rollback discards every unreleased entry. Unreleased
