@@ -1720,9 +1720,9 @@ program order. A released write waits for the responses of older writes
 to the same word, and a device write waits for the responses of every
 older write. A released write also starts only while fewer writes than the
 outstanding limit are in flight on the voted master, and none is shown from
-cycle in which the safe state is requested (section 10.3). Entries are freed in order from the head, only after their
-write response, and never while the snapshot of an outstanding read
-refers to them. A rollback discards every unreleased entry. Unreleased
+the cycle in which ``safe_state_o`` rises (section 10.3). Entries are freed in
+order from the head, only after their write response, and never while the
+snapshot of an outstanding read refers to them. A rollback discards every unreleased entry. Unreleased
 entries are always younger than released ones, so the discard cuts the
 buffer at its tail, and released entries keep draining.
 
