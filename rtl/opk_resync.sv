@@ -504,6 +504,7 @@ module opk_resync
       .abort_i         (abort || expire),
       .copy_i          (cmd_q.copy),
       .target_i        (cmd_q.restore_set),
+      .lost_i          (lost_i),
       .busy_o          (copy_busy),
       .done_o          (copy_end),
       .rs_req_o        (rs_req_o),

@@ -19,6 +19,7 @@ module opk_resync_copy
     input  logic                     abort_i,
     input  opk_copy_e                copy_i,
     input  logic      [NumCores-1:0] target_i,
+    input  logic      [NumCores-1:0] lost_i,
     output logic                     busy_o,
     output logic                     done_o,
 
@@ -242,8 +243,11 @@ module opk_resync_copy
     end
   end
 
+  // A core lost after the take gets no further write. The mask is not
+  // registered, because the write must stop within the synchronizer delay
+  // of the Q-Channel inputs.
   for (genvar c = 0; c < NumCores; c++) begin : g_core
-    assign core_sw_valid_o[c]  = sw_valid_q && target_q[c];
+    assign core_sw_valid_o[c]  = sw_valid_q && target_q[c] && !lost_i[c];
     assign core_sw_target_o[c] = sw_target_q;
     assign core_sw_index_o[c]  = sw_index_q;
     assign core_sw_value_o[c]  = sw_value_q;

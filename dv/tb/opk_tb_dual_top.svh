@@ -112,6 +112,7 @@
   bit              load_sampled;
   int              load_peak;
   int              ret_rewind;
+  int              ret_rewind_slack;
   bit              iack_flip_armed;
   int              iack_flip_core;
   bit              pc_flip_armed;
@@ -181,12 +182,19 @@
   // group of a mismatched slot while its rollback is pending
   function automatic void dual_ret_seen(tb_ret_t seen);
     int size;
+    bit seen_rewound;
     if (!dual_on) return;
     size = model.exp_ret.size();
-    if (ret_rewind >= 0 && ret_rewind < size && same_record(seen, model.exp_ret[ret_rewind])) begin
-      mon_count = ret_rewind;
-      ret_rewind = -1;
-    end else if (mismatch_pending && mon_count < size &&
+    // A rewind may pass over the records of a slot that is not forwarded,
+    // up to ret_rewind_slack of them
+    for (int k = 0; k <= ret_rewind_slack && ret_rewind >= 0; k++) begin
+      if (ret_rewind + k < size && same_record(seen, model.exp_ret[ret_rewind+k])) begin
+        mon_count = ret_rewind + k;
+        ret_rewind = -1;
+        seen_rewound = 1;
+      end
+    end
+    if (!seen_rewound && mismatch_pending && mon_count < size &&
                  !same_record(seen, model.exp_ret[mon_count])) begin
       for (int k = 1; k <= dual_fault_skip(); k++) begin
         if (mon_count + k < size && same_record(seen, model.exp_ret[mon_count+k])) begin
@@ -678,6 +686,7 @@
     rollback_resets = 0;
     rollback_releases = 0;
     ret_rewind = -1;
+    ret_rewind_slack = 0;
     ep_retires = 0;
     ep_writes = 0;
     ep_dev_write = -1;

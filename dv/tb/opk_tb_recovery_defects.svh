@@ -189,6 +189,9 @@
     // a second fault of the same core for its own
     watch_core = -1;
     resumed_fix_rewind = recover_offset == 0;
+    // The slot of the second flip carries up to one record per lane, and
+    // none of them is forwarded
+    ret_rewind_slack = int'(Lanes);
     resumed_armed = 1;
     hit($sformatf("recover.resumed.c%0d.r%0d", recover_core, recover_offset));
     $display("INFO cycle=%0d restart at record %0d, %s armed on core %0d record %0d op %0d pc %h",
