@@ -2548,9 +2548,7 @@ the minority tests (once in the rejoin tests), no WATCHDOG or COMMON_CAUSE code
 and no safe state. A powered-off core answers no invalidate in these tests,
 also one that it started before the power went. The rule of section 11.7 that
 a powered-off core receives no command more than two cycles after QACCEPTn
-falls holds here too. The section 10.2 paragraph that ends a rejoin in the
-safe state when a dropped core really powered off in the copy step is not
-followed, because it is being removed from the specification.
+falls holds here too.
 
 No result of these runs is recorded here yet. The tests have not been compiled
 or run with this revision of the testbench, so none of them is listed in the

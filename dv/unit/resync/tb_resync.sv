@@ -835,8 +835,11 @@ module tb_resync
       ctx.inv = t;
     end
     if (core_sw_valid != '0) begin
-      if (!ctx_running(t) || core_sw_valid != ctx.cmd.restore_set) begin
-        fail($sformatf("writes to %b", ctx.cmd.restore_set), $sformatf("%b", core_sw_valid));
+      // A core lost since the take gets no write from the cycle its loss is
+      // reported
+      if (!ctx_running(t) || core_sw_valid != (ctx.cmd.restore_set & ~lost_at(t))) begin
+        fail($sformatf("writes to %b", ctx.cmd.restore_set & ~lost_at(t)), $sformatf(
+             "%b", core_sw_valid));
       end
       if (ctx.writes != 0 && ctx.last_write != t - 1) begin
         fail("one state write per cycle", $sformatf("gap after cycle %0d", ctx.last_write));

@@ -131,19 +131,6 @@ buckets.
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.4 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 33 killed by the `make mutants` run of this revision's clean-clone `.ci/run` (M11 by a design assertion); M09 waived. M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds, every partition proved, on an earlier revision, before the fault-module split of the mode and power manager and the watchdog changes of the sequence engine, and not proved again since | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run beside it | `.ci/run` | 3,404 s (57 minutes), passed; the CI service passed an earlier revision in 1,520 s (25 minutes) | 30 minutes |
-| Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small / large build | `make power` | 1.50 % / 0.44 %, dual mode with core 2 powered off 0.081 / 0.094 mW (windows, power by group and unit in `doc/implementation.rst` sections 10.1 to 10.4) | below 10 % |
-| Setup slack at 2,500 ps, slow corner, before layout, small build | `make synth` | +416.0 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into the forward flags of the aligner) | no negative slack |
-| Hold slack, slow corner, before layout, small build | `make synth` | +56.8 ps | no negative slack |
-| Setup slack at 2,500 ps, slow corner, before layout, large build | `make synth` | +112.3 ps (from the mode flag of the mode and power manager through the vote mask, the aligner and the writeback voter into a clock-gate enable of the aligner) | no negative slack |
-| Gate-level test: port record of an RTL run replayed on the netlist, every output compared in every cycle after reset, flops and macro words starting at random values, small / large build | `make gate_test` | `fault_free` 3,461 / 3,247 cycles, no mismatch; `resync_flip_wb_c0` 20,316 / 16,563 cycles, no mismatch | every check passes |
-| Hold slack, slow corner, before layout, large build | `make synth` | +51.3 ps | no negative slack |
-| Cells, flops, clock gates, large build | `make synth` | 304,922, 52,503, 870 (99.9 % of flops behind a clock gate) | |
-| Cell area, large build | `make synth` | 40,935 um2 | |
-| Cells, flops, clock gates, small build | `make synth` | 184,463, 30,685, 842 | |
-| Cell area, small build | `make synth` | 24,017 um2 | |
-| Flops behind a clock gate, small build | `make synth` | 99.8 % (56 flops ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
-| Layout units after the flow's synthesis, small build | `make pnr_synth` | The bus voter runs as its four lanes (largest, the W lane, 34,926 cells with the hang stamps) and the logic between them, and the rollback unit as three parts (largest 24,588 cells, from an earlier RTL state). The retire aligner runs at 8 slots (21,692 cells), whose longest path of 25 cells is 2 short of the 27 of the shipped 16 slots (`doc/implementation.rst` section 11.2) | at most 40,000 cells per unit, logic depth of the shipped build |
-| Routed units of the small build, every net routed, 0 DRC violations | `make pnr` | All 17 layout units routed, worst setup slack +0.8 ps (W lane, slow corner), worst hold slack +11.9 ps (sequence engine, slow corner). The four bus lanes were laid out before their hang stamps (`doc/implementation.rst` section 11.4) | no negative slack |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 296 s of CPU time; progress on 2 entries | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
@@ -151,6 +138,30 @@ buckets.
 | Vote-mask entry of the bus voter: a returning core finds no slot open and no copy held on any lane | `make formal` (`formal_bus_voter_mask`, `formal_bus_voter_cover_mask`) | bounded proof, depth 16 (`doc/test_plan.rst` section 11.8) | proof |
 | Classifier with the absent lane of the small build: counters of RET1 stay zero from reset | `make formal` | full proof (k-induction) | proof |
 | Protocol models, mode and store hold | `make model` | no error, 321 k and 1.54 M states | no deadlock or violation |
+
+### Sign-off figures
+
+The figures below name the RTL revision on which they were measured. The
+shipped RTL differs from revision b867eee only in the sequence engine, whose
+state writes to a core lost after the take are masked (one gate per core).
+That change was not synthesized, laid out or replayed, so no figure below is
+measured on the shipped RTL, and the large build's power was not measured on
+any RTL of this release.
+
+| Figure | Target | RTL revision | Measured | Requirement |
+|---|---|---|---|---|
+| Setup slack at 2,500 ps, slow corner, before layout, small / large build | `make synth` | b867eee | +341.3 ps (from the head pointer of the store-hold buffer to a clock-gate enable of the sequence engine) / +98.5 ps (from the mode flag of the mode and power manager through the vote mask into the forward flags of the aligner, 49 cells) | no negative slack |
+| Hold slack, slow corner, before layout, small / large build | `make synth` | b867eee | +56.8 ps / +51.3 ps | no negative slack |
+| Cells, flops, clock gates, small build | `make synth` | b867eee | 202,191, 31,718, 928 (99.8 % of flops behind a clock gate, 56 ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
+| Cells, flops, clock gates, large build | `make synth` | b867eee | 339,904, 53,527, 952 (99.9 % of flops behind a clock gate) | |
+| Cell area, small / large build | `make synth` | b867eee | 26,143 / 44,822 um2 | |
+| Control outputs known after an Icarus run of the netlist from an unknown reset, small / large build | `make gate_xcheck` | b867eee | passed on both builds | every control output known |
+| Gate-level test: port record of the RTL run of `fault_free` replayed on the netlist, every output compared in every cycle after reset, flops and macro words starting at random values, small / large build | `make gate_test` | b867eee | 3,461 / 3,247 cycles, no mismatch | every check passes |
+| Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small build | `make power` | b867eee | 1.74 % (0.0656 mW idle against 3.7778 mW at full rate), dual mode with core 2 powered off 0.0854 mW, 1.06 clock gates open per idle cycle | below 10 % |
+| Idle dynamic power, large build | `make power` | none | not measured on this release | below 10 % |
+| Layout units after the flow's synthesis, small build | `make pnr_synth` | b867eee and earlier | The read merge, the largest unit, has 37,402 cells and a longest path of 30 cells (b867eee). On earlier revisions, not repeated on this release, the bus voter runs as its four lanes (largest, the W lane, 34,926 cells with the hang stamps) and the logic between them, and the retire aligner runs at 8 slots (21,692 cells), whose longest path of 25 cells is 2 short of the 27 of the shipped 16 slots (`doc/implementation.rst` section 11.2) | at most 40,000 cells per unit, logic depth of the shipped build |
+| Routed units of the small build, every net routed, 0 DRC violations | `make pnr` | as given | PNR_ROWS | no negative slack |
+
 
 The flop table per unit, the timing checks and the power breakdown are in
 `doc/implementation.rst`.
@@ -176,9 +187,9 @@ walk-period results of the self-test runs.
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (`make test`, `throughput_dual_stress_mem`, `doc/test_plan.rst` section 7). |
 | CI run time | Missed aim | The clean-clone `.ci/run` of this revision took 3,404 s (57 minutes) on 8 cores with a layout run beside it (load average 10 to 15), against the 30-minute aim. The top-level runs take about four times the CPU time of their compile (4,976 s against 1,207 s for 848 runs at -O0, `make top_tests`), and the two builds compile one after the other, because four of their largest C++ files (33 to 35 MB, up to 4.8 GB each) compiling side by side with the rest of `make ci` most likely ran out of memory on a 23 GB machine. Compiling the testbench with its shared tasks out of line shrinks its largest file to 2.7 MB, and the RTL model at -O2 cut the run CPU time of a sample by 57 %, but neither was run over the whole list, so neither is in the build. Each run is limited to 600 s of CPU time, the mode rounds and `stress_mem` replays were shortened (28 runs from 542 s to 215 s of CPU time), and the store-hold safety proof runs at 4 entries. The 2-core time was not measured. |
-| Rollback and rejoin figures after the clock-enable changes | Changed | The worst large-build rollback of `rollback_latency` moved from 232 to 235 cycles when the voter lanes were made to report a slot two cycles after its close, a move traced to the retire-report timing of the classifier, and the clock-enable changes moved no figure (`make test`, `doc/test_plan.rst` section 7.1). |
 | Place and route | Partly run | All 17 layout units of the small build are routed without violation, but the retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
-| Writes outstanding in dual mode | Known issue | The specification limits outstanding transactions per direction on the voted master to 16 (large) and 4 (small) (section 1.1), but in dual mode the store-hold buffer drains released writes to the master without counting them against that limit, which section 5.2 applies only to bus-lane decisions. A concurrent assertion of the write limit at the top level fired in 16 dual-mode runs of the small build (`dual_mismatch_*`, `dual_kind_run_ahead_*`, `dual_kind_slow_rready_*`, `dual_store_dev_read`, `dual_w_dev_read_s3`) in a trial of the top-level run list that was stopped after 102 runs. Neither the assertion nor a cap on the drain is in the RTL yet. |
+| Read merge slots | Known issue | The read merge keeps four snapshot slots, each with its own fill engine, so back-to-back line fills over held writes reach the voted master within S + 2 (`make test`, `dual_fill_latency_s0`, `_s3`). A fifth normal read whose snapshot hits held writes while four such reads are in flight waits for a free slot and can miss the S + 2 bound of the large build, which allows 16 reads in flight. This was found by reading the design and no test reaches it. The four engines took the read merge from 25,097 to 37,402 cells in the flow's synthesis of the small build (`make pnr_synth`), so more slots were not added. |
+| Top-level reach of two dual-mode cases | Reduced | `safe_dual_held_ar_s0` and `_s3` hold a line fill on the voted master and find a second fill of the pair waiting when the safe state rises, but the core models issue no normal read behind an open device-read bracket, so the read of that case is checked by the rollback unit case `safe_read` only. `dual_iack_retake` also passes on the small build of the design before its mend, so the drop of acknowledges that arrive after the discard is shown by the rollback unit case `ack_discard`, while `dual_iack_storm` shows the queue overflow at the top level (`make test`). |
 | Vote-mask entry with a slot open | Reduced | A core may return to the vote mask only while no aligner or bus-lane slot is open and no copy is held. The lanes assert this at every entry and it held in every run, but that the mode and power manager and the sequence engine keep the rule is checked only by simulation and by a bounded proof of the lanes (`make test`, `make formal`, `doc/test_plan.rst` section 11.8). |
