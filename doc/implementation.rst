@@ -168,17 +168,16 @@ No multicycle path is set.
 3. Results per build
 ====================
 
-The following table gives the results measured by ``make synth``, with the
-load enables and group gates of section 10.2. A cell
-count includes flops, clock gates and macros. Area is the Liberty cell area
-reported by Yosys ``stat``, macros included. Recovery and removal are not
-checked before placement (section 2). The netlists of this section and of
-sections 4 to 6, 9.5, 10 and 11.5 are of the RTL before two changes of the bus
-lanes, which were not synthesized: the lone wait ending once the hang count
-reaches or passes HANG_TIME, and the hang stamp per slot that replaced the
-hang count. The stamps add about 2,600 cells to the W lane and 2,800 to each
-of the AW and AR lanes in the flow's synthesis of the small build (section
-11.2).
+The following table gives the results measured by ``make synth`` on RTL
+revision b867eee, with the load enables and group gates of section 10.2. A
+cell count includes flops, clock gates and macros. Area is the Liberty cell
+area reported by Yosys ``stat``, macros included. Recovery and removal are not
+checked before placement (section 2). The shipped RTL adds only the mask of
+the sequence engine's state writes to a core lost after the take, which was
+not synthesized. Sections 4 to 6, 9.5, 10 and 11.5 describe netlists of
+earlier revisions, before the mends of the rollback unit, the read merge, the
+classifier, the mode and power manager and the sequence engine, and before the
+last two changes of the bus lanes.
 
 .. list-table::
    :header-rows: 1
@@ -188,26 +187,26 @@ of the AW and AR lanes in the flow's synthesis of the small build (section
      - Large
      - Small
    * - Cells
-     - 304,922
-     - 184,463
+     - 339,904
+     - 202,191
    * - Flops
-     - 52,503
-     - 30,685
+     - 53,527
+     - 31,718
    * - Clock gates (``ICGx1``)
-     - 870
-     - 842
+     - 952
+     - 928
    * - Flops behind a clock gate
-     - 52,446 (99.9%)
-     - 30,629 (99.8%)
+     - 53,470 (99.9%)
+     - 31,662 (99.8%)
    * - ``fakeregfile_128x64`` macros
      - 4
      - 0
    * - Cell area
-     - 40,935 um2
-     - 24,017 um2
+     - 44,822 um2
+     - 26,143 um2
    * - Worst setup slack, register and port paths
-     - +112.3 ps
-     - +416.0 ps
+     - +98.5 ps
+     - +341.3 ps
    * - Total negative setup slack
      - 0
      - 0
@@ -222,15 +221,18 @@ of the AW and AR lanes in the flow's synthesis of the small build (section
      - 0
 
 Both builds meet setup and hold, and the array check passes with the
-exceptions of section 5. The worst hold path of the
-large build runs from ``rd_code_q`` of ``u_shadow_state`` to the write data of
-a shadow-bank macro. In the small build it runs from the input
-``m_b_resp_i[1]`` straight into ``b_err_q`` of the store-hold buffer, with no
-cell between, so its slack rests on the minimum input delay of section 2.
+exceptions of section 5. The worst setup path of the large build runs from
+the mode flag of the mode and power manager through the vote mask into the
+forward flags of the aligner (49 cells). In the small build it runs from the
+head pointer of the store-hold buffer to a clock-gate enable of the sequence
+engine. The worst hold path of the large build runs from ``rd_code_q`` of
+``u_shadow_state`` to the write data of a shadow-bank macro. In the small
+build it runs from the input ``m_b_resp_i[1]`` straight into ``b_err_q`` of
+the store-hold buffer, with no cell between, so its slack rests on the minimum
+input delay of section 2.
 
-Synthesis took 8 minutes for the small build and 28 minutes for the large
-build, one after the other, on a machine shared with simulation and layout
-jobs (load average 9 to 20 on 8 cores).
+Synthesis took 14 minutes for the small build and 26 minutes for the large
+build on a machine shared with simulation and layout jobs.
 
 4. Flops per unit
 =================
