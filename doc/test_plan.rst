@@ -2550,9 +2550,18 @@ also one that it started before the power went. The rule of section 11.7 that
 a powered-off core receives no command more than two cycles after QACCEPTn
 falls holds here too.
 
-No result of these runs is recorded here yet. The tests have not been compiled
-or run with this revision of the testbench, so none of them is listed in the
-known issues.
+On the design before the mends every loss run failed on both builds (no
+completion code, and state writes to the powered-off core), and every
+resumed-mismatch run at S = 0 and 1 failed (no second rollback, a record
+missing on ``mon_*``). On the final RTL of the large build every resumed-mismatch
+run, every rejoin-loss run and the minority-loss runs of cores 1 and 2 pass
+(``make test``). The minority-loss runs of core 0 fail in the harness, which
+follows the restore point and the release through the leading core. With core
+0 lost, cores 1 and 2 are released without it with the offsets of the
+command, and the design queues RESYNC_DONE naming core 0, but the harness
+expects core 0 at the restore point, and the run ends on that first error
+before the second resynchronization. These runs are listed in the known
+issues.
 
 12. Code coverage
 =================
