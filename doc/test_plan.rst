@@ -2550,10 +2550,10 @@ also one that it started before the power went. The rule of section 11.7 that
 a powered-off core receives no command more than two cycles after QACCEPTn
 falls holds here too.
 
-On the design before the mends every loss run failed on both builds (no
+On the small build of the design before the mends every loss run failed (no
 completion code, and state writes to the powered-off core), and every
-resumed-mismatch run at S = 0 and 1 failed (no second rollback, a record
-missing on ``mon_*``). On the final RTL of the large build every resumed-mismatch
+resumed-mismatch run at S = 0 to 2 failed (no second rollback). The large
+build of that design was not run with these tests. On the final RTL of the large build every resumed-mismatch
 run, every rejoin-loss run and the minority-loss runs of cores 1 and 2 pass
 (``make test``). The minority-loss runs of core 0 fail in the harness, which
 follows the restore point and the release through the leading core. With core
