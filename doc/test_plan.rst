@@ -650,15 +650,15 @@ list of ``top_dual_tests`` run on both builds.
        ``safe_dual_held_dev_s0``, ``safe_dual_held_dev_s3``
      - ``_ar``: the held state is reached on both builds (three fills behind
        the held one in the large build, one in the small build) and no
-       further AR appears. ``_dev``: fails on both builds, listed in
-       ``dv/tb/known_issues.txt``. A released write that waited behind the
-       held AW is presented 26 cycles after the rise.
+       further AR appears, also on the design before the mend. ``_dev``:
+       failed on both builds before the mend, where a released write that
+       waited behind the held AW was presented 26 cycles after the rise, and
+       passes on both builds.
    * - At most the outstanding limit of writes in flight on the voted master
        in dual mode, with about 40 % stores and write responses 30 to 40
        cycles after the W beat. The run must reach the limit.
      - ``dual_write_limit``
-     - Pass on the large build (16 writes in flight at most). Fails on the
-       small build, listed in ``dv/tb/known_issues.txt``, with 5 writes in
+     - Pass on both builds. Before the mend the small build had 5 writes in
        flight in cycle 2309 and 14 at most.
    * - Protocol cases on store hold and rollback (PC-4, PC-5, PC-8, PC-8b,
        PC-9 to PC-14, PC-12b)
@@ -1100,10 +1100,14 @@ dual_stagger_rollback     Core 1 leaves reset exactly 3 cycles after core 0 at t
 ========================  ==========================================================
 
 A design assertion stops a run without a RESULT line, which ``run_top.sh``
-reports as a failure. The stagger rule follows the wording of specification
-section 12 together with the clarification that the stagger takes effect at
-the next release of a start, resynchronization, dual-mode entry, rollback or
-rejoin, and that an epoch close resumes the pair with its offsets.
+reports as a failure. The stagger rule is that of specification section 12.
+
+Before the mends ``dual_stagger_rollback`` and both ``dual_fill_latency`` runs
+failed on both builds, ``dual_iack_retake`` failed on the small build with an
+earlier form of its program, and ``dual_iack_storm`` stopped on the small
+build at the acknowledge-queue assertion of the rollback unit. The current
+``dual_iack_retake`` passes on the small build of that design, so it no
+longer shows its defect. All five runs pass on both builds.
 
 6. Measurements
 ===============
