@@ -160,7 +160,7 @@ any RTL of this release.
 | Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small build | `make power` | b867eee | 1.74 % (0.0656 mW idle against 3.7778 mW at full rate), dual mode with core 2 powered off 0.0854 mW, 1.06 clock gates open per idle cycle | below 10 % |
 | Idle dynamic power, large build | `make power` | none | not measured on this release | below 10 % |
 | Layout units after the flow's synthesis, small build | `make pnr_synth` | b867eee and earlier | The read merge, the largest unit, has 37,402 cells and a longest path of 30 cells (b867eee). On earlier revisions, not repeated on this release, the bus voter runs as its four lanes (largest, the W lane, 34,926 cells with the hang stamps) and the logic between them, and the retire aligner runs at 8 slots (21,692 cells), whose longest path of 25 cells is 2 short of the 27 of the shipped 16 slots (`doc/implementation.rst` section 11.2) | at most 40,000 cells per unit, logic depth of the shipped build |
-| Routed units of the small build, every net routed, 0 DRC violations | `make pnr` | as given | PNR_ROWS | no negative slack |
+| Routed units of the small build, every net routed, 0 DRC violations | `make pnr` | b867eee and earlier | On b867eee, slow / fast corner setup and hold slack: mode and power manager (1,430 cells) +600.5 / +17.2 and +817.8 / +22.2 ps, sequence engine (2,300 cells) +598.6 / +9.7 and +818.1 / +13.2 ps, classifier (9,531 cells) +171.0 / +31.0 and +819.1 / +21.6 ps. The read merge, the store-hold buffer and the logic of the rollback unit between them were not laid out on the RTL of this release, and their earlier layouts are of the RTL before its mends. The other units were routed on earlier revisions with no negative slack (worst setup +0.8 ps at the W lane), the four bus lanes before their hang stamps (`doc/implementation.rst` section 11.4) | no negative slack |
 
 
 The flop table per unit, the timing checks and the power breakdown are in
@@ -187,7 +187,7 @@ walk-period results of the self-test runs.
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (`make test`, `throughput_dual_stress_mem`, `doc/test_plan.rst` section 7). |
 | CI run time | Missed aim | The clean-clone `.ci/run` of this revision took 3,404 s (57 minutes) on 8 cores with a layout run beside it (load average 10 to 15), against the 30-minute aim. The top-level runs take about four times the CPU time of their compile (4,976 s against 1,207 s for 848 runs at -O0, `make top_tests`), and the two builds compile one after the other, because four of their largest C++ files (33 to 35 MB, up to 4.8 GB each) compiling side by side with the rest of `make ci` most likely ran out of memory on a 23 GB machine. Compiling the testbench with its shared tasks out of line shrinks its largest file to 2.7 MB, and the RTL model at -O2 cut the run CPU time of a sample by 57 %, but neither was run over the whole list, so neither is in the build. Each run is limited to 600 s of CPU time, the mode rounds and `stress_mem` replays were shortened (28 runs from 542 s to 215 s of CPU time), and the store-hold safety proof runs at 4 entries. The 2-core time was not measured. |
-| Place and route | Partly run | All 17 layout units of the small build are routed without violation, but the retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
+| Place and route | Partly run | The mode and power manager, the sequence engine and the classifier were routed on RTL revision b867eee without violation. The read merge (37,402 cells), the store-hold buffer and the rest of the rollback unit, which this release changed, were not laid out again; a layout of the W lane with its hang stamps was stopped in detailed route to make room for them. The sequence engine's mask of state writes to a lost core came after its layout. The retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
 | Read merge slots | Known issue | The read merge keeps four snapshot slots, each with its own fill engine, so back-to-back line fills over held writes reach the voted master within S + 2 (`make test`, `dual_fill_latency_s0`, `_s3`). A fifth normal read whose snapshot hits held writes while four such reads are in flight waits for a free slot and can miss the S + 2 bound of the large build, which allows 16 reads in flight. This was found by reading the design and no test reaches it. The four engines took the read merge from 25,097 to 37,402 cells in the flow's synthesis of the small build (`make pnr_synth`), so more slots were not added. |
