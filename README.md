@@ -176,7 +176,7 @@ walk-period results of the self-test runs.
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
-| Power from zero-delay activity | Reduced | `make power` takes its activity from a zero-delay Icarus replay on netlists before layout, so glitches, wire capacitance and the clock tree are not counted, and the register-file macro power comes from the platform's power tables, which were not checked against another source. The netlists predate the last two changes of the bus lanes, the hang-count compare and the hang stamps (`doc/implementation.rst` sections 3 and 10.6). |
+| Power from zero-delay activity | Reduced | `make power` takes its activity from a zero-delay Icarus replay on netlists before layout, so glitches, wire capacitance and the clock tree are not counted, and the register-file macro power comes from the platform's power tables, which were not checked against another source. The small build was measured on RTL revision b867eee, and the large build was not measured on this release. The per-unit power tables of `doc/implementation.rst` sections 10.1 to 10.6 are of earlier netlists. |
 | Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate and 90 clock gates take the free-running clock, each group with its reason, such as the Q-Channel synchronizer, which must sample every cycle (`make gate_count`, `doc/implementation.rst` section 10.2). |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
