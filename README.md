@@ -187,6 +187,7 @@ walk-period results of the self-test runs.
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (`make test`, `throughput_dual_stress_mem`, `doc/test_plan.rst` section 7). |
 | CI run time | Missed aim | The clean-clone `.ci/run` of this revision took 3,404 s (57 minutes) on 8 cores with a layout run beside it (load average 10 to 15), against the 30-minute aim. The top-level runs take about four times the CPU time of their compile (4,976 s against 1,207 s for 848 runs at -O0, `make top_tests`), and the two builds compile one after the other, because four of their largest C++ files (33 to 35 MB, up to 4.8 GB each) compiling side by side with the rest of `make ci` most likely ran out of memory on a 23 GB machine. Compiling the testbench with its shared tasks out of line shrinks its largest file to 2.7 MB, and the RTL model at -O2 cut the run CPU time of a sample by 57 %, but neither was run over the whole list, so neither is in the build. Each run is limited to 600 s of CPU time, the mode rounds and `stress_mem` replays were shortened (28 runs from 542 s to 215 s of CPU time), and the store-hold safety proof runs at 4 entries. The 2-core time was not measured. |
+| Sign-off of the shipped RTL | Missed | `make synth`, `make gate_xcheck`, `make gate_test` and `make power` (small build) ran on RTL revision b867eee, and the shipped RTL adds the sequence engine's mask of state writes to a core lost after the take, which was not synthesized or replayed. The large build's power was not measured on this release (section "Sign-off figures"). |
 | Place and route | Partly run | The mode and power manager, the sequence engine and the classifier were routed on RTL revision b867eee without violation. The read merge (37,402 cells), the store-hold buffer and the rest of the rollback unit, which this release changed, were not laid out again; a layout of the W lane with its hang stamps was stopped in detailed route to make room for them. The sequence engine's mask of state writes to a lost core came after its layout. The retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
