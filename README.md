@@ -170,8 +170,9 @@ The flop table per unit, the timing checks and the power breakdown are in
 
 Each line names a missed target, a reduced check or a limit, with its reason.
 A failing test stays in the suite and is listed in `dv/known_issues.txt` or
-`dv/tb/known_issues.txt`. The first is empty, and the second lists the
-walk-period results of the self-test runs.
+`dv/tb/known_issues.txt`. The first is empty, and the second lists the walk-period results of the
+self-test runs and the minority-loss runs of core 0, whose harness follows
+the release through the leading core.
 
 | Item | Kind | Reason |
 |---|---|---|
@@ -191,6 +192,7 @@ walk-period results of the self-test runs.
 | Place and route | Partly run | The mode and power manager, the sequence engine and the classifier were routed on RTL revision b867eee without violation. The read merge (37,402 cells), the store-hold buffer and the rest of the rollback unit, which this release changed, were not laid out again; a layout of the W lane with its hang stamps was stopped in detailed route to make room for them. The sequence engine's mask of state writes to a lost core came after its layout. The retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
+| Loss of the leading core in its own resynchronization | Known issue | The `minority_loss_c0_*` runs fail in the testbench, which follows the restore point and the release through the leading core. With core 0 lost in the halt or copy step, the design releases cores 1 and 2 without it and queues RESYNC_DONE naming core 0, but the harness expects core 0 at the restore point and the run ends on that error, so the second resynchronization after the domain returns is not reached for core 0. The same runs of cores 1 and 2 pass on both builds (`make test`, `doc/test_plan.rst` section 11.9). |
 | Read merge slots | Known issue | The read merge keeps four snapshot slots, each with its own fill engine, so back-to-back line fills over held writes reach the voted master within S + 2 (`make test`, `dual_fill_latency_s0`, `_s3`). A fifth normal read whose snapshot hits held writes while four such reads are in flight waits for a free slot and can miss the S + 2 bound of the large build, which allows 16 reads in flight. This was found by reading the design and no test reaches it. The four engines took the read merge from 25,097 to 37,402 cells in the flow's synthesis of the small build (`make pnr_synth`), so more slots were not added. |
 | Top-level reach of two dual-mode cases | Reduced | `safe_dual_held_ar_s0` and `_s3` hold a line fill on the voted master and find a second fill of the pair waiting when the safe state rises, but the core models issue no normal read behind an open device-read bracket, so the read of that case is checked by the rollback unit case `safe_read` only. `dual_iack_retake` also passes on the small build of the design before its mend, so the drop of acknowledges that arrive after the discard is shown by the rollback unit case `ack_discard`, while `dual_iack_storm` shows the queue overflow at the top level (`make test`). |
 | Vote-mask entry with a slot open | Reduced | A core may return to the vote mask only while no aligner or bus-lane slot is open and no copy is held. The lanes assert this at every entry and it held in every run, but that the mode and power manager and the sequence engine keep the rule is checked only by simulation and by a bounded proof of the lanes (`make test`, `make formal`, `doc/test_plan.rst` section 11.8). |
