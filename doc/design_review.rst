@@ -415,15 +415,16 @@ failures of the first top-level runs. The following table lists the findings.
      - Medium
      - Before the rejoin command is issued the rejoin waits for the run state
        again. From the issue on it completes, and the core is resynchronized
-       in TMR mode once its domain runs (section 10.2). The copy step still
-       waits for the core's invalidate, so a domain that really powered off
-       ends the rejoin by its watchdog in the safe state.
+       in TMR mode once its domain runs (section 10.2). The copy step sends
+       no invalidate and no state write to a core lost after the take and
+       does not wait for it, so a domain that really powered off also ends
+       the rejoin with REJOIN_DONE.
      - Mode and power manager unit cases ``rejoin_loss_waiting``,
        ``rejoin_loss_halt``, ``rejoin_loss_copy``, ``rejoin_loss_release``,
-       ``rejoin_loss_after`` and ``rejoin_loss_copy_return``. The engine is
-       a model there, so the invalidate wait is not exercised. Top-level
-       ``mode_qch_deny_copy`` covers a loss in the copy phase.
-     - Partly covered
+       ``rejoin_loss_after`` and ``rejoin_loss_copy_return``, engine unit
+       cases ``loss_rejoin_*``, top-level ``mode_qch_deny_copy`` and
+       ``rejoin_loss_inv_s0``, ``_s3``, ``rejoin_loss_copy_s0``, ``_s3``.
+     - Exists, passes
    * - A core whose domain left its run state in TMR mode, or after its
        rejoin command was issued, returned to the vote mask as soon as its
        channel ran again and left reset with the state it kept, before its
@@ -686,8 +687,10 @@ following table lists the cases that failed.
        master in every mode, and the drain issues a released write only below
        the limit (specification sections 5.2 and 9.2). The limit is asserted
        on both counts (``a_master_wr_limit``, ``a_master_rd_limit``).
-     - Rollback unit case ``write_limit`` (30 released writes). Against the
-       previous unit it failed on both builds.
+     - Rollback unit case ``write_limit`` (30 released writes), top-level
+       ``dual_write_limit`` and the write-limit check of every top-level
+       run. Against the previous unit the unit case failed on both builds.
+     - Fixed, passes
 
 6. Findings of the dual-mode rollback runs
 ==========================================
