@@ -744,7 +744,9 @@ power manager. The following table lists them.
        ``_drop2`` (entry by a permanent decision on core 0 or 1, or by a MODE
        write, then four rounds of a STAGGER change, a close that must keep
        the offsets and a rollback that must take the new ones). Case
-       ``rollback_stagger_drop0`` fails against the previous RTL.
+       ``rollback_stagger_drop0`` fails against the previous RTL. Top-level
+       ``dual_stagger_rollback`` failed on both builds before the fix.
+     - Fixed, passes
    * - Dual mode, S = 0, chip always ready. Both pair cores hand over a
        4-beat line fill (ID 5) that covers held writes, and a second read of
        that line (ID 11) in the next cycle. ID 11 reached the voted master 5
@@ -766,5 +768,7 @@ power manager. The following table lists them.
        768 reads came late on each build, the five reported ones each by 3
        cycles (large) or 7 (small). The cover task of
        ``formal_read_merge`` reaches a merged read taken right after a merged
-       burst, which the previous merge could not.
+       burst, which the previous merge could not. Top-level
+       ``dual_fill_latency_s0`` and ``_s3`` failed on both builds before the
+       fix.
      - Fixed, passes

@@ -2065,17 +2065,16 @@ that has not started its release (``rel``) when the count runs out ends with
 ``OPK_SEQ_TIMEOUT``, and ``seq_done`` rises exactly the count after the take.
 The counts are listed in the following table.
 
-=========================  =======  ==============================================
-Command                    Count    Origin
-=========================  =======  ==============================================
-Resynchronization          2,976    3,000 less the lead of 17 and the tail of 7,
-                           less     less HANG_TIME, at least 1,024 (section 8)
-                           HANG_TIME
-Rollback                   389      400 less the lead of 7 and the tail of 4
-                                    (section 9.4)
-Entry, rejoin              3,000    Counted from the take
+=========================  ==============  ==============================================
+Command                    Count           Origin
+=========================  ==============  ==============================================
+Resynchronization          2,976 less      3,000 less the lead of 17 and the tail of 7,
+                           HANG_TIME       less HANG_TIME, at least 1,024 (section 8)
+Rollback                   389             400 less the lead of 7 and the tail of 4
+                                           (section 9.4)
+Entry, rejoin              3,000           Counted from the take
 Start, close               None
-=========================  =======  ==============================================
+=========================  ==============  ==============================================
 
 The manager turns the TIMEOUT result into the safe state, which is asserted at
 ``safe_state_o`` 2 cycles after ``seq_done``. An entry or rejoin that expires
