@@ -101,10 +101,11 @@ The program traces in `dv/tests/cases/traces` were produced by QEMU 10.0.13
 
 ## Measured results
 
-Every figure below was measured by the make target named with it. Simulation
-figures come from the top-level testbench (`make test`, target `top_tests`),
-whose reference model predicts the voted streams, codes, counters and
-buckets.
+Every figure below was measured by the make target named with it, in the
+clean-clone `.ci/run` of this release on its shipped RTL unless a row says
+otherwise. Simulation figures come from the top-level testbench (`make test`,
+target `top_tests`), whose reference model predicts the voted streams, codes,
+counters and buckets.
 
 | Figure | Target | Measured | Requirement |
 |---|---|---|---|
@@ -117,21 +118,21 @@ buckets.
 | Resynchronization watchdog, a core that never acknowledges, fault at the core ports to `safe_state_o`, S = 2, 0, 3, HANG_TIME 256 | `make test` (`seq_no_ack`, `seq_no_ack_s0`, `seq_no_ack_s3`) | 2,729, 2,730, 2,736 cycles | at most 3,000 |
 | The same after a lone AR at the core port (the hang time is subtracted from the count, specification section 8), S = 0 and 3 | `make test` (`seq_pc1b_s0`, `seq_pc1b_s3`) | 2,986 cycles | at most 3,000 |
 | Rollback watchdog, a pair core that never restores, mismatch at the core ports to `safe_state_o`, S = 2, 0, 3 | `make test` (`rollback_watchdog`, `_s0`, `_s3`) | 399, 397, 400 cycles | at most 400 |
-| Every resynchronization and rollback of every top-level run ends or raises the safe state within its bound, counted from the fault at the core ports | `make test` (results `NAME_recovery`) | checked in every run, largest without the watchdog 382 cycles (resynchronization) and 355 cycles (rollback), runs and exceptions in `doc/test_plan.rst` section 6 | 3,000 / 400 |
+| Every resynchronization and rollback of every top-level run ends or raises the safe state within its bound, counted from the fault at the core ports | `make test` (results `NAME_recovery`) | checked in every run, largest without the watchdog 382 cycles (resynchronization) and 268 cycles (rollback), runs and exceptions in `doc/test_plan.rst` section 6 | 3,000 / 400 |
 | Added R latency through the rollback unit, TMR and dual mode | `make test` (`unit_rollback`) | 0 cycles | |
 | Added latency in dual mode after a permanent fault, pair re-staggered to 0 and S, retire and normal reads, S = 0, 1, 2, 3, both builds | `make test` (`perm_cN_sS`, `dual_retire_latency`, `dual_ar_latency`) | 2, 3, 4, 5 cycles | at most S + 2 |
 | R beat and interrupt to the pair after a permanent fault, leading / trailing core, S = 0 to 3 | `make test` (`perm_cN_sS`) | R 2 / 2 + S, interrupt 0 / S cycles | |
-| Rollback, mismatch to both cores restarted, 40-cycle memory latency, S = 3, worst of three rollbacks per run and seeds 1 and 2, with / without backpressure, large build | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 235 cycles (15 reads outstanding at the mismatch) / 203 cycles (15) | at most 400 |
+| Rollback, mismatch to both cores restarted, 40-cycle memory latency, S = 3, worst of three rollbacks per run and seeds 1 and 2, with / without backpressure, large build | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 231 cycles (12 reads outstanding at the mismatch) / 203 cycles (15) | at most 400 |
 | The same, small build | `make test` (`rollback_latency`, `rollback_latency_no_bp`) | 190 cycles (4 reads outstanding) / 179 cycles (4) | at most 400 |
-| Longest epoch counted at the core ports, full retire rate, S = 3, large / small | `make test` (`rollback_latency`) | 233 / 236 retires | at most EPOCH_LEN (256) |
+| Longest epoch counted at the core ports, full retire rate, S = 3, large / small | `make test` (`rollback_latency`) | 232 / 236 retires | at most EPOCH_LEN (256) |
 | Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | dual mode keeps 74 % / 75 % of the TMR retire rate at 41.7 / 44.8 epochs per 1,000 retires (rates and closes by trigger in `doc/test_plan.rst` section 7) | |
 | The same on the store-heavy trace `stress_mem`, 20-cycle memory, replayed to record 1,655 | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | dual mode keeps 93 % / 98 % of the TMR retire rate at 47.3 / 37.9 epochs per 1,000 retires (`doc/test_plan.rst` section 7) | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 113 to 163 / 80 to 83 cycles; the rejoin completes 2,597 to 2,765 cycles after its request | at most 400 |
-| Test results, unit testbenches and 859 top-level runs, both builds | `make test` | 9,580 results passed (5,364 of them top-level), 0 unexpected failures; 22 failing top-level results listed as known, all of them walk-period results of the self-test runs | |
-| Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.3 % of lines, 99.4 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
+| Test results, unit testbenches and 931 top-level runs, both builds | `make test` | 11,091 results passed (6,799 of them top-level), 0 unexpected failures; 36 failing top-level results listed as known: 22 walk-period results of the self-test runs and 14 results of the minority-loss runs of core 0 | |
+| Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.2 % of lines, 99.3 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 33 killed by the `make mutants` run of this revision's clean-clone `.ci/run` (M11 by a design assertion); M09 waived. M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds, every partition proved, on an earlier revision, before the fault-module split of the mode and power manager and the watchdog changes of the sequence engine, and not proved again since | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run beside it | `.ci/run` | 3,404 s (57 minutes), passed; the CI service passed an earlier revision in 1,520 s (25 minutes) | 30 minutes |
-| Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order; drain step bound | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 296 s of CPU time; progress on 2 entries | proof |
+| Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order, writes in flight within the outstanding limit, no new write shown in the safe state; drain step bound below the limit | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 473 s of wall time in the CI run; progress on 2 entries | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
 | Single-fault masking of the bus voter: voted AW, W, AR and acknowledge streams equal the fault-free stream, every report names only the faulty core, 4-bit records, 8 slots, stagger 1 | `make formal` (`formal_bus_voter`) | bounded proofs, depth 12 (AW, AR), 13 (acknowledge), 10 (AW with W); each of the 18 assertions fails on at least one of 27 planted faults | proof |
