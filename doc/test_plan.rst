@@ -633,7 +633,7 @@ list of ``top_dual_tests`` run on both builds.
        store-only run at full rate and ``rollback_latency``, which must
        close at least one epoch after a full-rate run
      - Pass on both builds. The longest epoch closed after a full-rate run
-       of ``rollback_latency`` was 233 retires (large) and 236 (small) of
+       of ``rollback_latency`` was 232 retires (large) and 236 (small) of
        256
    * - At most 400 cycles from a mismatch to both cores restarted
      - ``rollback_latency``, ``rollback_latency_no_bp`` (seeds 1 and 2) and
@@ -1212,8 +1212,8 @@ rollback_watchdog (S = 2), _s0, _s3  399, 397, 400        400
 
 Over every top-level run of ``make test`` (results ``NAME_recovery``), the
 largest distance of a recovery that did not end in the watchdog was 382 cycles
-for a resynchronization (seq_pc1_s3) and 355 cycles for a rollback
-(dual_kind_late_c1), against bounds of 3,000 and 400 cycles. The entry, rejoin
+for a resynchronization (seq_pc1_s3) and 268 cycles for a rollback
+(dual_drain_hold_s0 and _s3), against bounds of 3,000 and 400 cycles. The entry, rejoin
 and run-state-loss resynchronizations count from the take of their command,
 which the ports do not show, and are not part of this check.
 
@@ -1270,7 +1270,7 @@ in flight at its mismatch.
 Build  Backpressure            Reads in flight   Cycles
                                at the mismatch   (<= 400)
 =====  ======================  ================  ==========
-large  on (rollback_latency)   15                235
+large  on (rollback_latency)   12                231
 large  off (_no_bp)            15                203
 small  on (rollback_latency)   4                 190
 small  off (_no_bp)            4                 179
@@ -1375,48 +1375,6 @@ self-test runs (section 4.3), 12 on the large build and 10 on the small one.
 Every other result of the 859 top-level runs of ``make test`` passed on both
 builds, the lone-wait tests of section 5.2 included, which failed before the
 hang stamps of the bus lanes.
-
-7.1 Rollback figure changes
----------------------------
-
-The worst rollback of rollback_latency on the large build was 232 cycles, with
-8 reads in flight at the mismatch, in the revision that added the test. It has
-been 235 cycles (15 reads) since the design change that made every voter lane
-report a slot two cycles after its close, let the bus lanes close a decided
-slot at its window end and decide a slot without majority there. With that
-change the classifier holds each retire report for one cycle before it takes
-it (interface specification, section 5.5). The settled condition of a halt
-step waits for the classifier to be idle (section 16.2), and the rollback
-request of a retire-lane mismatch follows the take of its report, so both come
-one cycle later. In seed 2 the first such step is the dual-mode entry, which
-ends one cycle later, and ``core_w_ready_o`` of core 0 falls in cycle 446
-instead of 445. The memory of the testbench draws its readies and response
-gaps anew in every cycle, so the rest of the run meets other backpressure, and
-the three mismatches find 15, 9 and 15 reads in flight instead of 15, 11 and
-8. The rollback steps and the bound are unchanged.
-
-The move was traced with the input record of seed 2 of the revision that added
-the test, replayed on the large-build RTL through a testbench written by
-``dv/gate/replay_tb.py``. The replay gives every output in every cycle on the
-RTL of that revision and on the RTL after the two merges that preceded the
-report change. It first differs in cycle 445 on the RTL of the report change,
-on its classifier part alone and on the revision that first recorded 235
-cycles. The bus-lane part alone gives no difference. The testbench of the
-earlier revision, on its RTL with only the classifier part added, writes for
-seed 2 the same port record as the revision that first recorded 235 cycles,
-byte for byte.
-
-The later clock-enable changes moved none of these figures, and the port
-records stayed identical byte for byte on both builds. The STATUS polls that
-the testbench added to its dual-mode waits move only the rejoin, by one cycle
-in four of the six mode_rollback_exit runs. Rerun on the RTL of this revision,
-the small build gives 190 cycles (4 reads in flight) with backpressure and 179
-(4) without, and the rollback in the Q-Channel phase takes 113 to 163 cycles
-on the large build and 80 to 83 on the small one, with the rejoin completing
-2,597 to 2,765 cycles after its request (section 11.4). The earlier figures of
-194, 112 and 79 to 82 cycles came from earlier runs. All figures of this
-section are of ``make test`` runs (rollback_latency, rollback_latency_no_bp,
-mode_rollback_exit and pc8b).
 
 8. Limits
 =========
