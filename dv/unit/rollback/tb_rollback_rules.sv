@@ -331,11 +331,20 @@ module tb_rollback_rules
 
   // The cases change their inputs at the falling edge, and the slave and the
   // monitors follow once those have settled, before the next rising edge
+  // Cycle watchdog, far beyond the few thousand cycles of a passing run, so a
+  // case that waits for an event that never comes ends the run as failed
+  localparam int CycleLimit = 200000;
+
   always begin
     @(negedge clk_i);
     ->cycle_done;
     #1;
     cycle++;
+    if (cycle > CycleLimit) begin
+      $display("RESULT rollback_rules_watchdog_%s FAIL %0d cycle watchdog at cycle %0d", BuildName,
+               seed, cycle);
+      $fatal(1, "rollback rule cases: cycle watchdog");
+    end
     drive_slave();
     #1;
     sample();
