@@ -130,8 +130,8 @@ counters and buckets.
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 113 to 163 / 80 to 83 cycles; the rejoin completes 2,597 to 2,765 cycles after its request | at most 400 |
 | Test results, unit testbenches and 931 top-level runs, both builds | `make test` | 11,091 results passed (6,799 of them top-level), 0 unexpected failures; 36 failing top-level results listed as known: 22 walk-period results of the self-test runs and 14 results of the minority-loss runs of core 0 | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.2 % of lines, 99.3 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
-| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | 33 killed by the `make mutants` run of this revision's clean-clone `.ci/run` (M11 by a design assertion); M09 waived. M21, M22, M23, M31 and M39 proved equivalent by eqy on both builds, every partition proved, on an earlier revision, before the fault-module split of the mode and power manager and the watchdog changes of the sequence engine, and not proved again since | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with a layout run beside it | `.ci/run` | 3,404 s (57 minutes), passed; the CI service passed an earlier revision in 1,520 s (25 minutes) | 30 minutes |
+| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | In the clean-clone `.ci/run` of this release 32 of the 34 rows run in CI were killed and M09 survived as waived. M41 hung in the new rollback rule testbench, which had no cycle watchdog, until the runner's wall-clock limit. With the watchdog added afterwards, M41 ends on it in `rules_large` after 200,000 cycles (a run by hand, not a `make mutants` run). M21, M22, M23, M31 and M39 were proved equivalent by eqy on an earlier revision and not proved again since | every survivor tested or proved, at most two waived |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with other jobs beside it | `.ci/run` | On the release before its last testbench fix: lint, tests, elaboration, formal proofs and coverage passed in the first 44 minutes, and the mutant stage did not finish, because M41 hung in the rollback rule testbench. The fix added a cycle watchdog to that testbench, and `.ci/run` was not repeated after it | 30 minutes |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order, writes in flight within the outstanding limit, no new write shown in the safe state; drain step bound below the limit | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 473 s of wall time in the CI run; progress on 2 entries | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
@@ -188,7 +188,7 @@ the release through the leading core.
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (`make test`, `throughput_dual_stress_mem`, `doc/test_plan.rst` section 7). |
-| CI run time | Missed aim | The clean-clone `.ci/run` of this revision took 3,404 s (57 minutes) on 8 cores with a layout run beside it (load average 10 to 15), against the 30-minute aim. The top-level runs take about four times the CPU time of their compile (4,976 s against 1,207 s for 848 runs at -O0, `make top_tests`), and the two builds compile one after the other, because four of their largest C++ files (33 to 35 MB, up to 4.8 GB each) compiling side by side with the rest of `make ci` most likely ran out of memory on a 23 GB machine. Compiling the testbench with its shared tasks out of line shrinks its largest file to 2.7 MB, and the RTL model at -O2 cut the run CPU time of a sample by 57 %, but neither was run over the whole list, so neither is in the build. Each run is limited to 600 s of CPU time, the mode rounds and `stress_mem` replays were shortened (28 runs from 542 s to 215 s of CPU time), and the store-hold safety proof runs at 4 entries. The 2-core time was not measured. |
+| CI run time | Missed aim | No clean-clone `.ci/run` of the shipped revision was completed, so its time was not measured. The run before the last testbench fix reached the end of coverage after 44 minutes on 8 cores with other jobs beside it, against the 30-minute aim. The previous release took 3,404 s (57 minutes). The top-level runs take about four times the CPU time of their compile, the two builds compile one after the other to bound memory, each run is limited to 600 s of CPU time, and the store-hold safety proof runs at 4 entries. The 2-core time was not measured. |
 | Sign-off of the shipped RTL | Missed | `make synth`, `make gate_xcheck`, `make gate_test` and `make power` (small build) ran on RTL revision b867eee, and the shipped RTL adds the sequence engine's mask of state writes to a core lost after the take, which was not synthesized or replayed. The large build's power was not measured on this release (section "Sign-off figures"). |
 | Place and route | Partly run | The mode and power manager, the sequence engine and the classifier were routed on RTL revision b867eee without violation. The read merge (37,402 cells), the store-hold buffer and the rest of the rollback unit, which this release changed, were not laid out again; a layout of the W lane with its hang stamps was stopped in detailed route to make room for them. The sequence engine's mask of state writes to a lost core came after its layout. The retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
