@@ -201,7 +201,8 @@ module opk_epoch
     end
   end
 
-  assign clear_ok = settled_i && settled_q && !mismatch_i && !mismatch_q;
+  // The safe state releases nothing, so a read still held is never issued
+  assign clear_ok = settled_i && settled_q && !mismatch_i && !mismatch_q && !safe_i;
 
   // The classifier pulses a mismatch once per rollback, and the discard
   // follows only after the stop step. Until then the epoch is lost: a held
@@ -436,6 +437,9 @@ module opk_epoch
   // A lost epoch releases nothing and asks for no close
   a_lost_no_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lost |-> !dev_release_o);
+
+  a_safe_no_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_i |-> !dev_release_o);
 
   a_lost_no_close :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lost |=> !close_req_o);

@@ -49,6 +49,7 @@ module opk_input_dist
     output logic [NumCores-1:0] core_ar_ready_o,
 
     input  logic [  NumIrq-1:0]             irq_i,
+    input  logic                            irq_hold_i,
     output logic [NumCores-1:0][NumIrq-1:0] core_irq_o,
 
     input  logic [NumCores-1:0] halt_i,
@@ -125,12 +126,14 @@ module opk_input_dist
   logic                    r_arrive;
   logic                    b_arrive;
 
+  // The interrupt hold acts ahead of the line, so every core sees it at its
+  // own offset like the request itself
   always_comb begin
     lead          = '0;
     lead.run      = cores_run_i;
     lead.resume   = resume_i;
     lead.halt     = halt_i;
-    lead.irq      = irq_i;
+    lead.irq      = irq_hold_i ? '0 : irq_i;
     lead.ar_ready = lead_ar_ready_i;
     lead.w_ready  = lead_w_ready_i;
     lead.aw_ready = lead_aw_ready_i;

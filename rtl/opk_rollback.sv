@@ -66,6 +66,7 @@ module opk_rollback
 
     output logic                 irq_ack_valid_o,
     output logic [IrqCauseW-1:0] irq_ack_cause_o,
+    output logic                 irq_hold_o,
 
     // ------------------------------------------------------------------------
     // Responses toward the input distributor
@@ -109,18 +110,18 @@ module opk_rollback
   localparam int unsigned OutstandingW = $clog2(Cfg.outstanding + 1);
   localparam logic [OutstandingW-1:0] OutstandingMax = OutstandingW'(Cfg.outstanding);
 
-  // The acknowledge lane has no ready, so the queue covers every
-  // acknowledge that can arrive from the one that requests the close until
-  // the halt stops the leading core, at one per cycle: the first, those
-  // handed over from S + 2 cycles before it until the halt 4 cycles after
-  // it, and the 16 instructions the halt lets complete
-  localparam int unsigned HaltCycles = 4;
-  localparam int unsigned VoterCycles = 2;
-  localparam int unsigned HaltRetires = 16;
-  localparam int unsigned AcksPerEpoch = 1 + MaxStagger + VoterCycles + HaltCycles + 1
-                                       + HaltRetires;
+  // The acknowledge lane has no ready, and a close can wait far longer than
+  // its halt (rejoin stop step, device-read bracket), so the pair's interrupt
+  // requests are held low while the queue is at the threshold. The leading
+  // core takes its last interrupt in the cycle before the hold and may report
+  // it one cycle later, and the trailing copy and the voter add S + 2, so up
+  // to 6 acknowledges enter from the first cycle of the hold on.
   localparam int unsigned AckEntries = 32;
   localparam int unsigned AckIdxW = $clog2(AckEntries);
+  localparam int unsigned VoterCycles = 2;
+  localparam int unsigned RecordLag = 1;
+  localparam int unsigned AcksAfterHold = RecordLag + MaxStagger + VoterCycles;
+  localparam int unsigned AckThreshold = AckEntries - AcksAfterHold;
 
   // ==========================================================================
   // Routing
@@ -436,11 +437,17 @@ module opk_rollback
   logic     [ IrqCauseW-1:0]                ack_out_cause_q;
   logic                                     ack_pop;
   logic                                     ack_full;
+  ack_ptr_t                                 ack_count;
 
+  // Released acknowledges stay queued in the safe state, as held writes do
   assign ack_enter = dual_mode_i && s_iack_valid_i && !ack_lost;
-  assign ack_pop   = ack_head_q != ack_rel_q;
-  assign ack_full  = (ack_tail_q - ack_head_q) == ack_ptr_t'(AckEntries);
-  assign ack_idle  = (ack_head_q == ack_tail_q) && !ack_out_valid_q;
+  assign ack_pop = (ack_head_q != ack_rel_q) && !safe_i;
+  assign ack_count = ack_tail_q - ack_head_q;
+  assign ack_full = ack_count == ack_ptr_t'(AckEntries);
+  assign ack_idle = (ack_head_q == ack_tail_q) && !ack_out_valid_q;
+
+  // Interrupt hold toward the input distributor, on the leading timeline
+  assign irq_hold_o = dual_mode_i && (ack_count >= ack_ptr_t'(AckThreshold));
 
   for (genvar a = 0; a < AckEntries; a++) begin : g_ack
     always_ff @(posedge clk_i) begin
@@ -491,7 +498,9 @@ module opk_rollback
     end
   end
 
-  assign irq_ack_valid_o = hold_route ? ack_out_valid_q : s_iack_valid_i;
+  // safe_i is safe_state_o of the top in the same cycle, so this also drops
+  // an acknowledge popped in the cycle before the rise
+  assign irq_ack_valid_o = !safe_i && (hold_route ? ack_out_valid_q : s_iack_valid_i);
   assign irq_ack_cause_o = hold_route ? ack_out_cause_q : s_iack_i.cause;
 
   // ==========================================================================
@@ -565,9 +574,18 @@ module opk_rollback
   a_ack_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_enter |-> !ack_full);
 
+  initial begin
+    assert (AckThreshold + AcksAfterHold <= AckEntries)
+    else $fatal(1, "opk_rollback: interrupt hold leaves no room for the acknowledges in flight");
+  end
+
+  // Holds only with cores that take an interrupt while their request is high
   a_ack_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ack_ptr_t'(ack_tail_q - ack_rel_q) <= ack_ptr_t'(AcksPerEpoch));
+      ack_count <= ack_ptr_t'(AckThreshold + AcksAfterHold));
+
+  a_safe_no_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) safe_i |-> !irq_ack_valid_o);
 
   a_ack_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -285,6 +285,7 @@ module opk_vote_path
   logic                hold_b_valid;
   b_t                  hold_b;
   logic                hold_b_ready;
+  logic                irq_hold;
 
   opk_input_dist #(
       .Cfg(Cfg),
@@ -315,6 +316,7 @@ module opk_vote_path
       .core_w_ready_o (core_w_ready),
       .core_ar_ready_o(core_ar_ready),
       .irq_i          (irq_i),
+      .irq_hold_i     (irq_hold),
       .core_irq_o     (core_irq_o),
       .halt_i         (halt_i),
       .resume_i       (resume_i),
@@ -567,6 +569,7 @@ module opk_vote_path
       .m_b_ready_o        (m_b_ready_o),
       .irq_ack_valid_o    (irq_ack_valid_o),
       .irq_ack_cause_o    (irq_ack_cause_o),
+      .irq_hold_o         (irq_hold),
       .c_r_valid_o        (hold_r_valid),
       .c_r_o              (hold_r),
       .c_r_ready_i        (hold_r_ready),
