@@ -53,6 +53,7 @@ module lint_rollback
     output logic m_b_ready_o,
     output logic irq_ack_valid_o,
     output logic [IrqCauseW-1:0] irq_ack_cause_o,
+    output logic irq_hold_o,
 
     output logic c_r_valid_o,
     output logic [RW-1:0] c_r_o,
@@ -134,6 +135,7 @@ module lint_rollback
       .m_b_ready_o        (m_b_ready_o),
       .irq_ack_valid_o    (irq_ack_valid_o),
       .irq_ack_cause_o    (irq_ack_cause_o),
+      .irq_hold_o         (irq_hold_o),
       .c_r_valid_o        (c_r_valid_o),
       .c_r_o              (c_r),
       .c_r_ready_i        (c_r_ready_i),

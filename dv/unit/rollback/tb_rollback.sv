@@ -88,6 +88,7 @@ module tb_rollback
   opk_b_t m_b_i, c_b_o;
   logic irq_ack_valid_o;
   logic [IrqCauseW-1:0] irq_ack_cause_o;
+  logic irq_hold_o;
   logic c_r_valid_o, c_r_ready_i, c_b_valid_o, c_b_ready_i;
   logic hold_release_i, hold_discard_i, settled_i, mismatch_i, halt_i, resume_i, safe_i;
   logic close_req_o, hold_empty_o, drain_outstanding_o, safe_req_o, code_valid_o;
@@ -137,6 +138,7 @@ module tb_rollback
       .m_b_ready_o        (m_b_ready_o),
       .irq_ack_valid_o    (irq_ack_valid_o),
       .irq_ack_cause_o    (irq_ack_cause_o),
+      .irq_hold_o         (irq_hold_o),
       .c_r_valid_o        (c_r_valid_o),
       .c_r_o              (c_r_o),
       .c_r_ready_i        (c_r_ready_i),

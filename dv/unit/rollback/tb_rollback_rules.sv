@@ -57,6 +57,7 @@ module tb_rollback_rules
   opk_b_t m_b_i, c_b_o;
   logic irq_ack_valid_o;
   logic [IrqCauseW-1:0] irq_ack_cause_o;
+  logic irq_hold_o;
   logic c_r_valid_o, c_r_ready_i, c_b_valid_o, c_b_ready_i;
   logic hold_release_i, hold_discard_i, settled_i, mismatch_i, halt_i, resume_i, safe_i;
   logic close_req_o, hold_empty_o, drain_outstanding_o, safe_req_o, code_valid_o;
@@ -106,6 +107,7 @@ module tb_rollback_rules
       .m_b_ready_o        (m_b_ready_o),
       .irq_ack_valid_o    (irq_ack_valid_o),
       .irq_ack_cause_o    (irq_ack_cause_o),
+      .irq_hold_o         (irq_hold_o),
       .c_r_valid_o        (c_r_valid_o),
       .c_r_o              (c_r_o),
       .c_r_ready_i        (c_r_ready_i),
@@ -142,6 +144,9 @@ module tb_rollback_rules
     ChkWriteLimit,
     ChkReadLimit,
     ChkHandshake,
+    ChkAckHold,
+    ChkAckQueue,
+    ChkSafeAck,
     NumChecks
   } check_e;
 
@@ -153,7 +158,10 @@ module tb_rollback_rules
       "ack_burst",
       "write_limit",
       "read_limit",
-      "master_handshake"
+      "master_handshake",
+      "ack_hold",
+      "ack_queue",
+      "safe_no_ack"
   };
 
   int checks[NumChecks];
@@ -686,6 +694,206 @@ module tb_rollback_rules
   endtask
 
   // ==========================================================================
+  // Interrupt hold and safe-state acknowledge cases
+  // ==========================================================================
+
+  // Queue depth and interrupt hold level, as the specification gives them
+  localparam int AckQueueEntries = 32;
+  localparam int AckHoldLevel = 26;
+
+  // Pair model. The leading core takes an interrupt in every cycle in which
+  // its request is high, which is the chip's level unless the unit holds it
+  // (offset 0, so the same cycle). The record follows after the lag, and the
+  // voted acknowledge reaches the unit S + 2 cycles later.
+  bit storm_on;
+  bit storm_irq;
+  int storm_stagger;
+  int storm_lag;
+  int storm_cycle;
+  int storm_next;
+  int storm_due      [$];
+  int storm_cause    [$];
+  int storm_want     [$];
+
+  function automatic void storm_step();
+    storm_cycle++;
+    if (storm_irq && !irq_hold_o) begin
+      storm_due.push_back(storm_cycle + storm_lag + storm_stagger + 2);
+      storm_cause.push_back(storm_next);
+      storm_next = (storm_next + 1) % (2 ** IrqCauseW);
+    end
+    s_iack_valid_i = storm_due.size() != 0 && storm_due[0] == storm_cycle;
+    if (s_iack_valid_i) begin
+      void'(storm_due.pop_front());
+      s_iack_i.cause = IrqCauseW'(storm_cause.pop_front());
+      storm_want.push_back(int'(s_iack_i.cause));
+    end
+  endfunction
+
+  always begin
+    @(cycle_done);
+    if (storm_on) storm_step();
+  end
+
+  // Queue occupancy from the handshakes alone: entered before this cycle
+  // less those shown on the chip port up to this cycle, since the port
+  // shows a popped entry one cycle later
+  bit hold_watch;
+  int hold_in;
+  int hold_out;
+  int hold_peak;
+
+  function automatic void watch_acks();
+    int held;
+    if (safe_i) begin
+      expect_that(ChkSafeAck, !irq_ack_valid_o, $sformatf(
+                  "acknowledge %0d left in the safe state", irq_ack_cause_o));
+    end
+    if (!hold_watch) return;
+    if (irq_ack_valid_o) hold_out++;
+    held = hold_in - hold_out;
+    if (held > hold_peak) hold_peak = held;
+    expect_that(ChkAckHold, irq_hold_o == (held >= AckHoldLevel), $sformatf(
+                "interrupt hold %0d with %0d acknowledges queued", irq_hold_o, held));
+    expect_that(ChkAckQueue, held <= AckQueueEntries, $sformatf(
+                "%0d acknowledges queued, %0d entries", held, AckQueueEntries));
+    if (s_iack_valid_i) hold_in++;
+  endfunction
+
+  always begin
+    @(cycle_done);
+    #3;
+    if (rst_ni) watch_acks();
+  end
+
+  task automatic storm_start(int stagger, int lag);
+    reset_unit();
+    storm_stagger = stagger;
+    storm_lag = lag;
+    storm_cycle = 0;
+    storm_next = 0;
+    storm_due.delete();
+    storm_cause.delete();
+    storm_want.delete();
+    hold_in = 0;
+    hold_out = 0;
+    hold_watch = 1'b1;
+    storm_irq = 1'b1;
+    storm_on = 1'b1;
+  endtask
+
+  // The chip request falls, the acknowledges in flight arrive, the close
+  // releases them, and every one must reach the chip once and in order
+  task automatic storm_end(string what);
+    storm_irq = 1'b0;
+    step(12);
+    pulse_release();
+    step(AckQueueEntries + 10);
+    expect_that(ChkAckQueue, acks_out == storm_want, $sformatf(
+                "%s: %0d acknowledges left, %0d handed over", what, acks_out.size(),
+                storm_want.size()));
+    storm_on = 1'b0;
+    hold_watch = 1'b0;
+    s_iack_valid_i = 1'b0;
+  endtask
+
+  task automatic case_ack_hold();
+    hold_peak = 0;
+
+    // No close lands for a few hundred cycles, as in the stop step of a
+    // rejoin, while the pair takes an interrupt in every cycle it can
+    for (int stagger = 0; stagger <= int'(MaxStagger); stagger++) begin
+      for (int lag = 0; lag <= 1; lag++) begin
+        storm_start(stagger, lag);
+        step(rand_range(200, 400));
+        storm_end($sformatf("S = %0d, lag %0d", stagger, lag));
+      end
+    end
+
+    // Closes land while the requests still come, so entries leave and enter
+    // in one cycle
+    for (int round = 0; round < 6; round++) begin
+      storm_start(rand_range(0, int'(MaxStagger)), rand_range(0, 1));
+      repeat (rand_range(4, 10)) begin
+        step(rand_range(5, 80));
+        pulse_release();
+      end
+      step(rand_range(50, 150));
+      storm_end($sformatf("releases, S = %0d, lag %0d", storm_stagger, storm_lag));
+    end
+
+    // A device read waits in its bracket on an unsettled pair, then its
+    // release drains the queue while the requests still come, and the read
+    // goes out after the halt of its close
+    storm_start(int'(MaxStagger), 1);
+    settled_i = 1'b0;
+    show_read(1'b1, DeviceBase, 3, 0);
+    step(300);
+    settled_i = 1'b1;
+    step(60);
+    storm_irq = 1'b0;
+    step(12);
+    halt_i = 1'b1;
+    step();
+    halt_i = 1'b0;
+    while (!s_ar_fire) step();
+    s_ar_valid_i = 1'b0;
+    step(20);
+    expect_that(ChkAckHold, ar_fires == 1, $sformatf("%0d device reads issued", ar_fires));
+    storm_end("device-read bracket");
+    $display("MEASURE rollback_rules_ack_peak_%s %0d of %0d entries", BuildName, hold_peak,
+             AckQueueEntries);
+  endtask
+
+  task automatic case_safe_ack();
+    int sent[$];
+    bit prefix;
+
+    // An acknowledge is held with a device read in its bracket. The safe
+    // state rises before the pair settles, and the settle must release
+    // neither the read nor the acknowledge.
+    reset_unit();
+    pulse_ack(3);
+    step(2);
+    settled_i = 1'b0;
+    show_read(1'b1, DeviceBase, 1, 0);
+    step(6);
+    safe_i = 1'b1;
+    step(4);
+    settled_i = 1'b1;
+    step(30);
+    expect_that(ChkSafeAck, acks_out.size() == 0 && ar_fires == 0, $sformatf(
+                "%0d acknowledges and %0d device reads left after the safe state rose",
+                acks_out.size(), ar_fires));
+    s_ar_valid_i = 1'b0;
+
+    // The safe state rises while released acknowledges leave one a cycle
+    reset_unit();
+    sent.delete();
+    for (int k = 0; k < 8; k++) begin
+      pulse_ack(10 + k);
+      sent.push_back(10 + k);
+    end
+    pulse_release();
+    step(3);
+    safe_i = 1'b1;
+    step(20);
+    prefix = acks_out.size() < sent.size();
+    foreach (acks_out[k]) prefix &= acks_out[k] == sent[k];
+    expect_that(ChkSafeAck, prefix, $sformatf(
+                "%0d of %0d acknowledges left, or out of order", acks_out.size(), sent.size()));
+
+    // TMR mode passes the acknowledge through, but not in the safe state
+    reset_unit();
+    dual_mode_i = 1'b0;
+    step(4);
+    safe_i = 1'b1;
+    pulse_ack(5);
+    step(4);
+    expect_that(ChkSafeAck, acks_out.size() == 0, "TMR acknowledge passed in the safe state");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -704,6 +912,8 @@ module tb_rollback_rules
     if (only inside {"", "ack_burst"}) case_ack_burst();
     if (only inside {"", "write_limit"}) case_write_limit();
     if (only inside {"", "read_limit"}) case_read_limit();
+    if (only inside {"", "ack_hold"}) case_ack_hold();
+    if (only inside {"", "safe_ack"}) case_safe_ack();
 
     failed = 0;
     for (int k = 0; k < NumChecks; k++) begin
