@@ -691,6 +691,53 @@ following table lists the cases that failed.
        ``dual_write_limit`` and the write-limit check of every top-level
        run. Against the previous unit the unit case failed on both builds.
      - Fixed, passes
+   * - Dual mode, a rejoin is due together with a close, the interrupt
+       request stays high and the handlers make no memory access. The stop
+       step of the rejoin keeps the close away until no voted transaction is
+       outstanding, and the pair takes an interrupt in every cycle meanwhile.
+       More than 32 acknowledges entered the queue, which has no ready, so
+       ``a_ack_bound`` and then ``a_ack_no_overflow`` fired, and without them
+       the pointers would wrap. The queue had been sized on the halt of the
+       close alone, and a device-read bracket on a slow chip delays the close
+       in the same way.
+     - High
+     - In dual mode the rollback unit raises ``irq_hold_o`` while 26 or more
+       acknowledges are queued, and the input distributor holds the
+       interrupt requests low on the leading timeline, ahead of the delivery
+       line. At most 6 acknowledges enter once the hold reaches the leading
+       core, so the queue holds at most 32 on every path. The core contract
+       now requires that a core takes an interrupt only while its request is
+       high (specification sections 4, 5.4 and 9.3). ``a_ack_bound`` checks
+       the bound of 32.
+     - Rollback unit case ``ack_hold`` of ``tb_rollback_rules``: a pair model
+       takes an interrupt in every cycle its request is high, at S = 0 to 3
+       and a record lag of 0 or 1, for 200 to 400 cycles without a close,
+       with closes during the requests and in a device-read bracket. It
+       checks the hold level, the occupancy and that every acknowledge leaves
+       once and in order, and measures a peak of 32 entries (``make
+       unit_rollback``). Against the previous unit, with the hold tied low,
+       the occupancy and order checks failed on both builds and
+       ``a_ack_bound`` stopped the run. The top-level runs were not repeated.
+     - Fixed, passes
+   * - Dual mode, a device read waits in its bracket with an acknowledge held,
+       and a pair core's power controller lowers QACCEPTn with QREQn high,
+       which requests the safe state. When the clear condition of the bracket
+       rose, the release moved the acknowledge out and ``irq_ack_valid_o``
+       pulsed with ``safe_state_o`` high. Released acknowledges also kept
+       leaving after the rise, and in TMR mode an acknowledge passed through.
+     - High
+     - The bracket releases nothing in the safe state, released acknowledges
+       stay queued, and ``irq_ack_valid_o`` is gated in every mode with
+       ``safe_i``, which is ``safe_state_o`` of the same cycle (specification
+       sections 9.3 and 10.3). Asserted by ``a_safe_no_ack`` and
+       ``a_safe_no_release``.
+     - Rollback unit case ``safe_ack`` of ``tb_rollback_rules`` (a bracket
+       that settles after the rise, the rise while released acknowledges
+       leave, a TMR acknowledge after the rise), and a check in every cycle
+       of every case of that testbench that no acknowledge leaves while
+       ``safe_i`` is high. Against the previous unit the case failed on both
+       builds.
+     - Fixed, passes
 
 6. Findings of the dual-mode rollback runs
 ==========================================

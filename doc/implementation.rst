@@ -1058,8 +1058,9 @@ path timing below were not run again after this change. Reads in flight are coun
 beat whose ID has no read in flight can only be the response of a read
 abandoned by a block reset, so it passes unmerged and the counts stay at zero.
 
-Interrupt acknowledges are held in a separate queue of four entries with the
-same release and discard points. The epoch unit (``opk_epoch``) counts
+Interrupt acknowledges are held in a separate queue of 32 entries with the
+same release and discard points. Its occupancy drives the interrupt hold
+toward the input distributor directly from the pointer flops. The epoch unit (``opk_epoch``) counts
 retires, idle retire cycles and held entries, and runs the device-read
 bracket.
 

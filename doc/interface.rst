@@ -253,8 +253,10 @@ Chip interrupt request to leading core     ``irq_i`` change at t      t + 2
 =========================================  =========================  ==========
 
 S in the table is the offset of the second voting core. The voted master adds
-no further cycle when the chip's ready is high. With ``m_*_ready_i`` low the
-voted beat waits, and its valid and payload stay stable.
+no further cycle when the chip's ready is high. The interrupt request bound
+does not apply while dual mode holds the requests back (section 5.4). With
+``m_*_ready_i`` low the voted beat waits, and its valid and payload stay
+stable.
 
 4. Core contract
 ================
@@ -300,9 +302,10 @@ and the core models of the testbench follow them.
    reset contents of a register never reach a voter. Every tracked CSR resets
    to zero in the core, because the shadow state restores a CSR that was never
    written as zero.
-8. The core takes an interrupt only at an instruction boundary and reports it
-   as a trap record. It raises ``core_iack_valid_i`` for one cycle in the cycle
-   of that trap record.
+8. The core takes an interrupt only at an instruction boundary and only while
+   its request is high in the cycle it takes it. It reports the interrupt as a
+   trap record in that cycle or the next, and raises ``core_iack_valid_i`` for
+   one cycle in the cycle of that trap record.
 9. A core held in reset (``core_rst_no`` low) issues no request, retires
    nothing and ignores every input but the state port.
 
@@ -489,6 +492,11 @@ in the interrupt-acknowledge lane and presented to the chip on
 chip clears the request on the voted acknowledge. If one core does not take an
 interrupt that the others take, its retire stream and acknowledge disagree and
 it is charged like any other faulty core.
+
+In dual mode every interrupt request of the pair is held low while the
+acknowledge queue is at or above its hold level (section 9.3). The hold is
+applied on the leading timeline ahead of the offsets, so each core sees it
+delayed by its own offset, and it adds no latency below that level.
 
 5.5 Report timing
 -----------------
@@ -975,20 +983,30 @@ read, as any normal read, and keeps the latency bound of section 3.2.
 
 Device writes and the voted interrupt acknowledge are held like writes and
 released with their epoch, so a rollback discards them and the replay issues
-them again. Each acknowledge requests a close. The acknowledge lane has no
-ready, so the acknowledge queue has 32 entries, which is more than the 27
-acknowledges that can arrive at one per cycle from the one that requests the
-close until the halt stops the leading core (section 9.1). A device read cannot be replayed. It is held until every slot
-before it is decided without mismatch. The older held writes and acknowledges
-are then released and written, without a close, and the read is issued after
-their write responses. The close is requested when the read enters this
-bracket, and the read is issued only after the halt of that close has been
-sent, so the halt reaches the cores while the read is still out. They halt
-right after its instruction retires and the epoch closes there. A close
-requested only at the response would let a core issue the next device read,
-which is held back until that close passes, and the halt could then never be
-acknowledged. A device read that follows held writes to the same address
-therefore reads the written value from the device.
+them again. Each acknowledge requests a close.
+
+The acknowledge lane has no ready, and a close can come long after its request,
+for example after the stop step of a rejoin or after a device-read bracket,
+while the pair keeps taking interrupts. The acknowledge queue has 32 entries,
+and the interrupt requests of the pair are held low while it holds 26 or more,
+its hold level (section 5.4). The hold reaches the leading core in the first
+cycle in which the queue holds 26. That core takes its last interrupt in the
+cycle before and reports it at most one cycle later (section 4, rule 8), and
+its voted acknowledge enters the queue S + 2 cycles after the report. At one
+acknowledge per cycle and S = 3, at most 6 acknowledges enter from the first
+cycle of the hold, so the queue never holds more than 32 at any interrupt rate.
+
+A device read cannot be replayed. It is held until every slot before it is
+decided without mismatch. The older held writes and acknowledges are then
+released and written, without a close, and the read is issued after their write
+responses. The close is requested when the read enters this bracket, and the
+read is issued only after the halt of that close has been sent, so the halt
+reaches the cores while the read is still out. They halt right after its
+instruction retires and the epoch closes there. A close requested only at the
+response would let a core issue the next device read, which is held back until
+that close passes, and the halt could then never be acknowledged. A device read
+that follows held writes to the same address therefore reads the written value
+from the device.
 
 A mismatch between the release and that close, including a resume PC or
 privilege difference found at the close, requests the safe state, because the
@@ -1000,7 +1018,9 @@ safe state starts is never issued, because the safe state starts no new voted
 transaction (section 10). The same holds for a normal read that waits behind
 the bracket or behind a write and for a released write that waits in the
 store-hold buffer. An address that the voted master already presents stays
-until its handshake.
+until its handshake. The safe state releases no bracket, and no acknowledge
+leaves on ``irq_ack_valid_o`` in a cycle in which ``safe_state_o`` is high,
+including one released before.
 
 9.4 Rollback
 ------------
@@ -1250,10 +1270,11 @@ The safe state is sticky until reset. It asserts ``safe_state_o``, drives the
 error pair equal, pushes a fault code, halts the cores and stops new voted
 transactions while outstanding ones complete. No AW or AR slot is decided from
 the cycle in which ``safe_state_o`` rises, so an address that the voted master
-did not already present in that cycle never appears. The W beats of a write
-whose AW was decided earlier are still forwarded. Copies that the cores had
-already transferred stay in their slots, and their transactions are never
-issued.
+did not already present in that cycle never appears. In every mode
+``irq_ack_valid_o`` is low in each cycle in which ``safe_state_o`` is high. The
+W beats of a write whose AW was decided earlier are still forwarded. Copies
+that the cores had already transferred stay in their slots, and their
+transactions are never issued.
 
 No sequence runs in the safe state, and no rejoin, dual-mode entry or
 resynchronization starts. A sequence under way ends at once without its
@@ -2218,8 +2239,11 @@ m_r_*, m_b_*            in,   Voted master responses (chip ports)
                         out
 c_r_*, c_b_*            out,  Responses toward the input distributor
                         in
-irq_ack_valid_o,        out   Voted acknowledge toward the chip
-irq_ack_cause_o
+irq_ack_valid_o,        out   Voted acknowledge toward the chip, low while
+irq_ack_cause_o               ``safe_i`` is high
+irq_hold_o              out   Hold of the pair's interrupt requests, high in dual
+                              mode from the hold level of the acknowledge queue
+                              (section 9.3)
 s_b_done_o, s_r_done_o  out   Write and read completions seen by the bus voter's
                               outstanding counts
 hold_release_i          in    Release every held entry (engine)
@@ -2228,7 +2252,8 @@ settled_i               in    Every voter lane decided, no decision in flight
 mismatch_i              in    Dual-mode mismatch (classifier rollback request)
 halt_i                  in    Halt sent to any core (engine, leading timeline)
 resume_i                in    Resume sent to any core (engine, leading timeline)
-safe_i                  in    Safe state (sticky)
+safe_i                  in    Safe state (sticky), ``safe_state_o`` of the same
+                              cycle
 close_req_o             out   Epoch close requested (length, high-water mark, device
                               write, acknowledge, idle, device read in its bracket),
                               held until ``hold_release_i`` or ``hold_discard_i``,
@@ -2254,7 +2279,9 @@ epoch.
 
 * ``opk_input_dist``: ``halt_i``, ``resume_i`` and ``cores_run_i`` become
   per-core vectors on the leading timeline, each bit delivered to its core at
-  that core's offset.
+  that core's offset. Input ``irq_hold_i`` (``irq_hold_o`` of the rollback
+  unit) forces the interrupt requests low on the leading timeline, ahead of
+  the delivery line.
 * ``opk_cfg_regs``: ``mode_wr_o`` pulses when a MODE write takes effect.
 * ``opk_fault_class``: inputs ``seq_fault_valid_i``, ``seq_fault_code_i``,
   ``bus_fault_valid_i``, ``bus_fault_code_i`` enter the code queue as sources
