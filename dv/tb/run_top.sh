@@ -89,7 +89,24 @@ export logs build known run_limit wall_limit
 export -f run_one
 rm -f "$build/top_measure.txt" "$build/top_cover_raw.txt"
 
-tr '\n' '\0' < "$runs" | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+# Runs of a build named in TOP_LATE_BUILDS start once its binary is built,
+# which the build marks with top_<build>.done holding its exit status. A
+# failed build still releases its runs, which then fail for want of a binary.
+feed_runs() {
+    local late=${TOP_LATE_BUILDS:-}
+    local flavour
+    if [ -z "$late" ]; then
+        cat "$runs"
+        return
+    fi
+    grep -v -E "^($(echo $late | tr ' ' '|')) " "$runs"
+    for flavour in $late; do
+        while [ ! -s "$build/top_$flavour.done" ]; do sleep 5; done
+        grep -E "^$flavour " "$runs"
+    done
+}
+
+feed_runs | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
 # ----------------------------------------------------------------------------
 # Results

@@ -351,11 +351,23 @@ top_dual_tests: $(foreach build,$(TOP_BUILDS),$(BUILD)/top_$(build)/opk_tb_top) 
 # The binaries of the two builds compile one after the other. Each build has
 # two C++ files of over 30 MB, which take up to 4.8 GB each at -O0, and four
 # of them side by side with the rest of make ci ran out of memory on an
-# 8-core machine with 23 GB.
+# 8-core machine with 23 GB. The runs of the first build start while the
+# later builds compile, and the build status is checked after the runs.
+TOP_FIRST_BUILD := $(firstword $(TOP_BUILDS))
+TOP_LATE_BUILDS := $(wordlist 2,$(words $(TOP_BUILDS)),$(TOP_BUILDS))
+
 top_tests:
-	$(foreach build,$(TOP_BUILDS),$(MAKE) --no-print-directory $(BUILD)/top_$(build)/opk_tb_top &&) \
-	  $(MAKE) --no-print-directory $(BUILD)/top_runs.txt
-	bash dv/tb/run_top.sh $(BUILD) $(BUILD)/top_runs.txt dv/tb/known_issues.txt $(TOP_JOBS)
+	$(MAKE) --no-print-directory $(BUILD)/top_$(TOP_FIRST_BUILD)/opk_tb_top
+	$(MAKE) --no-print-directory $(BUILD)/top_runs.txt
+	rm -f $(TOP_LATE_BUILDS:%=$(BUILD)/top_%.done)
+	( for build in $(TOP_LATE_BUILDS); do \
+	    $(MAKE) --no-print-directory $(BUILD)/top_$$build/opk_tb_top; echo $$? > $(BUILD)/top_$$build.done; \
+	  done ) & \
+	TOP_LATE_BUILDS="$(TOP_LATE_BUILDS)" bash dv/tb/run_top.sh $(BUILD) $(BUILD)/top_runs.txt \
+	  dv/tb/known_issues.txt $(TOP_JOBS); status=$$?; wait; \
+	for build in $(TOP_LATE_BUILDS); do \
+	  [ "$$(cat $(BUILD)/top_$$build.done)" = 0 ] || { echo "top_tests: build $$build failed"; exit 1; }; \
+	done; exit $$status
 
 TOP_TESTS += top_tests
 
