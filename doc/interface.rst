@@ -1031,7 +1031,7 @@ until its reset and can take an interrupt again. The shadow flags are
 flipped back when the rollback starts and again at the release, because retire
 records of the discarded epoch that arrive during the drain must not reach the
 next verified copy. Both cores are then released with the offsets that
-section 3.1 gives for the current stagger. Released entries keep draining,
+section 3.1 gives for the stagger at the issue of the rollback command. Released entries keep draining,
 because they belong to verified epochs. ROLLBACK is reported.
 
 A rollback ends no later than 400 cycles after the mismatch, either with the
@@ -1378,9 +1378,11 @@ MODE and EPOCH_LEN are judged on the whole written word, so a value that only
 fits once its upper bits are dropped is refused. LOCK is set by writing 1 and
 cleared only by reset, and writing 0 to it has no effect. A read of
 COUNTER_CLEAR returns zero. A FAULT_STATUS bit set in the same cycle as its
-clear stays set. The stagger takes effect at the next release of a start,
-resynchronization, dual-mode entry, rollback or rejoin. An epoch close resumes
-the pair with its offsets.
+clear stays set. The stagger takes effect at the release of the next start,
+resynchronization, dual-mode entry, rollback or rejoin that is issued after the
+write. A command takes its offsets when it is issued, so a command that is
+already under way releases the cores with the stagger it was issued with
+(section 3.1). An epoch close resumes the pair with its offsets.
 
 Each read-write register (MODE to LOCK) has one odd-parity bit over its field,
 written with the register and checked every cycle. A parity error requests the

@@ -1609,8 +1609,9 @@ module tb_mode_pwr
     end_case('{"mismatch_after_rollback_release"});
   endtask
 
-  // A rollback releases the pair with the offsets of the stagger written
-  // since the last release, and a close keeps the offsets it has. Entry by a
+  // A rollback releases the pair with the offsets of the stagger at its
+  // issue, also when STAGGER is written while it runs, and a close keeps the
+  // offsets it has. Entry by a
   // MODE write drops core 2, a permanent decision on core 0 drops core 0.
   task automatic case_rollback_stagger(int drop, int unsigned case_seed);
     logic [StaggerW-1:0] previous;
@@ -1636,6 +1637,12 @@ module tb_mode_pwr
              "%0d and %0d", offset[lead], offset[second]));
       mismatch();
       while (!(m.running && m.run_cmd.op == OPK_SEQ_ROLLBACK)) step(1);
+
+      // A write while the rollback runs waits for the next command
+      step(int'($urandom_range(2, 8)));
+      if (!(m.running && m.run_cmd.op == OPK_SEQ_ROLLBACK))
+        fail("rollback at the STAGGER write", "still running", "ended");
+      stagger = StaggerW'((int'(next) + 1 + $urandom_range(MaxStagger - 1)) % (MaxStagger + 1));
       wait_until("dual idle", 3000, flag_dual_idle);
       if (offset[lead] != '0 || offset[second] != OffsetW'(next))
         fail("offsets after a rollback", $sformatf("0 and %0d", next), $sformatf(
