@@ -39,6 +39,12 @@ TEST_LIMIT = 1800
 PROOF_LIMIT = 3600
 
 
+# A design assertion as Verilator prints it. Make echoes recipes that grep
+# for "Assertion failed", and a testbench stops with its own fatal message,
+# so only the message of an RTL file counts.
+DESIGN_ASSERTION = r"^(?:\[\d+\] )?%(?:Error|Fatal): opk_(?!tb_)\w+\.sv:\d+: Assertion failed"
+
+
 def load_rows(path):
     lines = pathlib.Path(path).read_text().splitlines()
     header = lines[0].split("\t")
@@ -154,7 +160,7 @@ def simulate(row, work, known_tests, objects):
         no_verdict |= set(re.findall(r"^NOVERDICT (\S+)", text, re.M))
         failing |= set(re.findall(r"^RESULT (\S+) FAIL", text, re.M))
         passing += len(re.findall(r"^RESULT \S+ PASS", text, re.M))
-        asserted |= bool(re.search(r"Assertion failed", text))
+        asserted |= bool(re.search(DESIGN_ASSERTION, text, re.M))
     reported = failing - no_verdict - known_tests
     if reported:
         return "killed", "by " + ", ".join(sorted(reported)[:3])
