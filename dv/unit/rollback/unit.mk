@@ -11,9 +11,10 @@ ROLLBACK_RTL  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_clock_gate.sv $(RTL_DIR)/o
 ROLLBACK_SRC  := $(ROLLBACK_RTL) $(ROLLBACK_DIR)/tb_rollback.sv
 ROLLBACK_SEED ?= 1
 RULES_SRC     := $(ROLLBACK_RTL) $(ROLLBACK_DIR)/tb_rollback_rules.sv
+ROLLBACK_INC  := $(RTL_DIR)/opk_typedef.svh $(ROLLBACK_DIR)/rollback_dut.svh
 
 # Testbench only: the reference model mixes int and vector arithmetic
-ROLLBACK_VFLAGS := --binary $(UNIT_COVERAGE) --timing --assert -j 2 -I$(RTL_DIR) \
+ROLLBACK_VFLAGS := --binary $(UNIT_COVERAGE) --timing --assert -j 2 -I$(RTL_DIR) -I$(ROLLBACK_DIR) \
                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
                    -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
 
@@ -40,22 +41,22 @@ unit_rollback: $(ROLLBACK_OUT)/large/Vtb_rollback $(ROLLBACK_OUT)/small/Vtb_roll
 	  $(ROLLBACK_OUT)/rules_large.log $(ROLLBACK_OUT)/rules_small.log; \
 	test $$large -eq 0 -a $$small -eq 0 -a $$rules_large -eq 0 -a $$rules_small -eq 0
 
-$(ROLLBACK_OUT)/large/Vtb_rollback: $(ROLLBACK_SRC) $(RTL_DIR)/opk_typedef.svh
+$(ROLLBACK_OUT)/large/Vtb_rollback: $(ROLLBACK_SRC) $(ROLLBACK_INC)
 	mkdir -p $(ROLLBACK_OUT)/large
 	verilator $(ROLLBACK_VFLAGS) --top-module tb_rollback -GSmall=0 --Mdir $(ROLLBACK_OUT)/large \
 	  $(ROLLBACK_SRC)
 
-$(ROLLBACK_OUT)/small/Vtb_rollback: $(ROLLBACK_SRC) $(RTL_DIR)/opk_typedef.svh
+$(ROLLBACK_OUT)/small/Vtb_rollback: $(ROLLBACK_SRC) $(ROLLBACK_INC)
 	mkdir -p $(ROLLBACK_OUT)/small
 	verilator $(ROLLBACK_VFLAGS) --top-module tb_rollback -GSmall=1 --Mdir $(ROLLBACK_OUT)/small \
 	  $(ROLLBACK_SRC)
 
-$(ROLLBACK_OUT)/rules_large/Vtb_rollback_rules: $(RULES_SRC) $(RTL_DIR)/opk_typedef.svh
+$(ROLLBACK_OUT)/rules_large/Vtb_rollback_rules: $(RULES_SRC) $(ROLLBACK_INC)
 	mkdir -p $(ROLLBACK_OUT)/rules_large
 	verilator $(ROLLBACK_VFLAGS) --top-module tb_rollback_rules -GSmall=0 \
 	  --Mdir $(ROLLBACK_OUT)/rules_large $(RULES_SRC)
 
-$(ROLLBACK_OUT)/rules_small/Vtb_rollback_rules: $(RULES_SRC) $(RTL_DIR)/opk_typedef.svh
+$(ROLLBACK_OUT)/rules_small/Vtb_rollback_rules: $(RULES_SRC) $(ROLLBACK_INC)
 	mkdir -p $(ROLLBACK_OUT)/rules_small
 	verilator $(ROLLBACK_VFLAGS) --top-module tb_rollback_rules -GSmall=1 \
 	  --Mdir $(ROLLBACK_OUT)/rules_small $(RULES_SRC)
