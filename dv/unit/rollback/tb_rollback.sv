@@ -10,23 +10,17 @@ module tb_rollback
     parameter bit Small = 1'b0
 );
 
+  `include "rollback_harness.svh"
+
+  // Reset falls at 1 ps, so that flops behind a closed clock gate see the
+  // edge of their asynchronous reset
+  initial #1 rst_ni = 1'b0;
+
   // ==========================================================================
-  // Build and record types
+  // Test constants
   // ==========================================================================
 
-  localparam opk_cfg_t Cfg = Small ? OpkCfgSmall : OpkCfgLarge;
-  localparam string BuildName = Small ? "small" : "large";
-
-  `OPK_TYPEDEF_ALL(Cfg)
-
-  localparam int unsigned IdW = Cfg.axi_id_w;
-  localparam int unsigned DataW = Cfg.axi_data_w;
-  localparam int unsigned BusBytes = DataW / 8;
-  localparam int unsigned WordW = Cfg.xlen;
-  localparam int unsigned WordBytes = WordW / 8;
   localparam int unsigned Lanes = DataW / WordW;
-  localparam int unsigned LineBytes = 64;
-  localparam int unsigned LineBeats = LineBytes / BusBytes;
   localparam int unsigned Entries = Cfg.hold_entries;
 
   // Close trigger rules, epoch margin included
@@ -47,29 +41,15 @@ module tb_rollback
   localparam int unsigned StoresAfterMark = MaxStagger + VoterCycles + HaltCycles + 1
                                           + CoreHeldStores + HaltRetires;
 
-  localparam longint NormalBase = 64'h8000_0000;
   localparam longint OtherPage = 64'h8001_0000;
-  localparam longint DeviceBase = 64'h4000_0000;
   localparam int unsigned PoolLines = 6;
   localparam int unsigned DeviceRegs = 4;
-  localparam logic [AxiCacheW-1:0] CacheNormal = 4'b0011;
-  localparam logic [AxiCacheW-1:0] CacheDevice = 4'b0000;
   localparam int unsigned ReadIds = 4;
   localparam int unsigned MaxCycles = 400000;
 
   typedef logic [WordW-1:0] word_t;
   typedef logic [DataW-1:0] data_t;
   typedef logic [BusBytes-1:0] strb_t;
-
-  // ==========================================================================
-  // Device under test
-  // ==========================================================================
-
-  `include "rollback_dut.svh"
-
-  // Reset falls at 1 ps, so that flops behind a closed clock gate see the
-  // edge of their asynchronous reset
-  initial #1 rst_ni = 1'b0;
 
   // ==========================================================================
   // Records

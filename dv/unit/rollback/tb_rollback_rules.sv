@@ -10,35 +10,16 @@ module tb_rollback_rules
     parameter bit Small = 1'b0
 );
 
+  `include "rollback_harness.svh"
+
   // ==========================================================================
-  // Build and record types
+  // Test constants
   // ==========================================================================
 
-  localparam opk_cfg_t Cfg = Small ? OpkCfgSmall : OpkCfgLarge;
-  localparam string BuildName = Small ? "small" : "large";
-
-  `OPK_TYPEDEF_ALL(Cfg)
-
-  localparam int unsigned IdW = Cfg.axi_id_w;
-  localparam int unsigned DataW = Cfg.axi_data_w;
-  localparam int unsigned BusBytes = DataW / 8;
-  localparam int unsigned WordBytes = Cfg.xlen / 8;
   localparam int unsigned Limit = Cfg.outstanding;
-  localparam int unsigned LineBeats = 64 / BusBytes;
-
-  localparam longint NormalBase = 64'h8000_0000;
-  localparam longint DeviceBase = 64'h4000_0000;
-  localparam logic [AxiCacheW-1:0] CacheNormal = 4'b0011;
-  localparam logic [AxiCacheW-1:0] CacheDevice = 4'b0000;
 
   // Unreleased acknowledges that one epoch can hold before its halt lands
   localparam int unsigned AckBurst = 24;
-
-  // ==========================================================================
-  // Device under test
-  // ==========================================================================
-
-  `include "rollback_dut.svh"
 
   // ==========================================================================
   // Check bookkeeping
