@@ -1244,6 +1244,18 @@ module tb_rollback
     end
   endtask
 
+  // Three held writes, then a device read that opens its bracket
+  task automatic open_bracket();
+    wait_quiet(5000);
+    engine = EngDirected;
+    hold_writes(3);
+    cur_read = make_read(1'b1);
+    ar_present = 1'b1;
+    dev_read_pending = 1'b1;
+    dev_read_started = 1'b0;
+    epoch_dev_read = 1'b1;
+  endtask
+
   function automatic bit safe_code_is(opk_fault_e kind, int index);
     if (index >= safe_codes.size()) return 1'b0;
     return safe_codes[index].kind == kind && safe_codes[index].core == OpkCoreNone
@@ -1320,14 +1332,7 @@ module tb_rollback
     int waited;
     int seen;
     int codes_before;
-    wait_quiet(5000);
-    engine = EngDirected;
-    hold_writes(3);
-    cur_read = make_read(1'b1);
-    ar_present = 1'b1;
-    dev_read_pending = 1'b1;
-    dev_read_started = 1'b0;
-    epoch_dev_read = 1'b1;
+    open_bracket();
     waited = 0;
     while (!close_req_o && waited < 100) begin
       step();
@@ -1386,14 +1391,7 @@ module tb_rollback
     // safe state
     int seen;
     int codes_before;
-    wait_quiet(5000);
-    engine = EngDirected;
-    hold_writes(3);
-    cur_read = make_read(1'b1);
-    ar_present = 1'b1;
-    dev_read_pending = 1'b1;
-    dev_read_started = 1'b0;
-    epoch_dev_read = 1'b1;
+    open_bracket();
     while (held_writes.size() != 0) step();
     step();
     seen = 0;
