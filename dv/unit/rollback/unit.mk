@@ -18,28 +18,22 @@ ROLLBACK_VFLAGS := --binary $(UNIT_COVERAGE) --timing --assert -j 2 -I$(RTL_DIR)
                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(UNIT_CXX_CACHE)" \
                    -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
 
+ROLLBACK_RUNS := large small rules_large rules_small
+ROLLBACK_BINS := $(ROLLBACK_OUT)/large/Vtb_rollback $(ROLLBACK_OUT)/small/Vtb_rollback \
+                 $(ROLLBACK_OUT)/rules_large/Vtb_rollback_rules $(ROLLBACK_OUT)/rules_small/Vtb_rollback_rules
+
+# Every binary runs, also after a failing one, before the results are listed
 .PHONY: unit_rollback lint_rollback
-unit_rollback: $(ROLLBACK_OUT)/large/Vtb_rollback $(ROLLBACK_OUT)/small/Vtb_rollback \
-               $(ROLLBACK_OUT)/rules_large/Vtb_rollback_rules $(ROLLBACK_OUT)/rules_small/Vtb_rollback_rules
-	$(ROLLBACK_OUT)/large/Vtb_rollback +seed=$(ROLLBACK_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(ROLLBACK_SEED) +verilator+coverage+file+$(ROLLBACK_OUT)/large.dat \
-	  > $(ROLLBACK_OUT)/large.log 2>&1; \
-	  large=$$?; \
-	$(ROLLBACK_OUT)/small/Vtb_rollback +seed=$(ROLLBACK_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(ROLLBACK_SEED) +verilator+coverage+file+$(ROLLBACK_OUT)/small.dat \
-	  > $(ROLLBACK_OUT)/small.log 2>&1; \
-	  small=$$?; \
-	$(ROLLBACK_OUT)/rules_large/Vtb_rollback_rules +seed=$(ROLLBACK_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(ROLLBACK_SEED) +verilator+coverage+file+$(ROLLBACK_OUT)/rules_large.dat \
-	  > $(ROLLBACK_OUT)/rules_large.log 2>&1; \
-	  rules_large=$$?; \
-	$(ROLLBACK_OUT)/rules_small/Vtb_rollback_rules +seed=$(ROLLBACK_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(ROLLBACK_SEED) +verilator+coverage+file+$(ROLLBACK_OUT)/rules_small.dat \
-	  > $(ROLLBACK_OUT)/rules_small.log 2>&1; \
-	  rules_small=$$?; \
-	grep -h -E "^(RESULT|MEASURE)|Assertion failed" $(ROLLBACK_OUT)/large.log $(ROLLBACK_OUT)/small.log \
-	  $(ROLLBACK_OUT)/rules_large.log $(ROLLBACK_OUT)/rules_small.log; \
-	test $$large -eq 0 -a $$small -eq 0 -a $$rules_large -eq 0 -a $$rules_small -eq 0
+unit_rollback: $(ROLLBACK_BINS)
+	status=0; \
+	for bin in $(ROLLBACK_BINS); do \
+	  run=$${bin#$(ROLLBACK_OUT)/}; \
+	  run=$${run%%/*}; \
+	  $$bin +seed=$(ROLLBACK_SEED) +verilator+rand+reset+2 +verilator+seed+$(ROLLBACK_SEED) \
+	    +verilator+coverage+file+$(ROLLBACK_OUT)/$$run.dat > $(ROLLBACK_OUT)/$$run.log 2>&1 || status=1; \
+	done; \
+	grep -h -E "^(RESULT|MEASURE)|Assertion failed" $(ROLLBACK_RUNS:%=$(ROLLBACK_OUT)/%.log); \
+	test $$status -eq 0
 
 $(ROLLBACK_OUT)/large/Vtb_rollback: $(ROLLBACK_SRC) $(ROLLBACK_INC)
 	mkdir -p $(ROLLBACK_OUT)/large
@@ -72,5 +66,4 @@ lint_rollback:
 	done
 
 UNIT_TESTS += unit_rollback
-COVERAGE_DATA += $(ROLLBACK_OUT)/large.dat $(ROLLBACK_OUT)/small.dat $(ROLLBACK_OUT)/rules_large.dat \
-                 $(ROLLBACK_OUT)/rules_small.dat
+COVERAGE_DATA += $(ROLLBACK_RUNS:%=$(ROLLBACK_OUT)/%.dat)
