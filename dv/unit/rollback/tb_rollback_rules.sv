@@ -38,34 +38,17 @@ module tb_rollback_rules
   } check_e;
 
   string check_name[NumChecks] = '{
-      "safe_no_new_read",
-      "safe_no_new_write",
-      "ack_discard",
-      "ack_no_overflow",
-      "ack_burst",
-      "write_limit",
-      "read_limit",
-      "master_handshake"
+      "rules_safe_no_new_read",
+      "rules_safe_no_new_write",
+      "rules_ack_discard",
+      "rules_ack_no_overflow",
+      "rules_ack_burst",
+      "rules_write_limit",
+      "rules_read_limit",
+      "rules_master_handshake"
   };
 
-  int checks[NumChecks];
-  int fails[NumChecks];
-  int unsigned seed;
-  int cycle;
-
-  function automatic void expect_that(check_e kind, bit ok, string what);
-    checks[kind]++;
-    if (!ok) begin
-      fails[kind]++;
-      if (fails[kind] <= 5) begin
-        $display("ERROR rules_%s_%s cycle %0d: %s", check_name[kind], BuildName, cycle, what);
-      end
-    end
-  endfunction
-
-  function automatic int rand_range(int low, int high);
-    return low + int'($urandom % (high - low + 1));
-  endfunction
+  `include "rollback_checks.svh"
 
   // ==========================================================================
   // Slave model
@@ -602,11 +585,10 @@ module tb_rollback_rules
       if (only != "" && checks[k] == 0) continue;
       if (fails[k] != 0 || checks[k] == 0) begin
         failed++;
-        $display("RESULT rollback_rules_%s_%s FAIL %0d failed %0d of %0d checks", check_name[k],
+        $display("RESULT rollback_%s_%s FAIL %0d failed %0d of %0d checks", check_name[k],
                  BuildName, seed, fails[k], checks[k]);
       end else begin
-        $display("RESULT rollback_rules_%s_%s PASS %0d checks", check_name[k], BuildName,
-                 checks[k]);
+        $display("RESULT rollback_%s_%s PASS %0d checks", check_name[k], BuildName, checks[k]);
       end
     end
     if (failed != 0) $fatal(1, "rollback rule cases failed");

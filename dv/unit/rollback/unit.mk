@@ -11,7 +11,8 @@ ROLLBACK_RTL  := $(RTL_DIR)/opk_pkg.sv $(RTL_DIR)/opk_clock_gate.sv $(RTL_DIR)/o
 ROLLBACK_SRC  := $(ROLLBACK_RTL) $(ROLLBACK_DIR)/tb_rollback.sv
 ROLLBACK_SEED ?= 1
 RULES_SRC     := $(ROLLBACK_RTL) $(ROLLBACK_DIR)/tb_rollback_rules.sv
-ROLLBACK_INC  := $(RTL_DIR)/opk_typedef.svh $(ROLLBACK_DIR)/rollback_harness.svh
+ROLLBACK_INC  := $(RTL_DIR)/opk_typedef.svh $(ROLLBACK_DIR)/rollback_harness.svh \
+                 $(ROLLBACK_DIR)/rollback_checks.svh
 
 # Testbench only: the reference model mixes int and vector arithmetic
 ROLLBACK_VFLAGS := --binary $(UNIT_COVERAGE) --timing --assert -j 2 -I$(RTL_DIR) -I$(ROLLBACK_DIR) \
