@@ -23,10 +23,12 @@ ROLLBACK_RUNS := large small rules_large rules_small
 ROLLBACK_BINS := $(ROLLBACK_OUT)/large/Vtb_rollback $(ROLLBACK_OUT)/small/Vtb_rollback \
                  $(ROLLBACK_OUT)/rules_large/Vtb_rollback_rules $(ROLLBACK_OUT)/rules_small/Vtb_rollback_rules
 
-# Every binary runs, also after a failing one, before the results are listed
+# Every binary runs, also after a failing one, before the results are listed.
+# The recipe is not echoed, because its grep pattern would put the text of a
+# failed assertion into the make output that the mutant runner reads.
 .PHONY: unit_rollback lint_rollback
 unit_rollback: $(ROLLBACK_BINS)
-	status=0; \
+	@status=0; \
 	for bin in $(ROLLBACK_BINS); do \
 	  run=$${bin#$(ROLLBACK_OUT)/}; \
 	  run=$${run%%/*}; \
