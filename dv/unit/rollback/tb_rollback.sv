@@ -10,23 +10,17 @@ module tb_rollback
     parameter bit Small = 1'b0
 );
 
+  `include "rollback_harness.svh"
+
+  // Reset falls at 1 ps, so that flops behind a closed clock gate see the
+  // edge of their asynchronous reset
+  initial #1 rst_ni = 1'b0;
+
   // ==========================================================================
-  // Build and record types
+  // Test constants
   // ==========================================================================
 
-  localparam opk_cfg_t Cfg = Small ? OpkCfgSmall : OpkCfgLarge;
-  localparam string BuildName = Small ? "small" : "large";
-
-  `OPK_TYPEDEF_ALL(Cfg)
-
-  localparam int unsigned IdW = Cfg.axi_id_w;
-  localparam int unsigned DataW = Cfg.axi_data_w;
-  localparam int unsigned BusBytes = DataW / 8;
-  localparam int unsigned WordW = Cfg.xlen;
-  localparam int unsigned WordBytes = WordW / 8;
   localparam int unsigned Lanes = DataW / WordW;
-  localparam int unsigned LineBytes = 64;
-  localparam int unsigned LineBeats = LineBytes / BusBytes;
   localparam int unsigned Entries = Cfg.hold_entries;
 
   // Close trigger rules, epoch margin included
@@ -47,118 +41,15 @@ module tb_rollback
   localparam int unsigned StoresAfterMark = MaxStagger + VoterCycles + HaltCycles + 1
                                           + CoreHeldStores + HaltRetires;
 
-  localparam longint NormalBase = 64'h8000_0000;
   localparam longint OtherPage = 64'h8001_0000;
-  localparam longint DeviceBase = 64'h4000_0000;
   localparam int unsigned PoolLines = 6;
   localparam int unsigned DeviceRegs = 4;
-  localparam logic [AxiCacheW-1:0] CacheNormal = 4'b0011;
-  localparam logic [AxiCacheW-1:0] CacheDevice = 4'b0000;
   localparam int unsigned ReadIds = 4;
   localparam int unsigned MaxCycles = 400000;
 
   typedef logic [WordW-1:0] word_t;
   typedef logic [DataW-1:0] data_t;
   typedef logic [BusBytes-1:0] strb_t;
-
-  // ==========================================================================
-  // Device under test
-  // ==========================================================================
-
-  logic clk_i = 1'b0;
-  // Reset falls at 1 ps, so that flops behind a closed clock gate see the
-  // edge of their asynchronous reset
-  logic rst_ni = 1'b1;
-
-  initial #1 rst_ni = 1'b0;
-
-  logic dual_mode_i;
-  logic [EpochLenW-1:0] epoch_len_i;
-  logic [Cfg.ret_lanes-1:0] lead_ret_i;
-  logic voting_i;
-  logic s_aw_valid_i, s_aw_ready_o, s_w_valid_i, s_w_ready_o, s_ar_valid_i, s_ar_ready_o;
-  opk_ax_t s_aw_i, s_ar_i, m_aw_o, m_ar_o;
-  opk_w_t s_w_i, m_w_o;
-  logic s_iack_valid_i;
-  opk_iack_t s_iack_i;
-  logic s_b_done_o, s_r_done_o;
-  logic m_aw_valid_o, m_aw_ready_i, m_w_valid_o, m_w_ready_i, m_ar_valid_o, m_ar_ready_i;
-  logic m_r_valid_i, m_r_ready_o, m_b_valid_i, m_b_ready_o;
-  opk_r_t m_r_i, c_r_o;
-  opk_b_t m_b_i, c_b_o;
-  logic irq_ack_valid_o;
-  logic [IrqCauseW-1:0] irq_ack_cause_o;
-  logic c_r_valid_o, c_r_ready_i, c_b_valid_o, c_b_ready_i;
-  logic hold_release_i, hold_discard_i, settled_i, mismatch_i, halt_i, resume_i, safe_i;
-  logic close_req_o, hold_empty_o, drain_outstanding_o, safe_req_o, code_valid_o;
-  opk_fault_code_t code_o;
-
-  opk_rollback #(
-      .Cfg   (Cfg),
-      .ax_t  (opk_ax_t),
-      .w_t   (opk_w_t),
-      .r_t   (opk_r_t),
-      .b_t   (opk_b_t),
-      .iack_t(opk_iack_t)
-  ) dut (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .dual_mode_i        (dual_mode_i),
-      .epoch_len_i        (epoch_len_i),
-      .lead_ret_i         (lead_ret_i),
-      .voting_i           (voting_i),
-      .s_aw_valid_i       (s_aw_valid_i),
-      .s_aw_i             (s_aw_i),
-      .s_aw_ready_o       (s_aw_ready_o),
-      .s_w_valid_i        (s_w_valid_i),
-      .s_w_i              (s_w_i),
-      .s_w_ready_o        (s_w_ready_o),
-      .s_ar_valid_i       (s_ar_valid_i),
-      .s_ar_i             (s_ar_i),
-      .s_ar_ready_o       (s_ar_ready_o),
-      .s_iack_valid_i     (s_iack_valid_i),
-      .s_iack_i           (s_iack_i),
-      .s_b_done_o         (s_b_done_o),
-      .s_r_done_o         (s_r_done_o),
-      .m_aw_valid_o       (m_aw_valid_o),
-      .m_aw_o             (m_aw_o),
-      .m_aw_ready_i       (m_aw_ready_i),
-      .m_w_valid_o        (m_w_valid_o),
-      .m_w_o              (m_w_o),
-      .m_w_ready_i        (m_w_ready_i),
-      .m_ar_valid_o       (m_ar_valid_o),
-      .m_ar_o             (m_ar_o),
-      .m_ar_ready_i       (m_ar_ready_i),
-      .m_r_valid_i        (m_r_valid_i),
-      .m_r_i              (m_r_i),
-      .m_r_ready_o        (m_r_ready_o),
-      .m_b_valid_i        (m_b_valid_i),
-      .m_b_i              (m_b_i),
-      .m_b_ready_o        (m_b_ready_o),
-      .irq_ack_valid_o    (irq_ack_valid_o),
-      .irq_ack_cause_o    (irq_ack_cause_o),
-      .c_r_valid_o        (c_r_valid_o),
-      .c_r_o              (c_r_o),
-      .c_r_ready_i        (c_r_ready_i),
-      .c_b_valid_o        (c_b_valid_o),
-      .c_b_o              (c_b_o),
-      .c_b_ready_i        (c_b_ready_i),
-      .hold_release_i     (hold_release_i),
-      .hold_discard_i     (hold_discard_i),
-      .settled_i          (settled_i),
-      .mismatch_i         (mismatch_i),
-      .halt_i             (halt_i),
-      .resume_i           (resume_i),
-      .safe_i             (safe_i),
-      .close_req_o        (close_req_o),
-      .hold_empty_o       (hold_empty_o),
-      .drain_outstanding_o(drain_outstanding_o),
-      .safe_req_o         (safe_req_o),
-      .code_valid_o       (code_valid_o),
-      .code_o             (code_o)
-  );
-
-  always #5 clk_i = ~clk_i;
 
   // ==========================================================================
   // Records
@@ -252,24 +143,7 @@ module tb_rollback
       "merge_read_complete"
   };
 
-  int checks[NumChecks];
-  int fails[NumChecks];
-  int unsigned seed;
-  int cycle;
-
-  function automatic void expect_that(check_e kind, bit ok, string what);
-    checks[kind]++;
-    if (!ok) begin
-      fails[kind]++;
-      if (fails[kind] <= 5) begin
-        $display("ERROR %s_%s cycle %0d: %s", check_name[kind], BuildName, cycle, what);
-      end
-    end
-  endfunction
-
-  function automatic int rand_range(int low, int high);
-    return low + int'($urandom % (high - low + 1));
-  endfunction
+  `include "rollback_checks.svh"
 
   function automatic bit chance(int percent);
     return ($urandom % 1000) < percent;
@@ -1353,6 +1227,18 @@ module tb_rollback
     end
   endtask
 
+  // Three held writes, then a device read that opens its bracket
+  task automatic open_bracket();
+    wait_quiet(5000);
+    engine = EngDirected;
+    hold_writes(3);
+    cur_read = make_read(1'b1);
+    ar_present = 1'b1;
+    dev_read_pending = 1'b1;
+    dev_read_started = 1'b0;
+    epoch_dev_read = 1'b1;
+  endtask
+
   function automatic bit safe_code_is(opk_fault_e kind, int index);
     if (index >= safe_codes.size()) return 1'b0;
     return safe_codes[index].kind == kind && safe_codes[index].core == OpkCoreNone
@@ -1429,14 +1315,7 @@ module tb_rollback
     int waited;
     int seen;
     int codes_before;
-    wait_quiet(5000);
-    engine = EngDirected;
-    hold_writes(3);
-    cur_read = make_read(1'b1);
-    ar_present = 1'b1;
-    dev_read_pending = 1'b1;
-    dev_read_started = 1'b0;
-    epoch_dev_read = 1'b1;
+    open_bracket();
     waited = 0;
     while (!close_req_o && waited < 100) begin
       step();
@@ -1495,14 +1374,7 @@ module tb_rollback
     // safe state
     int seen;
     int codes_before;
-    wait_quiet(5000);
-    engine = EngDirected;
-    hold_writes(3);
-    cur_read = make_read(1'b1);
-    ar_present = 1'b1;
-    dev_read_pending = 1'b1;
-    dev_read_started = 1'b0;
-    epoch_dev_read = 1'b1;
+    open_bracket();
     while (held_writes.size() != 0) step();
     step();
     seen = 0;
