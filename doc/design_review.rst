@@ -738,6 +738,19 @@ following table lists the cases that failed.
        ``safe_i`` is high. Against the previous unit the case failed on both
        builds.
      - Fixed, passes
+   * - Dual mode, S = 2, a rollback is under way and STAGGER is written
+       with 3 before its release. The pair left reset 2 cycles apart,
+       because the manager takes the offsets when it issues a command,
+       whereas section 12 said the stagger takes effect at the next release.
+     - Low
+     - No design change. Section 12 now says that the stagger takes effect at
+       the release of the next command issued after the write and that a
+       command under way keeps the stagger of its issue, as section 3.1 gives
+       the offsets of the command. Section 9.4 says the same of a rollback.
+     - Manager unit cases ``rollback_stagger_drop0``, ``_drop1`` and
+       ``_drop2`` write STAGGER while each rollback runs and check the
+       offsets of its release (``make unit_mode_pwr``).
+     - Specification changed, passes
 
 6. Findings of the dual-mode rollback runs
 ==========================================
