@@ -21,6 +21,9 @@
   int              seq_rounds;
   int              seq_rounds_logged;
   int              seq_seen         [NumCores];
+  int              seq_skipped      [NumCores];
+  int              seq_round_core;
+  int              seq_round_k;
   int              seq_release_cycle;
   bit              seq_measure;
   string           seq_load;
@@ -65,6 +68,9 @@
     seq_rounds = 0;
     seq_rounds_logged = 0;
     foreach (seq_seen[c]) seq_seen[c] = 0;
+    foreach (seq_skipped[c]) seq_skipped[c] = 0;
+    seq_round_core = -1;
+    seq_round_k = -1;
     seq_release_cycle = -1;
     seq_measure = 0;
     seq_load = "";
@@ -438,9 +444,13 @@
   // ==========================================================================
 
   // Each restore of the cores: reads after it come from a cold L1, and the
-  // three cores vote again once the last one is released
+  // three cores vote again once the last one is released. The lowest core
+  // released in a round leads it. Releases follow the rank, so a lower core
+  // that is not restored by then is held in reset for the whole round (a
+  // domain lost after the command) and counts as skipped.
   function automatic void seq_after_cores();
     int done;
+    string released;
     for (int c = 0; c < int'(NumCores); c++) begin
       while (cores[c].port_errors.size() > 0)
         fail("core state port", "no protocol error", cores[c].port_errors.pop_front());
@@ -452,32 +462,45 @@
       if (cores[c].restores > seq_seen[c]) begin
         seq_seen[c] = cores[c].restores;
         seq_restore_cycle[c] = cycle;
-        if (seq_seen[c] > seq_rounds) begin
-          seq_rounds = seq_seen[c];
+        if (seq_seen[c] + seq_skipped[c] > seq_rounds) begin
+          seq_rounds = seq_seen[c] + seq_skipped[c];
+          seq_round_core = c;
+          seq_round_k = cores[c].restore_k;
+          for (int lower = 0; lower < c; lower++)
+            if (seq_seen[lower] + seq_skipped[lower] < seq_rounds) begin
+              seq_skipped[lower]++;
+              $display("INFO cycle=%0d core %0d left in reset in resynchronization %0d", cycle,
+                       lower, seq_rounds);
+            end
           model.resume_reads(trace_map, cores[c].restore_k, int'(ar_count));
           $display("INFO cycle=%0d core %0d restored at record %0d, reads after it %0d", cycle, c,
                    cores[c].restore_k, model.exp_ar.size() - int'(ar_count));
-        end else if (cores[c].restore_k != cores[0].restore_k) begin
-          fail("restore point", $sformatf("record %0d as core 0", cores[0].restore_k),
+        end else if (cores[c].restore_k != seq_round_k) begin
+          fail("restore point", $sformatf("record %0d as core %0d", seq_round_k, seq_round_core),
                $sformatf("core %0d at record %0d", c, cores[c].restore_k));
         end
       end
     end
     done = (seq_rounds > 0);
-    for (int c = 0; c < int'(NumCores); c++) if (seq_seen[c] < seq_rounds) done = 0;
+    for (int c = 0; c < int'(NumCores); c++)
+      if (seq_seen[c] + seq_skipped[c] < seq_rounds) done = 0;
     if (done && seq_rounds_logged < seq_rounds) begin
       seq_release_cycle = cycle;
       seq_release_record = int'(mon_count);
       seq_rounds_logged = seq_rounds;
-      $display("INFO cycle=%0d three cores released after resynchronization %0d", cycle,
+      released = "";
+      for (int c = seq_round_core; c < int'(NumCores); c++)
+        released = (c == seq_round_core) ? $sformatf("%0d", c) : $sformatf("%s %0d", released, c);
+      $display("INFO cycle=%0d cores %s released after resynchronization %0d", cycle, released,
                seq_rounds);
 
-      // Released with offsets 0, S and 2S by rank
-      for (int c = 1; c < int'(NumCores); c++)
-        if (seq_restore_cycle[c] - seq_restore_cycle[0] != c * int'(cfg.stagger))
+      // Released with offsets 0, S and 2S by rank, kept by a core left in reset
+      for (int c = seq_round_core + 1; c < int'(NumCores); c++)
+        if (seq_restore_cycle[c] - seq_restore_cycle[seq_round_core] !=
+            (c - seq_round_core) * int'(cfg.stagger))
           fail($sformatf("core %0d release after the resynchronization", c), $sformatf(
-               "%0d cycles after core 0", c * cfg.stagger), $sformatf(
-               "%0d", seq_restore_cycle[c] - seq_restore_cycle[0]));
+               "%0d cycles after core %0d", (c - seq_round_core) * cfg.stagger, seq_round_core),
+               $sformatf("%0d", seq_restore_cycle[c] - seq_restore_cycle[seq_round_core]));
     end
 
     // Block reset a few cycles into the first state copy
@@ -527,8 +550,11 @@
     seq_rounds = 0;
     seq_rounds_logged = 0;
     seq_release_cycle = -1;
+    seq_round_core = -1;
+    seq_round_k = -1;
     foreach (seq_seen[c]) begin
       seq_seen[c] = 0;
+      seq_skipped[c] = 0;
       seq_restore_cycle[c] = -1;
       seq_ack_cycle[c] = -1;
       seq_halted_prev[c] = 0;
