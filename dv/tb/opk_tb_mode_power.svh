@@ -6,6 +6,8 @@
   // State
   // ==========================================================================
 
+  localparam int     ModeTestMaxStagger = 3;
+
   bit                mode_test_on;
   string             mode_test_words              [$];
   int                mode_test_last_release;
@@ -19,6 +21,9 @@
   int                mode_test_rejoin_start;
   int                mode_test_rejoin_cycles      [$];
   bit                mode_test_withdrawn          [NumCores];
+  int                mode_test_entry_after        [NumCores];
+  int                mode_test_entry_seen         [NumCores];
+  int                mode_test_entry_until        [NumCores];
 
   // minstret of the rejoined core
   bit                mode_test_minstret_on;
@@ -97,6 +102,9 @@
       mode_test_rst_prev[c] = 0;
       mode_test_qreqn_prev[c] = 1;
       mode_test_withdrawn[c] = 0;
+      mode_test_entry_after[c] = -1;
+      mode_test_entry_seen[c] = -1;
+      mode_test_entry_until[c] = -1;
     end
     mode_test_latency_prev = 0;
     mode_test_split(dual_test);
@@ -365,8 +373,36 @@
         mode_test_rst_prev[c] <= core_rst_n[c];
         mode_test_qreqn_prev[c] <= core_qreqn[c];
       end
+      mode_test_entry_judge();
     end
   end
+
+  // A core left in reset keeps its rank, so when the leading core is held
+  // the release first shows at a lagging core, up to 2S cycles after the
+  // mask changed. An entry seen with no release before it waits for a
+  // release that, taken back to the leading timeline by its offset, falls
+  // between the two STATUS reads.
+  function automatic void mode_test_entry_judge();
+    int released;
+    released = -1000;
+    for (int c = 0; c < int'(NumCores); c++)
+      if ((core_rst_n[c] && !mode_test_rst_prev[c]) || core_resume[c])
+        if (int'(cycle) - dm.offset(c) > released) released = int'(cycle) - dm.offset(c);
+    for (int c = 0; c < int'(NumCores); c++) begin
+      if (mode_test_entry_after[c] < 0) continue;
+      if (released >= mode_test_entry_after[c] - 4 &&
+          released <= mode_test_entry_seen[c]) begin
+        $display("INFO cycle=%0d core %0d entered the vote mask at the release of cycle %0d", cycle,
+                 c, released);
+        mode_test_entry_after[c] = -1;
+      end else if (int'(cycle) > mode_test_entry_until[c]) begin
+        sub_fail("ports", $sformatf("core %0d entering the vote mask", c), $sformatf(
+                 "at a release after cycle %0d", mode_test_entry_after[c]), $sformatf(
+                 "last release at cycle %0d", mode_test_last_release));
+        mode_test_entry_after[c] = -1;
+      end
+    end
+  endfunction
 
   // STATUS read through APB and checked against the ports
   task automatic mode_test_poll();
@@ -389,10 +425,11 @@
         sub_fail("ports", $sformatf("core %0d in the vote mask", c), "Q-Channel in run at the ports",
                  $sformatf("out of run for %0d cycles", mode_test_out_cycles[c]));
       if (mask[c] && !mode_test_status_prev[2+c] && mode_test_status_prev_cycle >= 0 &&
-          mode_test_last_release < mode_test_status_prev_cycle - 4)
-        sub_fail("ports", $sformatf("core %0d entering the vote mask", c), $sformatf(
-                 "at a release after cycle %0d", mode_test_status_prev_cycle), $sformatf(
-                 "last release at cycle %0d", mode_test_last_release));
+          mode_test_last_release < mode_test_status_prev_cycle - 4) begin
+        mode_test_entry_after[c] = mode_test_status_prev_cycle;
+        mode_test_entry_seen[c] = cycle;
+        mode_test_entry_until[c] = int'(cycle) + 2 * ModeTestMaxStagger + 1;
+      end
     end
 
     // The safe state may freeze a sequence bit, so only TMR and dual are judged
@@ -1193,6 +1230,11 @@
 
   function automatic void mode_power_report();
     if (!dual_on) return;
+    for (int c = 0; c < int'(NumCores); c++)
+      if (mode_test_on && mode_test_entry_after[c] >= 0)
+        sub_fail("ports", $sformatf("core %0d entering the vote mask", c), $sformatf(
+                 "at a release after cycle %0d", mode_test_entry_after[c]),
+                 "run ended before a release");
     if (mode_test_on)
       $display("MEASURE status_polls build=%s count=%0d", cfg.build_name, mode_test_poll_count);
     foreach (mode_test_rejoin_cycles[i])
