@@ -2075,7 +2075,10 @@ cycles, and the result ``NAME_ports`` fails on any of the following.
 * A core is in the vote mask while its Q-Channel has been out of run at the
   ports for more than 6 cycles.
 * A vote mask bit rises with no release (a reset release or resume of any
-  core) since 4 cycles before the previous read.
+  core) from 4 cycles before the previous read up to the read. A release is
+  dated on the leading timeline, at its cycle less the offset of its core, so
+  a release that first shows at a lagging core because the leading core is
+  held in reset is awaited for up to 7 cycles after the read.
 * The rejoin or rollback bit is set in TMR mode, or the resynchronization bit
   in dual mode.
 * QREQn falls while QACCEPTn is low or QDENY is high, or rises while
@@ -2512,18 +2515,28 @@ also one that it started before the power went. The rule of section 11.7 that
 a powered-off core receives no command more than two cycles after QACCEPTn
 falls holds here too.
 
+The testbench follows the restore point and the release of a
+resynchronization through the lowest-numbered core that it releases. Releases
+follow the rank, so a lower-numbered core still in reset at that release is
+counted as left out of the resynchronization. With l the lowest released
+core, every other released core must be restored at the record of core l.
+Once every core from l upward has been released, core c must have been
+released (c - l) x S cycles after core l. This offset rule is therefore not
+applied to a resynchronization that leaves a higher-numbered core in reset.
+In the minority-loss runs of core 0, cores 1 and 2 are checked against the
+restore point of core 1 and must be released S cycles apart, and the second
+resynchronization must release all three cores with offsets 0, S and 2S.
+
 On the small build of the design before the mends every loss run failed (no
 completion code, and state writes to the powered-off core), and every
 resumed-mismatch run at S = 0 to 2 failed (no second rollback). The large
-build of that design was not run with these tests. On the final RTL of the large build every resumed-mismatch
-run, every rejoin-loss run and the minority-loss runs of cores 1 and 2 pass
-(``make test``). The minority-loss runs of core 0 fail in the harness, which
-follows the restore point and the release through the leading core. With core
-0 lost, cores 1 and 2 are released without it with the offsets of the
-command, and the design queues RESYNC_DONE naming core 0, but the harness
-expects core 0 at the restore point, and the run ends on that first error
-before the second resynchronization. These runs are listed in the known
-issues.
+build of that design was not run with these tests. On the final RTL of the
+large build every run of this section passes, including the minority-loss runs
+of core 0 with both RESYNC_DONE codes, the STATUS read with the domain out and
+the release of core 0 after its domain returns. These runs were made with
+seed 1 through ``dv/tb/run_top.sh`` from a list of the section's tests, not by
+``make test``. The small build has not been run with the present testbench,
+so its minority-loss runs of core 0 stay listed in the known issues.
 
 12. Code coverage
 =================
