@@ -11,6 +11,11 @@
   localparam int          StormGap         = 16;
   localparam int          FillRounds       = 12;
   localparam logic [63:0] FillLineBase     = DirectedBase + 64'h2000;
+  localparam int          DeepRounds       = 10;
+  localparam int          DeepLines        = 3;
+  localparam int          DeepFills        = 8;
+  localparam int          DeepReach        = 5;
+  localparam logic [63:0] DeepLineBase     = DirectedBase + 64'h3000;
   localparam int          EntrySettle      = 8;
   localparam int          StaggerWritten   = 3;
   localparam int          StaggerEpochLen  = 48;
@@ -18,6 +23,7 @@
   bit          defect_on;
   string       defect_kind;
   bit          defect_setup_done;
+  bit          defect_deep;
 
   // Interrupt storm: the chip level and what reached the chip
   bit          defect_level_on;
@@ -38,6 +44,8 @@
     logic [3:0]  id;
     logic [63:0] addr;
     bit          check;
+    int          key;
+    int          snapshots;
   } defect_read_t;
 
   defect_read_t defect_reads [$];
@@ -50,6 +58,24 @@
   int          defect_excused;
   int          defect_latency_max;
   int          defect_directed_max;
+
+  // Reads over held writes. A write of the leading core counts as held from
+  // its handshake to its B handshake on the voted master, which is no later
+  // than the buffer frees it; a read takes a snapshot when its beats cover
+  // such a word at its AR handshake on the voted master.
+  int          defect_write_serial;
+  logic [63:0] defect_write_open  [int];
+  int          defect_aw_order    [$];
+  int          defect_b_wait      [int][$];
+  int          defect_read_serial;
+  int          defect_read_covers [int][$];
+  int          defect_shown_key;
+  bit          defect_r_snapshot  [int][$];
+  int          defect_master_snapshots;
+  int          defect_snapshots_peak;
+  int          defect_master_snapshots_peak;
+  int          defect_max_snapshots;
+  int          defect_max_in_flight;
 
   // Stagger change: resumes and releases of the pair
   int          defect_write_cycle;
@@ -177,6 +203,35 @@
     return gen.prog;
   endfunction
 
+  // Per round stores to three lines, then eight fills of these lines one
+  // after the other, so that with a long memory latency all eight are in
+  // flight over held writes
+  function automatic tb_program defect_deep_program(int length);
+    tb_gen gen;
+    int full;
+    void'($urandom(cfg.seed));
+    gen = new(cfg);
+    full = int'(Xlen / 8);
+    gen.prologue();
+    gen.random_body(length / 3, 1);
+    defect_fill_first = gen.prog.ops.size();
+    for (int round = 0; round < DeepRounds; round++) begin
+      logic [63:0] lines[DeepLines];
+      foreach (lines[k]) begin
+        lines[k] = DeepLineBase + 64'((round * DeepLines + k) * LineBytes);
+        value_store(gen, lines[k] + 64'(((round + k) % 3) * full), full, mix(lines[k], 64'h5E, round));
+      end
+      for (int fill = 0; fill < DeepFills; fill++) defect_fill(gen, lines[fill%DeepLines]);
+      gen.alu_burst(gen.rand_range(2, 6));
+      for (int fill = 0; fill < DeepFills; fill++) defect_use(gen);
+      gen.alu_burst(gen.rand_range(10, 30));
+    end
+    gen.random_body(length, 1);
+    gen.end_op();
+    gen.prog.name = "dual_fill_latency_deep";
+    return gen.prog;
+  endfunction
+
   // ==========================================================================
   // Setup
   // ==========================================================================
@@ -186,15 +241,19 @@
   // dual_iack_storm: level raised again after every voted acknowledge,
   //   handlers of 3 to 6 instructions, retire record of core 1 flipped
   // dual_fill_latency_sS: line fills over held writes, read behind each
+  // dual_fill_latency_deep_sS: eight fills over held writes in flight at
+  //   memory latency 30 to 40
   // dual_stagger_rollback: STAGGER 2 written with 3, then a rollback
   function automatic bit dual_defect_setup(string test, string words[$]);
     string kind;
     if (!(test inside {"dual_iack_retake", "dual_iack_storm", "dual_fill_latency_s0",
-                       "dual_fill_latency_s3", "dual_stagger_rollback"}))
+                       "dual_fill_latency_s3", "dual_fill_latency_deep_s0",
+                       "dual_fill_latency_deep_s3", "dual_stagger_rollback"}))
       return 0;
     kind = words[1];
     defect_on = 1;
     defect_kind = kind;
+    defect_deep = kind == "fill" && words[3] == "deep";
     defect_setup_done = 0;
     defect_level_on = 0;
     defect_level_drop = test == "dual_iack_storm";
@@ -206,7 +265,7 @@
     defect_switched = 0;
     if (test == "dual_iack_retake") cfg.latency = 40;
     if (kind == "fill") begin
-      cfg.latency = 2 + $urandom % 9;
+      cfg.latency = defect_deep ? 30 + $urandom % 11 : 2 + $urandom % 9;
       cfg.mem_ready_off = 0;
       cfg.mem_resp_gap = 0;
     end
@@ -236,7 +295,7 @@
         special_op = defect_storm_first;
       end
       "fill": begin
-        prog = defect_fill_program(2000);
+        prog = defect_deep ? defect_deep_program(2000) : defect_fill_program(2000);
         special_op = defect_fill_first;
       end
       default: begin
@@ -268,6 +327,19 @@
     defect_excused = 0;
     defect_latency_max = -1;
     defect_directed_max = -1;
+    defect_write_serial = 0;
+    defect_write_open.delete();
+    defect_aw_order.delete();
+    defect_b_wait.delete();
+    defect_read_serial = 0;
+    defect_read_covers.delete();
+    defect_shown_key = -1;
+    defect_r_snapshot.delete();
+    defect_master_snapshots = 0;
+    defect_snapshots_peak = 0;
+    defect_master_snapshots_peak = 0;
+    defect_max_snapshots = -1;
+    defect_max_in_flight = -1;
     defect_closes_before = 0;
     defect_closes_after = 0;
     defect_release_checked = 0;
@@ -425,7 +497,53 @@
   endfunction
 
   function automatic bit defect_directed(logic [63:0] addr);
+    if (defect_deep) return addr >= DeepLineBase && addr < DeepLineBase + 64'(DeepRounds * DeepLines * LineBytes);
     return addr >= FillLineBase && addr < FillLineBase + 64'(2 * FillRounds * LineBytes);
+  endfunction
+
+  function automatic bit defect_covers_open(int key);
+    int covers[$];
+    if (!defect_read_covers.exists(key)) return 0;
+    covers = defect_read_covers[key];
+    foreach (covers[i]) if (defect_write_open.exists(covers[i])) return 1;
+    return 0;
+  endfunction
+
+  // Snapshot reads from the leading core's handshake to the last R beat on
+  // the voted master
+  function automatic int defect_snapshots();
+    int count;
+    count = defect_master_snapshots;
+    foreach (defect_reads[i]) if (defect_covers_open(defect_reads[i].key)) count++;
+    if (defect_ar_shown && defect_shown_key >= 0 && defect_covers_open(defect_shown_key)) count++;
+    return count;
+  endfunction
+
+  // Held writes of the leading core and the reads whose beats cover them
+  function automatic void defect_snapshot_observe();
+    int lead;
+    lead = dm.lead();
+    if (core_rst_n[lead] && core_aw_valid[lead] && core_aw_ready[lead]) begin
+      if (!is_device(64'(core_aw_addr[lead])))
+        defect_write_open[defect_write_serial] = 64'(core_aw_addr[lead]) & ~64'(Xlen / 8 - 1);
+      defect_aw_order.push_back(defect_write_serial);
+      defect_write_serial++;
+    end
+    if (m_aw_valid && m_aw_ready && defect_aw_order.size() > 0)
+      defect_b_wait[int'(m_aw_id)].push_back(defect_aw_order.pop_front());
+    if (m_b_valid && m_b_ready && defect_b_wait.exists(int'(m_b_id)) && defect_b_wait[int'(m_b_id)].size() > 0)
+      defect_write_open.delete(defect_b_wait[int'(m_b_id)].pop_front());
+  endfunction
+
+  function automatic void defect_read_covered(int key, logic [63:0] addr, int len, int size);
+    logic [63:0] first;
+    logic [63:0] last;
+    first = addr & ~64'((1 << size) - 1);
+    last = first + 64'((len + 1) << size);
+    defect_read_covers[key] = {};
+    foreach (defect_write_open[serial])
+      if (defect_write_open[serial] >= first && defect_write_open[serial] < last)
+        defect_read_covers[key].push_back(serial);
   endfunction
 
   // Voted reads in order of the leading core's handshakes. A read is due at
@@ -443,12 +561,22 @@
       item.addr = 64'(core_ar_addr[lead]);
       item.check = in_dual() && defect_entry_cycle >= 0 && int'(cycle) >= defect_entry_cycle + EntrySettle &&
           !mismatch_pending && !is_device(item.addr);
+      item.key = defect_read_serial++;
+      if (!is_device(item.addr))
+        defect_read_covered(item.key, item.addr, int'(core_ar_len[lead]), int'(core_ar_size[lead]));
+      item.snapshots = 0;
       defect_reads.push_back(item);
+      if (defect_covers_open(item.key)) begin
+        item.snapshots = defect_snapshots();
+        defect_reads[defect_reads.size()-1].snapshots = item.snapshots;
+        if (item.check && item.snapshots > defect_snapshots_peak) defect_snapshots_peak = item.snapshots;
+      end
     end
 
     if (m_ar_valid && !defect_ar_shown) begin
       int found;
       defect_ar_shown = 1;
+      defect_shown_key = -1;
       found = -1;
       foreach (defect_reads[i])
         if (found < 0 && defect_reads[i].id == 4'(m_ar_id) && defect_reads[i].addr == 64'(m_ar_addr))
@@ -457,6 +585,7 @@
         defect_read_t item;
         item = defect_reads[found];
         defect_reads.delete(found);
+        defect_shown_key = item.key;
         if (item.check) begin
           bit held;
           int latency;
@@ -467,7 +596,11 @@
           if (held) defect_excused++;
           else begin
             defect_checked++;
-            if (latency > defect_latency_max) defect_latency_max = latency;
+            if (latency > defect_latency_max) begin
+              defect_latency_max = latency;
+              defect_max_snapshots = defect_snapshots();
+              defect_max_in_flight = defect_in_flight;
+            end
             if (defect_directed(item.addr)) begin
               defect_checked_directed++;
               if (latency > defect_directed_max) defect_directed_max = latency;
@@ -476,16 +609,30 @@
               fail($sformatf("voted AR ID %0d address %h of the leading core's handshake in cycle %0d",
                    item.id, item.addr, item.at), $sformatf("on m_ar by cycle %0d (t + S + 2, S = %0d)",
                    item.at + dual_s + 2, dual_s), $sformatf(
-                   "cycle %0d with %0d reads in flight and m_ar_ready_i high", cycle, defect_in_flight));
+                   "cycle %0d with %0d reads in flight and m_ar_ready_i high, the read %0d of the reads over held writes in flight at its handshake",
+                   cycle, defect_in_flight, item.snapshots));
           end
         end
       end
     end
     if (m_ar_valid && m_ar_ready) begin
+      bit snapshot;
+      snapshot = defect_shown_key >= 0 && defect_covers_open(defect_shown_key);
+      defect_r_snapshot[int'(m_ar_id)].push_back(snapshot);
+      if (snapshot) defect_master_snapshots++;
+      if (defect_master_snapshots > defect_master_snapshots_peak)
+        defect_master_snapshots_peak = defect_master_snapshots;
+      if (defect_shown_key >= 0) defect_read_covers.delete(defect_shown_key);
+      defect_shown_key = -1;
       defect_ar_shown = 0;
       defect_in_flight++;
     end
-    if (m_r_valid && m_r_ready && m_r_last) defect_in_flight--;
+    if (m_r_valid && m_r_ready && m_r_last) begin
+      defect_in_flight--;
+      if (defect_r_snapshot.exists(int'(m_r_id)) && defect_r_snapshot[int'(m_r_id)].size() > 0 &&
+          defect_r_snapshot[int'(m_r_id)].pop_front())
+        defect_master_snapshots--;
+    end
   endfunction
 
   // Resume offsets of the pair at every close and reset-release offsets at
@@ -550,6 +697,7 @@
       if (defect_kind == "stagger") defect_stagger_observe();
       if (defect_kind == "fill") begin
         if (defect_entry_cycle < 0 && in_dual()) defect_entry_cycle = cycle;
+        if (defect_entry_cycle >= 0) defect_snapshot_observe();
         defect_read_observe();
       end
     end
@@ -579,9 +727,21 @@
         $display("MEASURE dual_fill_latency build=%s S=%0d latency=%0d checked=%0d directed=%0d excused=%0d max=%0d directed_max=%0d bound=%0d",
                  cfg.build_name, dual_s, cfg.latency, defect_checked, defect_checked_directed,
                  defect_excused, defect_latency_max, defect_directed_max, dual_s + 2);
-        if (fail_count == 0 && defect_checked_directed < FillRounds)
-          fail("setup", $sformatf("at least %0d reads of the filled lines checked", FillRounds),
-               $sformatf("%0d, %0d excused", defect_checked_directed, defect_excused));
+        if (fail_count == 0 && defect_checked_directed < (defect_deep ? DeepRounds : FillRounds))
+          fail("setup", $sformatf("at least %0d reads of the filled lines checked",
+               defect_deep ? DeepRounds : FillRounds), $sformatf("%0d, %0d excused",
+               defect_checked_directed, defect_excused));
+        if (defect_deep) begin
+          int reach;
+          reach = (int'(Cfg.outstanding) < DeepReach) ? int'(Cfg.outstanding) : DeepReach;
+          $display("MEASURE dual_fill_deep build=%s S=%0d latency=%0d max=%0d snapshots_at_max=%0d in_flight_at_max=%0d snapshots_peak=%0d master_snapshots_peak=%0d bound=%0d",
+                   cfg.build_name, dual_s, cfg.latency, defect_latency_max, defect_max_snapshots,
+                   defect_max_in_flight, defect_snapshots_peak, defect_master_snapshots_peak, dual_s + 2);
+          if (fail_count == 0 && defect_snapshots_peak < reach)
+            fail("setup", $sformatf("at least %0d snapshot reads in flight", reach), $sformatf("%0d at most",
+                 defect_snapshots_peak));
+          if (defect_snapshots_peak >= DeepReach) hit("dual_defect.fifth_snapshot_read");
+        end
       end
       default: begin
         $display("MEASURE dual_stagger build=%s closes_before=%0d closes_after=%0d releases=%0d",

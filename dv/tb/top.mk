@@ -199,11 +199,12 @@ TOP_SAFE_DUAL_TESTS := safe_dual_held_ar_s0 safe_dual_held_ar_s3 safe_dual_held_
 TOP_DUAL_TESTS += $(TOP_SAFE_DUAL_TESTS)
 
 # Acknowledges of a discarded epoch under a pending interrupt level, read
-# latency behind line fills over held writes at stagger 0 and 3, and the
-# offsets of a rollback release after a STAGGER write
+# latency behind line fills over held writes at stagger 0 and 3, also with
+# eight fills in flight at a memory latency of 30 to 40, and the offsets of a
+# rollback release after a STAGGER write
 TOP_TB_INCLUDES += dv/tb/opk_tb_dual_defects.svh
 TOP_DUAL_DEFECT_TESTS := dual_iack_retake dual_iack_storm dual_fill_latency_s0 dual_fill_latency_s3 \
-  dual_stagger_rollback
+  dual_fill_latency_deep_s0 dual_fill_latency_deep_s3 dual_stagger_rollback
 TOP_DUAL_TESTS += $(TOP_DUAL_DEFECT_TESTS)
 
 # Second flip on the first records after a rollback's release, and a domain
