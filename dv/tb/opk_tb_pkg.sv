@@ -179,6 +179,10 @@ package opk_tb_pkg;
     // after an MRET with the request still pending, instead of once per rise
     bit          irq_level;
 
+    // A normal load issued while an older device load waits for its data,
+    // as a core with a non-blocking load unit does
+    bit          load_behind_device;
+
     function new(opk_build_e build_sel);
       opk_cfg_t cfg;
       cfg = opk_cfg_of(build_sel);
@@ -1119,6 +1123,9 @@ package opk_tb_pkg;
     bit           inv;
   } tb_core_in_t;
 
+  // Read tag of a load issued behind a device load
+  localparam int AheadLoad = -2;
+
   typedef struct {
     int           fill_op;
     bit           refill;
@@ -1153,6 +1160,9 @@ package opk_tb_pkg;
     bit                  irq_armed;
     bit                  load_issued;
     bit                  load_done;
+    bit                  ahead_issued;
+    bit                  ahead_done;
+    int unsigned         ahead_loads;
     bit                  fault_done[int];
     logic        [ 63:0] taint           [64];
     tb_ax_t              aw_queue        [ $];
@@ -1242,6 +1252,7 @@ package opk_tb_pkg;
       store_waiting_at_halt = 0;
       invalidates = 0;
       refills = 0;
+      ahead_loads = 0;
       ran = 0;
       reset();
     endfunction
@@ -1264,6 +1275,8 @@ package opk_tb_pkg;
       hung = 0;
       load_issued = 0;
       load_done = 0;
+      ahead_issued = 0;
+      ahead_done = 0;
       aw_queue.delete();
       w_queue.delete();
       ar_queue.delete();
@@ -1454,11 +1467,53 @@ package opk_tb_pkg;
         if (done_read.fill_op >= 0) begin
           fill_data[done_read.fill_op]  = done_read.beats;
           fill_ready[done_read.fill_op] = 1;
+        end else if (done_read.fill_op == AheadLoad) begin
+          ahead_done = 1;
+          fill_data[AheadLoad] = done_read.beats;
         end else begin
           load_done = 1;
           fill_data[-1] = done_read.beats;
         end
       end
+    endfunction
+
+    // The next operation's load, when it is a normal load whose address
+    // does not come from the device load's result
+    function void issue_ahead(tb_op_t device);
+      tb_op_t next;
+      tb_ax_t request;
+      tb_read_t pending;
+      if (ahead_issued || state != CORE_RUN || op_index + 1 >= prog.ops.size()) return;
+      next = prog.ops[op_index+1];
+      if (next.kind != OP_REC || next.mem != MEM_LOAD || is_device(next.addr)) return;
+      if (device.rec.rd_valid && !device.rec.rd_fp && next.rs1 == int'(device.rec.rd_idx)) return;
+      if (reads_open >= int'(cfg.outstanding) || writes_unaccepted() || word_pending(next.addr)) return;
+      request = make_ax(cfg, next);
+      if (next.rs1 >= 0 && taint[next.rs1] != 0) request.addr ^= 40'(taint[next.rs1]) & 40'hFF8;
+      ar_queue.push_back(request);
+      pending.fill_op = AheadLoad;
+      pending.refill = 0;
+      pending.beats_left = int'(request.len) + 1;
+      reads[int'(request.id)].push_back(pending);
+      reads_open++;
+      ahead_issued = 1;
+      ahead_done = 0;
+      ahead_loads++;
+    endfunction
+
+    // The device load has retired, so the load behind it becomes the
+    // current one
+    function void take_ahead();
+      ahead_issued = 0;
+      load_issued = 1;
+      load_done = ahead_done;
+      if (ahead_done) begin
+        fill_data[-1] = fill_data[AheadLoad];
+        fill_data.delete(AheadLoad);
+      end else begin
+        foreach (reads[id]) foreach (reads[id][k]) if (reads[id][k].fill_op == AheadLoad) reads[id][k].fill_op = -1;
+      end
+      ahead_done = 0;
     endfunction
 
     // One retire of the current operation, or nothing; returns retired count
@@ -1598,12 +1653,16 @@ package opk_tb_pkg;
               load_done   = 0;
               return 0;
             end
-            if (!load_done) return 0;
+            if (!load_done) begin
+              if (cfg.load_behind_device && is_device(op.addr)) issue_ahead(op);
+              return 0;
+            end
             ret[lane] = finish_record(op, load_value(cfg, op, fill_data[-1][0]), 1);
             fill_data.delete(-1);
             load_issued = 0;
             load_done   = 0;
             op_index++;
+            if (ahead_issued) take_ahead();
             return 1;
           end
           ret[lane] = finish_record(op, 0, 0);
@@ -1633,6 +1692,7 @@ package opk_tb_pkg;
           tb_read_t dropped;
           dropped = reads[id].pop_back();
           reads_open--;
+          if (dropped.fill_op == AheadLoad) ahead_issued = 0;
           if (dropped.fill_op >= 0 && !dropped.refill) begin
             abandoned_fill.push_front(dropped.fill_op);
             abandoned_at.push_front(op_index);
@@ -1642,7 +1702,7 @@ package opk_tb_pkg;
       if (load_issued && !load_done) begin
         bit pending;
         pending = 0;
-        foreach (reads[id]) foreach (reads[id][k]) if (reads[id][k].fill_op < 0) pending = 1;
+        foreach (reads[id]) foreach (reads[id][k]) if (reads[id][k].fill_op == -1) pending = 1;
         if (!pending) load_issued = 0;
       end
     endfunction

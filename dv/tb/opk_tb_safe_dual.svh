@@ -18,8 +18,10 @@
   int          safe_dual_tries;
 
   // Copies at the pair core ports and handshakes on the voted master since
-  // reset. A copy of AR keeps the number of AW copies its core had sent.
+  // reset. A copy of AR keeps its cycle and the number of AW copies its core
+  // had sent.
   logic [63:0] safe_dual_ar_addr     [2][$];
+  int          safe_dual_ar_at       [2][$];
   int          safe_dual_ar_aw_before[2][$];
   int          safe_dual_aw_copies   [2];
   int          safe_dual_ar_taken;
@@ -33,6 +35,8 @@
   int          safe_dual_rise_ar_behind;
   int          safe_dual_rise_aw_behind;
   bit          safe_dual_rise_dev_held;
+  bit          safe_dual_rise_dev_open;
+  int          safe_dual_rise_decided;
   bit          safe_dual_ar_wait;
   bit          safe_dual_aw_wait;
   int          safe_dual_new_ar;
@@ -49,6 +53,31 @@
   // ==========================================================================
   // Programs
   // ==========================================================================
+
+  // Random part for the TMR phase and the entry, then six pieces of two
+  // stores, a device load and a normal load right behind it
+  function automatic tb_program safe_dual_bracket_program(int length);
+    tb_gen gen;
+    int full;
+    void'($urandom(cfg.seed));
+    gen = new(cfg);
+    full = int'(Xlen / 8);
+    gen.prologue();
+    gen.random_body(length / 3, 1);
+    special_op = gen.prog.ops.size();
+    for (int k = 0; k < 6; k++) begin
+      logic [63:0] word;
+      word = DirectedBase + 64'(k * 256);
+      stores_then_device_load(gen, word);
+      ref_load(gen, word + 64'(2 * full), full);
+      gen.alu_burst(gen.rand_range(20, 60));
+      gen.random_body(gen.prog.ops.size() + 150, 1);
+    end
+    gen.random_body(length, 1);
+    gen.end_op();
+    gen.prog.name = "dual_read_behind_device";
+    return gen.prog;
+  endfunction
 
   // Random part for the TMR phase and the entry, then about 40 % stores
   function automatic tb_program safe_dual_store_program(int length);
@@ -74,7 +103,8 @@
   // Setup
   // ==========================================================================
 
-  // safe_dual_held_ar_sS: line fills wait behind a fill held on m_ar
+  // safe_dual_held_ar_sS: a normal read waits behind a device read whose
+  //   data the chip holds back
   // safe_dual_held_dev_sS: a device read waits in its bracket behind
   //   released writes held on m_aw
   // dual_write_limit: store-heavy program with slow write responses
@@ -95,6 +125,7 @@
     safe_dual_tries = 0;
     for (int c = 0; c < 2; c++) begin
       safe_dual_ar_addr[c].delete();
+      safe_dual_ar_at[c].delete();
       safe_dual_ar_aw_before[c].delete();
       safe_dual_aw_copies[c] = 0;
     end
@@ -125,7 +156,8 @@
       knob_b_latency = 35;
     end else begin
       prog = (safe_dual_kind == "dev") ? dual_fault_program("stores_device_load", 3000) :
-          make_random(3000, "fills", 0);
+          safe_dual_bracket_program(3000);
+      cfg.load_behind_device = safe_dual_kind == "ar";
       knob_r_latency = 8;
       knob_b_latency = 8;
 
@@ -155,6 +187,12 @@
   // Port record and plant holds
   // ==========================================================================
 
+  // Cycle in which the later pair copy of an AR slot was transferred
+  function automatic int safe_dual_copies_at(int slot);
+    return (safe_dual_ar_at[0][slot] > safe_dual_ar_at[1][slot]) ? safe_dual_ar_at[0][slot] :
+        safe_dual_ar_at[1][slot];
+  endfunction
+
   function automatic int safe_dual_slots();
     int first;
     int second;
@@ -163,10 +201,14 @@
     return (first < second) ? first : second;
   endfunction
 
+  // The "ar" hold withholds new read beats only, because a beat already
+  // shown must stay valid until its handshake
   function automatic void safe_dual_hold_off();
     if (safe_dual_kind == "ar") begin
-      plant.ar_ready = 0;
-      m_ar_ready <= 1'b0;
+      if (!(m_r_valid && !m_r_ready)) begin
+        plant.r_valid = 0;
+        m_r_valid <= 1'b0;
+      end
     end else begin
       plant.aw_ready = 0;
       m_aw_ready <= 1'b0;
@@ -191,6 +233,7 @@
       if (!core_rst_n[c]) continue;
       if (core_ar_valid[c] && core_ar_ready[c]) begin
         safe_dual_ar_addr[c].push_back(64'(core_ar_addr[c]));
+        safe_dual_ar_at[c].push_back(cycle);
         safe_dual_ar_aw_before[c].push_back(safe_dual_aw_copies[c]);
       end
       if (core_aw_valid[c] && core_aw_ready[c]) safe_dual_aw_copies[c]++;
@@ -208,14 +251,26 @@
       safe_dual_rise_ar_behind = slots - safe_dual_ar_taken - int'(m_ar_valid);
       safe_dual_rise_aw_behind = -1;
       safe_dual_rise_dev_held = 0;
-      if (safe_dual_kind == "dev" && safe_dual_dev_slot >= 0) begin
+      safe_dual_rise_dev_open = 0;
+      safe_dual_rise_decided = 0;
+      if (safe_dual_dev_slot >= 0) begin
         safe_dual_rise_dev_held = safe_dual_ar_taken + int'(m_ar_valid) <= safe_dual_dev_slot;
         safe_dual_rise_aw_behind = safe_dual_ar_aw_before[0][safe_dual_dev_slot] -
             safe_dual_aw_taken - int'(m_aw_valid);
       end
-      $display("INFO cycle=%0d safe state rises, m_ar %0d with %0d reads behind, m_aw %0d with %0d older writes behind, device read held %0d",
+      // Device read taken by the chip, its data held, and normal reads
+      // behind it that the voted master would have shown by now
+      if (safe_dual_kind == "ar" && safe_dual_dev_slot >= 0 && safe_dual_hold &&
+          safe_dual_ar_taken > safe_dual_dev_slot) begin
+        safe_dual_rise_dev_open = 1;
+        safe_dual_rise_ar_behind = slots - safe_dual_ar_taken - int'(m_ar_valid);
+        for (int s = safe_dual_ar_taken + int'(m_ar_valid); s < slots; s++)
+          if (!is_device(safe_dual_ar_addr[0][s]) && safe_dual_copies_at(s) + dual_s + 2 <= int'(cycle))
+            safe_dual_rise_decided++;
+      end
+      $display("INFO cycle=%0d safe state rises, m_ar %0d with %0d reads behind, m_aw %0d with %0d older writes behind, device read held %0d, device read out with its data held %0d, normal reads due on the voted master behind it %0d",
                cycle, m_ar_valid, safe_dual_rise_ar_behind, m_aw_valid, safe_dual_rise_aw_behind,
-               safe_dual_rise_dev_held);
+               safe_dual_rise_dev_held, safe_dual_rise_dev_open, safe_dual_rise_decided);
     end else if (safe_dual_rise >= 0) begin
       if (m_ar_valid && !safe_dual_ar_wait) begin
         if (safe_dual_new_ar == 0)
@@ -241,7 +296,8 @@
     if (safe_dual_hold) begin
       if ((safe_dual_rise >= 0 && int'(cycle) >= safe_dual_rise + SafeDualHoldAfter) ||
           (!safe_dual_fire && int'(cycle) >= safe_dual_hold_from + SafeDualHoldLimit) ||
-          (safe_dual_fire && int'(cycle) >= safe_dual_fire_at + SafeDualHoldLimit)) begin
+          (safe_dual_fire && int'(cycle) >= safe_dual_fire_at + SafeDualHoldLimit) ||
+          (!safe_dual_fire && safe_dual_kind == "ar" && safe_dual_ar_taken > safe_dual_dev_slot + 1)) begin
         safe_dual_hold = 0;
         if (!safe_dual_fire) begin
           safe_dual_skip_slot = safe_dual_dev_slot;
@@ -255,43 +311,43 @@
       return;
     end
 
-    case (safe_dual_kind)
-      // Two normal reads of the pair in, the older one not yet taken
-      "ar": begin
-        if (!safe_dual_hold && safe_dual_tries < SafeDualTries && slots - safe_dual_ar_taken >= 2 &&
-            !is_device(safe_dual_ar_addr[0][safe_dual_ar_taken]) &&
-            !is_device(safe_dual_ar_addr[0][safe_dual_ar_taken + 1])) begin
+    // A device read of the pair in and not presented, and the channel held
+    // from then on that keeps its bracket open
+    if (!safe_dual_hold && safe_dual_dev_slot < 0 && safe_dual_tries < SafeDualTries)
+      for (int s = safe_dual_ar_taken + int'(m_ar_valid); s < safe_dual_ar_addr[0].size(); s++)
+        if (s != safe_dual_skip_slot && is_device(safe_dual_ar_addr[0][s])) begin
+          safe_dual_dev_slot = s;
           safe_dual_hold = 1;
           safe_dual_hold_from = cycle;
           safe_dual_tries++;
+          break;
         end
-        if (safe_dual_hold && m_ar_valid && !is_device(64'(m_ar_addr)) &&
-            slots - safe_dual_ar_taken >= 2) begin
+    if (!safe_dual_hold && safe_dual_dev_slot >= 0 && safe_dual_ar_taken > safe_dual_dev_slot)
+      safe_dual_dev_slot = -1;
+
+    case (safe_dual_kind)
+      // Read data held, so the bracket stays open once the device read is
+      // taken, and both copies of the normal read behind it in for S + 2
+      // cycles, within which the voted master would show it without the
+      // bracket
+      "ar": begin
+        if (safe_dual_hold && slots > safe_dual_dev_slot + 1 &&
+            safe_dual_ar_taken == safe_dual_dev_slot + 1 && !m_ar_valid &&
+            !is_device(safe_dual_ar_addr[0][safe_dual_dev_slot + 1]) &&
+            safe_dual_copies_at(safe_dual_dev_slot + 1) + dual_s + 2 <= int'(cycle)) begin
           safe_dual_fire = 1;
           safe_dual_fire_at = cycle;
         end
       end
 
-      // A device read of the pair in and not presented, the AW channel held
-      // from then on so that the writes it releases wait
+      // AW held, so that the writes the device read releases wait
       "dev": begin
-        if (!safe_dual_hold && safe_dual_dev_slot < 0 && safe_dual_tries < SafeDualTries)
-          for (int s = safe_dual_ar_taken + int'(m_ar_valid); s < safe_dual_ar_addr[0].size(); s++)
-            if (s != safe_dual_skip_slot && is_device(safe_dual_ar_addr[0][s])) begin
-              safe_dual_dev_slot = s;
-              safe_dual_hold = 1;
-              safe_dual_hold_from = cycle;
-              safe_dual_tries++;
-              break;
-            end
         if (safe_dual_hold && slots > safe_dual_dev_slot && m_aw_valid &&
             safe_dual_ar_taken + int'(m_ar_valid) <= safe_dual_dev_slot &&
             safe_dual_ar_aw_before[0][safe_dual_dev_slot] - safe_dual_aw_taken - 1 >= 1) begin
           safe_dual_fire = 1;
           safe_dual_fire_at = cycle;
         end
-        if (!safe_dual_hold && safe_dual_dev_slot >= 0 && safe_dual_ar_taken > safe_dual_dev_slot)
-          safe_dual_dev_slot = -1;
       end
       default: ;
     endcase
@@ -313,7 +369,7 @@
     ok = 1;
     set_policy(2, PolicyAccept, 30, 10);
     enter_by_register(150, ok);
-    if (ok && safe_dual_kind != "ar" && int'(mon_count) > model.record_of_op(special_op)) begin
+    if (ok && int'(mon_count) > model.record_of_op(special_op)) begin
       fail("setup", "dual mode before the directed part", $sformatf("entered at record %0d",
            mon_count));
       ok = 0;
@@ -360,18 +416,21 @@
              "at most %0d of %0d", master_writes_peak, Cfg.outstanding));
       return;
     end
-    $display("MEASURE safe_dual_held build=%s kind=%s fire=%0d rise=%0d ar_behind=%0d aw_behind=%0d dev_held=%0d new_ar=%0d new_aw=%0d",
+    $display("MEASURE safe_dual_held build=%s kind=%s fire=%0d rise=%0d ar_behind=%0d aw_behind=%0d dev_held=%0d dev_open=%0d reads_due=%0d loads_behind_device=%0d new_ar=%0d new_aw=%0d",
              cfg.build_name, safe_dual_kind, safe_dual_fire_at, safe_dual_rise,
              safe_dual_rise_ar_behind, safe_dual_rise_aw_behind, safe_dual_rise_dev_held,
-             safe_dual_new_ar, safe_dual_new_aw);
+             safe_dual_rise_dev_open, safe_dual_rise_decided, cores[0].ahead_loads + cores[1].ahead_loads, safe_dual_new_ar,
+             safe_dual_new_aw);
     if (safe_dual_rise < 0) return;
 
     // The state must stand in the rise cycle itself
     case (safe_dual_kind)
       "ar":
-      if (!safe_dual_rise_ar_shown || safe_dual_rise_ar_behind < 1)
-        fail("setup", "normal read held on m_ar and one more waiting behind it at the rise",
-             $sformatf("m_ar %0d, %0d behind", safe_dual_rise_ar_shown, safe_dual_rise_ar_behind));
+      if (!safe_dual_rise_dev_open || safe_dual_rise_decided < 1)
+        fail("setup", "device read out with its data held and a normal read of the pair behind it for S + 2 cycles at the rise",
+             $sformatf("device read out %0d, %0d reads behind, %0d of them due", safe_dual_rise_dev_open,
+             safe_dual_rise_ar_behind, safe_dual_rise_decided));
+      else hit("safe_dual.read_behind_bracket");
       "dev":
       if (!safe_dual_rise_dev_held || !safe_dual_rise_aw_shown || safe_dual_rise_aw_behind < 1)
         fail("setup", "device read in its bracket and older writes waiting behind m_aw at the rise",
