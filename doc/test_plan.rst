@@ -640,17 +640,19 @@ list of ``top_dual_tests`` run on both builds.
        every measured rollback
      - Pass on both builds, figures in section 7
    * - Safe state requested by the loss of a pair core's run state while the
-       block holds requests. In ``_ar`` a line fill waits on m_ar (ARREADY
-       held low) with a further fill of the pair behind it. In ``_dev`` a
-       device read waits in its bracket while the writes it released wait
-       behind m_aw (AWREADY held low). The holds end 24 cycles after the
-       rise, and no further AW or AR may then appear (result ``NAME_held``
-       and the rule of section 3.1)
+       block holds requests. In ``_ar`` a device read is out while the chip
+       holds back its data, and the normal load that the core models issue
+       right behind the device load waits behind the open bracket. In
+       ``_dev`` a device read waits in its bracket while the writes it
+       released wait behind m_aw (AWREADY held low). The holds end 24 cycles
+       after the rise, and no further AW or AR may then appear (result
+       ``NAME_held`` and the rule of section 3.1)
      - ``safe_dual_held_ar_s0``, ``safe_dual_held_ar_s3``,
        ``safe_dual_held_dev_s0``, ``safe_dual_held_dev_s3``
-     - ``_ar``: the held state is reached on both builds (three fills behind
-       the held one in the large build, one in the small build) and no
-       further AR appears, also on the design before the mend. ``_dev``:
+     - ``_ar``: the held state is reached on the large build, one normal read
+       behind the bracket, and no further AR appears. On the large build of
+       the design before the mend both runs failed, where that read was
+       presented 26 cycles after the rise. ``_dev``:
        failed on both builds before the mend, where a released write that
        waited behind the held AW was presented 26 cycles after the rise, and
        passes on both builds.
@@ -1033,28 +1035,33 @@ rules, codes and counters of section 4.1 apply as in every dual-mode run.
 
 The scenario of each test is listed below.
 
-========================  ==========================================================
-Test                      Scenario
-========================  ==========================================================
-dual_iack_retake          Memory latency 40. After the entry the program takes 36
-                          interrupts one after the other, each with a handler of 4
-                          to 11 instructions and no device access. Before the
-                          seventh, a line fill and 16 instructions open a gap. The
-                          chip holds the interrupt level high from the entry on.
-                          The acknowledge cause of core 0 is flipped at the
-                          interrupt after the gap, so the IACK lane mismatches
-dual_iack_storm           As dual_iack_retake with handlers of 3 to 6
-                          instructions. The level falls for one cycle after every
-                          voted acknowledge and rises again. A retire record of
-                          core 1 early in the gap is flipped
-dual_fill_latency_s0,     Memory latency of 2 to 10 cycles drawn from the seed, the
-dual_fill_latency_s3      chip always ready. In each of 12 rounds two stores go to
-                          each of two lines, and then each line is filled with a
-                          second read of the line in the cycle after the fill
-dual_stagger_rollback     S = 2 and EPOCH_LEN 48. STAGGER is written with 3, and
-                          100 to 300 cycles later a retire record of core 1 is
-                          flipped
-========================  ==========================================================
+==========================  ==========================================================
+Test                        Scenario
+==========================  ==========================================================
+dual_iack_retake            Memory latency 40. After the entry the program takes 36
+                            interrupts one after the other, each with a handler of 4
+                            to 11 instructions and no device access. Before the
+                            seventh, a line fill and 16 instructions open a gap. The
+                            chip holds the interrupt level high from the entry on.
+                            The acknowledge cause of core 0 is flipped at the
+                            interrupt after the gap, so the IACK lane mismatches
+dual_iack_storm             As dual_iack_retake with handlers of 3 to 6
+                            instructions. The level falls for one cycle after every
+                            voted acknowledge and rises again. A retire record of
+                            core 1 early in the gap is flipped
+dual_fill_latency_s0,       Memory latency of 2 to 10 cycles drawn from the seed, the
+dual_fill_latency_s3        chip always ready. In each of 12 rounds two stores go to
+                            each of two lines, and then each line is filled with a
+                            second read of the line in the cycle after the fill
+dual_fill_latency_deep_s0,  Memory latency of 30 to 40 cycles drawn from the seed,
+dual_fill_latency_deep_s3   the chip always ready. In each of 10 rounds one store
+                            goes to each of three lines, and then eight fills of
+                            these lines follow one another, so that they are in
+                            flight together over the held writes
+dual_stagger_rollback       S = 2 and EPOCH_LEN 48. STAGGER is written with 3, and
+                            100 to 300 cycles later a retire record of core 1 is
+                            flipped
+==========================  ==========================================================
 
 Every acknowledge requests an epoch close, and the halt of that close holds
 the pair through the drain of a rollback that meets it. The gap lets the record
@@ -1071,33 +1078,41 @@ only, so the level is driven on both lines of ``irq_i``.
 The checks of each test are listed below. A failed setup fails the stream
 result (``NAME``) as well.
 
-========================  ==========================================================
-Test                      Check
-========================  ==========================================================
-dual_iack_retake,         At every acknowledge on ``irq_ack_valid_o`` the count of
-dual_iack_storm           acknowledges so far must not exceed the interrupt records
-                          of the reference stream below the verified record (the
-                          last passed close, a device-read bracket, or both pair
-                          cores halted at one boundary). At the end of a run that
-                          reached its end the count must equal the interrupt
-                          records of the program. Setup (dual_iack_storm): the
-                          leading core takes at least one interrupt between the
-                          mismatch and the rollback reset
-dual_fill_latency_s0,     Every voted AR is paired with the leading core's
-dual_fill_latency_s3      handshake of the same ID and address. A normal read handed
-                          over in dual mode, from 8 cycles after the entry, must be
-                          valid on ``m_ar_valid_o`` by t + S + 2. A read is excused
-                          when, in any cycle from t to its issue, the voted reads in
-                          flight (AR handshakes less last R beats on the master)
-                          reach the outstanding limit or a voted AR waits on
-                          ``m_ar_ready_i``. Setup: at least 12 reads of the directed
-                          lines are checked without excuse
-dual_stagger_rollback     Core 1 leaves reset exactly 3 cycles after core 0 at the
-                          rollback release. At every close before the rollback the
-                          resume of core 1 follows that of core 0 by 2 cycles, and
-                          by 3 at every close after it. Setup: at least one close
-                          before and one after the rollback
-========================  ==========================================================
+==========================  ==========================================================
+Test                        Check
+==========================  ==========================================================
+dual_iack_retake,           At every acknowledge on ``irq_ack_valid_o`` the count of
+dual_iack_storm             acknowledges so far must not exceed the interrupt records
+                            of the reference stream below the verified record (the
+                            last passed close, a device-read bracket, or both pair
+                            cores halted at one boundary). At the end of a run that
+                            reached its end the count must equal the interrupt
+                            records of the program. Setup (dual_iack_storm): the
+                            leading core takes at least one interrupt between the
+                            mismatch and the rollback reset
+dual_fill_latency_s0,       Every voted AR is paired with the leading core's
+dual_fill_latency_s3        handshake of the same ID and address. A normal read handed
+                            over in dual mode, from 8 cycles after the entry, must be
+                            valid on ``m_ar_valid_o`` by t + S + 2. A read is excused
+                            when, in any cycle from t to its issue, the voted reads in
+                            flight (AR handshakes less last R beats on the master)
+                            reach the outstanding limit or a voted AR waits on
+                            ``m_ar_ready_i``. Setup: at least 12 reads of the directed
+                            lines are checked without excuse
+dual_fill_latency_deep_s0,  As dual_fill_latency. A write of the leading core counts
+dual_fill_latency_deep_s3   as held from its handshake to its B handshake on the
+                            voted master, and a read as a snapshot read when its
+                            beats cover a held word at its AR handshake on the voted
+                            master. Setup: at least 10 reads of the directed lines
+                            are checked, and at least five snapshot reads (four in
+                            the small build, its outstanding limit) are handed over
+                            by the leading core and not yet answered at once
+dual_stagger_rollback       Core 1 leaves reset exactly 3 cycles after core 0 at the
+                            rollback release. At every close before the rollback the
+                            resume of core 1 follows that of core 0 by 2 cycles, and
+                            by 3 at every close after it. Setup: at least one close
+                            before and one after the rollback
+==========================  ==========================================================
 
 A design assertion stops a run without a RESULT line, which ``run_top.sh``
 reports as a failure. The stagger rule is that of specification section 12.
@@ -1108,6 +1123,14 @@ earlier form of its program, and ``dual_iack_storm`` stopped on the small
 build at the acknowledge-queue assertion of the rollback unit. The current
 ``dual_iack_retake`` passes on the small build of that design, so it no
 longer shows its defect. All five runs pass on both builds.
+
+``dual_fill_latency_deep_s0`` and ``_s3`` reached seven (S = 0) and eight
+(S = 3) reads over held writes in flight on the large build and four, the
+outstanding limit, on the small build. They pass on the small build. On the
+large build the fifth such read was valid on m_ar 41 cycles (S = 0) and 44
+cycles (S = 3) after the leading core's handshake at a memory latency of 39,
+while at most four such reads were in flight on the voted master. Both large
+runs are listed in ``dv/tb/known_issues.txt``.
 
 6. Measurements
 ===============
@@ -1410,14 +1433,20 @@ bucket_leak only, because LEAK_PERIOD is raised in every other faulty run. The
 error pair is checked against the first signaled code offered to the
 collection unit, not against the cycle of the fault inside the block.
 
-The core models wait for the data of every load, and the close of a
-device-read bracket halts them right after that load retires, so no normal
-read of the pair follows a device read into the block while the read is held.
-``safe_dual_held_ar`` therefore holds a line fill behind another fill that
-the chip holds on m_ar, and ``safe_dual_held_dev`` holds a device read in its
-bracket behind released writes that the chip holds on m_aw. These tests find
-the held state at the ports and must see it in the rise cycle, or they fail
-with a setup error.
+The core models wait for the data of every load, so a normal read follows a
+device read into the block only in ``safe_dual_held_ar``, which sets
+``load_behind_device`` in the testbench configuration. The core models then
+issue the normal load that directly follows a device load while the device
+load waits for its data, as a core with a non-blocking load unit does, unless
+its address register is the device load's destination. Section 4 of the
+specification allows this, because a normal read waits only for older writes.
+The bus voter's decision is not visible at the ports, so ``safe_dual_held_ar``
+counts a read as decided when both pair copies were transferred at least
+S + 2 cycles before the rise, within which section 3.2 presents a read on the
+voted master. ``safe_dual_held_dev`` holds a device read in its bracket behind
+released writes that the chip holds on m_aw. These tests find the held state
+at the ports and must see it in the rise cycle, or they fail with a setup
+error.
 In reset_mid the plant is reset together with the block, and only reset_stale
 keeps a response of the plant across a block reset.
 

@@ -194,6 +194,6 @@ the release through the leading core.
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
 | Loss of the leading core in its own resynchronization | Known issue | The `minority_loss_c0_*` runs fail in the testbench, which follows the restore point and the release through the leading core. With core 0 lost in the halt or copy step, the design releases cores 1 and 2 without it and queues RESYNC_DONE naming core 0, but the harness expects core 0 at the restore point and the run ends on that error, so the second resynchronization after the domain returns is not reached for core 0. The same runs of cores 1 and 2 pass on both builds (`make test`, `doc/test_plan.rst` section 11.9). |
-| Read merge slots | Known issue | The read merge keeps four snapshot slots, each with its own fill engine, so back-to-back line fills over held writes reach the voted master within S + 2 (`make test`, `dual_fill_latency_s0`, `_s3`). A fifth normal read whose snapshot hits held writes while four such reads are in flight waits for a free slot and can miss the S + 2 bound of the large build, which allows 16 reads in flight. This was found by reading the design and no test reaches it. The four engines took the read merge from 25,097 to 37,402 cells in the flow's synthesis of the small build (`make pnr_synth`), so more slots were not added. |
-| Top-level reach of two dual-mode cases | Reduced | `safe_dual_held_ar_s0` and `_s3` hold a line fill on the voted master and find a second fill of the pair waiting when the safe state rises, but the core models issue no normal read behind an open device-read bracket, so the read of that case is checked by the rollback unit case `safe_read` only. `dual_iack_retake` also passes on the small build of the design before its mend, so the drop of acknowledges that arrive after the discard is shown by the rollback unit case `ack_discard`, while `dual_iack_storm` shows the queue overflow at the top level (`make test`). |
+| Read merge slots | Known issue | The read merge keeps four snapshot slots, each with its own fill engine, so back-to-back line fills over held writes reach the voted master within S + 2 (`make test`, `dual_fill_latency_s0`, `_s3`). A fifth normal read whose snapshot hits held writes while four such reads are in flight waits for a free slot and can miss the S + 2 bound of the large build, which allows 16 reads in flight. `dual_fill_latency_deep_s0` and `_s3` reach it with eight fills over held writes at a memory latency of 39. On the large build the fifth such read reached the voted master 41 cycles (S = 0) and 44 cycles (S = 3) after the leading core's handshake, and both runs are listed in `dv/tb/known_issues.txt`. The four engines took the read merge from 25,097 to 37,402 cells in the flow's synthesis of the small build (`make pnr_synth`), so more slots were not added. |
+| Top-level reach of two dual-mode cases | Reduced | `safe_dual_held_ar_s0` and `_s3` let the core models issue a normal load right behind a device load and reach a normal read waiting behind an open device-read bracket when the safe state rises. They pass on the large build and failed on the large build of the design before its mend, where the read was presented 26 cycles after the rise. The small build of the current form of these runs was not run. `dual_iack_retake` also passes on the small build of the design before its mend, so the drop of acknowledges that arrive after the discard is shown by the rollback unit case `ack_discard`, while `dual_iack_storm` shows the queue overflow at the top level (`make test`). |
 | Vote-mask entry with a slot open | Reduced | A core may return to the vote mask only while no aligner or bus-lane slot is open and no copy is held. The lanes assert this at every entry and it held in every run, but that the mode and power manager and the sequence engine keep the rule is checked only by simulation and by a bounded proof of the lanes (`make test`, `make formal`, `doc/test_plan.rst` section 11.8). |
