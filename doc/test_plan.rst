@@ -649,7 +649,7 @@ list of ``top_dual_tests`` run on both builds.
        ``NAME_held`` and the rule of section 3.1)
      - ``safe_dual_held_ar_s0``, ``safe_dual_held_ar_s3``,
        ``safe_dual_held_dev_s0``, ``safe_dual_held_dev_s3``
-     - ``_ar``: the held state is reached on the large build, one normal read
+     - ``_ar``: the held state is reached on both builds, one normal read
        behind the bracket, and no further AR appears. On the large build of
        the design before the mend both runs failed, where that read was
        presented 26 cycles after the rise. ``_dev``:

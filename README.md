@@ -195,5 +195,5 @@ the release through the leading core.
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
 | Loss of the leading core in its own resynchronization | Known issue | The `minority_loss_c0_*` runs fail in the testbench, which follows the restore point and the release through the leading core. With core 0 lost in the halt or copy step, the design releases cores 1 and 2 without it and queues RESYNC_DONE naming core 0, but the harness expects core 0 at the restore point and the run ends on that error, so the second resynchronization after the domain returns is not reached for core 0. The same runs of cores 1 and 2 pass on both builds (`make test`, `doc/test_plan.rst` section 11.9). |
 | Read merge slots | Known issue | The read merge keeps four snapshot slots, each with its own fill engine, so back-to-back line fills over held writes reach the voted master within S + 2 (`make test`, `dual_fill_latency_s0`, `_s3`). A fifth normal read whose snapshot hits held writes while four such reads are in flight waits for a free slot and can miss the S + 2 bound of the large build, which allows 16 reads in flight. `dual_fill_latency_deep_s0` and `_s3` reach it with eight fills over held writes at a memory latency of 39. On the large build the fifth such read reached the voted master 41 cycles (S = 0) and 44 cycles (S = 3) after the leading core's handshake, and both runs are listed in `dv/tb/known_issues.txt`. The four engines took the read merge from 25,097 to 37,402 cells in the flow's synthesis of the small build (`make pnr_synth`), so more slots were not added. |
-| Top-level reach of two dual-mode cases | Reduced | `safe_dual_held_ar_s0` and `_s3` let the core models issue a normal load right behind a device load and reach a normal read waiting behind an open device-read bracket when the safe state rises. They pass on the large build and failed on the large build of the design before its mend, where the read was presented 26 cycles after the rise. The small build of the current form of these runs was not run. `dual_iack_retake` also passes on the small build of the design before its mend, so the drop of acknowledges that arrive after the discard is shown by the rollback unit case `ack_discard`, while `dual_iack_storm` shows the queue overflow at the top level (`make test`). |
+| Top-level reach of two dual-mode cases | Reduced | `safe_dual_held_ar_s0` and `_s3` let the core models issue a normal load right behind a device load and reach a normal read waiting behind an open device-read bracket when the safe state rises. They pass on both builds and failed on the large build of the design before its mend, where the read was presented 26 cycles after the rise. `dual_iack_retake` also passes on the small build of the design before its mend, so the drop of acknowledges that arrive after the discard is shown by the rollback unit case `ack_discard`, while `dual_iack_storm` shows the queue overflow at the top level (`make test`). |
 | Vote-mask entry with a slot open | Reduced | A core may return to the vote mask only while no aligner or bus-lane slot is open and no copy is held. The lanes assert this at every entry and it held in every run, but that the mode and power manager and the sequence engine keep the rule is checked only by simulation and by a bounded proof of the lanes (`make test`, `make formal`, `doc/test_plan.rst` section 11.8). |
