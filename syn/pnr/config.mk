@@ -115,3 +115,13 @@ PNR_HOLD_MARGIN          = 15
 PNR_HOLD_MARGIN_u_resync = 6
 
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),$(PNR_HOLD_MARGIN))
+
+# The read merge missed setup by 12.5 ps at the slow corner on the path from
+# the AR input to the hit output, where the flow's repair had stopped at zero
+# slack on the parasitics of global routing. Its repair aims 30 ps
+# higher. The other units keep the flow's default of no margin.
+PNR_SETUP_MARGIN_u_rollback.u_read_merge = 30
+
+ifneq ($(PNR_SETUP_MARGIN_$(PNR_UNIT)),)
+export SETUP_SLACK_MARGIN = $(PNR_SETUP_MARGIN_$(PNR_UNIT))
+endif
