@@ -33,6 +33,11 @@
         safe_rule_cycle <= cycle;
       end
 
+      // No acknowledge reaches the chip while safe_state_o is high
+      if (safe_state && irq_ack_valid)
+        sub_fail("safe_rules", "no acknowledge on irq_ack_valid_o while safe_state_o is high", "none",
+                 $sformatf("cause %0d", irq_ack_cause));
+
       // In every mode, only an address already presented in the rise cycle
       // may stay until its handshake. An address raised in the rise cycle
       // itself was decided in the cycle before and is allowed.

@@ -908,6 +908,8 @@ module opk_tb_top;
       // Resynchronization tests
     end else if (leak_setup(test, words)) begin
       // Bucket drain between two transient faults
+    end else if (ack_cases_setup(test, words)) begin
+      // Acknowledges in a rejoin storm and in the safe state
     end else if (safe_dual_setup(test, words)) begin
       // Dual-mode safe state with held requests, and the write limit
     end else if (dual_defect_setup(test, words)) begin
@@ -1180,6 +1182,7 @@ module opk_tb_top;
         lone_wait_after_plant();
         safe_dual_after_plant();
         dual_defect_after_plant();
+        ack_cases_after_plant();
       end
       fcu_ready <= !fcu_hold && ($urandom % 100) >= cfg.fcu_ready_off;
       if (fault_inject_cycle < 0)
@@ -2532,6 +2535,10 @@ module opk_tb_top;
       fork
         dual_defect_sequence();
       join_none
+    end else if (ack_cases_active()) begin
+      fork
+        ack_cases_sequence();
+      join_none
     end else if (dual_active() && !recovery_defects_active()) begin
       fork
         dual_sequence();
@@ -2711,6 +2718,7 @@ module opk_tb_top;
     lone_wait_end_checks();
     safe_dual_end_checks();
     dual_defect_end_checks();
+    ack_cases_end_checks();
     recovery_defects_end_checks();
 
     // Window and hang expiry seen through the fault codes
@@ -2825,5 +2833,6 @@ module opk_tb_top;
 `include "opk_tb_safe_dual.svh"
 `include "opk_tb_dual_defects.svh"
 `include "opk_tb_recovery_defects.svh"
+`include "opk_tb_ack_cases.svh"
 
 endmodule

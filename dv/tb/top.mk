@@ -217,6 +217,14 @@ TOP_RECOVERY_TESTS := $(foreach stagger,0 1 2 3,resumed_mismatch_c0_r0_s$(stagge
   minority_loss_c0_halt_s0 minority_loss_c2_inv_s3 \
   $(foreach step,inv copy,$(foreach stagger,0 3,rejoin_loss_$(step)_s$(stagger)))
 TOP_DUAL_TESTS += $(TOP_RECOVERY_TESTS)
+
+# Interrupt storm through a rejoin whose stop step waits on slow reads, and
+# the safe state with an acknowledge held and a device read in its bracket
+TOP_TB_INCLUDES += dv/tb/opk_tb_ack_cases.svh
+TOP_ACK_TESTS := dual_iack_rejoin_storm_s0 dual_iack_rejoin_storm_s3 safe_dual_ack_bracket_s0 \
+  safe_dual_ack_bracket_s3
+TOP_DUAL_TESTS += $(TOP_ACK_TESTS)
+
 TOP_ROLLBACK_SEEDS := 1 2
 
 TOP_TRACES_large := $(sort $(wildcard dv/tests/cases/traces/*_rv64.log))
