@@ -342,6 +342,8 @@ are listed below.
   before the safe state reaches its last core.
 * At the end of the run no core is out of reset and still in its run state,
   because the safe state sends halt to every running core.
+* ``irq_ack_valid_o`` is low in every cycle in which ``safe_state_o`` is high,
+  in every mode (interface specification, section 10.3).
 
 The outstanding limit of the interface specification (section 1.1) is checked
 in every cycle of every run and reported in ``NAME_outstanding``. At most 16
@@ -2524,6 +2526,61 @@ command, and the design queues RESYNC_DONE naming core 0, but the harness
 expects core 0 at the restore point, and the run ends on that first error
 before the second resynchronization. These runs are listed in the known
 issues.
+
+11.10 Acknowledges in a rejoin and in the safe state
+---------------------------------------------------
+
+The acknowledge lane has no ready, so the block must hold every interrupt
+acknowledge of dual mode until its epoch is released, whatever the interrupt
+rate (interface specification, section 9.3). A rejoin runs its stop step
+before it halts the pair, and that step waits until no voted transaction is
+outstanding (section 16.2, step 1), while the pair keeps running. The safe
+state must let no acknowledge reach the chip (section 10.3), which every run
+checks in ``NAME_safe_rules`` (section 3.1). The tests of this section run
+with seed 1 on both builds as part of the ``top_dual_tests`` list and are
+listed below.
+
+==============================  ==============================================================
+Test                            Scenario
+==============================  ==============================================================
+dual_iack_rejoin_storm_sS       Dual mode at stagger S, memory latency of 80 to 100 cycles
+                                drawn from the seed. The program runs blocks of 60
+                                interrupts, each with a handler of a single MRET, then 48
+                                instructions, a line fill and 30 instructions. The chip
+                                raises the level again in the cycle after each voted
+                                acknowledge. Two blocks after the entry, TMR is written to
+                                MODE in the cycle in which the chip takes a line fill on
+                                m_ar
+safe_dual_ack_bracket_sS        Dual mode at stagger S. In each of 12 rounds three stores,
+                                eight instructions, an interrupt with a handler of a
+                                single MRET and a device read. When the leading core
+                                reaches the interrupt of a round, the chip holds
+                                ``m_aw_ready_i`` low and QACCEPTn of core 1 falls with
+                                QREQn high
+==============================  ==============================================================
+
+The storm checks that the chip sees exactly one acknowledge for each
+interrupt of the voted stream, and in dual mode never more than the
+interrupts below the verified record. The rejoin must end with REJOIN_DONE and
+TMR mode, and the streams must equal the trace. The run prints as
+``MEASURE dual_iack_rejoin`` the acknowledges of the leading core from the
+MODE write to the halt of the rejoin (``acks_to_halt``) and the cycles in which
+that core waited at an interrupt for its request (``waits_to_halt``). A design
+that holds the interrupt requests lowers the first figure and raises the
+second, so the case counts as reached when the acknowledges plus half the
+waits exceed the 32 entries of the queue, and the run fails as a setup error
+otherwise. A line fill is placed after a gap rather than in the burst,
+because a core acknowledges a halt only with no read open, and a close that
+meets an open fill would hold the pair halted for the memory latency.
+
+The bracket test fails as a setup error unless, in the cycle in which
+``safe_state_o`` rises, at least one acknowledge raised by the leading core
+S + 3 or more cycles earlier has not reached the chip and a device read
+handed over by the leading core has not been presented on m_ar. It prints the
+case as ``MEASURE safe_dual_ack``. The codes, STATUS and port rules of the
+power-loss tests (section 11.7) apply.
+
+RESULTS_PLACEHOLDER
 
 12. Code coverage
 =================

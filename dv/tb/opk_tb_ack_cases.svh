@@ -6,9 +6,11 @@
   // Test state
   // ==========================================================================
 
-  localparam int          AckStormRounds    = 400;
-  localparam int          AckFillEvery      = 16;
-  localparam int          AckStormIntoDual  = 80;
+  localparam int          AckStormBlocks    = 8;
+  localparam int          AckBurstRounds    = 60;
+  localparam int          AckCloseGap       = 48;
+  localparam int          AckIssueGap       = 30;
+  localparam int          AckStormIntoDual  = 2;
   localparam int          AckQueueEntries   = 32;
   localparam int          AckBracketRounds  = 12;
   localparam int          AckHoldAfter      = 24;
@@ -47,7 +49,8 @@
   bit          ack_armed;
   bit          ack_fire;
   int          ack_fire_at;
-  int          ack_fire_ahead;
+  int          ack_track_lead;
+  int          ack_track_partner;
   bit          ack_hold;
   int          ack_hold_from;
   int          ack_tries;
@@ -62,6 +65,7 @@
   bit          ack_rise_dev_unissued;
   bit          ack_rise_dev_partner;
   int          ack_safe_chip;
+  int          ack_chip_bracket;
 
   function automatic bit ack_cases_active();
     return ack_on;
@@ -71,9 +75,19 @@
   // Programs
   // ==========================================================================
 
-  // Interrupt rounds with an empty handler, so the pair acknowledges every
-  // second retire. A line fill every few rounds keeps a voted read in
-  // flight, and its use waits until the storm is over.
+  // Single-lane ALU ops, so that each takes one cycle at the ports
+  function automatic void ack_single_ops(tb_gen gen, int count);
+    int first;
+    first = gen.prog.ops.size();
+    gen.alu_burst(count);
+    for (int i = first; i < gen.prog.ops.size(); i++) gen.prog.ops[i].pair = 0;
+  endfunction
+
+  // Blocks of interrupt rounds with an empty handler, so the pair
+  // acknowledges every second retire. A core acknowledges a halt only with
+  // no read open, so each line fill comes after a gap in which the closes of
+  // the burst end, and the next burst starts once the fill is out. The uses
+  // wait until the storm is over.
   function automatic tb_program ack_storm_program();
     tb_gen gen;
     void'($urandom(cfg.seed));
@@ -82,18 +96,22 @@
     gen.random_body(600, 1);
     gen.alu_burst(8);
     ack_storm_first = gen.prog.ops.size();
-    for (int round = 0; round < AckStormRounds; round++) begin
-      logic [63:0] epc;
-      tb_op_t trap;
-      int trap_index;
-      if (round % AckFillEvery == 0) gen.fill_op();
-      epc = gen.pc;
-      trap = gen.trap_op(1, TimerCause, epc);
-      trap_index = gen.prog.ops.size();
-      gen.pc = RamBase + 64'h100;
-      gen.prog.add(trap);
-      gen.mret_op(epc);
-      gen.prog.ops[trap_index].skip_to = gen.prog.ops.size();
+    for (int block = 0; block < AckStormBlocks; block++) begin
+      for (int round = 0; round < AckBurstRounds; round++) begin
+        logic [63:0] epc;
+        tb_op_t trap;
+        int trap_index;
+        epc = gen.pc;
+        trap = gen.trap_op(1, TimerCause, epc);
+        trap_index = gen.prog.ops.size();
+        gen.pc = RamBase + 64'h100;
+        gen.prog.add(trap);
+        gen.mret_op(epc);
+        gen.prog.ops[trap_index].skip_to = gen.prog.ops.size();
+      end
+      ack_single_ops(gen, AckCloseGap);
+      gen.fill_op();
+      ack_single_ops(gen, AckIssueGap);
     end
     while (gen.open_fills.size() > 0) gen.use_op();
     gen.random_body(gen.prog.ops.size() + 300, 0);
@@ -118,7 +136,7 @@
       tb_op_t trap;
       int trap_index;
       for (int k = 0; k < 3; k++) gen.random_store();
-      gen.alu_burst(gen.rand_range(2, 4));
+      ack_single_ops(gen, 8);
       epc = gen.pc;
       trap = gen.trap_op(1, TimerCause, epc);
       trap_index = gen.prog.ops.size();
@@ -167,8 +185,6 @@
     cfg.max_cycles = 80000;
     dual_s = stagger_of(words);
     dual_test = test;
-    ack_fire_ahead = (dual_s < 3) ? 4 - dual_s : 1;
-    void'($value$plusargs("ack_ahead=%d", ack_fire_ahead));
     dm = new(dual_s);
     dm.bucket_inc = 16;
     dm.pair_threshold = 256;
@@ -238,6 +254,7 @@
     ack_rise_dev_unissued = 0;
     ack_rise_dev_partner = 0;
     ack_safe_chip = 0;
+    ack_chip_bracket = 0;
   endfunction
 
   // ==========================================================================
@@ -264,7 +281,8 @@
   // outstanding when the rejoin stops the voted master
   task automatic ack_rejoin_storm(inout bit ok);
     int start;
-    if (ok) ack_wait_op(ack_storm_first + 2 * AckStormIntoDual, 40000, ok);
+    if (ok) ack_wait_op(ack_storm_first + AckStormIntoDual * (2 * AckBurstRounds + AckCloseGap + AckIssueGap + 1),
+                        40000, ok);
     if (!ok) return;
     start = cycle;
     while (!(m_ar_valid && m_ar_ready && !is_device(64'(m_ar_addr)))) begin
@@ -411,7 +429,7 @@
     int count;
     count = 0;
     foreach (ack_port_times[i]) if (ack_port_times[i] <= settled) count++;
-    return count - int'(ack_chip);
+    return count - ack_chip_bracket;
   endfunction
 
   // Runs after the plant has chosen its readies. From the leading core's
@@ -420,17 +438,19 @@
   function automatic void ack_bracket_plant();
     int lead;
     int partner;
-    lead = dm.lead();
-    partner = dm.partner();
     if (!ack_level_on) begin
       ack_ar_wait = m_ar_valid && !m_ar_ready;
       return;
     end
 
+    // The pair as entered, because a lost core leaves the model's pair
+    lead = ack_track_lead;
+    partner = ack_track_partner;
     if (core_rst_n[lead] && core_iack_valid[lead]) begin
       ack_port_times.push_back(cycle);
       ack_last_port = cycle;
     end
+    if (irq_ack_valid) ack_chip_bracket++;
     if (core_rst_n[lead] && core_ar_valid[lead] && core_ar_ready[lead] &&
         is_device(64'(core_ar_addr[lead])))
       ack_dev_lead++;
@@ -445,8 +465,9 @@
       ack_rise_held = ack_held_at(int'(cycle) - dual_s - 3);
       ack_rise_dev_unissued = ack_dev_lead > ack_dev_shown;
       ack_rise_dev_partner = ack_dev_partner > ack_dev_shown;
-      $display("INFO cycle=%0d safe state rises, %0d acknowledges held, device read unissued %0d (partner copy in %0d), m_aw %0d",
-               cycle, ack_rise_held, ack_rise_dev_unissued, ack_rise_dev_partner, m_aw_valid);
+      $display("INFO cycle=%0d safe state rises, %0d acknowledges held (last at core %0d in cycle %0d), device read unissued %0d (partner copy in %0d), m_aw %0d",
+               cycle, ack_rise_held, lead, ack_last_port, ack_rise_dev_unissued, ack_rise_dev_partner,
+               m_aw_valid);
     end
 
     if (ack_hold && ((ack_rise >= 0 && int'(cycle) >= ack_rise + AckHoldAfter) ||
@@ -455,18 +476,18 @@
       if (!ack_fire) $display("INFO cycle=%0d hold released without the state", cycle);
     end
 
-    // Loss of the pair core's domain requested ahead of the interrupt, by
-    // the leading core's distance to its trap op
+    // Loss of core 1's domain requested when the leading core reaches the
+    // trap op. The safe state then rises after the device read is handed
+    // over and before the acknowledge reaches the chip.
     if (ack_armed && !ack_fire && !ack_hold && ack_tries < AckBracketRounds)
       foreach (ack_trap_ops[i])
-        if (cores[lead].op_index == ack_trap_ops[i] - ack_fire_ahead && cores[lead].state == CORE_RUN) begin
+        if (cores[lead].op_index == ack_trap_ops[i] && cores[lead].state == CORE_RUN) begin
           ack_hold = 1;
           ack_hold_from = cycle;
           ack_fire = 1;
           ack_fire_at = cycle;
           ack_tries++;
-          $display("INFO cycle=%0d loss requested %0d ops ahead of the trap at op %0d", cycle,
-                   ack_fire_ahead, ack_trap_ops[i]);
+          $display("INFO cycle=%0d loss requested at the trap op %0d", cycle, ack_trap_ops[i]);
         end
 
     if (ack_hold) begin
@@ -480,6 +501,8 @@
       if (!ack_level_on && in_dual()) begin
         ack_level_on = 1;
         ack_entry_cycle = cycle;
+        ack_track_lead = dm.lead();
+        ack_track_partner = dm.partner();
         $display("INFO cycle=%0d interrupt level on", cycle);
       end
       if (irq_ack_valid) ack_chip++;
