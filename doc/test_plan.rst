@@ -2551,8 +2551,9 @@ dual_iack_rejoin_storm_sS       Dual mode at stagger S, memory latency of 80 to 
                                 acknowledge. Two blocks after the entry, TMR is written to
                                 MODE in the cycle in which the chip takes a line fill on
                                 m_ar
-safe_dual_ack_bracket_sS        Dual mode at stagger S. In each of 12 rounds three stores,
-                                eight instructions, an interrupt with a handler of a
+safe_dual_ack_bracket_sS        Dual mode at stagger S. In each of 12 rounds a device
+                                write and 40 instructions, three stores, eight
+                                instructions, an interrupt with a handler of a
                                 single MRET and a device read. When the leading core
                                 reaches the interrupt of a round, the chip holds
                                 ``m_aw_ready_i`` low and QACCEPTn of core 1 falls with

@@ -121,7 +121,10 @@
   endfunction
 
   // Stores, an interrupt with an empty handler and a device read right
-  // behind it, then a gap long enough for the epoch to close
+  // behind it, then a gap long enough for the epoch to close. The device
+  // write ahead of the stores closes the epoch, so the stores stay below the
+  // store-hold high-water mark, whose close would halt the pair before the
+  // device read.
   function automatic tb_program ack_bracket_program();
     tb_gen gen;
     void'($urandom(cfg.seed));
@@ -135,6 +138,8 @@
       logic [63:0] epc;
       tb_op_t trap;
       int trap_index;
+      gen.device_write(GateAddr, gen.xreg[gen.rand_range(1, 31)]);
+      ack_single_ops(gen, 40);
       for (int k = 0; k < 3; k++) gen.random_store();
       ack_single_ops(gen, 8);
       epc = gen.pc;
