@@ -2581,7 +2581,33 @@ handed over by the leading core has not been presented on m_ar. It prints the
 case as ``MEASURE safe_dual_ack``. The codes, STATUS and port rules of the
 power-loss tests (section 11.7) apply.
 
-RESULTS_PLACEHOLDER
+Both tests were run with seed 1 on both builds of the design before the mend
+of the acknowledge queue and of the safe state, and on a copy of this branch
+merged with that mend. The results are listed below. Storm runs end on the
+assertion before their ``MEASURE`` line, so the figures are those of the
+mended design, where the case was reached with 27 (S = 0) or 29 (S = 3)
+acknowledges and 18 to 24 waits.
+
+==============================  ===============================  ==============================
+Test                            Before the mend                  After the mend
+==============================  ===============================  ==============================
+dual_iack_rejoin_storm_s0, s3   Stopped on ``a_ack_bound`` of    Pass on both builds
+                                the rollback unit about 90
+                                cycles after the MODE write,
+                                both builds
+safe_dual_ack_bracket_s0        ``NAME_safe_rules`` failed, an   Pass on both builds
+                                acknowledge (cause 7) left in
+                                the safe state, both builds
+safe_dual_ack_bracket_s3        Pass on both builds, with the    Pass on both builds
+                                case reached, so this timing
+                                does not show the defect
+==============================  ===============================  ==============================
+
+With the acknowledge rule added to every run, all safe_*, dual_* and mode_*
+runs of the ``top_runs.txt`` list of both builds and 30 further runs of that
+list passed on the design before the mend, apart from the runs above and the
+listed known issues. On the mended copy the safe_* runs of both builds were
+run and passed. The other runs of the list were not run on it.
 
 12. Code coverage
 =================
