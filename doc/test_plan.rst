@@ -2561,13 +2561,10 @@ resynchronization must release all three cores with offsets 0, S and 2S.
 On the small build of the design before the mends every loss run failed (no
 completion code, and state writes to the powered-off core), and every
 resumed-mismatch run at S = 0 to 2 failed (no second rollback). The large
-build of that design was not run with these tests. On the final RTL of the
-large build every run of this section passes, including the minority-loss runs
-of core 0 with both RESYNC_DONE codes, the STATUS read with the domain out and
-the release of core 0 after its domain returns. These runs were made with
-seed 1 through ``dv/tb/run_top.sh`` from a list of the section's tests, not by
-``make test``. The small build has not been run with the present testbench,
-so its minority-loss runs of core 0 stay listed in the known issues.
+build of that design was not run with these tests. On the final RTL every
+run of this section passes on both builds (``make test``), including the
+minority-loss runs of core 0 with both RESYNC_DONE codes, the STATUS read with
+the domain out and the release of core 0 after its domain returns.
 
 11.10 Acknowledges in a rejoin and in the safe state
 ---------------------------------------------------
