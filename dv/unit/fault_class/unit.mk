@@ -27,26 +27,29 @@ FAULT_CLASS_VFLAGS := --binary $(UNIT_COVERAGE) --timing --assert -j 2 -I$(RTL_D
                       -fno-gate -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL
 
 # Each build runs once per seed from one binary, into a log and a coverage
-# file of its own. A run that exits non-zero without a FAIL line still fails
-# the target. The two binaries compile side by side, because each takes
-# minutes and this target, run again for each of its mutant rows, is the
-# longest chain of make test and of the mutant run.
+# file of its own, JOBS runs at a time. A run that exits non-zero without a
+# FAIL line still fails the target. The two binaries compile side by side,
+# because each takes minutes and this target, run again for each of its
+# mutant rows, is the longest chain of make test and of the mutant run.
+FAULT_CLASS_RUNS := $(foreach seed,$(FAULT_CLASS_SEEDS),large.s$(seed) small.s$(seed))
+
 .PHONY: unit_fault_class
 unit_fault_class:
 	@$(MAKE) --no-print-directory -j 2 $(FAULT_CLASS_OUT)/large/Vtb_fault_class \
 	  $(FAULT_CLASS_OUT)/small/Vtb_fault_class
+	@rm -f $(FAULT_CLASS_RUNS:%=$(FAULT_CLASS_OUT)/%.rc)
+	@echo $(FAULT_CLASS_RUNS) | tr ' ' '\n' | xargs -P $(or $(JOBS),2) -I{} sh -c ' \
+	  run={}; build=$${run%%.*}; seed=$${run#*.s}; \
+	  $(FAULT_CLASS_OUT)/$$build/Vtb_fault_class +seed=$$seed +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed +verilator+coverage+file+$(FAULT_CLASS_OUT)/$$run.dat \
+	    > $(FAULT_CLASS_OUT)/$$run.log 2>&1; echo $$? > $(FAULT_CLASS_OUT)/$$run.rc'
 	@status=0; \
-	for seed in $(FAULT_CLASS_SEEDS); do \
-	  for build in large small; do \
-	    $(FAULT_CLASS_OUT)/$$build/Vtb_fault_class +seed=$$seed +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed +verilator+coverage+file+$(FAULT_CLASS_OUT)/$$build.s$$seed.dat \
-	      > $(FAULT_CLASS_OUT)/$$build.s$$seed.log 2>&1 || status=1; \
-	    grep -h -E "^(RESULT|MEASURE)|Assertion failed" $(FAULT_CLASS_OUT)/$$build.s$$seed.log; \
-	  done; \
+	for run in $(FAULT_CLASS_RUNS); do \
+	  grep -h -E "^(RESULT|MEASURE)|Assertion failed" $(FAULT_CLASS_OUT)/$$run.log; \
+	  [ "$$(cat $(FAULT_CLASS_OUT)/$$run.rc 2>/dev/null)" = 0 ] || status=1; \
 	done; \
 	test $$status -eq 0 && \
-	  ! grep -q -E "^RESULT [^ ]+ FAIL" $(FAULT_CLASS_SEEDS:%=$(FAULT_CLASS_OUT)/large.s%.log) \
-	    $(FAULT_CLASS_SEEDS:%=$(FAULT_CLASS_OUT)/small.s%.log)
+	  ! grep -q -E "^RESULT [^ ]+ FAIL" $(FAULT_CLASS_RUNS:%=$(FAULT_CLASS_OUT)/%.log)
 
 $(FAULT_CLASS_OUT)/large/Vtb_fault_class: $(FAULT_CLASS_SRC)
 	mkdir -p $(FAULT_CLASS_OUT)/large
