@@ -2594,26 +2594,26 @@ margin of section 11.1 was set.
      - Run time
      - Threads
    * - ``u_mode_pwr``
-     - current
-     - 1,409
-     - 167.9
-     - 58.8%
-     - +572.0 / +12.1
-     - +810.9 / +23.5
+     - b867eee, RTL unchanged since
+     - 1,430
+     - 169.5
+     - 58.2%
+     - +600.5 / +17.2
+     - +817.8 / +22.2
      - 0
      - all
-     - 6 min
-     - 2
+     - 19 min
+     - not recorded
    * - ``u_resync``
-     - current
-     - 2,404
-     - 274.7
-     - 63.2%
-     - +666.4 / +11.9
-     - +848.2 / +15.9
+     - c4badd0
+     - 2,328
+     - 275.5
+     - 61.2%
+     - +662.9 / +10.4
+     - +846.1 / +14.0
      - 0
      - all
-     - 7 min
+     - 16 min
      - 2
    * - ``u_cfg_regs``
      - current
@@ -2627,7 +2627,7 @@ margin of section 11.1 was set.
      - 6 min
      - 4
    * - ``u_err_sig``
-     - current
+     - before its own safe-state flop for the vote mask
      - 4,667
      - 571.1
      - 61.0%
@@ -2671,16 +2671,16 @@ margin of section 11.1 was set.
      - 75 min
      - 3
    * - ``u_rollback.u_store_hold``
-     - current
-     - 23,381
-     - 2,948.6
-     - 53.8%
-     - +286.5 / +46.5
-     - +860.8 / +18.8
+     - c4badd0
+     - 23,434
+     - 2,953.7
+     - 54.1%
+     - +296.2 / +40.1
+     - +841.8 / +19.5
      - 0
      - all
-     - 45 min (route resumed)
-     - 4
+     - 62 min
+     - 5
    * - ``u_bus_voter`` (lanes cut out)
      - current
      - 488
@@ -2748,16 +2748,16 @@ margin of section 11.1 was set.
      - 45 min
      - 4
    * - ``u_fault_class``
-     - current
-     - 9,474
-     - 1,133.4
-     - 56.7%
-     - +106.0 / +36.7
-     - +825.3 / +23.3
+     - b867eee, RTL unchanged since
+     - 9,531
+     - 1,136.8
+     - 56.2%
+     - +171.0 / +31.0
+     - +819.1 / +21.6
      - 0
      - all
-     - 24 min
-     - 2
+     - 57 min
+     - not recorded
    * - ``u_wb_voter``
      - current
      - 8,591

@@ -128,7 +128,10 @@ counters and buckets.
 | Dual-mode throughput on the steering-loop trace, 40-cycle memory, S = 2, large / small | `make test` (`throughput_tmr_steering`, `throughput_dual_steering`) | dual mode keeps 74 % / 75 % of the TMR retire rate at 41.7 / 44.8 epochs per 1,000 retires (rates and closes by trigger in `doc/test_plan.rst` section 7) | |
 | The same on the store-heavy trace `stress_mem`, 20-cycle memory, replayed to record 1,655 | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | dual mode keeps 93 % / 98 % of the TMR retire rate at 47.3 / 37.9 epochs per 1,000 retires (`doc/test_plan.rst` section 7) | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 113 to 163 / 80 to 83 cycles; the rejoin completes 2,597 to 2,765 cycles after its request | at most 400 |
-| Test results, unit testbenches and 931 top-level runs, both builds | `make test` | 11,091 results passed (6,799 of them top-level), 0 unexpected failures; 36 failing top-level results listed as known: 22 walk-period results of the self-test runs and 14 results of the minority-loss runs of core 0 | |
+| Interrupt acknowledges through a rejoin under an interrupt storm, handlers of one MRET, memory latency 80 to 100 cycles, S = 0 / 3, both builds | `make test` (`dual_iack_rejoin_storm_s0`, `_s3`) | 481 acknowledges on the chip for 481 interrupts of the verified stream; the pair raised 27 / 29 acknowledges from the MODE write to its halt, and at most 27 / 29 were held | one per interrupt, no queue overflow |
+| Normal reads over held writes with up to 8 such reads in flight, memory latency 39, S = 0 / 3, large build | `make test` (`dual_fill_latency_deep_s0`, `_s3`) | worst 47 / 53 cycles from the leading core's handshake to the voted master; known issue "Read merge slots" | at most S + 2 |
+| The same, small build (outstanding limit 4) | `make test` (`dual_fill_latency_deep_s0`, `_s3`) | 2 / 5 cycles | at most S + 2 |
+| Test results, unit testbenches and 943 top-level runs, both builds | `make test` | 11,209 results passed (6,911 of them top-level), 0 unexpected failures; 24 failing top-level results listed as known: 22 walk-period results of the self-test runs and the two deep fill-latency runs of the large build | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.2 % of lines, 99.3 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | In the clean-clone `.ci/run` of this release 32 of the 34 rows run in CI were killed and M09 survived as waived. M41 hung in the new rollback rule testbench, which had no cycle watchdog, until the runner's wall-clock limit. With the watchdog added afterwards, M41 ends on it in `rules_large` after 200,000 cycles (a run by hand, not a `make mutants` run). M21, M22, M23, M31 and M39 were proved equivalent by eqy on an earlier revision and not proved again since | every survivor tested or proved, at most two waived |
 | CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, with other jobs beside it | `.ci/run` | On the release before its last testbench fix: lint, tests, elaboration, formal proofs and coverage passed in the first 44 minutes, and the mutant stage did not finish, because M41 hung in the rollback rule testbench. The fix added a cycle watchdog to that testbench, and `.ci/run` was not repeated after it | 30 minutes |
@@ -171,9 +174,9 @@ The flop table per unit, the timing checks and the power breakdown are in
 
 Each line names a missed target, a reduced check or a limit, with its reason.
 A failing test stays in the suite and is listed in `dv/known_issues.txt` or
-`dv/tb/known_issues.txt`. The first is empty, and the second lists the walk-period results of the
-self-test runs and the minority-loss runs of core 0, whose harness follows
-the release through the leading core.
+`dv/tb/known_issues.txt`. The first is empty, and the second lists the
+walk-period results of the self-test runs and the deep fill-latency runs of
+the large build.
 
 | Item | Kind | Reason |
 |---|---|---|
@@ -193,7 +196,6 @@ the release through the leading core.
 | Place and route | Partly run | The mode and power manager, the sequence engine and the classifier were routed on RTL revision b867eee without violation. The read merge (37,402 cells), the store-hold buffer and the rest of the rollback unit, which this release changed, were not laid out again; a layout of the W lane with its hang stamps was stopped in detailed route to make room for them. The sequence engine's mask of state writes to a lost core came after its layout. The retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
-| Loss of the leading core in its own resynchronization | Known issue | The `minority_loss_c0_*` runs fail in the testbench, which follows the restore point and the release through the leading core. With core 0 lost in the halt or copy step, the design releases cores 1 and 2 without it and queues RESYNC_DONE naming core 0, but the harness expects core 0 at the restore point and the run ends on that error, so the second resynchronization after the domain returns is not reached for core 0. The same runs of cores 1 and 2 pass on both builds (`make test`, `doc/test_plan.rst` section 11.9). |
-| Read merge slots | Known issue | The read merge keeps four snapshot slots, each with its own fill engine, so back-to-back line fills over held writes reach the voted master within S + 2 (`make test`, `dual_fill_latency_s0`, `_s3`). A fifth normal read whose snapshot hits held writes while four such reads are in flight waits for a free slot and can miss the S + 2 bound of the large build, which allows 16 reads in flight. `dual_fill_latency_deep_s0` and `_s3` reach it with eight fills over held writes at a memory latency of 39. On the large build the fifth such read reached the voted master 41 cycles (S = 0) and 44 cycles (S = 3) after the leading core's handshake, and both runs are listed in `dv/tb/known_issues.txt`. The four engines took the read merge from 25,097 to 37,402 cells in the flow's synthesis of the small build (`make pnr_synth`), so more slots were not added. |
-| Top-level reach of two dual-mode cases | Reduced | `safe_dual_held_ar_s0` and `_s3` let the core models issue a normal load right behind a device load and reach a normal read waiting behind an open device-read bracket when the safe state rises. They pass on both builds and failed on the large build of the design before its mend, where the read was presented 26 cycles after the rise. `dual_iack_retake` also passes on the small build of the design before its mend, so the drop of acknowledges that arrive after the discard is shown by the rollback unit case `ack_discard`, while `dual_iack_storm` shows the queue overflow at the top level (`make test`). |
+| Read merge slots | Missed, two attempts | A normal read in dual mode whose line covers held writes takes a snapshot of them into one of four slots of the read merge. The first merge had one fill engine, and a second such read waited for the overlay of the first, 5 cycles at S = 0. Each slot now has its own fill engine, so back-to-back fills over held writes reach the voted master within S + 2 (`make test`, `dual_fill_latency_s0`, `_s3`). A fifth such read while four are in flight still waits for a slot to free, which takes a memory round trip, so the large build, which allows 16 reads in flight, misses the S + 2 bound there: with up to 8 such reads in flight at a memory latency of 39, the worst read reached the voted master 47 cycles (S = 0) and 53 cycles (S = 3) after the leading core's handshake (`make test`, `dual_fill_latency_deep_s0`, `_s3`, listed in `dv/tb/known_issues.txt`). The small build's limit of 4 reads keeps it within the bound. The four engines took the read merge from 25,097 to 37,402 cells in the flow's synthesis of the small build (`make pnr_synth`), so a slot per outstanding read of the large build was not added. |
+| Top-level reach of two dual-mode cases | Reduced | `safe_dual_held_ar_s0` and `_s3` let the core models issue a normal load right behind a device load and reach a normal read waiting behind an open device-read bracket when the safe state rises. They pass on both builds and failed on the large build of the design before its mend, where the read was presented 26 cycles after the rise. `safe_dual_ack_bracket_s0` fails on both builds of the design before the mend of the held acknowledges in the safe state and passes after it, but `_s3` reaches its case and passes on that design too. `dual_iack_retake` also passes on the small build of the design before its mend, so the drop of acknowledges that arrive after the discard is shown by the rollback unit case `ack_discard`, while `dual_iack_storm` shows the queue overflow at the top level (`make test`). |
 | Vote-mask entry with a slot open | Reduced | A core may return to the vote mask only while no aligner or bus-lane slot is open and no copy is held. The lanes assert this at every entry and it held in every run, but that the mode and power manager and the sequence engine keep the rule is checked only by simulation and by a bounded proof of the lanes (`make test`, `make formal`, `doc/test_plan.rst` section 11.8). |
