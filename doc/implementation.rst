@@ -2574,9 +2574,10 @@ The slack is the worst over every path group, recovery and removal on
 routed unit. Run time is the wall-clock time from synthesis to the final
 report, with the flow threads given, on a machine shared with simulation,
 synthesis and formal jobs (load average 4 to 19 on 8 cores). The column
-"Run" tells whether the unit was laid out from the RTL of this revision
-(current) or names the later change that it predates, and whether the hold
-margin of section 11.1 was set.
+"Run" gives the RTL revision of the layout. The RTL of every unit so marked is
+unchanged from that revision to the shipped one. "current" marks a layout of
+an earlier revision whose unit has changed since only in comments, formatting
+and assertions, and a named change is one that the layout predates.
 
 .. list-table::
    :header-rows: 1
@@ -2638,16 +2639,16 @@ margin of section 11.1 was set.
      - 10 min
      - 4
    * - ``u_input_dist``
-     - current
-     - 12,233
-     - 1,452.7
-     - 53.9%
-     - +230.5 / +29.7
-     - +645.4 / +18.3
+     - c4badd0
+     - 12,307
+     - 1,456.3
+     - 54.4%
+     - +180.7 / +30.8
+     - +622.6 / +20.6
      - 0
      - all
-     - 22 min
-     - 4
+     - 31 min
+     - 6
    * - ``u_shadow_state``
      - current
      - 26,697
@@ -2660,16 +2661,16 @@ margin of section 11.1 was set.
      - 51 min
      - 4
    * - ``u_rollback.u_read_merge``
-     - current
-     - 27,700
-     - 3,573.7
-     - 54.4%
-     - +6.4 / +46.3
-     - +528.4 / +23.0
+     - c4badd0, setup margin 30 ps
+     - 41,029
+     - 4,842.5
+     - 54.1%
+     - +9.9 / +27.3
+     - +527.6 / +20.9
      - 0
      - all
-     - 75 min
-     - 3
+     - 79 min
+     - 8
    * - ``u_rollback.u_store_hold``
      - c4badd0
      - 23,434
@@ -2693,16 +2694,16 @@ margin of section 11.1 was set.
      - 17 min
      - 2
    * - ``u_rollback`` (read merge and store-hold buffer cut out)
-     - current
-     - 1,655
-     - 184.3
-     - 1.0%
-     - +397.4 / +27.2
-     - +701.2 / +20.9
+     - c4badd0
+     - 2,648
+     - 324.0
+     - 1.8%
+     - +358.5 / +27.3
+     - +678.6 / +20.9
      - 0
      - all
-     - 11 min
-     - 5
+     - 23 min (route resumed)
+     - 3
    * - ``u_bus_voter.u_aw_lane``
      - before the hang-count compare and the hang stamps
      - 29,047
@@ -2784,10 +2785,12 @@ margin of section 11.1 was set.
 Every unit in the table has every net routed, no violation in the router's
 DRC report and no negative slack at either corner, recovery and removal on
 ``rst_ni`` included. Every unit was laid out with the hold margin of section
-11.1 (6 ps for ``u_resync``, 15 ps for the others). The mode and power
-manager, the sequence engine, the classifier and the writeback voter were laid
-out again on the RTL of this revision, after the fault-module split, the
-watchdog count changes and the margin. The error signaling had failed hold
+11.1 (6 ps for ``u_resync``, 15 ps for the others). The units changed by
+the dual-mode, recovery and safe-state mends of this release (the read merge,
+the store-hold buffer, the rest of the rollback unit, the sequence engine and
+the input distributor) were laid out on revision c4badd0, and the mode and
+power manager and the classifier on b867eee, whose RTL of both units is the
+shipped one. The error signaling had failed hold
 at the slow corner by 2.5 ps without the margin, on a path from the input
 ``st_rpt_i[7]`` straight into a ``passed_q`` flop of the self test, because
 the flow repaired hold on estimated parasitics and extraction took 3.4 ps
@@ -2805,11 +2808,11 @@ below.
      - Start
      - End
    * - ``u_mode_pwr``
-     - +572.0 ps
+     - +600.5 ps
      - ``qacceptn_i[1]``
      - ``seq_hold_o[1]`` (no flop between)
    * - ``u_resync``
-     - +666.4 ps
+     - +662.9 ps
      - ``seq_cmd_i[34]``
      - ``seq_ready_o`` (no flop between)
    * - ``u_cfg_regs``
@@ -2821,7 +2824,7 @@ below.
      - ``read_ptr_q[1]`` flop
      - ``fcu_code_o[16]`` (output)
    * - ``u_input_dist``
-     - +230.5 ps
+     - +180.7 ps
      - ``run_mask_i[0]``
      - ``resp_idle_o`` (no flop between)
    * - ``u_shadow_state``
@@ -2837,8 +2840,8 @@ below.
      - ``vote_mask_i[1]``
      - ``dec_complete_o`` (no flop between)
    * - ``u_fault_class``
-     - +106.0 ps
-     - ``leak_period_i[2]``
+     - +171.0 ps
+     - ``leak_period_i[5]``
      - ``stage_q[155]`` flop
    * - ``u_wb_voter``
      - +11.3 ps
@@ -2861,18 +2864,21 @@ cut becomes a pin, 5,333 bits for ``u_rollback`` and 1,506 for
 positions, and pin placement failed. Both units are therefore placed on a die
 sized by their pin count (``PNR_DIE`` in ``syn/pnr/config.mk``): 44 um square
 for ``u_bus_voter`` and 140 um square for ``u_rollback``. Both routed. The
-utilization of ``u_rollback`` is 1.0% because its die is set by the pins.
-An earlier detailed route of ``u_rollback`` was stopped by the out-of-memory
-killer at 7.7 GB on a machine shared with simulation builds. The run in the
-table used 11 minutes.
+utilization of ``u_rollback`` is 1.8% because its die is set by the pins.
+Its detailed route needs more memory than its cells suggest. On revision
+c4badd0 it was stopped by the out-of-memory killer at 11.3 GB beside two other
+layouts and the CI run, and the flow resumed it alone from the global route of
+the same run, so its run time counts only the resumed part and the synthesis
+step.
 
-The detailed route of ``u_rollback.u_store_hold`` was stopped the same way
-once. The flow resumed it from the global route of the same run, so its run
-time counts only the resumed part and the synthesis step.
-
-The read merge meets setup at the slow corner by 6.4 ps, on the path from
+The read merge meets setup at the slow corner by 9.9 ps, on the path from
 the AR input to the hit output with no flop between, whose budget is set by
-the port delays of section 11.3. The AW and AR lanes are the same module
+the port delays of section 11.3. Its first layout on the shipped RTL missed
+that path by 12.5 ps: the flow's repair had left +0.5 ps on the parasitics of
+global routing, and extraction after detailed routing took 13 ps off it. The
+second layout repairs setup with a margin of 30 ps for this unit only
+(``PNR_SETUP_MARGIN`` in ``syn/pnr/config.mk``), the target itself being
+unchanged. The AW and AR lanes are the same module
 with the same parameters on the small build, so the flow produced the same
 netlist and the same figures for both, in two separate runs. Their worst
 setup path runs from ``st_req_i[6]`` to ``dec_valid_o`` with no flop between.

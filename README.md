@@ -145,26 +145,24 @@ counters and buckets.
 
 ### Sign-off figures
 
-The figures below name the RTL revision on which they were measured. The
-shipped RTL differs from revision b867eee only in the sequence engine, whose
-state writes to a core lost after the take are masked (one gate per core).
-That change was not synthesized, laid out or replayed, so no figure below is
-measured on the shipped RTL, and the large build's power was not measured on
-any RTL of this release.
+The figures below name the RTL revision on which they were measured. The RTL
+of revision c4badd0 is the shipped RTL, and so is the RTL of the units laid
+out on b867eee.
 
 | Figure | Target | RTL revision | Measured | Requirement |
 |---|---|---|---|---|
-| Setup slack at 2,500 ps, slow corner, before layout, small / large build | `make synth` | b867eee | +341.3 ps (from the head pointer of the store-hold buffer to a clock-gate enable of the sequence engine) / +98.5 ps (from the mode flag of the mode and power manager through the vote mask into the forward flags of the aligner, 49 cells) | no negative slack |
-| Hold slack, slow corner, before layout, small / large build | `make synth` | b867eee | +56.8 ps / +51.3 ps | no negative slack |
-| Cells, flops, clock gates, small build | `make synth` | b867eee | 202,191, 31,718, 928 (99.8 % of flops behind a clock gate, 56 ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
-| Cells, flops, clock gates, large build | `make synth` | b867eee | 339,904, 53,527, 952 (99.9 % of flops behind a clock gate) | |
-| Cell area, small / large build | `make synth` | b867eee | 26,143 / 44,822 um2 | |
-| Control outputs known after an Icarus run of the netlist from an unknown reset, small / large build | `make gate_xcheck` | b867eee | passed on both builds | every control output known |
-| Gate-level test: port record of the RTL run of `fault_free` replayed on the netlist, every output compared in every cycle after reset, flops and macro words starting at random values, small / large build | `make gate_test` | b867eee | 3,461 / 3,247 cycles, no mismatch | every check passes |
-| Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small build | `make power` | b867eee | 1.74 % (0.0656 mW idle against 3.7778 mW at full rate), dual mode with core 2 powered off 0.0854 mW, 1.06 clock gates open per idle cycle | below 10 % |
-| Idle dynamic power, large build | `make power` | none | not measured on this release | below 10 % |
-| Layout units after the flow's synthesis, small build | `make pnr_synth` | b867eee and earlier | The read merge, the largest unit, has 37,402 cells and a longest path of 30 cells (b867eee). On earlier revisions, not repeated on this release, the bus voter runs as its four lanes (largest, the W lane, 34,926 cells with the hang stamps) and the logic between them, and the retire aligner runs at 8 slots (21,692 cells), whose longest path of 25 cells is 2 short of the 27 of the shipped 16 slots (`doc/implementation.rst` section 11.2) | at most 40,000 cells per unit, logic depth of the shipped build |
-| Routed units of the small build, every net routed, 0 DRC violations | `make pnr` | b867eee and earlier | On b867eee, slow / fast corner setup and hold slack: mode and power manager (1,430 cells) +600.5 / +17.2 and +817.8 / +22.2 ps, sequence engine (2,300 cells) +598.6 / +9.7 and +818.1 / +13.2 ps, classifier (9,531 cells) +171.0 / +31.0 and +819.1 / +21.6 ps. The read merge, the store-hold buffer and the logic of the rollback unit between them were not laid out on the RTL of this release, and their earlier layouts are of the RTL before its mends. The other units were routed on earlier revisions with no negative slack (worst setup +0.8 ps at the W lane), the four bus lanes before their hang stamps (`doc/implementation.rst` section 11.4) | no negative slack |
+| Setup slack at 2,500 ps, slow corner, before layout, small / large build | `make synth` | c4badd0 | +348.7 ps (from the head pointer of the store-hold buffer to a clock-gate enable of the sequence engine) / +89.1 ps (from the mode flag of the mode and power manager through the vote mask into the forward flags of the aligner, 50 cells) | no negative slack |
+| Hold slack, slow corner, before layout, small / large build | `make synth` | c4badd0 | +56.8 ps / +51.3 ps | no negative slack |
+| Cells, flops, clock gates, small build | `make synth` | c4badd0 | 201,968, 31,718, 928 (99.8 % of flops behind a clock gate, 56 ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
+| Cells, flops, clock gates, large build | `make synth` | c4badd0 | 341,106, 53,527, 952 (99.9 % of flops behind a clock gate) | |
+| Cell area, small / large build | `make synth` | c4badd0 | 26,120 / 44,880 um2 | |
+| Control outputs known after an Icarus run of the netlist from an unknown reset, small / large build | `make gate_xcheck` | c4badd0 | passed on both builds | every control output known |
+| Gate-level test: port record of the RTL run of `fault_free` replayed on the netlist, every output compared in every cycle after reset, flops and macro words starting at random values, small / large build | `make gate_test` | c4badd0 | 3,461 / 3,247 cycles, no mismatch | every check passes |
+| Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small build | `make power` | c4badd0 | 1.73 % (0.0654 mW idle against 3.7751 mW at full rate), dual mode with core 2 powered off 0.085 mW, 1.06 clock gates open per idle cycle | below 10 % |
+| The same, large build | `make power` | c4badd0 | 0.42 % (0.0697 mW idle against 16.729 mW at full rate), dual mode with core 2 powered off 0.090 mW, 1.06 clock gates open per idle cycle | below 10 % |
+| Layout units after the flow's synthesis, small build | `make pnr_synth` | c4badd0 and earlier | The read merge, the largest unit, has 37,402 cells and a longest path of 30 cells. On earlier revisions, not repeated on this release, the bus voter runs as its four lanes (largest, the W lane, 34,926 cells with the hang stamps) and the logic between them, and the retire aligner runs at 8 slots (21,692 cells), whose longest path of 25 cells is 2 short of the 27 of the shipped 16 slots (`doc/implementation.rst` section 11.2) | at most 40,000 cells per unit, logic depth of the shipped build |
+| Routed units changed by this release, small build, every net routed, 0 DRC violations, slow / fast corner setup and hold slack | `make pnr` | c4badd0, b867eee | read merge (41,029 cells, setup repair margin 30 ps) +9.9 / +27.3 and +527.6 / +20.9 ps, store-hold buffer (23,434 cells) +296.2 / +40.1 and +841.8 / +19.5 ps, rest of the rollback unit (2,648 cells) +358.5 / +27.3 and +678.6 / +20.9 ps, sequence engine (2,328 cells) +662.9 / +10.4 and +846.1 / +14.0 ps, input distributor (12,307 cells) +180.7 / +30.8 and +622.6 / +20.6 ps, all on c4badd0; mode and power manager (1,430 cells) +600.5 / +17.2 and +817.8 / +22.2 ps and classifier (9,531 cells) +171.0 / +31.0 and +819.1 / +21.6 ps on b867eee | no negative slack |
+| Other routed units of the small build | `make pnr` | earlier | routed with no negative slack (worst setup +0.8 ps at the W lane); the four bus lanes before their hang stamps and the error signaling before its own safe-state flop for the vote mask (`doc/implementation.rst` section 11.4) | no negative slack |
 
 
 The flop table per unit, the timing checks and the power breakdown are in
@@ -181,7 +179,7 @@ the large build.
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
-| Power from zero-delay activity | Reduced | `make power` takes its activity from a zero-delay Icarus replay on netlists before layout, so glitches, wire capacitance and the clock tree are not counted, and the register-file macro power comes from the platform's power tables, which were not checked against another source. The small build was measured on RTL revision b867eee, and the large build was not measured on this release. The per-unit power tables of `doc/implementation.rst` sections 10.1 to 10.6 are of earlier netlists. |
+| Power from zero-delay activity | Reduced | `make power` takes its activity from a zero-delay Icarus replay on netlists before layout, so glitches, wire capacitance and the clock tree are not counted, and the register-file macro power comes from the platform's power tables, which were not checked against another source. Both builds were measured on the shipped RTL. The per-unit power tables of `doc/implementation.rst` sections 10.1 to 10.6 are of earlier netlists. |
 | Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate and 90 clock gates take the free-running clock, each group with its reason, such as the Q-Channel synchronizer, which must sample every cycle (`make gate_count`, `doc/implementation.rst` section 10.2). |
 | Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
@@ -192,8 +190,7 @@ the large build.
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (`make test`, `throughput_dual_stress_mem`, `doc/test_plan.rst` section 7). |
 | CI run time | Missed aim | No clean-clone `.ci/run` of the shipped revision was completed, so its time was not measured. The run before the last testbench fix reached the end of coverage after 44 minutes on 8 cores with other jobs beside it, against the 30-minute aim. The previous release took 3,404 s (57 minutes). The top-level runs take about four times the CPU time of their compile, the two builds compile one after the other to bound memory, each run is limited to 600 s of CPU time, and the store-hold safety proof runs at 4 entries. The 2-core time was not measured. |
-| Sign-off of the shipped RTL | Missed | `make synth`, `make gate_xcheck`, `make gate_test` and `make power` (small build) ran on RTL revision b867eee, and the shipped RTL adds the sequence engine's mask of state writes to a core lost after the take, which was not synthesized or replayed. The large build's power was not measured on this release (section "Sign-off figures"). |
-| Place and route | Partly run | The mode and power manager, the sequence engine and the classifier were routed on RTL revision b867eee without violation. The read merge (37,402 cells), the store-hold buffer and the rest of the rollback unit, which this release changed, were not laid out again; a layout of the W lane with its hang stamps was stopped in detailed route to make room for them. The sequence engine's mask of state writes to a lost core came after its layout. The retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
+| Place and route | Partly run | Every unit that this release changed was routed on the shipped RTL without violation, the read merge at its second attempt with a setup repair margin, after a first layout missed the slow-corner setup of its AR-to-hit path by 12.5 ps. The error signaling was laid out before its own safe-state flop for the vote mask, the retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
 | Read merge slots | Missed, two attempts | A normal read in dual mode whose line covers held writes takes a snapshot of them into one of four slots of the read merge. The first merge had one fill engine, and a second such read waited for the overlay of the first, 5 cycles at S = 0. Each slot now has its own fill engine, so back-to-back fills over held writes reach the voted master within S + 2 (`make test`, `dual_fill_latency_s0`, `_s3`). A fifth such read while four are in flight still waits for a slot to free, which takes a memory round trip, so the large build, which allows 16 reads in flight, misses the S + 2 bound there: with up to 8 such reads in flight at a memory latency of 39, the worst read reached the voted master 47 cycles (S = 0) and 53 cycles (S = 3) after the leading core's handshake (`make test`, `dual_fill_latency_deep_s0`, `_s3`, listed in `dv/tb/known_issues.txt`). The small build's limit of 4 reads keeps it within the bound. The four engines took the read merge from 25,097 to 37,402 cells in the flow's synthesis of the small build (`make pnr_synth`), so a slot per outstanding read of the large build was not added. |
