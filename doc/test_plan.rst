@@ -2567,7 +2567,7 @@ minority-loss runs of core 0 with both RESYNC_DONE codes, the STATUS read with
 the domain out and the release of core 0 after its domain returns.
 
 11.10 Acknowledges in a rejoin and in the safe state
----------------------------------------------------
+----------------------------------------------------
 
 The acknowledge lane has no ready, so the block must hold every interrupt
 acknowledge of dual mode until its epoch is released, whatever the interrupt
