@@ -134,8 +134,8 @@ counters and buckets.
 | Test results, unit testbenches and 943 top-level runs, both builds | `make test` | 11,209 results passed (6,911 of them top-level), 0 unexpected failures; 24 failing top-level results listed as known: 22 walk-period results of the self-test runs and the two deep fill-latency runs of the large build | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.2 % of lines, 99.3 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | In the clean-clone `.ci/run` of this release 33 of the 34 rows run in CI were killed and M09 survived as waived (its line is a parameter guard that elaborates to the same logic in every shipped build). The 5 rows M21, M22, M23, M31 and M39 are eqy proof rows, run by `make mutant_proofs` outside CI, and all 5 were proved equivalent by eqy on both builds of this release (193 s) | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, no other job beside it | `.ci/run` | passed in 1,620 s (27 minutes): lint, elaboration and the tests in the first 20 minutes, with the formal proofs beside them, then coverage and the mutant runs side by side. An earlier clean-clone run of the same RTL and tests on a machine with other jobs beside it passed in 3,121 s. The time on fewer cores was not measured | 30 minutes |
-| Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order, writes in flight within the outstanding limit, no new write shown in the safe state; drain step bound below the limit | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 302 s of wall time in the CI run; progress on 2 entries | proof |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, no other job beside it | `.ci/run` | passed in two runs of this release, in 1,620 s and 1,889 s (27 and 31 minutes): lint, elaboration and the tests in the first 20 to 24 minutes, with the formal proofs beside them, then coverage and the mutant runs side by side. An earlier clean-clone run of the same RTL and tests on a machine with other jobs beside it passed in 3,121 s. The time on fewer cores was not measured | 30 minutes |
+| Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order, writes in flight within the outstanding limit, no new write shown in the safe state; drain step bound below the limit | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 302 s and 485 s of wall time in the two CI runs; progress on 2 entries | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
 | Single-fault masking of the bus voter: voted AW, W, AR and acknowledge streams equal the fault-free stream, every report names only the faulty core, 4-bit records, 8 slots, stagger 1 | `make formal` (`formal_bus_voter`) | bounded proofs, depth 12 (AW, AR), 13 (acknowledge), 10 (AW with W); each of the 18 assertions fails on at least one of 27 planted faults | proof |
@@ -189,7 +189,7 @@ the large build.
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (`make test`, `throughput_dual_stress_mem`, `doc/test_plan.rst` section 7). |
-| CI run time beside other jobs | Known issue | `.ci/run` meets its 30-minute aim on 8 cores with no other job beside it (1,620 s). With other jobs on the same 8 cores a clean-clone run of the same RTL and tests took 3,121 s, and a machine with fewer cores was not measured. |
+| CI run time | Near the aim | `.ci/run` took 1,620 s and 1,889 s on 8 cores with no other job beside it, against the 30-minute aim. With other jobs on the same 8 cores a clean-clone run of the same RTL and tests took 3,121 s, and a machine with fewer cores was not measured. |
 | Place and route | Partly run | Every unit that this release changed was routed on the shipped RTL without violation, the read merge at its second attempt with a setup repair margin, after a first layout missed the slow-corner setup of its AR-to-hit path by 12.5 ps. The error signaling was laid out before its own safe-state flop for the vote mask, the retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
