@@ -52,8 +52,6 @@ module opk_read_merge
 
   // A merged read may cover one 64-byte line, the longest read of the cores
   localparam int unsigned MergeBytes = 64;
-  localparam int unsigned Slots = 4;
-  localparam int unsigned SlotW = $clog2(Slots);
 
   localparam int unsigned IdW = Cfg.axi_id_w;
   localparam int unsigned NumIds = 2 ** IdW;
@@ -69,6 +67,16 @@ module opk_read_merge
   localparam int unsigned ReadCountW = $clog2(Cfg.outstanding + 1);
   localparam int unsigned LineWords = MergeBytes / WordBytes;
   localparam int unsigned LineOffW = $clog2(LineWords);
+
+  // One slot per read the outstanding limit admits, so a read with a snapshot
+  // never waits for a slot
+  localparam int unsigned Slots = Cfg.outstanding;
+  localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1;
+
+  // Engines for the beats after the first: one per slot while slots are
+  // fewer than those beats, else one per beat position
+  localparam bit EnginePerBeat = Slots > (MergeBeats - 1);
+  localparam int unsigned Engines = EnginePerBeat ? (MergeBeats - 1) : Slots;
 
   typedef logic [OffW-1:0] off_t;
   typedef logic [LineOffW-1:0] line_off_t;
@@ -120,9 +128,9 @@ module opk_read_merge
   // Every register of the merge loads on a read taken, a read beat or a
   // beat of a fill engine, so one gate ahead of their gates stops them
   // while no read is in flight
-  logic [Slots-1:0] fill_busy_q;
-  logic             merge_clk_en;
-  logic             merge_clk;
+  logic [Engines-1:0] fill_busy_q;
+  logic               merge_clk_en;
+  logic               merge_clk;
 
   assign merge_clk_en = ar_take_i || r_fire_i || (fill_busy_q != '0);
 
@@ -183,7 +191,6 @@ module opk_read_merge
   logic     [Slots-1:0][       IdW-1:0] slot_id_q;
   count_t   [Slots-1:0]                 slot_skip_q;
   mask_t    [Slots-1:0]                 slot_snap_q;
-  logic     [Slots-1:0][      IdxW-1:0] slot_tail_q;
   logic     [Slots-1:0][     BeatW-1:0] slot_beat_q;
   overlay_t [Slots-1:0][MergeBeats-1:0] slot_overlay_q;
 
@@ -206,24 +213,31 @@ module opk_read_merge
   // Fill engines
   // ==========================================================================
 
-  // Beat 0 of a read is computed in the cycle the read is taken. Each slot
-  // then has its own engine for beat j in the j-th cycle after, before the
-  // beat can return. Reads that hit held entries are therefore taken every
-  // cycle while a slot is free.
+  // Beat 0 of a read is computed in the cycle the read is taken, and beat j
+  // in the j-th cycle after, before the beat can return. With an engine per
+  // slot, each engine walks the beats of its own slot. With an engine per
+  // beat position, engine j-1 computes beat j of the read taken j cycles
+  // earlier and hands the read on to engine j. Reads that hit held entries
+  // are therefore taken every cycle.
   //
   // A snapshot holds only entries inside the read's words, at most one line
   // of consecutive words, so the engines compare only the word offset
   // within a line to save area.
-  localparam int unsigned Sources = Slots + 1;
-  localparam int unsigned TakeSource = Slots;
+  localparam int unsigned Sources = Engines + 1;
+  localparam int unsigned TakeSource = Engines;
 
-  logic      [Slots-1:0][BeatW-1:0] fill_beat_q;
-  logic      [Slots-1:0][BeatW-1:0] fill_last_q;
-  line_off_t [Slots-1:0]            fill_off_q;
-  line_off_t [Slots-1:0]            fill_keep_q;
-  logic      [Slots-1:0]            fill_fixed_q;
-  logic      [Slots-1:0]            fill_busy_d;
-  logic      [Slots-1:0]            slot_take;
+  line_off_t [Engines-1:0]            fill_off_q;
+  line_off_t [Engines-1:0]            fill_keep_q;
+  logic      [Engines-1:0]            fill_fixed_q;
+  logic      [Engines-1:0]            fill_busy_d;
+
+  // With an engine per beat position the last engine hands no read on, so
+  // its last beat and next offset have no reader
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [Engines-1:0][BeatW-1:0] fill_last_q;
+  line_off_t [Engines-1:0]            fill_next_off;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [  Slots-1:0]            slot_take;
 
   assign ar_merge_ready_o = slot_active_q != '1;
   assign alloc            = ar_take_i && ar_hit_o;
@@ -233,12 +247,6 @@ module opk_read_merge
   logic      [Sources-1:0][IdxW-1:0] src_tail;
   line_off_t [Sources-1:0]           src_off;
   overlay_t  [Sources-1:0]           src_overlay;
-
-  for (genvar s = 0; s < Slots; s++) begin : g_engine_source
-    assign src_snap[s] = slot_snap_q[s];
-    assign src_tail[s] = slot_tail_q[s];
-    assign src_off[s]  = fill_off_q[s];
-  end
 
   assign src_snap[TakeSource] = ar_snap;
   assign src_tail[TakeSource] = tail_idx_i;
@@ -295,48 +303,114 @@ module opk_read_merge
     end
   end
 
-  for (genvar s = 0; s < Slots; s++) begin : g_engine
-    line_off_t next_off;
-
+  for (genvar f = 0; f < Engines; f++) begin : g_next_off
     always_comb begin
-      if (fill_fixed_q[s]) begin
-        next_off = fill_off_q[s];
+      if (fill_fixed_q[f]) begin
+        fill_next_off[f] = fill_off_q[f];
       end else begin
-        next_off = (fill_off_q[s] & fill_keep_q[s])
-                 | ((fill_off_q[s] + line_off_t'(Lanes)) & ~fill_keep_q[s]);
+        fill_next_off[f] = (fill_off_q[f] & fill_keep_q[f])
+                         | ((fill_off_q[f] + line_off_t'(Lanes)) & ~fill_keep_q[f]);
       end
     end
+  end
 
-    assign fill_busy_d[s] = slot_take[s] ? ar_wide
-                          : fill_busy_q[s] && (fill_beat_q[s] != fill_last_q[s]);
-
-    always_ff @(posedge merge_clk) begin
-      if (slot_take[s]) begin
-        fill_beat_q[s]  <= BeatW'(1);
-        fill_last_q[s]  <= BeatW'(ar_i.len);
-        fill_off_q[s]   <= take_next_off;
-        fill_keep_q[s]  <= take_keep;
-        fill_fixed_q[s] <= ar_i.burst == AxiBurstFixed;
-      end else if (fill_busy_q[s]) begin
-        fill_beat_q[s] <= fill_beat_q[s] + 1'b1;
-        fill_off_q[s]  <= next_off;
-      end
-    end
-
-    // Beat 0 comes from the read being taken, later beats from the engine
+  // Beat 0 comes from the read being taken, later beats from the engines
+  for (genvar s = 0; s < Slots; s++) begin : g_take_beat
     always_ff @(posedge merge_clk) begin
       if (slot_take[s]) begin
         slot_overlay_q[s][0] <= src_overlay[TakeSource];
       end
     end
+  end
 
-    for (genvar j = 1; j < MergeBeats; j++) begin : g_beat
+  if (EnginePerBeat) begin : g_beat_engines
+    logic [Engines-1:0][SlotW-1:0] fill_slot_q;
+    mask_t [Engines-1:0] fill_snap_q;
+    logic [Engines-1:0][IdxW-1:0] fill_tail_q;
+
+    for (genvar f = 0; f < Engines; f++) begin : g_engine
+      assign src_snap[f] = fill_snap_q[f];
+      assign src_tail[f] = fill_tail_q[f];
+      assign src_off[f]  = fill_off_q[f];
+    end
+
+    // Engine 0 takes the read being taken, every later engine the read of
+    // the engine before it
+    assign fill_busy_d[0] = alloc && ar_wide;
+
+    always_ff @(posedge merge_clk) begin
+      if (alloc) begin
+        fill_slot_q[0]  <= alloc_slot;
+        fill_snap_q[0]  <= ar_snap;
+        fill_tail_q[0]  <= tail_idx_i;
+        fill_last_q[0]  <= BeatW'(ar_i.len);
+        fill_off_q[0]   <= take_next_off;
+        fill_keep_q[0]  <= take_keep;
+        fill_fixed_q[0] <= ar_i.burst == AxiBurstFixed;
+      end
+    end
+
+    for (genvar f = 1; f < Engines; f++) begin : g_stage
+      assign fill_busy_d[f] = fill_busy_q[f-1] && (fill_last_q[f-1] != BeatW'(f));
+
       always_ff @(posedge merge_clk) begin
-        if (fill_busy_q[s] && (fill_beat_q[s] == BeatW'(j))) begin
-          slot_overlay_q[s][j] <= src_overlay[s];
+        if (fill_busy_q[f-1]) begin
+          fill_slot_q[f]  <= fill_slot_q[f-1];
+          fill_snap_q[f]  <= fill_snap_q[f-1];
+          fill_tail_q[f]  <= fill_tail_q[f-1];
+          fill_last_q[f]  <= fill_last_q[f-1];
+          fill_off_q[f]   <= fill_next_off[f-1];
+          fill_keep_q[f]  <= fill_keep_q[f-1];
+          fill_fixed_q[f] <= fill_fixed_q[f-1];
         end
       end
     end
+
+    for (genvar s = 0; s < Slots; s++) begin : g_slot_beat
+      for (genvar j = 1; j < MergeBeats; j++) begin : g_beat
+        always_ff @(posedge merge_clk) begin
+          if (fill_busy_q[j-1] && (fill_slot_q[j-1] == SlotW'(s))) begin
+            slot_overlay_q[s][j] <= src_overlay[j-1];
+          end
+        end
+      end
+    end
+
+  end else begin : g_slot_engines
+    logic [Engines-1:0][BeatW-1:0] fill_beat_q;
+    logic [Engines-1:0][ IdxW-1:0] slot_tail_q;
+
+    for (genvar f = 0; f < Engines; f++) begin : g_engine
+      assign src_snap[f] = slot_snap_q[f];
+      assign src_tail[f] = slot_tail_q[f];
+      assign src_off[f] = fill_off_q[f];
+
+      assign fill_busy_d[f] = slot_take[f] ? ar_wide
+                            : fill_busy_q[f] && (fill_beat_q[f] != fill_last_q[f]);
+
+      always_ff @(posedge merge_clk) begin
+        if (slot_take[f]) begin
+          slot_tail_q[f]  <= tail_idx_i;
+          fill_beat_q[f]  <= BeatW'(1);
+          fill_last_q[f]  <= BeatW'(ar_i.len);
+          fill_off_q[f]   <= take_next_off;
+          fill_keep_q[f]  <= take_keep;
+          fill_fixed_q[f] <= ar_i.burst == AxiBurstFixed;
+        end else if (fill_busy_q[f]) begin
+          fill_beat_q[f] <= fill_beat_q[f] + 1'b1;
+          fill_off_q[f]  <= fill_next_off[f];
+        end
+      end
+
+      for (genvar j = 1; j < MergeBeats; j++) begin : g_beat
+        always_ff @(posedge merge_clk) begin
+          if (fill_busy_q[f] && (fill_beat_q[f] == BeatW'(j))) begin
+            slot_overlay_q[f][j] <= src_overlay[f];
+          end
+        end
+      end
+    end
+
   end
 
   always_ff @(posedge merge_clk or negedge rst_ni) begin
@@ -469,7 +543,6 @@ module opk_read_merge
       if (take) begin
         slot_id_q[s]   <= ar_i.id;
         slot_snap_q[s] <= ar_snap;
-        slot_tail_q[s] <= tail_idx_i;
       end
     end
   end
@@ -531,8 +604,8 @@ module opk_read_merge
   // Assertions sample the reset synchronously, which is intended here
   /* verilator lint_off SYNCASYNCNET */
   initial begin
-    assert (MergeBeats >= 1 && (MergeBeats & (MergeBeats - 1)) == 0)
-    else $fatal(1, "opk_read_merge: merge beats must be a power of two");
+    assert (MergeBeats >= 2 && (MergeBeats & (MergeBeats - 1)) == 0)
+    else $fatal(1, "opk_read_merge: merge beats must be a power of two of at least 2");
   end
 
   // A merged read fits one slot, is full width when it has several beats and
@@ -544,9 +617,47 @@ module opk_read_merge
       BusBytes
   )) && ar_merge_ready_o);
 
-  // A slot is taken only once its engine has finished
-  a_engine_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_take & fill_busy_q) == '0);
+  // A slot for every read the outstanding limit admits, so a read with a
+  // snapshot below the limit never waits for one
+  logic [ReadCountW+IdW-1:0] reads_in_flight;
+
+  always_comb begin
+    reads_in_flight = '0;
+    for (int i = 0; i < NumIds; i++) begin
+      reads_in_flight += (ReadCountW + IdW)'(id_count_q[i]);
+    end
+  end
+
+  a_slot_per_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reads_in_flight < (ReadCountW + IdW)'(Cfg.outstanding) |-> ar_merge_ready_o);
+
+  // A slot is taken only once no engine still writes to it, and a beat is
+  // never merged before its engine wrote its overlay
+  if (EnginePerBeat) begin : g_beat_engine_checks
+    for (genvar f = 0; f < Engines; f++) begin : g_engine
+      logic [SlotW-1:0] slot;
+
+      assign slot = g_beat_engines.fill_slot_q[f];
+
+      a_engine_free :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) fill_busy_q[f] |-> !slot_take[slot]);
+
+      a_overlay_ready :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          r_fire_i && fill_busy_q[f] && slot_select[slot] |-> slot_beat_q[slot] <= BeatW'(f));
+    end
+  end else begin : g_slot_engine_checks
+    a_engine_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_take & fill_busy_q) == '0);
+
+    for (genvar f = 0; f < Engines; f++) begin : g_engine
+      a_overlay_ready :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          r_fire_i && fill_busy_q[f] && slot_select[f]
+          |-> slot_beat_q[f] < g_slot_engines.fill_beat_q[f]);
+    end
+  end
 
   // At most one slot answers a beat
   a_one_slot :
@@ -560,13 +671,6 @@ module opk_read_merge
           slot_active_q[a] && slot_active_q[b] && slot_id_q[a] == slot_id_q[b]
           |-> slot_skip_q[a] != slot_skip_q[b]);
     end
-  end
-
-  // A beat is never merged before its engine wrote its overlay
-  for (genvar s = 0; s < Slots; s++) begin : g_overlay_ready
-    a_overlay_ready :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        r_fire_i && fill_busy_q[s] && slot_select[s] |-> slot_beat_q[s] < fill_beat_q[s]);
   end
 
   // Reads in flight never exceed the outstanding limit

@@ -21,11 +21,15 @@ FLOP_BITS_LIMIT = 4096
 # Slot rings read at the decision slot and at the close slot in the same
 # cycle. The RAM macro has one read port, so they stay in flops.
 TWO_READ_RING = "read at the decision and the close slot in one cycle, macro has one read port"
+# Merge overlays of the large build, a word per slot and beat. The overlay of
+# a beat is read in the cycle the beat arrives, addressed by its ID.
+BEAT_READ = "read in the cycle its beat arrives, macro read data comes a cycle after the address"
 FLOP_ARRAY_EXCEPTIONS = {
     ("u_vote_path.u_retire_align", "g_core[].g_slot[].g_lane[].entry_q"): TWO_READ_RING,
     ("u_vote_path.u_bus_voter", "u_aw_lane.slot_q"):                      TWO_READ_RING,
     ("u_vote_path.u_bus_voter", "u_ar_lane.slot_q"):                      TWO_READ_RING,
     ("u_vote_path.u_bus_voter", "u_w_lane.slot_q"):                       TWO_READ_RING,
+    ("u_vote_path.u_rollback.u_read_merge", "slot_overlay_q"):            BEAT_READ,
 }
 MACRO = "fakeregfile_128x64"
 MACRO_BITS = 128 * 64
