@@ -1126,13 +1126,86 @@ build at the acknowledge-queue assertion of the rollback unit. The current
 ``dual_iack_retake`` passes on the small build of that design, so it no
 longer shows its defect. All five runs pass on both builds.
 
-``dual_fill_latency_deep_s0`` and ``_s3`` reached seven (S = 0) and eight
+``dual_fill_latency_deep_s0`` and ``_s3`` reach seven (S = 0) and eight
 (S = 3) reads over held writes in flight on the large build and four, the
-outstanding limit, on the small build. They pass on the small build. On the
-large build the fifth such read was valid on m_ar 41 cycles (S = 0) and 44
-cycles (S = 3) after the leading core's handshake at a memory latency of 39,
-while at most four such reads were in flight on the voted master. Both large
-runs are listed in ``dv/tb/known_issues.txt``.
+outstanding limit, on the small build. They pass on both builds, with a worst
+latency of S + 2 (2 and 5 cycles). On the large build of the design before the
+mend of the merge slots, whose read merge had four slots, the fifth such read
+was valid on m_ar 41 cycles (S = 0) and 44 cycles (S = 3) after the leading
+core's handshake at a memory latency of 39.
+
+``dual_fill_limit_s1``, ``dual_fill_limit_s3``, ``dual_fill_limit_words_s1``
+and ``dual_fill_limit_words_s3`` hold the voted reads at the outstanding limit
+while they cover held writes. Dual mode is entered by a MODE write, the chip is
+always ready, writes reach RAM only when their response is due, and the memory
+latency is drawn from the seed (2 to 10 cycles at S = 1, 30 to 40 at S = 3).
+The core models may keep twice the limit of reads open and issue each line
+fill beside an ALU retire. In each of 8 rounds a device write closes the epoch
+and one store goes to each of three lines, the third of half a word. Two loads
+of the stored words, twice the limit of fills of the three lines with rotating
+IDs, and a third load follow. The first two tests reuse three lines and write
+one word of them in every round, and the word tests write 24 words, three new
+ones per round, each in a line of its own.
+
+Every normal read that the leading core hands over in dual mode must be valid
+on ``m_ar_valid_o`` by t + S + 2. A read that the limit or ``m_ar_ready_i``
+held in a cycle from t on is due S + 2 cycles after the last such cycle. The
+reads in flight are counted at the voted master from the cycle of the AR
+handshake to the cycle of the last R beat, so the limit also holds a read in
+the cycle in which the last place is taken, and the count must never exceed
+the limit. The setup fails unless the count rises to the limit at least 16
+times, at least 16 reads of the directed lines wait on it, and at least 90 %
+of the reads of the directed lines cover a write of the leading core that has
+no response on the voted master yet. The read data are checked as in every
+dual-mode run. The leading core's loads and line uses reach the monitor stream,
+which is compared with the reference model, and data that differed between the
+pair cores would raise a rollback that the code check rejects.
+
+The results with seed 1 are listed below, measured with the run lines that
+``make top_dual_tests`` gives these tests. Latencies are in cycles, and the worst latency is
+that of the reads no wait excused (S + 2 is 3 and 5). Each word test gave
+exactly the figures and result of the test above with its stagger, because
+the addresses do not change the timing.
+
+==================  =====  ======  =======  =====  ======  =======  =======  ===============
+Test                Build  Design  Latency  Peak   Rises   Reads    Worst    Result
+                                            reads  to the  waiting  latency
+                                                   limit
+==================  =====  ======  =======  =====  ======  =======  =======  ===============
+dual_fill_limit_s1  Large  Mended  9        16     128     128      3        Pass
+dual_fill_limit_s3  Large  Mended  39       16     152     143      5        Pass
+dual_fill_limit_s1  Small  Mended  9        4      64      51       3        Pass
+dual_fill_limit_s3  Small  Mended  39       4      64      51       5        Pass
+dual_fill_limit_s1  Large  Before  9        15     0       0        24       Fail, 12 cycles
+dual_fill_limit_s3  Large  Before  39       16     8       7        53       Fail, 44 cycles
+dual_fill_limit_s1  Small  Before  9        4      64      51       3        Pass
+dual_fill_limit_s3  Small  Before  39       4      64      51       5        Pass
+==================  =====  ======  =======  =====  ======  =======  =======  ===============
+
+"Before" is the design before the mend of the merge slots. Every read that
+waited on the limit was valid on m_ar one cycle after the limit let it go, and
+every read of the directed lines covered a write without its response (280 of
+280 on the large build, 88 of 88 on the small). On the large build of the design before the
+mend a read of line 1 with ID 10 over held writes was valid on m_ar 12 cycles
+(S = 1) and 44 cycles (S = 3) after the leading core's handshake, with 3
+reads in flight. The worst latencies of these runs are those up to their stop,
+20 cycles after the first failure. The small build of that design passes,
+because its outstanding limit equals its four merge slots. The core models
+issue INCR bursts only, so WRAP fills are not covered.
+
+The rollback unit testbench (``make unit_rollback``) checks the same rule at
+the unit in case ``merge_full_limit``. In dual mode, over 3 to 10 held writes,
+it keeps the voted master's reads at the outstanding limit for 12 blocks of
+250 reads and shows a new read in every cycle below the limit. The reads are
+single-beat, 4-beat and full-line INCR and WRAP reads with random, often
+repeated IDs, nearly all over a held word, and memory answers after 1 to 40
+cycles with beats interleaved across IDs. Every read shown below the limit
+must reach the master in the same cycle, every beat must equal the sequential
+reference, and the limit must be reached at least 120 times with as many
+snapshot reads in flight as the limit (``merge_full_limit_reach``). With seed
+1 the case passes on both builds. On the large build of the design before the
+mend 2,553 of the 3,000 reads came late, by up to 38 cycles, and the limit was
+never reached.
 
 6. Measurements
 ===============
@@ -1635,19 +1708,22 @@ runs in Verilator with ``make test``.
      - 33 s
      - ``formal_store_hold_progress``; ``a_drain_unblocked`` (one step)
    * - Every entry under the snapshot of a read in flight is pinned until the
-       read's last beat.
-     - ``opk_read_merge``, 4 entries, 2 IDs, 2 reads per ID, 64-bit bus,
-       16-bit word, 14-bit address
+       read's last beat. With no read in flight the merge is idle.
+     - ``opk_read_merge``, 4 entries, 2 IDs, 2 reads per ID, 16-bit word,
+       14-bit address. A 64-bit bus (8 beats a line) with 2 slots takes the
+       engine per slot. A 128-bit bus (4 beats) with 4 slots takes the
+       engine per beat position.
      - Full
-     - 100 s
-     - ``formal_read_merge_pin``; ``a_pin_kept`` of ``opk_rollback``
+     - 10 s, 44 s
+     - ``formal_read_merge_pin``, ``_beat_pin``; ``a_pin_kept`` of
+       ``opk_rollback``
    * - Each beat is merged only from the snapshot of the oldest read of its
        ID, on the lanes of the snapshot entry's word.
      - As above, addresses in one line of two pages
-     - Bounded, depth 6
-     - 40 s
-     - ``formal_read_merge_merge``; ``a_one_slot``, ``a_skip_distinct``,
-       ``a_overlay_ready``
+     - Bounded, depth 6 (both)
+     - 14 s, 37 s
+     - ``formal_read_merge_merge``, ``_beat_merge``; ``a_one_slot``,
+       ``a_skip_distinct``, ``a_overlay_ready``
    * - The counters of the absent lane RET1 stay at zero.
      - ``opk_fault_class``, small build
      - Full

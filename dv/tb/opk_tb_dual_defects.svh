@@ -16,6 +16,15 @@
   localparam int          DeepFills        = 8;
   localparam int          DeepReach        = 5;
   localparam logic [63:0] DeepLineBase     = DirectedBase + 64'h3000;
+  localparam int          LimitRounds      = 8;
+  localparam int          LimitLines       = 3;
+  localparam int          LimitWords       = 24;
+  localparam int          LimitFactor      = 2;
+  localparam int          LimitReach       = 16;
+  localparam int          LimitWaits       = 16;
+  localparam int          LimitCoverShare  = 90;
+  localparam logic [63:0] LimitLineBase    = DirectedBase + 64'h4000;
+  localparam logic [63:0] LimitWordBase    = DirectedBase + 64'h5000;
   localparam int          EntrySettle      = 8;
   localparam int          StaggerWritten   = 3;
   localparam int          StaggerEpochLen  = 48;
@@ -24,6 +33,9 @@
   string       defect_kind;
   bit          defect_setup_done;
   bit          defect_deep;
+  bit          defect_limit;
+  bit          defect_limit_words;
+  bit          defect_trace;
 
   // Interrupt storm: the chip level and what reached the chip
   bit          defect_level_on;
@@ -46,6 +58,7 @@
     bit          check;
     int          key;
     int          snapshots;
+    bit          covered;
   } defect_read_t;
 
   defect_read_t defect_reads [$];
@@ -76,6 +89,17 @@
   int          defect_master_snapshots_peak;
   int          defect_max_snapshots;
   int          defect_max_in_flight;
+
+  // Outstanding limit: rises of the voted reads in flight to the limit, and
+  // reads that waited on it, timed from the first cycle it let them go
+  bit          defect_at_limit;
+  int          defect_reach;
+  int          defect_flight_peak;
+  int          defect_waited;
+  int          defect_waited_directed;
+  int          defect_release_max;
+  int          defect_directed_total;
+  int          defect_directed_covered;
 
   // Stagger change: resumes and releases of the pair
   int          defect_write_cycle;
@@ -232,6 +256,69 @@
     return gen.prog;
   endfunction
 
+  // Per round a device write that closes the epoch, one store to each of
+  // three lines, two loads of the stored words, twice as many fills of these
+  // lines as the outstanding limit and a third load behind them. Each fill
+  // has an ALU op beside it, because 64 cycles without a retire would close
+  // the epoch and release the stores. Line 0 takes the same word in every
+  // round and line 2 a half word, so that one snapshot can hold a released
+  // and a held entry of one word. The word variant stores to three new words
+  // of 24, each in a line of its own, in every round.
+  function automatic logic [63:0] defect_limit_word(int round, int k, int full);
+    int index;
+    int per_line;
+    per_line = int'(LineBytes) / full;
+    if (defect_limit_words) begin
+      index = (round * LimitLines + k) % LimitWords;
+      return LimitWordBase + 64'(index * LineBytes) + 64'((index % per_line) * full);
+    end
+    case (k)
+      0: return LimitLineBase;
+      1: return LimitLineBase + 64'(LineBytes) + 64'((round % per_line) * full);
+      default: return LimitLineBase + 64'(k * LineBytes) + 64'(((round / 2) % per_line) * full);
+    endcase
+  endfunction
+
+  function automatic tb_program defect_limit_program(int length);
+    tb_gen gen;
+    int full;
+    int burst;
+    void'($urandom(cfg.seed));
+    gen = new(cfg);
+    full = int'(Xlen / 8);
+    burst = LimitFactor * int'(Cfg.outstanding);
+    gen.prologue();
+    gen.random_body(length / 3, 1);
+    defect_fill_first = gen.prog.ops.size();
+    for (int round = 0; round < LimitRounds; round++) begin
+      logic [63:0] words[LimitLines];
+      gen.device_write(GateAddr, mix(64'(round), 64'h71, 0));
+      gen.alu_burst(gen.rand_range(24, 40));
+      foreach (words[k]) begin
+        words[k] = defect_limit_word(round, k, full);
+        if (k == LimitLines - 1)
+          value_store(gen, words[k] + 64'((round % 2) * full / 2), full / 2, mix(words[k], 64'h6E, round));
+        else
+          value_store(gen, words[k], full, mix(words[k], 64'h6F, round));
+      end
+
+      ref_load(gen, words[0], full);
+      ref_load(gen, words[1], full);
+      for (int read = 0; read < burst; read++) begin
+        defect_fill(gen, words[read%LimitLines] & ~64'(LineBytes - 1));
+        gen.alu_burst(1);
+      end
+      ref_load(gen, words[LimitLines-1], full);
+      gen.alu_burst(gen.rand_range(2, 6));
+      for (int read = 0; read < burst; read++) defect_use(gen);
+      gen.alu_burst(gen.rand_range(10, 30));
+    end
+    gen.random_body(length, 1);
+    gen.end_op();
+    gen.prog.name = defect_limit_words ? "dual_fill_limit_words" : "dual_fill_limit";
+    return gen.prog;
+  endfunction
+
   // ==========================================================================
   // Setup
   // ==========================================================================
@@ -243,17 +330,25 @@
   // dual_fill_latency_sS: line fills over held writes, read behind each
   // dual_fill_latency_deep_sS: eight fills over held writes in flight at
   //   memory latency 30 to 40
+  // dual_fill_limit_sS, dual_fill_limit_words_sS: reads over held writes
+  //   past the outstanding limit, memory latency 2 to 10 (S = 1) or 30 to 40
+  //   (S = 3), writes reaching RAM with their response
   // dual_stagger_rollback: STAGGER 2 written with 3, then a rollback
   function automatic bit dual_defect_setup(string test, string words[$]);
     string kind;
     if (!(test inside {"dual_iack_retake", "dual_iack_storm", "dual_fill_latency_s0",
                        "dual_fill_latency_s3", "dual_fill_latency_deep_s0",
-                       "dual_fill_latency_deep_s3", "dual_stagger_rollback"}))
+                       "dual_fill_latency_deep_s3", "dual_fill_limit_s1", "dual_fill_limit_s3",
+                       "dual_fill_limit_words_s1", "dual_fill_limit_words_s3",
+                       "dual_stagger_rollback"}))
       return 0;
     kind = words[1];
     defect_on = 1;
     defect_kind = kind;
     defect_deep = kind == "fill" && words[3] == "deep";
+    defect_limit = kind == "fill" && words[2] == "limit";
+    defect_limit_words = defect_limit && words[3] == "words";
+    defect_trace = $test$plusargs("fill_trace");
     defect_setup_done = 0;
     defect_level_on = 0;
     defect_level_drop = test == "dual_iack_storm";
@@ -265,12 +360,21 @@
     defect_switched = 0;
     if (test == "dual_iack_retake") cfg.latency = 40;
     if (kind == "fill") begin
-      cfg.latency = defect_deep ? 30 + $urandom % 11 : 2 + $urandom % 9;
+      cfg.latency = (defect_deep || (defect_limit && stagger_of(words) == 3)) ? 30 + $urandom % 11 :
+          2 + $urandom % 9;
       cfg.mem_ready_off = 0;
       cfg.mem_resp_gap = 0;
     end
 
+    // The core models may keep twice as many reads open as the block lets
+    // onto the voted master, so that reads wait in their slots at the limit
+    if (defect_limit) begin
+      cfg.outstanding = LimitFactor * Cfg.outstanding;
+      cfg.fill_beside_retire = 1;
+    end
+
     dual_defaults();
+    if (defect_limit) knob_defer = 1;
     cfg.max_cycles = 60000;
     dual_s = stagger_of(words);
     dual_test = test;
@@ -295,7 +399,8 @@
         special_op = defect_storm_first;
       end
       "fill": begin
-        prog = defect_deep ? defect_deep_program(2000) : defect_fill_program(2000);
+        if (defect_limit) prog = defect_limit_program(2000);
+        else prog = defect_deep ? defect_deep_program(2000) : defect_fill_program(2000);
         special_op = defect_fill_first;
       end
       default: begin
@@ -340,6 +445,14 @@
     defect_master_snapshots_peak = 0;
     defect_max_snapshots = -1;
     defect_max_in_flight = -1;
+    defect_at_limit = 0;
+    defect_reach = 0;
+    defect_flight_peak = 0;
+    defect_waited = 0;
+    defect_waited_directed = 0;
+    defect_release_max = -1;
+    defect_directed_total = 0;
+    defect_directed_covered = 0;
     defect_closes_before = 0;
     defect_closes_after = 0;
     defect_release_checked = 0;
@@ -497,6 +610,8 @@
   endfunction
 
   function automatic bit defect_directed(logic [63:0] addr);
+    if (defect_limit_words) return addr >= LimitWordBase && addr < LimitWordBase + 64'(LimitWords * LineBytes);
+    if (defect_limit) return addr >= LimitLineBase && addr < LimitLineBase + 64'(LimitLines * LineBytes);
     if (defect_deep) return addr >= DeepLineBase && addr < DeepLineBase + 64'(DeepRounds * DeepLines * LineBytes);
     return addr >= FillLineBase && addr < FillLineBase + 64'(2 * FillRounds * LineBytes);
   endfunction
@@ -526,13 +641,22 @@
     if (core_rst_n[lead] && core_aw_valid[lead] && core_aw_ready[lead]) begin
       if (!is_device(64'(core_aw_addr[lead])))
         defect_write_open[defect_write_serial] = 64'(core_aw_addr[lead]) & ~64'(Xlen / 8 - 1);
+      if (defect_trace)
+        $display("INFO cycle=%0d write %0d to %h handed over", cycle, defect_write_serial,
+                 core_aw_addr[lead]);
       defect_aw_order.push_back(defect_write_serial);
       defect_write_serial++;
     end
     if (m_aw_valid && m_aw_ready && defect_aw_order.size() > 0)
       defect_b_wait[int'(m_aw_id)].push_back(defect_aw_order.pop_front());
-    if (m_b_valid && m_b_ready && defect_b_wait.exists(int'(m_b_id)) && defect_b_wait[int'(m_b_id)].size() > 0)
-      defect_write_open.delete(defect_b_wait[int'(m_b_id)].pop_front());
+    if (m_b_valid && m_b_ready && defect_b_wait.exists(int'(m_b_id)) && defect_b_wait[int'(m_b_id)].size() > 0) begin
+      int serial;
+      serial = defect_b_wait[int'(m_b_id)].pop_front();
+      if (defect_trace && defect_write_open.exists(serial))
+        $display("INFO cycle=%0d write %0d to %h answered on the voted master", cycle, serial,
+                 defect_write_open[serial]);
+      defect_write_open.delete(serial);
+    end
   endfunction
 
   function automatic void defect_read_covered(int key, logic [63:0] addr, int len, int size);
@@ -554,6 +678,11 @@
     lead = dm.lead();
     defect_hold_at[int'(cycle)] = defect_in_flight >= int'(Cfg.outstanding) || (m_ar_valid && !m_ar_ready);
 
+    // A read is in flight from the cycle of its AR handshake, so the limit
+    // also holds a read while the last free place is being taken
+    if (defect_limit && m_ar_valid && m_ar_ready && defect_in_flight + 1 >= int'(Cfg.outstanding))
+      defect_hold_at[int'(cycle)] = 1;
+
     if (core_rst_n[lead] && core_ar_valid[lead] && core_ar_ready[lead]) begin
       defect_read_t item;
       item.at = cycle;
@@ -565,8 +694,9 @@
       if (!is_device(item.addr))
         defect_read_covered(item.key, item.addr, int'(core_ar_len[lead]), int'(core_ar_size[lead]));
       item.snapshots = 0;
+      item.covered = defect_covers_open(item.key);
       defect_reads.push_back(item);
-      if (defect_covers_open(item.key)) begin
+      if (item.covered) begin
         item.snapshots = defect_snapshots();
         defect_reads[defect_reads.size()-1].snapshots = item.snapshots;
         if (item.check && item.snapshots > defect_snapshots_peak) defect_snapshots_peak = item.snapshots;
@@ -586,7 +716,8 @@
         item = defect_reads[found];
         defect_reads.delete(found);
         defect_shown_key = item.key;
-        if (item.check) begin
+        if (item.check && defect_limit) defect_limit_check(item);
+        else if (item.check) begin
           bit held;
           int latency;
           held = 0;
@@ -632,6 +763,70 @@
       if (defect_r_snapshot.exists(int'(m_r_id)) && defect_r_snapshot[int'(m_r_id)].size() > 0 &&
           defect_r_snapshot[int'(m_r_id)].pop_front())
         defect_master_snapshots--;
+    end
+
+    if (defect_limit) begin
+      if (defect_in_flight > defect_flight_peak) defect_flight_peak = defect_in_flight;
+      if (defect_in_flight > int'(Cfg.outstanding))
+        fail("voted reads in flight", $sformatf("at most %0d", Cfg.outstanding), $sformatf(
+             "%0d", defect_in_flight));
+      if (defect_in_flight >= int'(Cfg.outstanding) && !defect_at_limit) defect_reach++;
+      defect_at_limit = defect_in_flight >= int'(Cfg.outstanding);
+    end
+  endfunction
+
+  // A read that the limit or the chip's ready held back is due S + 2 cycles
+  // after the first cycle from which neither holds it, and any other read at
+  // t + S + 2
+  function automatic void defect_limit_check(defect_read_t item);
+    int held_until;
+    int from;
+    int latency;
+    string over;
+    over = "a read over held writes";
+    if (!item.covered) over = "not a read over held writes";
+    held_until = -1;
+    for (int at = item.at; at < int'(cycle); at++)
+      if (defect_hold_at.exists(at) && defect_hold_at[at]) held_until = at;
+    from = (held_until >= 0) ? held_until + 1 : item.at;
+    latency = int'(cycle) - from;
+    if (defect_trace)
+      $display("INFO cycle=%0d voted AR ID %0d address %h handed over in cycle %0d, held to %0d, %0d in flight, over held writes %0d",
+               cycle, item.id, item.addr, item.at, held_until, defect_in_flight, item.covered);
+    if (defect_directed(item.addr)) begin
+      defect_directed_total++;
+      if (item.covered) defect_directed_covered++;
+    end
+
+    if (held_until >= 0) begin
+      defect_waited++;
+      if (defect_directed(item.addr)) defect_waited_directed++;
+      if (latency > defect_release_max) defect_release_max = latency;
+    end else begin
+      defect_checked++;
+      if (defect_directed(item.addr)) begin
+        defect_checked_directed++;
+        if (latency > defect_directed_max) defect_directed_max = latency;
+      end
+      if (latency > defect_latency_max) begin
+        defect_latency_max = latency;
+        defect_max_snapshots = defect_snapshots();
+        defect_max_in_flight = defect_in_flight;
+      end
+    end
+
+    if (latency > dual_s + 2) begin
+      if (held_until >= 0)
+        fail($sformatf("voted AR ID %0d address %h of the leading core's handshake in cycle %0d, held by the outstanding limit or m_ar_ready_i up to cycle %0d",
+             item.id, item.addr, item.at, held_until), $sformatf(
+             "on m_ar by cycle %0d (S + 2 after the release, S = %0d)", from + dual_s + 2, dual_s),
+             $sformatf("cycle %0d with %0d reads in flight, %s", cycle, defect_in_flight, over));
+      else
+        fail($sformatf("voted AR ID %0d address %h of the leading core's handshake in cycle %0d",
+             item.id, item.addr, item.at), $sformatf("on m_ar by cycle %0d (t + S + 2, S = %0d)",
+             item.at + dual_s + 2, dual_s), $sformatf(
+             "cycle %0d with %0d reads in flight and m_ar_ready_i high, %s", cycle, defect_in_flight,
+             over));
     end
   endfunction
 
@@ -707,6 +902,25 @@
   // End of run
   // ==========================================================================
 
+  function automatic void defect_limit_end_checks();
+    $display("MEASURE dual_fill_limit build=%s S=%0d latency=%0d limit=%0d in_flight_peak=%0d reached=%0d waited=%0d waited_directed=%0d release_max=%0d max=%0d directed=%0d covered=%0d bound=%0d",
+             cfg.build_name, dual_s, cfg.latency, Cfg.outstanding, defect_flight_peak, defect_reach,
+             defect_waited, defect_waited_directed, defect_release_max, defect_latency_max,
+             defect_directed_total, defect_directed_covered, dual_s + 2);
+    if (defect_setup_done && fail_count == 0) begin
+      if (defect_reach < LimitReach)
+        fail("setup", $sformatf("voted reads in flight reaching the outstanding limit of %0d at least %0d times",
+             Cfg.outstanding, LimitReach), $sformatf("%0d times, at most %0d in flight", defect_reach,
+             defect_flight_peak));
+      if (defect_waited_directed < LimitWaits)
+        fail("setup", $sformatf("at least %0d reads of the directed lines held by the limit", LimitWaits),
+             $sformatf("%0d", defect_waited_directed));
+      if (defect_directed_covered * 100 < LimitCoverShare * defect_directed_total)
+        fail("setup", $sformatf("at least %0d %% of the reads of the directed lines over held writes",
+             LimitCoverShare), $sformatf("%0d of %0d", defect_directed_covered, defect_directed_total));
+    end
+  endfunction
+
   function automatic void dual_defect_end_checks();
     if (!defect_on) return;
     case (defect_kind)
@@ -727,10 +941,11 @@
         $display("MEASURE dual_fill_latency build=%s S=%0d latency=%0d checked=%0d directed=%0d excused=%0d max=%0d directed_max=%0d bound=%0d",
                  cfg.build_name, dual_s, cfg.latency, defect_checked, defect_checked_directed,
                  defect_excused, defect_latency_max, defect_directed_max, dual_s + 2);
-        if (fail_count == 0 && defect_checked_directed < (defect_deep ? DeepRounds : FillRounds))
+        if (fail_count == 0 && defect_checked_directed < (defect_deep ? DeepRounds : defect_limit ? LimitRounds : FillRounds))
           fail("setup", $sformatf("at least %0d reads of the filled lines checked",
-               defect_deep ? DeepRounds : FillRounds), $sformatf("%0d, %0d excused",
-               defect_checked_directed, defect_excused));
+               defect_deep ? DeepRounds : defect_limit ? LimitRounds : FillRounds), $sformatf(
+               "%0d, %0d excused", defect_checked_directed, defect_excused + defect_waited));
+        if (defect_limit) defect_limit_end_checks();
         if (defect_deep) begin
           int reach;
           reach = (int'(Cfg.outstanding) < DeepReach) ? int'(Cfg.outstanding) : DeepReach;

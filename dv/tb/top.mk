@@ -200,11 +200,13 @@ TOP_DUAL_TESTS += $(TOP_SAFE_DUAL_TESTS)
 
 # Acknowledges of a discarded epoch under a pending interrupt level, read
 # latency behind line fills over held writes at stagger 0 and 3, also with
-# eight fills in flight at a memory latency of 30 to 40, and the offsets of a
-# rollback release after a STAGGER write
+# eight fills in flight at a memory latency of 30 to 40 and with the voted
+# reads at the outstanding limit (to a few lines or to 24 words), and the
+# offsets of a rollback release after a STAGGER write
 TOP_TB_INCLUDES += dv/tb/opk_tb_dual_defects.svh
 TOP_DUAL_DEFECT_TESTS := dual_iack_retake dual_iack_storm dual_fill_latency_s0 dual_fill_latency_s3 \
-  dual_fill_latency_deep_s0 dual_fill_latency_deep_s3 dual_stagger_rollback
+  dual_fill_latency_deep_s0 dual_fill_latency_deep_s3 dual_fill_limit_s1 dual_fill_limit_s3 \
+  dual_fill_limit_words_s1 dual_fill_limit_words_s3 dual_stagger_rollback
 TOP_DUAL_TESTS += $(TOP_DUAL_DEFECT_TESTS)
 
 # Second flip on the first records after a rollback's release, and a domain

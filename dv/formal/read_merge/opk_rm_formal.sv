@@ -26,13 +26,31 @@ module opk_rm_formal
     input logic [0:0] r_id_i
 );
 
-  localparam int unsigned Entries = 4;
-  localparam int unsigned NumIds = 2;
-  localparam int unsigned Depth = 2;
+  // BEAT_ENGINES selects a bus of 4 beats per line and 4 slots, so the merge
+  // takes its branch with one fill engine per beat position. The default bus
+  // of 8 beats with 2 slots takes the branch with one engine per slot.
+`ifdef BEAT_ENGINES
+  localparam bit          BeatEngines = 1'b1;
+  localparam int unsigned BusBytes    = 16;
+  localparam int unsigned Outstanding = 4;
+`else
+  localparam bit          BeatEngines = 1'b0;
+  localparam int unsigned BusBytes    = 8;
+  localparam int unsigned Outstanding = 2;
+`endif
+
+  localparam int unsigned Entries   = 4;
+  localparam int unsigned NumIds    = 2;
+  localparam int unsigned Depth     = 2;
   localparam int unsigned WordBytes = 2;
-  localparam int unsigned Lanes = 4;
-  localparam int unsigned BusBytes = 8;
-  localparam int unsigned OffW = 11;
+  localparam int unsigned Lanes     = BusBytes / WordBytes;
+  localparam int unsigned Beats     = 64 / BusBytes;
+  localparam int unsigned OffW      = 11;
+
+  // The merge picks its branch from slots against beats after the first
+  if ((Outstanding > Beats - 1) != BeatEngines) begin : g_branch_check
+    $error("opk_rm_formal: configuration misses its fill engine branch");
+  end
 
   typedef logic [OffW-1:0] off_t;
 
@@ -49,10 +67,10 @@ module opk_rm_formal
   } ax_t;
 
   typedef struct packed {
-    logic [0:0]  id;
-    logic [63:0] data;
-    logic [1:0]  resp;
-    logic        last;
+    logic [0:0]            id;
+    logic [8*BusBytes-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
   } r_t;
 
   localparam opk_cfg_t FormalCfg = '{
@@ -60,9 +78,9 @@ module opk_rm_formal
       xlen: 16,
       has_fp: 1'b0,
       axi_addr_w: 14,
-      axi_data_w: 64,
+      axi_data_w: 8 * BusBytes,
       axi_id_w: 1,
-      outstanding: Depth,
+      outstanding: Outstanding,
       slot_depth: 16,
       bus_slot_depth: 16,
       resp_entries: 12,
@@ -81,7 +99,7 @@ module opk_rm_formal
   // its entry and byte number and memory bytes carry a value no entry has.
   // A byte taken from the wrong entry, lane or read then shows.
   logic [Entries-1:0][15:0] entry_data;
-  logic [       63:0]       r_data;
+  logic [8*BusBytes-1:0]    r_data;
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry_data
     assign entry_data[e] = {8'(2 * e + 1), 8'(2 * e)};
@@ -123,7 +141,7 @@ module opk_rm_formal
     ar.id    = ar_id_i;
     ar.addr  = ar_addr;
     ar.len   = 8'(ar_len_i);
-    ar.size  = (ar_len_i != '0) ? 3'd3 : 3'd1;
+    ar.size  = (ar_len_i != '0) ? 3'($clog2(BusBytes)) : 3'd1;
     ar.burst = ar_burst_i;
     ar.cache = ar_cache_i;
   end
@@ -180,6 +198,7 @@ module opk_rm_formal
 
   read_t [NumIds-1:0][Depth-1:0] read_q;
   logic  [NumIds-1:0][      1:0] count_q;
+  logic  [NumIds-1:0]            open_q;
 
   function automatic off_t word_off(logic [13:0] addr);
     return addr[11:1];
@@ -272,12 +291,15 @@ module opk_rm_formal
     assign pop[i]  = beat[i] && r_last;
   end
 
+  // A read is open from its first beat until its last
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      open_q  <= '0;
     end else begin
       for (int i = 0; i < NumIds; i++) begin
         count_q[i] <= count_q[i] + 2'(push[i]) - 2'(pop[i]);
+        open_q[i]  <= (open_q[i] || beat[i]) && !pop[i];
       end
     end
   end
@@ -322,12 +344,13 @@ module opk_rm_formal
   always_comb begin
     assume (init_q == !rst_ni);
 
-    // The rollback unit takes a merged read only when a slot is free,
-    // and keeps the outstanding limit per ID. Reads are at most one line,
+    // The rollback unit takes a merged read only when a slot is free. The
+    // reference queues hold two reads per ID. Reads are at most one line,
     // INCR bursts stay in their page and WRAP bursts are 2, 4 or 8 beats.
     if (ar_take_i) begin
       assume (count_q[ar_id_i] < 2'(Depth));
       assume (!ar_hit || ar_merge_ready);
+      assume (32'(ar_len_i) < Beats);
       assume (ar_burst_i != 2'b11);
       if (ar_burst_i == 2'b01) begin
         assume (32'(ar_first) + 32'(ar_words) * Lanes <= 2 ** OffW);
@@ -379,6 +402,12 @@ module opk_rm_formal
       // Every entry under a snapshot of a read in flight is pinned
       assert (pin == ref_pin);
 
+      // Slots, fill engines and the device read are idle once no read is
+      // in flight
+      if (count_q == '0) begin
+        assert (idle);
+      end
+
 `ifdef MERGE_DATA
       // Merged beats of a read behind another of its ID, of a burst, and a
       // merged wrap burst
@@ -389,6 +418,11 @@ module opk_rm_formal
       // A merged read taken in the cycle after a merged burst, while that
       // burst's engine still writes its overlay
       cover (ar_take_i && ar_hit && burst_hit_q);
+
+      // A merged beat of one ID inside a merged read of the other ID, and
+      // the merged last beat of a read of 4 beats or more
+      cover (r_valid_i && c_r.data != r_data && open_q[~r_id_i] && read_q[~r_id_i][0].snap != '0);
+      cover (r_valid_i && r_last && beat_read.words >= 4'd4 && c_r.data != r_data);
 
       // Each beat is merged from the snapshot of its own read only
       if (r_valid_i) begin

@@ -71,6 +71,8 @@ module tb_rollback
     data_t   expect_data[$];
     strb_t   expect_mask[$];
     int      serial;
+    bit      full_limit;
+    bit      snapshot;
   endclass
 
   class slave_read;
@@ -115,6 +117,9 @@ module tb_rollback
     ChkCloseWatchdog,
     ChkMergeIssue,
     ChkMergeData,
+    ChkFullIssue,
+    ChkFullData,
+    ChkFullReach,
     NumChecks
   } check_e;
 
@@ -140,7 +145,10 @@ module tb_rollback
       "bracket_safe_code",
       "close_watchdog",
       "merge_issue_cycle",
-      "merge_read_complete"
+      "merge_read_complete",
+      "merge_full_limit",
+      "merge_full_limit_data",
+      "merge_full_limit_reach"
   };
 
   `include "rollback_checks.svh"
@@ -225,6 +233,7 @@ module tb_rollback
   int         r_id_cur;
   int errors_injected, errors_seen;
   int slave_burst_gap;
+  int slave_read_latency = 10;
 
   // Engine and retire model
   typedef enum int {
@@ -269,6 +278,10 @@ module tb_rollback
   int r_latency_max_dual, r_latency_max_tmr;
   int r_beats_dual, r_beats_tmr;
   int full_rate_beats, full_rate_cycles;
+
+  // Reads at the outstanding limit
+  int full_snapshots_out, full_snapshots_peak;
+  int full_limit_hits, full_reads_shown, full_wait_max;
 
   // ==========================================================================
   // Request generation
@@ -366,6 +379,14 @@ module tb_rollback
       endcase
     end
     rd.ar.addr = Cfg.axi_addr_w'(addr);
+    expect_beats(rd);
+    return rd;
+  endfunction
+
+  // Expected beats of a read from the sequential reference
+  function automatic void expect_beats(read_rec rd);
+    longint addr;
+    addr = longint'(rd.ar.addr);
     rd.beats = int'(rd.ar.len) + 1;
     rd.next_beat = 0;
     for (int j = 0; j < rd.beats; j++) begin
@@ -382,7 +403,6 @@ module tb_rollback
       rd.expect_data.push_back(data);
       rd.expect_mask.push_back(mask);
     end
-    return rd;
   endfunction
 
   // ==========================================================================
@@ -564,7 +584,7 @@ module tb_rollback
     sr.id = int'(ar.id);
     sr.beats = int'(ar.len) + 1;
     sr.sent = 0;
-    sr.ready_cycle = cycle + (full_rate ? 1 : rand_range(1, 10));
+    sr.ready_cycle = cycle + (full_rate ? 1 : rand_range(1, slave_read_latency));
     // Memory is sampled when the read is accepted, the earliest legal point
     for (int j = 0; j < sr.beats; j++) begin
       longint base;
@@ -742,6 +762,10 @@ module tb_rollback
       if (m_ar_fire) begin
         reads_by_id[int'(cur_read.ar.id)].push_back(cur_read);
         reads_out++;
+        if (cur_read.snapshot) begin
+          full_snapshots_out++;
+          if (full_snapshots_out > full_snapshots_peak) full_snapshots_peak = full_snapshots_out;
+        end
       end
     end
     if (iack_pulse && !tmr_phase) begin
@@ -782,7 +806,8 @@ module tb_rollback
         if (!tmr_phase) begin
           data_t diff;
           diff = (c_r_o.data ^ rd.expect_data[j]) & strb_bits(rd.expect_mask[j]);
-          expect_that(ChkReadValue, diff == '0 && c_r_o.last == (j == rd.beats - 1), $sformatf(
+          expect_that(rd.full_limit ? ChkFullData : ChkReadValue,
+                      diff == '0 && c_r_o.last == (j == rd.beats - 1), $sformatf(
                       "read %0d beat %0d at %h: seen %h expected %h mask %h",
                       rd.serial,
                       j,
@@ -798,6 +823,7 @@ module tb_rollback
         if (rd.next_beat == rd.beats) begin
           void'(reads_by_id[id].pop_front());
           reads_out--;
+          if (rd.snapshot) full_snapshots_out--;
           if (rd.device && !tmr_phase) begin
             dev_read_pending = 1'b0;
             dev_done_now = 1'b1;
@@ -1107,6 +1133,10 @@ module tb_rollback
              r_latency_max_tmr, r_beats_tmr);
     $display("MEASURE rollback_r_full_rate_%s %0d beats in %0d cycles", BuildName, full_rate_beats,
              full_rate_cycles);
+    $display("MEASURE rollback_merge_full_limit_%s %0d reads, limit %0d reached %0d times",
+             BuildName, full_reads_shown, Cfg.outstanding, full_limit_hits);
+    $display("MEASURE rollback_merge_full_snapshots_%s %0d in flight, worst AR wait %0d cycles",
+             BuildName, full_snapshots_peak, full_wait_max);
     if (failed != 0) $fatal(1, "rollback unit test failed");
     $finish;
   endfunction
@@ -1503,6 +1533,210 @@ module tb_rollback
     wait_quiet(20000);
   endtask
 
+  // ==========================================================================
+  // Merged reads at the outstanding limit
+  // ==========================================================================
+
+  // Only the outstanding limit may hold a normal read back. The master's
+  // reads are kept at the limit, most of them over held words, and every read
+  // shown below the limit must reach the master in the cycle it is shown.
+  localparam int unsigned FullBlocks  = 12;
+  localparam int unsigned FullReads   = 250;
+  localparam int unsigned FullLatency = 40;
+  localparam int unsigned FullMinHits = 10 * FullBlocks;
+  localparam int unsigned ReadLimit   = Cfg.outstanding;
+
+  function automatic read_rec make_full_read(longint word, int id);
+    read_rec rd;
+    longint  addr;
+    longint  line;
+    int      beat;
+    int      first;
+    int      last;
+    int      size_log;
+    rd            = new();
+    rd.device     = 1'b0;
+    rd.full_limit = 1'b1;
+    rd.serial     = serial++;
+    rd.ar         = '0;
+    rd.ar.id      = IdW'(id);
+    rd.ar.cache   = CacheNormal;
+    rd.ar.burst   = AxiBurstIncr;
+    rd.ar.size    = AxiSizeW'($clog2(BusBytes));
+    addr          = word * WordBytes;
+    line          = addr & ~longint'(LineBytes - 1);
+    beat          = int'((addr - line) / BusBytes);
+
+    // Shape around the chosen word, always inside its line
+    case (rand_range(0, 5))
+      0: begin
+        addr &= ~longint'(BusBytes - 1);
+        rd.ar.len = 0;
+      end
+      1: begin
+        size_log = rand_range(0, $clog2(WordBytes));
+        addr += longint'(rand_range(0, WordBytes / (1 << size_log) - 1)) * (1 << size_log);
+        rd.ar.len  = 0;
+        rd.ar.size = AxiSizeW'(size_log);
+      end
+      2: begin
+        first = beat < 3 ? 0 : beat - 3;
+        last  = beat < int'(LineBeats) - 4 ? beat : int'(LineBeats) - 4;
+        addr  = line + longint'(rand_range(first, last)) * BusBytes;
+        rd.ar.len = 3;
+      end
+      3: begin
+        addr = (addr & ~longint'(4 * BusBytes - 1)) + longint'(rand_range(0, 3)) * BusBytes;
+        rd.ar.len   = 3;
+        rd.ar.burst = BurstWrap;
+      end
+      4: begin
+        addr = line;
+        rd.ar.len = AxiLenW'(LineBeats - 1);
+      end
+      default: begin
+        addr = line + longint'(rand_range(0, LineBeats - 1)) * BusBytes;
+        rd.ar.len   = AxiLenW'(LineBeats - 1);
+        rd.ar.burst = BurstWrap;
+      end
+    endcase
+    rd.ar.addr = Cfg.axi_addr_w'(addr);
+    expect_beats(rd);
+
+    // A read counts as a snapshot read only when a held word lies in the
+    // bytes it returns
+    for (int j = 0; j < rd.beats; j++) begin
+      longint base;
+      base = beat_addr(rd.ar, j);
+      for (int l = 0; l < Lanes; l++) begin
+        if (rd.expect_mask[j][l*WordBytes+:WordBytes] != '0
+            && full_held_word.exists(base / WordBytes + l))
+          rd.snapshot = 1'b1;
+      end
+    end
+    return rd;
+  endfunction
+
+  bit full_at_limit;
+  bit full_held_word[longint];
+
+  task automatic full_step();
+    step();
+    if (reads_out >= int'(ReadLimit) && !full_at_limit) full_limit_hits++;
+    full_at_limit = reads_out >= int'(ReadLimit);
+  endtask
+
+  task automatic directed_merge_full_limit();
+    for (int block = 0; block < FullBlocks; block++) begin
+      read_rec shown[$];
+      longint  words[$];
+      int      last_id;
+      int      waited;
+      wait_quiet(20000);
+      engine = EngDirected;
+      chip_ready = 1'b1;
+      slave_read_latency = FullLatency;
+
+      // Every second block releases a first batch, so that released entries
+      // still draining are merged as well
+      if (block % 2 == 1) begin
+        hold_writes(rand_range(2, 6));
+        want_halt = 1'b1;
+        step();
+        want_halt = 1'b0;
+        want_hold_release = 1'b1;
+        step();
+        want_hold_release = 1'b0;
+        want_resume = 1'b1;
+        step();
+        want_resume = 1'b0;
+      end
+      hold_writes(rand_range(3, 10));
+      full_held_word.delete();
+      foreach (held_writes[i]) begin
+        if (!full_held_word.exists(held_writes[i].word)) words.push_back(held_writes[i].word);
+        full_held_word[held_writes[i].word] = 1'b1;
+      end
+
+      // A new read in every cycle below the limit
+      last_id = rand_range(0, 2 ** IdW - 1);
+      full_at_limit = 1'b0;
+      while (shown.size() < FullReads) begin
+        longint word;
+        int id;
+        int late;
+        int in_flight;
+        int snapshots;
+        string where;
+        if (reads_out >= int'(ReadLimit)) begin
+          full_step();
+          continue;
+        end
+        if (chance(950)) word = words[rand_range(0, words.size() - 1)];
+        else word = pool_line(rand_range(0, PoolLines - 1)) / WordBytes
+                  + rand_range(0, LineBytes / WordBytes - 1);
+        id = chance(400) ? last_id : rand_range(0, 2 ** IdW - 1);
+        last_id = id;
+        cur_read = make_full_read(word, id);
+        shown.push_back(cur_read);
+        full_reads_shown++;
+        in_flight = reads_out;
+        snapshots = full_snapshots_out;
+        where = $sformatf("read %0d id %0d at %h len %0d burst %0d shown in cycle %0d",
+                          cur_read.serial, cur_read.ar.id, cur_read.ar.addr, cur_read.ar.len,
+                          cur_read.ar.burst, cycle);
+        ar_present = 1'b1;
+        late = -1;
+        while (ar_present && late < 200) begin
+          full_step();
+          late++;
+        end
+        if (late > full_wait_max) full_wait_max = late;
+        expect_that(ChkFullIssue, late == 0, $sformatf(
+                    "%s, %0d reads in flight (%0d with snapshots), on the master %0d cycles late",
+                    where,
+                    in_flight,
+                    snapshots,
+                    late
+                    ));
+        if (ar_present) break;
+      end
+
+      // Every beat was checked against the reference as it returned
+      waited = 0;
+      while (reads_out != 0 && waited < 2000) begin
+        full_step();
+        waited++;
+      end
+      foreach (shown[i]) begin
+        expect_that(ChkFullData, shown[i].next_beat == shown[i].beats, $sformatf(
+                    "read %0d returned %0d of %0d beats",
+                    shown[i].serial,
+                    shown[i].next_beat,
+                    shown[i].beats
+                    ));
+      end
+
+      chip_ready = 1'b0;
+      slave_read_latency = 10;
+      engine = EngRun;
+    end
+    wait_quiet(20000);
+
+    // The case must have run at the limit with snapshot reads filling it
+    expect_that(ChkFullReach, full_limit_hits >= int'(FullMinHits), $sformatf(
+                "limit of %0d reads reached %0d times, at least %0d needed",
+                ReadLimit,
+                full_limit_hits,
+                FullMinHits
+                ));
+    expect_that(ChkFullReach, full_snapshots_peak >= int'(ReadLimit), $sformatf(
+                "at most %0d reads with snapshots in flight, limit %0d",
+                full_snapshots_peak,
+                ReadLimit
+                ));
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1553,6 +1787,7 @@ module tb_rollback
     directed_close_watchdog();
     directed_bracket_close_safe();
     directed_merge_back_to_back();
+    directed_merge_full_limit();
 
     // Every completion reported to the bus voter
     wait_quiet(20000);
