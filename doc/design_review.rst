@@ -755,8 +755,8 @@ following table lists the cases that failed.
 6. Findings of the dual-mode rollback runs
 ==========================================
 
-Two top-level cases of dual mode failed in the classifier and the mode and
-power manager. The following table lists them.
+The following table lists the cases of dual mode that failed in top-level or
+unit runs after the first build of the rollback unit, with their fixes.
 
 .. list-table::
    :header-rows: 1
@@ -814,12 +814,10 @@ power manager. The following table lists them.
        engine, which wrote the overlay of a burst one beat per cycle, and the
        rollback unit held the next read with a snapshot until it was done.
      - Medium
-     - Every merge slot has its own fill engine, and beat 0 of a read is still
-       formed in the cycle of its acceptance, so a read with a snapshot is
-       held only while all four slots are taken (specification sections 9.2
-       and 15.3.2). A fifth such read in flight, possible in the large build
-       with 16 reads outstanding, still waits for a slot past S + 2. This was
-       found by reading and has no test yet.
+     - Every read in flight has its beats computed by a fill engine of its
+       own slot or beat position, and beat 0 of a read is still formed in the
+       cycle of its acceptance (specification sections 9.2 and 15.3.2, next
+       row for the number of slots).
      - Rollback unit case ``merge_issue_cycle`` (rounds of four full-line
        reads, INCR or WRAP, one per cycle, to lines with held writes, master
        ready, memory latency 1 to 10 cycles), checked for the cycle each read
@@ -831,4 +829,23 @@ power manager. The following table lists them.
        burst, which the previous merge could not. Top-level
        ``dual_fill_latency_s0`` and ``_s3`` failed on both builds before the
        fix.
+     - Fixed, passes
+   * - Dual mode, large build, S = 0 or 3, memory latency 39, chip always
+       ready. Eight line fills over held writes follow one another. The read
+       merge kept four slots, so the fifth fill waited until the first
+       returned its last beat and reached the voted master 41 cycles (S = 0)
+       and 44 cycles (S = 3) after the leading core's handshake, with fewer
+       reads in flight than the outstanding limit of 16.
+     - Medium
+     - The merge has one slot for every read that the outstanding limit
+       admits (16 large, 4 small). The large build computes the later beats
+       with one engine per beat position, three in all, instead of one per
+       slot (specification sections 3.2 and 9.2). The assertion
+       ``a_slot_per_read`` checks that a read below the limit always finds a
+       slot.
+     - Top-level ``dual_fill_latency_deep_s0`` and ``_s3`` and
+       ``dual_fill_limit_s1``, ``_s3`` (reads held at the outstanding limit
+       over held writes), rollback unit case ``merge_full_limit``, all of
+       which failed on the large build before the fix, and the ``beat_``
+       tasks of ``formal_read_merge`` for the engines per beat position.
      - Fixed, passes

@@ -169,15 +169,14 @@ No multicycle path is set.
 ====================
 
 The following table gives the results measured by ``make synth`` on RTL
-revision b867eee, with the load enables and group gates of section 10.2. A
-cell count includes flops, clock gates and macros. Area is the Liberty cell
-area reported by Yosys ``stat``, macros included. Recovery and removal are not
-checked before placement (section 2). The shipped RTL adds only the mask of
-the sequence engine's state writes to a core lost after the take, which was
-not synthesized. Sections 4 to 6, 9.5, 10 and 11.5 describe netlists of
-earlier revisions, before the mends of the rollback unit, the read merge, the
-classifier, the mode and power manager and the sequence engine, and before the
-last two changes of the bus lanes.
+revision ff391b4, the shipped RTL, with the load enables and group gates of
+section 10.2. A cell count includes flops, clock gates and macros. Area is the
+Liberty cell area reported by Yosys ``stat``, macros included. Recovery and
+removal are not checked before placement (section 2). Sections 4 to 6, 9.5,
+10 and 11.5 describe netlists of earlier revisions, before the mends of the
+rollback unit, the read merge, the classifier, the mode and power manager and
+the sequence engine, and before the last two changes of the bus lanes, except
+where a row names ff391b4.
 
 .. list-table::
    :header-rows: 1
@@ -187,26 +186,26 @@ last two changes of the bus lanes.
      - Large
      - Small
    * - Cells
-     - 339,904
-     - 202,191
+     - 352,692
+     - 202,194
    * - Flops
-     - 53,527
+     - 61,045
      - 31,718
    * - Clock gates (``ICGx1``)
-     - 952
+     - 1,003
      - 928
    * - Flops behind a clock gate
-     - 53,470 (99.9%)
+     - 60,988 (99.9%)
      - 31,662 (99.8%)
    * - ``fakeregfile_128x64`` macros
      - 4
      - 0
    * - Cell area
-     - 44,822 um2
-     - 26,143 um2
+     - 47,471 um2
+     - 26,139 um2
    * - Worst setup slack, register and port paths
-     - +98.5 ps
-     - +341.3 ps
+     - +101.8 ps
+     - +283.5 ps
    * - Total negative setup slack
      - 0
      - 0
@@ -223,7 +222,7 @@ last two changes of the bus lanes.
 Both builds meet setup and hold, and the array check passes with the
 exceptions of section 5. The worst setup path of the large build runs from
 the mode flag of the mode and power manager through the vote mask into the
-forward flags of the aligner (49 cells). In the small build it runs from the
+delay offset of the aligner (50 cells). In the small build it runs from the
 head pointer of the store-hold buffer to a clock-gate enable of the sequence
 engine. The worst hold path of the large build runs from ``rd_code_q`` of
 ``u_shadow_state`` to the write data of a shadow-bank macro. In the small
@@ -713,13 +712,17 @@ The arrays above the limit measured by ``make synth`` are listed below.
      - 4,416
      - 3,904 (below)
      - Flops, exception
+   * - ``u_vote_path.u_rollback.u_read_merge.slot_overlay_q``
+     - 9,216
+     - 2,304 (below)
+     - Flops, exception
    * - ``u_control.u_shadow_state.g_bank[].u_ram`` (128 x 72 large, 64 x 39 small)
      - 9,216 each
      - 2,496 each
      - Two ``fakeregfile_128x64`` per bank in the large build, flops in the
        small build
 
-The four arrays kept in flops share one reason. Each core owns a ring of 16
+The four slot rings kept in flops share one reason. Each core owns a ring of 16
 slots, which it writes on its own handshake, and two slots of every ring are
 read in the same cycle, the slot under decision and the slot at the close
 pointer. Both reads feed the compare of the three copies in the cycle in which
@@ -728,16 +731,22 @@ registered output, so a macro would need either a second copy of each ring or
 a read stage ahead of the decision. A 16-slot ring would also fill only 16 of
 the 128 rows of a macro.
 
-These four arrays are accepted exceptions. ``syn/flop_table.py`` lists them by
+The merge overlays hold a word of 144 bits per slot and beat in the large
+build, 16 slots of four beats (measured on ff391b4). A beat's overlay is read in the cycle the beat
+arrives, at the slot that its ID selects, and goes to the cores in that cycle.
+A macro would give the word a cycle after its address and so add a cycle to
+every read beat of dual mode.
+
+These five arrays are accepted exceptions. ``syn/flop_table.py`` lists them by
 unit instance and register name together with that reason, prints them with the
 note ``accepted`` and does not count them. Any other array above 4,096 bits
 gives ``RESULT synth_<build>_flop_arrays FAIL``, so ``make synth`` exits with an
 error.
 
-Every array of the rollback unit and the sequence engine is below the limit.
-The largest are the merge overlays of ``u_read_merge`` (``slot_overlay_q``,
-2,304 bits in both builds) and the entry words of ``u_store_hold``
-(``word_q``, 2,304 bits in the large build and 1,152 in the small build). A
+Every other array of the rollback unit and the sequence engine is below the
+limit. The largest are the merge overlays of the small build (2,304 bits) and
+the entry words of ``u_store_hold`` (``word_q``, 2,304 bits in the large build
+and 1,152 in the small build). A
 register whose fields also drive output ports is counted under its own name,
 so a packed entry array is not split over the ports that read it.
 
@@ -1033,28 +1042,32 @@ normal write is loaded only when no older write to its word is still waiting
 for its response, and a device write only when no older write is. Responses
 are registered and then matched to the oldest open entry of their ID.
 
-The read merge (``opk_read_merge``) has four slots. A normal read whose words
-meet a held or released entry takes a slot when it is accepted on the voted
-master. The slot keeps the snapshot as an entry mask and the overlay of every
-beat: a byte mask and the bytes of the newest snapshot entry that covers each
-byte. Beat 0 is computed from the snapshot being taken, in the cycle of the
-acceptance. Each slot has its own fill engine, which computes one further beat
-per cycle from the slot's entry mask, so beat j is written j cycles after the
-acceptance, always before it can return. The five beat computations work
-independently, so a read with a snapshot is accepted in the cycle after
-another one. On return the beat's ID selects the slot, and a byte multiplexer
-replaces the covered bytes, so read data reaches the input distributor in the
-cycle it arrives. A read with a snapshot may be at most 64 bytes long. It
-waits only while all four slots are taken, and reads without a snapshot are
-never held. The large build allows 16 reads in flight, so a fifth read with a
-snapshot can wait for a slot past the bound of specification section 3.2.
+The read merge (``opk_read_merge``) has one slot for every read that the
+outstanding limit admits, 16 in the large build and 4 in the small build. A
+normal read whose words meet a held or released entry takes a slot when it is
+accepted on the voted master. The slot keeps the snapshot as an entry mask
+and the overlay of every beat: a byte mask and the bytes of the newest
+snapshot entry that covers each byte. Beat 0 is computed from the snapshot
+being taken, in the cycle of the acceptance, and beat j is written j cycles
+after the acceptance, always before it can return. In the small build each of
+the four slots has its own fill engine, which computes one further beat per
+cycle from the slot's entry mask. The large build has fewer beats per line
+(four) than slots, so it has one engine per beat position instead. Engine j-1
+computes beat j of the read accepted j cycles earlier from a copy of its entry
+mask and hands the read on to engine j, so three engines serve the 16 slots.
+Either way every read in flight has its beats computed in time, and a read
+with a snapshot is accepted in the cycle after another one. On return the
+beat's ID selects the slot, and a byte multiplexer replaces the covered
+bytes, so read data reaches the input distributor in the cycle it arrives. A
+read with a snapshot may be at most 64 bytes long. Reads in flight never
+exceed the slots, so a read with a snapshot is never held for a slot, which
+the assertion ``a_slot_per_read`` checks in every simulation.
 
 A snapshot holds only entries inside its read's words, which are at most one
 line of consecutive words, so the beat computations compare only the word
 offset within the line. In the flow's synthesis of the small build (``make
-pnr_synth``) the engines take the unit from 25,097 to 37,402 cells against the
-limit of 40,000, and its longest path from 29 to 30 cells. The layout and the
-path timing below were not run again after this change. Reads in flight are counted per ID in both modes. A
+pnr_synth``) the unit has 37,951 cells against the limit of 40,000 and a
+longest path of 28 cells. Reads in flight are counted per ID in both modes. A
 beat whose ID has no read in flight can only be the response of a read
 abandoned by a block reset, so it passes unmerged and the counts stay at zero.
 
@@ -2408,18 +2421,20 @@ below.
      - 3,248
      - 10
    * - ``u_rollback.u_read_merge``
-     - Build size
-     - 24,588
-     - 31
+     - Build size (4 slots, one fill engine per slot)
+     - 37,951
+     - 28
    * - ``u_rollback.u_store_hold``
      - 32 entries, build size
      - 21,898
      - 24
 
 Every unit holds the RTL and the parameters of the shipped build. The read
-merge was measured before it took its group gate and was not measured again.
-The synthesized logic of the store-hold buffer and of the rest of the unit has
-not changed since, because later changes added only assertions. The
+merge was measured on ff391b4, the others before the read merge took its group
+gate. The synthesized logic of the store-hold buffer and of the rest of the
+unit has not changed since, because later changes added only assertions. The
+read merge of the large build, with 16 slots and one engine per beat position,
+has no layout (64,747 cells in ``make synth``). The
 longest path of the whole rollback unit was not measured, because the whole
 unit is above the limit of ``make pnr_synth``.
 
@@ -2661,16 +2676,16 @@ and assertions, and a named change is one that the layout predates.
      - 51 min
      - 4
    * - ``u_rollback.u_read_merge``
-     - c4badd0, setup margin 30 ps
-     - 41,029
-     - 4,842.5
-     - 54.1%
-     - +9.9 / +27.3
-     - +527.6 / +20.9
+     - ff391b4, setup margin 30 ps
+     - 42,525
+     - 4,983.3
+     - 54.8%
+     - +21.1 / +27.3
+     - +500.0 / +20.9
      - 0
      - all
-     - 79 min
-     - 8
+     - 190 min
+     - 2
    * - ``u_rollback.u_store_hold``
      - c4badd0
      - 23,434
@@ -2785,12 +2800,11 @@ and assertions, and a named change is one that the layout predates.
 Every unit in the table has every net routed, no violation in the router's
 DRC report and no negative slack at either corner, recovery and removal on
 ``rst_ni`` included. Every unit was laid out with the hold margin of section
-11.1 (6 ps for ``u_resync``, 15 ps for the others). The units changed by
-the dual-mode, recovery and safe-state mends of this release (the read merge,
-the store-hold buffer, the rest of the rollback unit, the sequence engine and
-the input distributor) were laid out on revision c4badd0, and the mode and
-power manager and the classifier on b867eee, whose RTL of both units is the
-shipped one. The error signaling had failed hold
+11.1 (6 ps for ``u_resync``, 15 ps for the others). The read merge was laid out on revision ff391b4, the shipped RTL. The
+store-hold buffer, the rest of the rollback unit, the sequence engine and the
+input distributor were laid out on revision c4badd0, and the mode and power
+manager and the classifier on b867eee, and the RTL of each of these units is
+the shipped one. The error signaling had failed hold
 at the slow corner by 2.5 ps without the margin, on a path from the input
 ``st_rpt_i[7]`` straight into a ``passed_q`` flop of the self test, because
 the flow repaired hold on estimated parasitics and extraction took 3.4 ps
@@ -2871,14 +2885,16 @@ layouts and the CI run, and the flow resumed it alone from the global route of
 the same run, so its run time counts only the resumed part and the synthesis
 step.
 
-The read merge meets setup at the slow corner by 9.9 ps, on the path from
+The read merge meets setup at the slow corner by 21.1 ps, on the path from
 the AR input to the hit output with no flop between, whose budget is set by
-the port delays of section 11.3. Its first layout on the shipped RTL missed
-that path by 12.5 ps: the flow's repair had left +0.5 ps on the parasitics of
-global routing, and extraction after detailed routing took 13 ps off it. The
-second layout repairs setup with a margin of 30 ps for this unit only
+the port delays of section 11.3. Extraction after detailed routing takes up to
+13 ps off the slack that the flow's repair leaves on the parasitics of global
+routing, so setup of this unit is repaired with a margin of 30 ps
 (``PNR_SETUP_MARGIN`` in ``syn/pnr/config.mk``), the target itself being
-unchanged. The AW and AR lanes are the same module
+unchanged. The layout is of the small build, whose read merge has four slots
+with one fill engine each. An eqy run outside the make targets proved that
+configuration equal to the merge before its slot count followed the
+outstanding limit. The per-beat engines of the large build have no layout. The AW and AR lanes are the same module
 with the same parameters on the small build, so the flow produced the same
 netlist and the same figures for both, in two separate runs. Their worst
 setup path runs from ``st_req_i[6]`` to ``dec_valid_o`` with no flop between.

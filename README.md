@@ -129,14 +129,15 @@ counters and buckets.
 | The same on the store-heavy trace `stress_mem`, 20-cycle memory, replayed to record 1,655 | `make test` (`throughput_tmr_stress_mem`, `throughput_dual_stress_mem`) | dual mode keeps 93 % / 98 % of the TMR retire rate at 47.3 / 37.9 epochs per 1,000 retires (`doc/test_plan.rst` section 7) | |
 | Rollback with the mismatch in a rejoin's Q-Channel phase, power controller answering after 2,500 cycles, large / small | `make test` (`mode_rollback_exit`, `pc8b`) | 113 to 163 / 80 to 83 cycles; the rejoin completes 2,597 to 2,765 cycles after its request | at most 400 |
 | Interrupt acknowledges through a rejoin under an interrupt storm, handlers of one MRET, memory latency 80 to 100 cycles, S = 0 / 3, both builds | `make test` (`dual_iack_rejoin_storm_s0`, `_s3`) | 481 acknowledges on the chip for 481 interrupts of the verified stream; the pair raised 27 / 29 acknowledges from the MODE write to its halt, and at most 27 / 29 were held | one per interrupt, no queue overflow |
-| Normal reads over held writes with up to 8 such reads in flight, memory latency 39, S = 0 / 3, large build | `make test` (`dual_fill_latency_deep_s0`, `_s3`) | worst 47 / 53 cycles from the leading core's handshake to the voted master; known issue "Read merge slots" | at most S + 2 |
-| The same, small build (outstanding limit 4) | `make test` (`dual_fill_latency_deep_s0`, `_s3`) | 2 / 5 cycles | at most S + 2 |
-| Test results, unit testbenches and 943 top-level runs, both builds | `make test` | 11,209 results passed (6,911 of them top-level), 0 unexpected failures; 24 failing top-level results listed as known: 22 walk-period results of the self-test runs and the two deep fill-latency runs of the large build | |
+| Normal reads over held writes with up to 8 such reads in flight, memory latency 39, S = 0 / 3, large / small build | `make test` (`dual_fill_latency_deep_s0`, `_s3`) | 2 / 5 cycles on both builds, from the leading core's handshake to the voted master | at most S + 2 |
+| Normal reads over held writes with the voted reads at the outstanding limit (16 large, 4 small), memory latency 9 (S = 1) and 39 (S = 3), both builds | `make test` (`dual_fill_limit_s1`, `_s3`, `dual_fill_limit_words_s1`, `_s3`) | worst 3 / 5 cycles from the leading core's handshake, or from the last cycle the limit held the read; 16 / 4 reads in flight, the limit reached 128 and 152 times on the large build | at most S + 2 |
+| The same at the rollback unit, a read shown in every cycle below the limit, memory latency 1 to 40 | `make test` (`unit_rollback`, case `merge_full_limit`) | every read on the master in the cycle it was shown, 16 / 4 reads with snapshots in flight, every beat equal to the sequential reference | no added cycle |
+| Test results, unit testbenches and 951 top-level runs, both builds | `make test` | 11,273 results passed (6,969 of them top-level), 0 unexpected failures; 22 failing top-level results listed as known, the walk-period results of the self-test runs | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.2 % of lines, 99.3 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
-| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | In the clean-clone `.ci/run` of this release 33 of the 34 rows run in CI were killed and M09 survived as waived (its line is a parameter guard that elaborates to the same logic in every shipped build). The 5 rows M21, M22, M23, M31 and M39 are eqy proof rows, run by `make mutant_proofs` outside CI, and all 5 were proved equivalent by eqy on both builds of this release (193 s) | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores, no other job beside it | `.ci/run` | passed in two runs of this release, in 1,620 s and 1,889 s (27 and 31 minutes): lint, elaboration and the tests in the first 20 to 24 minutes, with the formal proofs beside them, then coverage and the mutant runs side by side. An earlier clean-clone run of the same RTL and tests on a machine with other jobs beside it passed in 3,121 s. The time on fewer cores was not measured | 30 minutes |
-| Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order, writes in flight within the outstanding limit, no new write shown in the safe state; drain step bound below the limit | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 302 s and 485 s of wall time in the two CI runs; progress on 2 entries | proof |
-| Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot | `make formal` | full proof; bounded proof, depth 6 | proof |
+| Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | In the clean-clone `.ci/run` of this release 33 of the 34 rows run in CI were killed and M09 survived as waived (its line is a parameter guard that elaborates to the same logic in every shipped build). The 5 rows M21, M22, M23, M31 and M39 are eqy proof rows, run by `make mutant_proofs` outside CI, and all 5 were proved equivalent by eqy on both builds of this release (548 s with a layout run beside it) | every survivor tested or proved, at most two waived |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores | `.ci/run` | passed in 1,806 s (30 minutes) with no other job beside it: lint, elaboration and the tests in the first 22 minutes, with the formal proofs beside them, then coverage and the mutant runs side by side. A clean-clone run of the same RTL and tests beside a layout run on the same 8 cores passed in 2,800 s. The time on fewer cores was not measured | 30 minutes |
+| Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order, writes in flight within the outstanding limit, no new write shown in the safe state; drain step bound below the limit | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 321 s of wall time in the quiet CI run of this release; progress on 2 entries | proof |
+| Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot; idle with no read in flight. Two harness configurations, 64-bit bus with 2 slots (engine per slot) and 128-bit bus with 4 slots (engine per beat position) | `make formal` (`formal_read_merge_pin`, `_merge`, `_beat_pin`, `_beat_merge`) | full proofs, 10 s and 44 s of solver time; bounded proofs, depth 6 on both, 14 s and 37 s | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
 | Single-fault masking of the bus voter: voted AW, W, AR and acknowledge streams equal the fault-free stream, every report names only the faulty core, 4-bit records, 8 slots, stagger 1 | `make formal` (`formal_bus_voter`) | bounded proofs, depth 12 (AW, AR), 13 (acknowledge), 10 (AW with W); each of the 18 assertions fails on at least one of 27 planted faults | proof |
 | Vote-mask entry of the bus voter: a returning core finds no slot open and no copy held on any lane | `make formal` (`formal_bus_voter_mask`, `formal_bus_voter_cover_mask`) | bounded proof, depth 16 (`doc/test_plan.rst` section 11.8) | proof |
@@ -146,22 +147,23 @@ counters and buckets.
 ### Sign-off figures
 
 The figures below name the RTL revision on which they were measured. The RTL
-of revision c4badd0 is the shipped RTL, and so is the RTL of the units laid
-out on b867eee.
+of revision ff391b4 is the shipped RTL. Of the units laid out on c4badd0 and
+b867eee, only the read merge changed since, and it was laid out again on
+ff391b4.
 
 | Figure | Target | RTL revision | Measured | Requirement |
 |---|---|---|---|---|
-| Setup slack at 2,500 ps, slow corner, before layout, small / large build | `make synth` | c4badd0 | +348.7 ps (from the head pointer of the store-hold buffer to a clock-gate enable of the sequence engine) / +89.1 ps (from the mode flag of the mode and power manager through the vote mask into the forward flags of the aligner, 50 cells) | no negative slack |
-| Hold slack, slow corner, before layout, small / large build | `make synth` | c4badd0 | +56.8 ps / +51.3 ps | no negative slack |
-| Cells, flops, clock gates, small build | `make synth` | c4badd0 | 201,968, 31,718, 928 (99.8 % of flops behind a clock gate, 56 ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
-| Cells, flops, clock gates, large build | `make synth` | c4badd0 | 341,106, 53,527, 952 (99.9 % of flops behind a clock gate) | |
-| Cell area, small / large build | `make synth` | c4badd0 | 26,120 / 44,880 um2 | |
-| Control outputs known after an Icarus run of the netlist from an unknown reset, small / large build | `make gate_xcheck` | c4badd0 | passed on both builds | every control output known |
-| Gate-level test: port record of the RTL run of `fault_free` replayed on the netlist, every output compared in every cycle after reset, flops and macro words starting at random values, small / large build | `make gate_test` | c4badd0 | 3,461 / 3,247 cycles, no mismatch | every check passes |
-| Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small build | `make power` | c4badd0 | 1.73 % (0.0654 mW idle against 3.7751 mW at full rate), dual mode with core 2 powered off 0.085 mW, 1.06 clock gates open per idle cycle | below 10 % |
-| The same, large build | `make power` | c4badd0 | 0.42 % (0.0697 mW idle against 16.729 mW at full rate), dual mode with core 2 powered off 0.090 mW, 1.06 clock gates open per idle cycle | below 10 % |
-| Layout units after the flow's synthesis, small build | `make pnr_synth` | c4badd0 and earlier | The read merge, the largest unit, has 37,402 cells and a longest path of 30 cells. On earlier revisions, not repeated on this release, the bus voter runs as its four lanes (largest, the W lane, 34,926 cells with the hang stamps) and the logic between them, and the retire aligner runs at 8 slots (21,692 cells), whose longest path of 25 cells is 2 short of the 27 of the shipped 16 slots (`doc/implementation.rst` section 11.2) | at most 40,000 cells per unit, logic depth of the shipped build |
-| Routed units changed by this release, small build, every net routed, 0 DRC violations, slow / fast corner setup and hold slack | `make pnr` | c4badd0, b867eee | read merge (41,029 cells, setup repair margin 30 ps) +9.9 / +27.3 and +527.6 / +20.9 ps, store-hold buffer (23,434 cells) +296.2 / +40.1 and +841.8 / +19.5 ps, rest of the rollback unit (2,648 cells) +358.5 / +27.3 and +678.6 / +20.9 ps, sequence engine (2,328 cells) +662.9 / +10.4 and +846.1 / +14.0 ps, input distributor (12,307 cells) +180.7 / +30.8 and +622.6 / +20.6 ps, all on c4badd0; mode and power manager (1,430 cells) +600.5 / +17.2 and +817.8 / +22.2 ps and classifier (9,531 cells) +171.0 / +31.0 and +819.1 / +21.6 ps on b867eee | no negative slack |
+| Setup slack at 2,500 ps, slow corner, before layout, small / large build | `make synth` | ff391b4 | +283.5 ps (from the head pointer of the store-hold buffer to a clock-gate enable of the sequence engine, 50 cells) / +101.8 ps (from the mode flag of the mode and power manager through the vote mask into the delay offset of the aligner, 50 cells) | no negative slack |
+| Hold slack, slow corner, before layout, small / large build | `make synth` | ff391b4 | +56.8 ps / +51.3 ps | no negative slack |
+| Cells, flops, clock gates, small build | `make synth` | ff391b4 | 202,194, 31,718, 928 (99.8 % of flops behind a clock gate, 56 ungated, each with its reason in `doc/implementation.rst` section 10.2) | |
+| Cells, flops, clock gates, large build | `make synth` | ff391b4 | 352,692, 61,045, 1,003 (99.9 % of flops behind a clock gate; the read merge has 64,747 cells and 10,152 flops of them) | |
+| Cell area, small / large build | `make synth` | ff391b4 | 26,139 / 47,471 um2 | |
+| Control outputs known after an Icarus run of the netlist from an unknown reset, small / large build | `make gate_xcheck` | ff391b4 | passed on both builds | every control output known |
+| Gate-level test: port record of the RTL run of `fault_free` replayed on the netlist, every output compared in every cycle after reset, flops and macro words starting at random values, small / large build | `make gate_test` | ff391b4 | 3,461 / 3,247 cycles, no mismatch | every check passes |
+| Idle dynamic power against full-rate TMR, activity from a gate-level replay of the top-level test on the netlist, small build | `make power` | ff391b4 | 1.73 % (0.0654 mW idle against 3.7840 mW at full rate), dual mode with core 2 powered off 0.085 mW, 1.06 clock gates open per idle cycle | below 10 % |
+| The same, large build | `make power` | ff391b4 | 0.46 % (0.0782 mW idle against 16.831 mW at full rate), dual mode with core 2 powered off 0.099 mW, 1.06 clock gates open per idle cycle | below 10 % |
+| Layout units after the flow's synthesis, small build | `make pnr_synth` | ff391b4 and earlier | The read merge, the largest unit, has 37,951 cells and a longest path of 28 cells on ff391b4. On earlier revisions, not repeated on this release, the bus voter runs as its four lanes (largest, the W lane, 34,926 cells with the hang stamps) and the logic between them, and the retire aligner runs at 8 slots (21,692 cells), whose longest path of 25 cells is 2 short of the 27 of the shipped 16 slots (`doc/implementation.rst` section 11.2) | at most 40,000 cells per unit, logic depth of the shipped build |
+| Routed units of the recent mends, small build, every net routed, 0 DRC violations, slow / fast corner setup and hold slack | `make pnr` | ff391b4, c4badd0, b867eee | read merge (42,525 cells, setup repair margin 30 ps) +21.1 / +27.3 and +500.0 / +20.9 ps on ff391b4; store-hold buffer (23,434 cells) +296.2 / +40.1 and +841.8 / +19.5 ps, rest of the rollback unit (2,648 cells) +358.5 / +27.3 and +678.6 / +20.9 ps, sequence engine (2,328 cells) +662.9 / +10.4 and +846.1 / +14.0 ps, input distributor (12,307 cells) +180.7 / +30.8 and +622.6 / +20.6 ps, all on c4badd0; mode and power manager (1,430 cells) +600.5 / +17.2 and +817.8 / +22.2 ps and classifier (9,531 cells) +171.0 / +31.0 and +819.1 / +21.6 ps on b867eee | no negative slack |
 | Other routed units of the small build | `make pnr` | earlier | routed with no negative slack (worst setup +0.8 ps at the W lane); the four bus lanes before their hang stamps and the error signaling before its own safe-state flop for the vote mask (`doc/implementation.rst` section 11.4) | no negative slack |
 
 
@@ -173,15 +175,14 @@ The flop table per unit, the timing checks and the power breakdown are in
 Each line names a missed target, a reduced check or a limit, with its reason.
 A failing test stays in the suite and is listed in `dv/known_issues.txt` or
 `dv/tb/known_issues.txt`. The first is empty, and the second lists the
-walk-period results of the self-test runs and the deep fill-latency runs of
-the large build.
+walk-period results of the self-test runs.
 
 | Item | Kind | Reason |
 |---|---|---|
 | Dual-mode AW and W latency | By design | Writes in dual mode are held until their epoch closes, so the voted AW and W of a store leave the block up to several hundred cycles after the cores issued them (`make test`, `aw_latency` and `w_latency` of the dual-mode runs). The cores receive their write response once the write is held. |
 | Power from zero-delay activity | Reduced | `make power` takes its activity from a zero-delay Icarus replay on netlists before layout, so glitches, wire capacitance and the clock tree are not counted, and the register-file macro power comes from the platform's power tables, which were not checked against another source. Both builds were measured on the shipped RTL. The per-unit power tables of `doc/implementation.rst` sections 10.1 to 10.6 are of earlier netlists. |
 | Flops clocked in idle cycles | Accepted exception | In the idle window of the small build 56 flops have no clock gate and 90 clock gates take the free-running clock, each group with its reason, such as the Q-Channel synchronizer, which must sample every cycle (`make gate_count`, `doc/implementation.rst` section 10.2). |
-| Aligner and bus-voter slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
+| Slot storage in flops | Accepted exception | The retire aligner copies and the W slots of the bus voter (5,952 and 4,672 bits on the small build) and, on the large build, also the AW and AR slots are kept in flops above the 4,096-bit threshold for a RAM macro, because each core's slot ring is read at the decision slot and the close slot in the same cycle while the macro has one read port. The merge overlays of the read merge in the large build (9,216 bits) are kept in flops because the overlay of a read beat is read in the cycle the beat arrives, and the macro gives its data a cycle after the address. The array check of `make synth` lists them by instance with that reason and fails on any other array above 4,096 bits in flops (`doc/implementation.rst` section 5). |
 | Reset recovery and removal before layout | Partly checked | `make synth` times data pins only before placement, because `rst_ni` reaches every asynchronous reset pin as one unbuffered net until layout builds its tree. Recovery and removal are checked only in the units routed by `make pnr`. Hold before layout is met against a minimum input delay equal to the clock-to-Q of the launching flop, at the slow corner only. |
 | Proof of single-fault masking | Reduced | `make formal` is a bounded proof of depth 12 on an 8-deep ring with a 4-cycle window and stagger 0 or 1, TMR only. It does not reach the run-ahead case. |
 | Formal proofs of the rollback unit and bus voter | Reduced | The read-merge data check and the bus-voter proofs are bounded, the drain step bound is proved on 2 entries, and the bus-voter proofs cover only stagger 1 in TMR mode (`make formal`, `doc/test_plan.rst` sections 9 and 11.8). |
@@ -189,10 +190,10 @@ the large build.
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (`make test`, `throughput_dual_stress_mem`, `doc/test_plan.rst` section 7). |
-| CI run time | Near the aim | `.ci/run` took 1,620 s and 1,889 s on 8 cores with no other job beside it, against the 30-minute aim. With other jobs on the same 8 cores a clean-clone run of the same RTL and tests took 3,121 s, and a machine with fewer cores was not measured. |
-| Place and route | Partly run | Every unit that this release changed was routed on the shipped RTL without violation, the read merge at its second attempt with a setup repair margin, after a first layout missed the slow-corner setup of its AR-to-hit path by 12.5 ps. The error signaling was laid out before its own safe-state flop for the vote mask, the retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
+| CI run time | Near the aim | `.ci/run` took 1,806 s on 8 cores with no other job beside it, against the 30-minute aim, and 2,800 s beside a layout run. A machine with fewer cores was not measured. |
+| Place and route | Partly run | The read merge, the unit this release changed, was routed on the shipped RTL without violation, with a setup repair margin of 30 ps for its AR-to-hit path. Its layout is of the small build, whose merge logic is unchanged by this release, so the engine per beat position of the large build has no layout. The error signaling was laid out before its own safe-state flop for the vote mask, the retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
-| Read merge slots | Missed, two attempts | A normal read in dual mode whose line covers held writes takes a snapshot of them into one of four slots of the read merge. The first merge had one fill engine, and a second such read waited for the overlay of the first, 5 cycles at S = 0. Each slot now has its own fill engine, so back-to-back fills over held writes reach the voted master within S + 2 (`make test`, `dual_fill_latency_s0`, `_s3`). A fifth such read while four are in flight still waits for a slot to free, which takes a memory round trip, so the large build, which allows 16 reads in flight, misses the S + 2 bound there: with up to 8 such reads in flight at a memory latency of 39, the worst read reached the voted master 47 cycles (S = 0) and 53 cycles (S = 3) after the leading core's handshake (`make test`, `dual_fill_latency_deep_s0`, `_s3`, listed in `dv/tb/known_issues.txt`). The small build's limit of 4 reads keeps it within the bound. The four engines took the read merge from 25,097 to 37,402 cells in the flow's synthesis of the small build (`make pnr_synth`), so a slot per outstanding read of the large build was not added. |
 | Top-level reach of two dual-mode cases | Reduced | `safe_dual_held_ar_s0` and `_s3` let the core models issue a normal load right behind a device load and reach a normal read waiting behind an open device-read bracket when the safe state rises. They pass on both builds and failed on the large build of the design before its mend, where the read was presented 26 cycles after the rise. `safe_dual_ack_bracket_s0` fails on both builds of the design before the mend of the held acknowledges in the safe state and passes after it, but `_s3` reaches its case and passes on that design too. `dual_iack_retake` also passes on the small build of the design before its mend, so the drop of acknowledges that arrive after the discard is shown by the rollback unit case `ack_discard`, while `dual_iack_storm` shows the queue overflow at the top level (`make test`). |
+| Snapshot pin in the cycle of a read's acceptance | Relies on the core contract | The read merge pins the entries of a read's snapshot from the cycle after its acceptance on the voted master. An entry freed in the cycle of the acceptance could take a new write in the next cycle, and the later beats of the read would then merge that write. This needs a write that follows a read before the read returns, which rule 3 of specification section 4 excludes. The finding came from reading the RTL, has no test, and the formal harness of the read merge assumes that rule. |
 | Vote-mask entry with a slot open | Reduced | A core may return to the vote mask only while no aligner or bus-lane slot is open and no copy is held. The lanes assert this at every entry and it held in every run, but that the mode and power manager and the sequence engine keep the rule is checked only by simulation and by a bounded proof of the lanes (`make test`, `make formal`, `doc/test_plan.rst` section 11.8). |
