@@ -135,7 +135,7 @@ counters and buckets.
 | Test results, unit testbenches and 951 top-level runs, both builds | `make test` | 11,273 results passed (6,969 of them top-level), 0 unexpected failures; 22 failing top-level results listed as known, the walk-period results of the self-test runs | |
 | Line and branch coverage of `rtl/`, both builds, after 7 written exclusions | `make coverage` | 99.2 % of lines, 99.3 % of branch arms; 121 of 122 test-plan cover points hit, 1 listed as a known miss | 90 %, every cover point |
 | Deliberate test bugs caught, 39 rows | `make mutants`, `make mutant_proofs` | In the clean-clone `.ci/run` of this release 33 of the 34 rows run in CI were killed and M09 survived as waived (its line is a parameter guard that elaborates to the same logic in every shipped build). The 5 rows M21, M22, M23, M31 and M39 are eqy proof rows, run by `make mutant_proofs` outside CI, and all 5 were proved equivalent by eqy on both builds of this release (548 s with a layout run beside it) | every survivor tested or proved, at most two waived |
-| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores | `.ci/run` | passed in 1,806 s (30 minutes) with no other job beside it: lint, elaboration and the tests in the first 22 minutes, with the formal proofs beside them, then coverage and the mutant runs side by side. A clean-clone run of the same RTL and tests beside a layout run on the same 8 cores passed in 2,800 s. The time on fewer cores was not measured | 30 minutes |
+| CI run (`.ci/run`) on a clean clone with an empty home folder, 8 cores | `.ci/run` | passed in two runs of this release with no other job beside it, in 1,806 s and 1,869 s (30 and 31 minutes): lint, elaboration and the tests in the first 22 minutes, with the formal proofs beside them, then coverage and the mutant runs side by side. A clean-clone run of the same RTL and tests beside a layout run on the same 8 cores passed in 2,800 s. The time on fewer cores was not measured | 30 minutes |
 | Store-hold buffer: release, program order, word order, free order, snapshot pin, early-response order, writes in flight within the outstanding limit, no new write shown in the safe state; drain step bound below the limit | `make formal` (`formal_store_hold_safety`, `formal_store_hold_progress`) | full proofs (`abc pdr`, every depth) on 4 entries, the smallest size with a write behind two older open writes, 321 s of wall time in the quiet CI run of this release; progress on 2 entries | proof |
 | Read merge: snapshot pin of reads in flight; beats merged from their own read's snapshot; idle with no read in flight. Two harness configurations, 64-bit bus with 2 slots (engine per slot) and 128-bit bus with 4 slots (engine per beat position) | `make formal` (`formal_read_merge_pin`, `_merge`, `_beat_pin`, `_beat_merge`) | full proofs, 10 s and 44 s of solver time; bounded proofs, depth 6 on both, 14 s and 37 s | proof |
 | Single-fault masking of aligner and voter, 8-bit records | `make formal` | bounded proof, depth 12, reduced sizes | proof |
@@ -190,7 +190,7 @@ walk-period results of the self-test runs.
 | Slang conversion warnings | Waived | `make lint` runs slang with `-Wextra` but not `-Wconversion`, whose sign-conversion findings are integer loop indices. |
 | Test-plan cover points | Not hit | 1 of the 122 cover points of the test plan is never hit, listed with its reason in `dv/coverage/known_misses.txt`: the cycle watchdog, which only a failing run reaches (the mutant runs that end on it count it as a kill). |
 | High-water mark of the store-hold buffer | Changed | The epoch closes at 4 held entries of 32, not at the 24 of the architecture plan, because up to 28 stores can still need an entry between the close trigger and the halt (`make test`, `throughput_dual_stress_mem`, `doc/test_plan.rst` section 7). |
-| CI run time | Near the aim | `.ci/run` took 1,806 s on 8 cores with no other job beside it, against the 30-minute aim, and 2,800 s beside a layout run. A machine with fewer cores was not measured. |
+| CI run time | Near the aim | `.ci/run` took 1,806 s and 1,869 s on 8 cores with no other job beside it, against the 30-minute aim, and 2,800 s beside a layout run. A machine with fewer cores was not measured. |
 | Place and route | Partly run | The read merge, the unit this release changed, was routed on the shipped RTL without violation, with a setup repair margin of 30 ps for its AR-to-hit path. Its layout is of the small build, whose merge logic is unchanged by this release, so the engine per beat position of the large build has no layout. The error signaling was laid out before its own safe-state flop for the vote mask, the retire aligner runs at 8 slots instead of 16, the four bus lanes are of the RTL before their hang stamps, the large build has no layout and paths between units are timed only by `make synth` (`make pnr`, `doc/implementation.rst` sections 11.4 and 11.6). |
 | Counter and bucket prediction | Partly exact | Every top-level test compares every COUNTER, BUCKET0 to BUCKET2 and PAIR_BUCKET with the model at its end (`make test`, results `NAME_counters`). Where the first charged lane of a TMR fault or of a dual_kind mismatch depends on timing, the model gives the set of lanes, and the number of lanes charged in the first charge cycle comes from the copies seen at the core ports by the report timing of specification section 5.5. That timing does not model a bus decision held back by the outstanding limit or by a full voted output, so the lane count of such a run can be wrong where that happens. Every faulty top-level run but `bucket_leak` sets LEAK_PERIOD to 65535. `bucket_leak` (`make test`) reads BUCKET1 through the drains of two transient faults at a leak period of 64 and checks that the second fault stays transient. It passed on both builds. |
 | Self-test walk period | Known issue | The specification (section 11) gives neither the delay from a self test to the report that moves the walk nor a bound on how long a test waits for an idle cycle under traffic. The testbench takes the idle step as SELF_TEST_RATE + 2 cycles. The bus lanes take SELF_TEST_RATE + 3 cycles with no traffic, and every lane waits longer under traffic, so 22 `NAME_period` results of the self-test runs fail and are listed in `dv/tb/known_issues.txt` (`make test`, `doc/test_plan.rst` section 4.3). Every stuck lane was still reported within one walk period. |
